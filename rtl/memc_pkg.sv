@@ -1,0 +1,467 @@
+// Shared configuration, formats and unit interfaces of the converter.
+package memc_pkg;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned MaxWidth;           // pixels, including stripe guards
+    int unsigned MaxHeight;          // frame lines
+    int unsigned TileWidth;          // pixels per tile row
+    int unsigned TileHeight;         // lines per tile
+    int unsigned PixelsPerBeat;      // video stream
+    int unsigned RingMax;            // buffers per class
+    int unsigned CacheSets;          // tile columns held by a reference cache
+    int unsigned CacheWays;          // ways of a vector-driven cache
+    int unsigned CacheLookahead;     // blocks between prefetch and consumer
+    int unsigned AxiAddrWidth;
+    int unsigned AxiDataWidth;
+    int unsigned AxiIdWidth;
+    int unsigned AxiMaxOutstanding;  // reads in flight
+    int unsigned AxiOutputReserve;   // reads kept for the output path
+    int unsigned AxiMaxBurst;        // beats per client request
+    int unsigned ApbAddrWidth;
+    int unsigned MaxGuard;           // stripe guard per side
+  } memc_cfg_t;
+
+  localparam memc_cfg_t MemcCfg = '{
+    MaxWidth:          3840,
+    MaxHeight:         4320,
+    TileWidth:         32,
+    TileHeight:        4,
+    PixelsPerBeat:     4,
+    RingMax:           8,
+    CacheSets:         128,
+    CacheWays:         8,
+    CacheLookahead:    128,
+    AxiAddrWidth:      40,
+    AxiDataWidth:      512,
+    AxiIdWidth:        4,
+    AxiMaxOutstanding: 64,
+    AxiOutputReserve:  24,
+    AxiMaxBurst:       16,
+    ApbAddrWidth:      12,
+    MaxGuard:          128
+  };
+
+  // DERIVED WIDTHS
+  localparam int unsigned SampleWidth = 10;  // video samples
+  localparam int unsigned StoreWidth = 12;  // frame buffer samples, 10.2
+  localparam int unsigned DecWidth = 8;  // decimated luma
+  localparam int unsigned XWidth = $clog2(MemcCfg.MaxWidth + 1);  // 12
+  localparam int unsigned YWidth = $clog2(MemcCfg.MaxHeight + 1);  // 13
+  localparam int unsigned AddrWidth = MemcCfg.AxiAddrWidth;
+  localparam int unsigned DataWidth = MemcCfg.AxiDataWidth;
+  localparam int unsigned IdWidth = MemcCfg.AxiIdWidth;
+  localparam int unsigned BeatBytes = DataWidth / 8;  // 64
+  localparam int unsigned LenWidth = $clog2(MemcCfg.AxiMaxBurst + 1);  // beats per request
+  localparam int unsigned RingIdxWidth = $clog2(MemcCfg.RingMax);
+  localparam int unsigned RingCountWidth = $clog2(MemcCfg.RingMax + 1);
+  localparam int unsigned PicWidth = 16;  // picture numbers wrap
+  localparam int unsigned AlphaWidth = 7;  // 0 to 64 in 1/64
+  localparam int unsigned RateWidth = 16;
+  localparam int unsigned GuardWidth = $clog2(MemcCfg.MaxGuard + 1);
+  localparam int unsigned TileCols = MemcCfg.MaxWidth / MemcCfg.TileWidth;  // 120
+  localparam int unsigned TileColWidth = $clog2(TileCols + 1);
+  localparam int unsigned TileRowWidth = $clog2(MemcCfg.MaxHeight / MemcCfg.TileHeight + 1);
+
+  // PIXELS AND VIDEO BEATS
+  typedef logic [SampleWidth-1:0] sample_t;
+  typedef logic [StoreWidth-1:0] store_t;
+  typedef logic [DecWidth-1:0] dec_t;
+
+  // Chroma is Cb on even pixels and Cr on odd ones.
+  typedef struct packed {
+    sample_t c;
+    sample_t y;
+  } pixel_t;
+
+  localparam int unsigned BeatPixels = MemcCfg.PixelsPerBeat;
+  typedef pixel_t [BeatPixels-1:0] vid_data_t;  // pixel 0 in bits 19:0
+  localparam int unsigned VidDataWidth = $bits(vid_data_t);  // 80
+  localparam int unsigned VidUserWidth = 2;
+  localparam int unsigned VidUserSop = 0;
+  localparam int unsigned VidUserBottom = 1;
+
+  typedef struct packed {
+    vid_data_t data;
+    logic      sop;     // tuser[0]
+    logic      bottom;  // tuser[1]
+    logic      eol;     // tlast
+  } vid_beat_t;
+
+  // DRAM TILES
+  // A 32x4 tile is 128 luma samples then 128 chroma samples, each part
+  // packed at 12 bits in raster order over three beats.
+  localparam int unsigned TileSamples = MemcCfg.TileWidth * MemcCfg.TileHeight;
+  localparam int unsigned TilePartBits = TileSamples * StoreWidth;  // 1536
+  localparam int unsigned TilePartBeats = TilePartBits / DataWidth;  // 3
+  localparam int unsigned TileBeats = 2 * TilePartBeats;  // 6
+  localparam int unsigned TileBytes = TileBeats * BeatBytes;  // 384
+  localparam int unsigned TileRowBits = MemcCfg.TileWidth * StoreWidth;  // 384
+  localparam int unsigned DecTileBeats = TileSamples * DecWidth / DataWidth;  // 2
+  localparam int unsigned DecTileBytes = DecTileBeats * BeatBytes;  // 128
+
+  typedef store_t [TileSamples-1:0] tile_part_t;  // sample r*32+c at index r*32+c
+
+  // VECTORS
+  // Quarter pel of full resolution; x in [-512, 512], y in [-256, 256].
+  localparam int unsigned VecXWidth = 11;
+  localparam int unsigned VecYWidth = 10;
+  localparam int signed VecXMax = 512;
+  localparam int signed VecYMax = 256;
+  localparam int unsigned ErrWidth = 11;
+
+  typedef struct packed {
+    logic signed [VecYWidth-1:0] y;
+    logic signed [VecXWidth-1:0] x;
+  } vec_t;
+
+  // Block vector word of F and B, one per 16x16 pixels.
+  typedef struct packed {
+    logic [ErrWidth-1:0] err;  // match error, saturated
+    vec_t                vec;
+  } block_vec_t;
+
+  // Eroded record of E, one per 4x4 pixels.
+  localparam int unsigned ConsistWidth = 6;
+  localparam int unsigned RecErrWidth = 8;
+  typedef struct packed {
+    logic [3:0]              flags;    // cut, covered, uncovered, first
+    logic [RecErrWidth-1:0]  err;      // match error, saturated
+    logic [ConsistWidth-1:0] consist;  // 0 consistent, 63 worst
+    logic [3:0]              spare;
+    vec_t                    bwd;
+    vec_t                    fwd;
+  } eroded_rec_t;
+
+  localparam int unsigned FlagFirst = 0;
+  localparam int unsigned FlagUncovered = 1;
+  localparam int unsigned FlagCovered = 2;
+  localparam int unsigned FlagCut = 3;
+
+  // BUFFER CLASSES AND READERS
+  typedef enum logic [2:0] {
+    BufRaw = 3'd0,
+    BufDec = 3'd1,
+    BufVec = 3'd2,   // F and B pair
+    BufEro = 3'd3,
+    BufProc = 3'd4
+  } buf_class_e;
+
+  localparam int unsigned NumBufClasses = 5;
+
+  typedef enum logic [3:0] {
+    ReaderUpPrev = 4'd0,
+    ReaderUpNext = 4'd1,
+    ReaderUpVec = 4'd2,
+    ReaderStatsPrev = 4'd3,
+    ReaderStatsSame = 4'd4,
+    ReaderMeCur = 4'd5,
+    ReaderMePrev = 4'd6,
+    ReaderMeVec = 4'd7,
+    ReaderVpost = 4'd8,
+    ReaderProcCur = 4'd9,
+    ReaderProcPartner = 4'd10,
+    ReaderProcPrev = 4'd11,
+    ReaderProcVec = 4'd12
+  } reader_e;
+
+  localparam int unsigned NumReaders = 13;
+  typedef logic [NumReaders-1:0] reader_mask_t;
+
+  typedef struct packed {
+    logic [AddrWidth-1:0]      base;    // 4 KB aligned
+    logic [31:0]               stride;  // 4 KB multiple
+    logic [RingCountWidth-1:0] count;
+  } ring_cfg_t;
+
+  typedef ring_cfg_t [NumBufClasses-1:0] ring_set_t;
+
+  typedef enum logic [2:0] {
+    FbmAcquireWrite = 3'd0,  // any free buffer, ring order
+    FbmComplete = 3'd1,      // writer done, picture number attached
+    FbmAbort = 3'd2,         // writer gives a buffer back unwritten
+    FbmAcquireRead = 3'd3,   // complete buffer by index
+    FbmRelease = 3'd4,       // reader drops its hold
+    FbmRetire = 3'd5,        // picture no longer needed
+    FbmLoadRing = 3'd6       // new geometry, class must be idle
+  } fbm_op_e;
+
+  typedef struct packed {
+    fbm_op_e                 op;
+    buf_class_e              cls;
+    logic [RingIdxWidth-1:0] idx;
+    reader_e                 reader;
+    logic [PicWidth-1:0]     pic;
+    ring_cfg_t               ring;  // FbmLoadRing only
+  } fbm_req_t;
+
+  typedef struct packed {
+    logic                    ok;
+    logic [RingIdxWidth-1:0] idx;
+    logic [AddrWidth-1:0]    addr;
+    logic [PicWidth-1:0]     pic;
+  } fbm_rsp_t;
+
+  // AXI CLIENTS
+  typedef enum logic [IdWidth-1:0] {
+    RdUpPrev = 4'd0,
+    RdUpNext = 4'd1,
+    RdUpVec = 4'd2,
+    RdUpColoc = 4'd3,
+    RdCapStats = 4'd4,
+    RdMeWindow = 4'd5,
+    RdMeVec = 4'd6,
+    RdVpost = 4'd7,
+    RdProcCur = 4'd8,
+    RdProcPartner = 4'd9,
+    RdProcPrev = 4'd10,
+    RdProcVec = 4'd11
+  } rd_client_e;
+
+  localparam int unsigned NumRdClients = 12;
+  localparam logic [NumRdClients-1:0] RdOutputPath = 12'b0000_0000_1111;
+
+  typedef enum logic [IdWidth-1:0] {
+    WrCapture = 4'd0,
+    WrMeVec = 4'd1,
+    WrVpost = 4'd2,
+    WrProc = 4'd3
+  } wr_client_e;
+
+  localparam int unsigned NumWrClients = 4;
+
+  // Client side of the AXI master. Read data has no ready, because a
+  // client reserves landing space before it requests.
+  typedef struct packed {
+    logic [AddrWidth-1:0] addr;  // 64-byte aligned
+    logic [LenWidth-1:0]  beats; // 1 to AxiMaxBurst
+  } mem_cmd_t;
+
+  typedef struct packed {
+    logic [DataWidth-1:0] data;
+    logic                 last;  // last beat of the command
+    logic                 err;   // SLVERR or DECERR on this beat
+  } mem_rdata_t;
+
+  typedef struct packed {
+    logic [DataWidth-1:0] data;
+    logic                 last;
+  } mem_wdata_t;
+
+  // AXI4 CHANNELS
+  typedef struct packed {
+    logic [IdWidth-1:0]   id;
+    logic [AddrWidth-1:0] addr;
+    logic [7:0]           len;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+    logic [3:0]           qos;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic [DataWidth-1:0]   data;
+    logic [DataWidth/8-1:0] strb;
+    logic                   last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [IdWidth-1:0]   id;
+    logic [DataWidth-1:0] data;
+    logic [1:0]           resp;
+    logic                 last;
+  } axi_r_t;
+
+  typedef struct packed {
+    logic [IdWidth-1:0] id;
+    logic [1:0]         resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    axi_ax_t ar;
+    logic    ar_valid;
+    logic    r_ready;
+  } axi_rd_req_t;
+
+  typedef struct packed {
+    logic   ar_ready;
+    axi_r_t r;
+    logic   r_valid;
+  } axi_rd_rsp_t;
+
+  typedef struct packed {
+    axi_ax_t aw;
+    logic    aw_valid;
+    axi_w_t  w;
+    logic    w_valid;
+    logic    b_ready;
+  } axi_wr_req_t;
+
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    axi_b_t b;
+    logic   b_valid;
+  } axi_wr_rsp_t;
+
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlverr = 2'b10;
+  localparam logic [1:0] AxiRespDecerr = 2'b11;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [2:0] AxiSize64 = 3'd6;
+
+  // SETTINGS
+  // Shadowed settings, snapshotted per source picture into its context.
+  typedef struct packed {
+    logic [XWidth-1:0]     width;       // pixels, multiple of 32
+    logic [YWidth-1:0]     height;      // frame lines, multiple of 8
+    logic                  interlaced;  // input is fields
+    logic                  drop_mode;   // 0 stall, 1 drop
+    logic                  nr_enable;
+    logic [RateWidth-1:0]  rate_in;
+    logic [RateWidth-1:0]  rate_out;
+    logic                  out_interlaced;
+    logic                  out_first_bottom;
+    logic [GuardWidth-1:0] guard_left;  // multiple of 4
+    logic [GuardWidth-1:0] guard_right; // multiple of 4
+    logic                  vec_const;   // vectors from const_vec
+    vec_t                  const_vec;
+    logic                  stripe_mode;
+    logic                  chain_first;
+    logic                  leader;
+    ring_set_t             rings;
+  } settings_t;
+
+  // CAPTURE PASS
+  typedef struct packed {
+    logic bottom;  // tuser[1] of the start-of-picture beat
+  } cap_sop_t;
+
+  typedef struct packed {
+    logic [PicWidth-1:0]  pic;
+    logic                 drop;        // discard this picture
+    logic                 interlaced;
+    logic                 bottom;
+    logic [XWidth-1:0]    width;
+    logic [YWidth-1:0]    height;      // frame lines
+    logic [AddrWidth-1:0] pic_base;    // R, or P when write_proc
+    logic                 write_proc;  // progressive with processing bypassed
+    logic [AddrWidth-1:0] dec_base;
+    logic                 prev_valid;  // D(n-1) exists in this sequence
+    logic [AddrWidth-1:0] prev_base;
+    logic                 same_valid;  // D(n-2) exists in this sequence
+    logic [AddrWidth-1:0] same_base;
+    logic                 stripe_mode;
+    logic                 chain_first;
+  } cap_cmd_t;
+
+  localparam int unsigned HistBins = 16;
+  localparam int unsigned HistWidth = 24;
+  localparam int unsigned SadWidth = 32;
+
+  typedef struct packed {
+    logic [PicWidth-1:0]                 pic;
+    logic                                prev_valid;
+    logic                                same_valid;
+    logic [SadWidth-1:0]                 sad_prev;  // against n-1
+    logic [SadWidth-1:0]                 sad_same;  // against n-2
+    logic [HistBins-1:0][HistWidth-1:0]  hist;      // decimated luma, top four bits
+  } pic_stats_t;
+
+  typedef struct packed {
+    logic short_line;
+    logic long_line;
+    logic early_sop;
+    logic stray;
+    logic axi_err;
+  } cap_err_t;
+
+  typedef struct packed {
+    logic [PicWidth-1:0] pic;
+    logic                dropped;
+    cap_err_t            err;
+    pic_stats_t          stats;  // own stripe only
+  } cap_done_t;
+
+  // UP-CONVERSION PASS
+  typedef struct packed {
+    logic [PicWidth-1:0]   out_pic;
+    logic [AlphaWidth-1:0] alpha;      // 0 to 63
+    logic [AddrWidth-1:0]  prev_base;  // P(s-1)
+    logic [AddrWidth-1:0]  next_base;  // P(s), unused when alpha is 0
+    logic [XWidth-1:0]     width;
+    logic [YWidth-1:0]     height;
+    logic [GuardWidth-1:0] guard_left;
+    logic [GuardWidth-1:0] guard_right;
+    logic                  interlaced;  // send one parity only
+    logic                  bottom;      // parity sent
+    logic                  vec_const;
+    vec_t                  const_vec;
+    logic [AddrWidth-1:0]  ero_base;    // E(s) when vectors are estimated
+  } up_cmd_t;
+
+  typedef struct packed {
+    logic [PicWidth-1:0] out_pic;
+    logic                axi_err;
+  } up_done_t;
+
+  // TILE CACHE
+  // Position of a 4x4 block after displacement, in 1/16 pel.
+  localparam int unsigned FracBits = 4;
+  localparam int unsigned PosXWidth = XWidth + FracBits + 2;
+  localparam int unsigned PosYWidth = YWidth + FracBits + 2;
+
+  typedef struct packed {
+    logic signed [PosYWidth-1:0] y16;   // luma and chroma rows
+    logic signed [PosXWidth-1:0] cx16;  // chroma, in chroma samples
+    logic signed [PosXWidth-1:0] x16;   // luma
+  } cache_blk_t;
+
+  typedef struct packed {
+    logic [AddrWidth-1:0] base;
+    logic [XWidth-1:0]    width;
+    logic [YWidth-1:0]    height;  // lines of this picture
+  } cache_cmd_t;
+
+  // One output row of a block: luma 5x2, Cb 3x2, Cr 3x2, edge-clamped.
+  localparam int unsigned WinLuma = 5;
+  localparam int unsigned WinChroma = 3;
+  typedef struct packed {
+    store_t [1:0][WinChroma-1:0] cr;
+    store_t [1:0][WinChroma-1:0] cb;
+    store_t [1:0][WinLuma-1:0]   luma;
+    logic [FracBits-1:0]         fy;
+    logic [FracBits-1:0]         fx;
+    logic [FracBits-1:0]         cfx;  // chroma phase
+    logic [1:0]                  row;
+  } cache_win_t;
+
+  // OUTPUT RASTER
+  typedef struct packed {
+    vid_data_t data;
+    logic      last_row;  // row 3 of the last block of a block row
+  } raster_in_t;
+
+  // STRIPE LINK
+  typedef struct packed {
+    pic_stats_t stats;
+  } link_stats_t;
+
+  typedef enum logic [1:0] {
+    CadVideo = 2'd0,
+    Cad32 = 2'd1,
+    Cad22 = 2'd2
+  } cadence_e;
+
+  typedef struct packed {
+    logic [PicWidth-1:0] pic;
+    cadence_e            cadence;
+    logic [2:0]          phase;
+    logic                weave_prev;  // weave with the previous field
+    logic                repeat_pic;  // repeated field or frame
+    logic                cut;
+    logic                restart;     // all stripes start a new sequence
+    logic [PicWidth-1:0] apply_pic;   // settings apply at this source picture
+    logic                apply;
+  } link_decision_t;
+
+endpackage
