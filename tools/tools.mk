@@ -1,0 +1,31 @@
+# Commands of the team's synthesis, layout, simulation and equivalence tools.
+# The Makefile and dv/dv.mk use these variables and never the program names.
+
+TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+# Programs that must be on PATH
+TOOL_PROGRAMS := gatesyn poppy laypnr eqcheck
+
+# Simulation
+SIM_SV := poppy sim
+SIM_SEED := --seed
+SIM_TOP := --top
+SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
+SIM_VERILATE := poppy verilate
+
+# Elaboration check: latches, loops, undriven and multiply driven nets are refused
+ELAB := gatesyn lint --rules chip --no-latches --blackbox CLOCK_GATE_MODULE
+ELAB_MACRO = $(foreach model,$(1),--ours $(model) --blackbox $(basename $(notdir $(model))))
+ELAB_SCRIPT := $(TOOLS_DIR)/elab
+
+# Synthesis and layout
+SYNTH := $(TOOLS_DIR)/synth
+SYNTH_PROGRAM := gatesyn
+PNR_EXE := $(shell command -v laypnr 2>/dev/null)
+EQCHECK := eqcheck
+
+# Version flags
+TOOL_VERSION_gatesyn := gatesyn --version
+TOOL_VERSION_poppy := poppy --version
+TOOL_VERSION_laypnr := laypnr --version
+TOOL_VERSION_eqcheck := eqcheck --version
