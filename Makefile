@@ -1,0 +1,109 @@
+# Every check prints "PASS: name" or "FAIL: name" and every target ends with
+# one such line for itself. .ci/run counts these lines.
+
+TOP ?= memc_top
+FILELIST ?= rtl/memc.f
+MACRO_LIST ?= rtl/memc_macros.f
+BUILD := build
+INFRA := $(BUILD)/infra
+MUTANT_TABLE ?= dv/mutants.tsv
+
+include tools/tools.mk
+
+MACRO_MODELS := $(shell cat $(MACRO_LIST))
+OPEN_PROGRAMS := verilator slang python3 make g++
+
+.DEFAULT_GOAL := lint
+.PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
+.PHONY: mutants synth pnr tools-check clean
+
+# check NAME,LOG,COMMAND
+define check
+	@mkdir -p $(dir $(2))
+	@if $(3) >$(2) 2>&1; then \
+	  echo "PASS: $(1)"; \
+	else \
+	  tail -n 30 $(2); echo "FAIL: $(1) (log $(2))"; exit 1; \
+	fi
+endef
+
+# group NAME,TARGETS
+define group
+	@if $(MAKE) --no-print-directory -k $(2); then \
+	  echo "PASS: $(1)"; \
+	else \
+	  echo "FAIL: $(1)"; exit 1; \
+	fi
+endef
+
+# LINT
+lint:
+	$(call group,lint,lint-files lint-verilator lint-slang)
+
+lint-files:
+	@missing=$$(for file in $$(cat $(FILELIST) $(MACRO_LIST)); do [ -f $$file ] || echo $$file; done); \
+	if [ -z "$$missing" ]; then \
+	  echo "PASS: lint-files"; \
+	else \
+	  echo "missing:" $$missing; echo "FAIL: lint-files"; exit 1; \
+	fi
+
+lint-verilator:
+	$(call check,lint-verilator,$(INFRA)/lint/verilator.log,\
+	  verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(FILELIST) $(MACRO_MODELS))
+
+# slang prints its warnings with exit status 0, so any warning fails here.
+lint-slang:
+	$(call check,lint-slang,$(INFRA)/lint/slang.log,\
+	  slang --top $(TOP) -Werror -f $(FILELIST) $(MACRO_MODELS))
+
+# TEST
+-include dv/dv.mk
+
+# dv/dv.mk defines dv-test, which runs every testbench.
+test:
+	@if [ ! -f dv/dv.mk ]; then echo "dv/dv.mk is missing"; echo "FAIL: test"; exit 1; fi
+	$(call group,test,dv-test)
+
+# ELABORATION
+elab:
+	$(call group,elab,elab-selftest elab-design)
+
+elab-selftest:
+	@$(ELAB_SCRIPT) --selftest $(INFRA)/elab/selftest
+
+elab-design:
+	@$(ELAB_SCRIPT) $(TOP) $(FILELIST) $(INFRA)/elab/$(TOP).log $(MACRO_MODELS)
+
+# MUTANTS
+mutants:
+	@if scripts/mutants/run $(MUTANT_TABLE); then echo "PASS: mutants"; else echo "FAIL: mutants"; exit 1; fi
+
+# SYNTHESIS AND LAYOUT
+# Not run in CI. Both read syn/config.mk and need FLOW_HOME.
+synth:
+	@if $(SYNTH) syn/config.mk $(BUILD)/syn; then echo "PASS: synth"; else echo "FAIL: synth"; exit 1; fi
+
+pnr: synth
+	@if $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+	    WORK_HOME=$(abspath $(BUILD)/pnr) OPENROAD_EXE=$(PNR_EXE) \
+	    SYNTH_NETLIST_FILES=$(abspath $(BUILD)/syn/results/asap7/memc/base/1_2_yosys.v) finish; then \
+	  echo "PASS: pnr"; \
+	else \
+	  echo "FAIL: pnr"; exit 1; \
+	fi
+
+# MACHINE
+tools-check:
+	@status=0; \
+	for program in $(TOOL_PROGRAMS) $(OPEN_PROGRAMS); do \
+	  if command -v $$program >/dev/null; then \
+	    echo "PASS: tool-$$program"; \
+	  else \
+	    echo "FAIL: tool-$$program (not on PATH)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)

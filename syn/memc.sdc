@@ -1,0 +1,19 @@
+# CLOCK
+set clock_period 3125
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# PORT DELAYS
+# The ports face registered AXI, APB and video interfaces, so a third of the
+# period is left to the far side.
+set port_delay_max [expr {$clock_period * 0.33}]
+set port_delay_min 20
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $port_delay_max $data_inputs
+set_input_delay -clock clk -min $port_delay_min $data_inputs
+set_output_delay -clock clk -max $port_delay_max [all_outputs]
+set_output_delay -clock clk -min $port_delay_min [all_outputs]
+
+set_load 5 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
