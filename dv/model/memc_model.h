@@ -1,0 +1,357 @@
+#pragma once
+
+#include <algorithm>
+#include <cmath>
+#include <cstddef>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <type_traits>
+#include <vector>
+
+namespace memc {
+
+// SETTINGS
+struct Ring {
+  uint64_t base = 0;
+  uint32_t stride = 0;
+  unsigned count = 0;
+};
+
+enum RingClass : unsigned { RingRaw = 0, RingDec = 1, RingVec = 2, RingEro = 3, RingProc = 4 };
+
+struct Settings {
+  unsigned width = 1920, height = 1080;
+  bool interlaced = false, drop_mode = false, nr_enable = false, out_interlaced = false,
+       out_first_bottom = false, vec_const = true;
+  unsigned rate_in = 60, rate_out = 120, guard_left = 0, guard_right = 0;
+  int vec_x = 0, vec_y = 0;  // register fields, clamped on use
+  bool stripe_mode = false, chain_first = false, leader = false;
+  Ring rings[5];
+};
+
+// REFUSE_CAUSE bits
+enum RefuseBit : uint32_t {
+  RefuseWidth = 1u << 0,
+  RefuseHeight = 1u << 1,
+  RefuseRate = 1u << 2,
+  RefuseGuard = 1u << 3,
+  RefuseRingCount = 1u << 4,
+  RefuseRingStride = 1u << 5,
+  RefuseDropStripe = 1u << 6,
+  RefuseNotInBuild = 1u << 7,
+  RefuseLinkBits = 1u << 8,
+};
+
+uint32_t refuse_cause(const Settings&);
+
+// With the output delay rule in force, D, P and R need output_delay more buffers
+uint32_t refuse_cause(const Settings&, unsigned output_delay);
+
+// Settings as the registers hold them, each field cut to its register width
+Settings register_view(const Settings&);
+
+// Bytes of one buffer of a ring
+uint64_t ring_buffer_bytes(const Settings&, unsigned ring);
+
+// STREAMS
+struct Beat {
+  uint16_t y[4] = {};
+  uint16_t c[4] = {};
+  bool sop = false, bottom = false, eol = false;
+};
+
+// STATISTICS
+struct PicStats {
+  uint16_t pic = 0;
+  bool prev_valid = false, same_valid = false;
+  uint32_t sad_prev = 0, sad_same = 0;
+  uint32_t hist[16] = {};
+};
+
+constexpr unsigned StatsBits = 466;
+constexpr unsigned StatsBytes = (StatsBits + 7) / 8;
+
+PicStats add_stats(const PicStats&, const PicStats&);
+std::vector<uint8_t> pack_stats(const PicStats&);       // 59 bytes, bit i in byte i/8
+PicStats unpack_stats(const std::vector<uint8_t>&);
+std::vector<uint32_t> pack_stats_words(const PicStats&);  // 15 words, bit i in word i/32
+PicStats unpack_stats_words(const std::vector<uint32_t>&);
+
+struct ErrFlags {
+  unsigned short_line = 0, long_line = 0, early_sop = 0, stray = 0;
+};
+
+// PICTURES
+struct Frame {
+  unsigned width = 0, height = 0;
+  std::vector<uint16_t> y, c;  // 12-bit samples, c alternates Cb and Cr
+};
+
+struct OutPicture {
+  unsigned k = 0, a = 0, alpha = 0;
+  bool bottom = false, interlaced = false;
+  unsigned width = 0, lines = 0;  // pixels per sent line, lines sent
+  std::vector<Beat> beats;
+  bool single = true;  // only P(a) used
+  int vec_x = 0, vec_y = 0;  // clamped vector, quarter pels
+  unsigned guard_left = 0, guard_right = 0;
+  unsigned frame_width = 0, frame_height = 0;
+};
+
+// Unrounded output of the double build over the pixels sent, row-major
+struct OutDouble {
+  unsigned k = 0, a = 0, alpha = 0;
+  bool bottom = false, interlaced = false;
+  unsigned width = 0, lines = 0;
+  std::vector<double> y, c;
+};
+
+template <typename T>
+struct Offsets {
+  T op_x, op_y, on_x, on_y;
+};
+
+// KERNELS
+// T = int gives the bit-exact arithmetic, T = double the same algorithm
+// without rounding. Positions and offsets are in 1/16 pel.
+template <typename T>
+struct Kernels {
+  static constexpr bool exact = std::is_integral<T>::value;
+
+  // Offsets rounded to 1/16 pel as the design does, in either type
+  static Offsets<T> offsets(unsigned alpha, int dx, int dy) {
+    const int a = static_cast<int>(alpha);
+    return {static_cast<T>((-(a * dx) + 8) >> 4), static_cast<T>((-(a * dy) + 8) >> 4),
+            static_cast<T>(((64 - a) * dx + 8) >> 4), static_cast<T>(((64 - a) * dy + 8) >> 4)};
+  }
+
+  // Chroma offset from the luma offset, in 1/16 of a chroma sample
+  static T chroma_offset(T o_x) {
+    if constexpr (exact)
+      return o_x >> 1;
+    else
+      return std::floor(o_x / T(2));
+  }
+
+  // Unrounded positions, for measuring what the rounding of offsets costs
+  static Offsets<T> exact_offsets(unsigned alpha, int dx, int dy) {
+    const T a = static_cast<T>(alpha);
+    return {-a * dx / T(16), -a * dy / T(16), (64 - a) * dx / T(16), (64 - a) * dy / T(16)};
+  }
+
+  static T exact_chroma_offset(T o_x) { return o_x / T(2); }
+
+  // Whole sample and fraction of a position in 1/16 pel
+  struct Split {
+    long index;
+    T fraction;
+  };
+
+  static Split split(T pos) {
+    if constexpr (exact) {
+      const long p = static_cast<long>(pos);
+      return {p >> 4, static_cast<T>(p & 15)};
+    } else {
+      const T whole = std::floor(pos / T(16));
+      return {static_cast<long>(whole), pos / T(16) - whole};
+    }
+  }
+
+  // Four neighbours, s01 right of s00 and s10 below it
+  static T weigh(T s00, T s01, T s10, T s11, T fx, T fy) {
+    if constexpr (exact) {
+      const T h0 = s00 * (16 - fx) + s01 * fx;
+      const T h1 = s10 * (16 - fx) + s11 * fx;
+      return (h0 * (16 - fy) + h1 * fy + 128) >> 8;
+    } else {
+      const T h0 = s00 * (1 - fx) + s01 * fx;
+      const T h1 = s10 * (1 - fx) + s11 * fx;
+      return h0 * (1 - fy) + h1 * fy;
+    }
+  }
+
+  // Sample (col, line) is plane[line*pitch + col*step], edge-clamped
+  static T bilinear(const uint16_t* plane, size_t pitch, unsigned step, unsigned count,
+                    unsigned lines, T pos_x, T pos_y) {
+    auto at = [&](long col, long line) -> T {
+      col = std::clamp(col, 0L, static_cast<long>(count) - 1);
+      line = std::clamp(line, 0L, static_cast<long>(lines) - 1);
+      return plane[static_cast<size_t>(line) * pitch + static_cast<size_t>(col) * step];
+    };
+    const Split x = split(pos_x), y = split(pos_y);
+    return weigh(at(x.index, y.index), at(x.index + 1, y.index), at(x.index, y.index + 1),
+                 at(x.index + 1, y.index + 1), x.fraction, y.fraction);
+  }
+
+  // Output sample at ten bits from two 12-bit samples
+  static T blend(T a, T b, unsigned alpha) {
+    const int w = static_cast<int>(alpha);
+    if constexpr (exact)
+      return std::min<T>(1023, ((64 - w) * a + w * b + 128) >> 8);
+    else
+      return std::min<T>(T(1023), ((64 - w) * a + w * b) / T(256));
+  }
+};
+
+template <typename T>
+using ModelT = Kernels<T>;
+
+// Render the sent pixels of one output picture. next is null when only prev
+// is used (alpha taken as 0). Planes are row-major over the sent lines.
+// exact_positions takes the offsets unrounded (double only).
+template <typename T>
+void render_output(const Frame& prev, const Frame* next, unsigned alpha, int dx, int dy,
+                   unsigned guard_left, unsigned guard_right, bool interlaced, bool bottom,
+                   std::vector<T>& out_y, std::vector<T>& out_c, bool exact_positions = false);
+
+extern template void render_output<int>(const Frame&, const Frame*, unsigned, int, int, unsigned,
+                                        unsigned, bool, bool, std::vector<int>&,
+                                        std::vector<int>&, bool);
+extern template void render_output<double>(const Frame&, const Frame*, unsigned, int, int,
+                                           unsigned, unsigned, bool, bool, std::vector<double>&,
+                                           std::vector<double>&, bool);
+
+// MODEL
+class Model {
+ public:
+  Model();
+  Model(const Model&) = delete;  // holds a pointer into its own frames
+  Model& operator=(const Model&) = delete;
+  Model(Model&&) = default;
+  Model& operator=(Model&&) = default;
+  void reset() { *this = Model(); }
+
+  uint32_t commit(const Settings&);
+  void set_enable(bool);
+  void input_beat(const Beat&);
+  void input_dropped();
+  void drop_next_picture();  // the next start of picture that would be captured is dropped
+  bool pop_output(OutPicture&);
+  void end_of_input();
+
+  const Frame& stored(unsigned pic) const;
+  const std::vector<uint8_t>& decimated(unsigned pic) const;
+  const PicStats& stats(unsigned pic) const;
+  ErrFlags errors() const { return errors_; }
+  unsigned captured() const { return captured_; }
+  unsigned dropped() const { return dropped_; }
+
+  std::vector<uint8_t> tile_bytes(unsigned pic) const;
+  std::vector<uint8_t> dec_bytes(unsigned pic) const;
+
+  // Double build of output k, over the same pixels as its beats. By default
+  // the positions are those of the fixed-point build and only the
+  // interpolation and blend are unrounded.
+  OutDouble output_double(unsigned k, bool exact_positions = false) const;
+
+  // Extra state for the harness
+  bool pending() const { return has_pending_; }
+  uint32_t last_refuse_cause() const { return last_refuse_cause_; }
+  bool configured() const { return configured_; }
+  const Settings& settings_of(unsigned pic) const;
+  bool has_predecessor(unsigned pic) const;
+  unsigned outputs_made() const { return static_cast<unsigned>(records_.size()); }
+  unsigned sequences() const { return sequences_; }
+  void set_retain(unsigned pictures) { retain_ = std::max(3u, pictures); }  // default 6
+
+  // Output delay rule, off (0) by default. Output k then also waits until
+  // picture a_k + 1 + delay is captured or a new sequence starts before it.
+  void set_output_delay(unsigned pictures) { output_delay_ = pictures; }
+  unsigned output_delay() const { return output_delay_; }
+
+  // Kernels
+  static std::vector<uint8_t> decimate_frame(const Frame&);
+  template <typename T = int>
+  static T bilinear(const uint16_t* plane, size_t pitch, unsigned step, unsigned count,
+                    unsigned lines, T pos_x, T pos_y) {
+    return Kernels<T>::bilinear(plane, pitch, step, count, lines, pos_x, pos_y);
+  }
+  template <typename T = int>
+  static T blend(T a, T b, unsigned alpha) {
+    return Kernels<T>::blend(a, b, alpha);
+  }
+  template <typename T = int>
+  static Offsets<T> offsets(unsigned alpha, int dx, int dy) {
+    return Kernels<T>::offsets(alpha, dx, dy);
+  }
+  static unsigned phase(uint32_t numerator, uint32_t rate_out);
+  static void clamp_vector(const Settings&, int& dx, int& dy);
+  static std::vector<uint8_t> pack_tiles(const Frame&);
+  static std::vector<uint8_t> pack_dec(const std::vector<uint8_t>& dec, unsigned width,
+                                       unsigned height);
+  static PicStats picture_stats(const std::vector<uint8_t>& dec, const std::vector<uint8_t>* prev,
+                                const std::vector<uint8_t>* same);
+
+ private:
+  struct Picture {
+    Settings settings;
+    bool no_predecessor = false;
+    bool new_sequence = false;
+    bool complete = false;
+    PicStats stats;
+  };
+
+  struct OutRecord {
+    unsigned k = 0;
+    size_t a = 0;
+    unsigned alpha = 0;
+    bool single = true;
+    Settings out_settings;
+    int dx = 0, dy = 0;
+    bool bottom = false;
+  };
+
+  enum class InState { Idle, Open, Discard };
+
+  void start_picture(const Beat&);
+  void drop_open_picture();
+  void store_beat(const Beat&);
+  void pad_from(unsigned line, unsigned pixel, uint16_t y, uint16_t c);
+  void finish_picture();
+  void advance_outputs();
+  OutPicture make_output(const OutRecord&) const;
+  void evict();
+  bool settings_known(size_t pic) const { return pic < pictures_.size(); }
+  bool complete(size_t pic) const { return pic < pictures_.size() && pictures_[pic].complete; }
+  bool delay_met(size_t later) const;
+
+  // CONTROL
+  bool enable_ = false;
+  bool configured_ = false;
+  bool has_pending_ = false;
+  uint32_t last_refuse_cause_ = 0;
+  Settings pending_;
+  Settings current_;
+  unsigned sequences_ = 0;
+
+  // CAPTURE
+  InState in_state_ = InState::Idle;
+  bool long_discard_ = false;
+  bool gap_ = false;  // next captured picture has no predecessor
+  unsigned line_ = 0, beat_ = 0;
+  uint16_t last_y_ = 0, last_c_ = 0;
+  size_t open_pic_ = 0;
+  Frame* open_frame_ = nullptr;
+  std::vector<Picture> pictures_;
+  std::map<size_t, Frame> frames_;
+  std::map<size_t, std::vector<uint8_t>> decs_;
+  ErrFlags errors_;
+  unsigned captured_ = 0, dropped_ = 0;
+  unsigned retain_ = 6;
+  unsigned output_delay_ = 0;
+  bool drop_next_ = false;
+  ErrFlags errors_at_start_;  // restored when the open picture is dropped
+
+  // OUTPUT TIME BASE
+  uint64_t next_k_ = 0;
+  size_t time_a_ = 0;
+  uint32_t time_m_ = 0;
+  unsigned step_in_ = 0, step_out_ = 0;
+  bool snap_check_ = false;
+  bool ended_ = false;
+  std::vector<OutRecord> records_;
+  std::deque<size_t> queue_;  // records not yet popped
+};
+
+}  // namespace memc
