@@ -1,0 +1,134 @@
+# Unit testbenches of the buffer manager and the reference tile cache, run in
+# the simulator and in Verilator. Included by dv/dv.mk.
+
+ifndef SIM_SV
+include tools/tools.mk
+endif
+
+UNIT_TOP_MAKEFILE := $(firstword $(MAKEFILE_LIST))
+BUILD ?= build
+UNIT_BUILD := $(BUILD)/unit
+UNIT_VERILATOR ?= verilator
+UNIT_VL_FLAGS ?=
+UNIT_VL_RUN_FLAGS ?=
+UNIT_JOBS ?= 4
+UNIT_TIMEOUT ?= 300
+UNIT_KNOWN_ISSUES ?=
+
+# DESIGN FILES
+# Own lists, because these units build without the rest of the design.
+UNIT_COMMON_RTL := rtl/memc_pkg.sv rtl/memc_fifo.sv rtl/memc_ram_sp.sv rtl/memc_ram_1r1w.sv
+UNIT_MACRO_MODELS := $(shell cat rtl/memc_macros.f 2>/dev/null)
+
+unit_fbm_RTL := $(UNIT_COMMON_RTL) rtl/memc_fbm.sv
+unit_fbm_TB := dv/unit/fbm/tb_memc_fbm.sv
+unit_fbm_DUT := memc_fbm
+
+unit_cache_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_tile_cache*.sv)) $(UNIT_MACRO_MODELS)
+unit_cache_TB := dv/unit/cache/tb_memc_tile_cache.sv
+unit_cache_DUT := memc_tile_cache
+
+# TESTS
+# name: unit, top module, seeds, plusargs
+unit-fbm_SPEC := fbm tb_memc_fbm 1 2 3
+unit-fbm-lenient_SPEC := fbm tb_memc_fbm_lenient 1 2 3
+unit-cache_SPEC := cache tb_memc_tile_cache 1 2 3
+unit-cache-small_SPEC := cache tb_memc_tile_cache_small 1 2
+unit-cache-nostall_SPEC := cache tb_memc_tile_cache 1 2
+unit-cache-nostall_ARGS := +mode=nostall
+
+UNIT_SIM_TESTS := unit-fbm unit-fbm-lenient unit-cache unit-cache-small unit-cache-nostall
+UNIT_VL_TESTS := $(addsuffix -vl,$(UNIT_SIM_TESTS))
+UNIT_TESTS := $(UNIT_SIM_TESTS) $(UNIT_VL_TESTS)
+
+.PHONY: unit-test unit-build $(UNIT_TESTS) $(addprefix build-,$(UNIT_TESTS))
+
+# unit_check NAME,SEEDS,DIR,COMMAND
+# COMMAND runs in DIR and sees the seed as $$seed. A run passes when it exits
+# 0 and its log holds the testbench's own RESULT: PASS line.
+define unit_check
+	@mkdir -p $(UNIT_BUILD)/logs $(3)
+	@failed=""; \
+	for seed in $(2); do \
+	  log=$(UNIT_BUILD)/logs/$(1).s$$seed.log; \
+	  if ! (cd $(3) && timeout $(UNIT_TIMEOUT) $(4)) > $$log 2>&1 || ! grep -qx "RESULT: PASS" $$log; then \
+	    failed="$$failed $$seed"; \
+	  fi; \
+	  grep "^METRIC:" $$log | sed "s/^METRIC:/METRIC: seed $$seed/"; \
+	done; \
+	if [ -z "$$failed" ]; then \
+	  echo "PASS: $(1)"; \
+	elif echo " $(UNIT_KNOWN_ISSUES) " | grep -q " $(1) "; then \
+	  echo "FAIL: $(1) (known issue, seeds$$failed, logs $(UNIT_BUILD)/logs/$(1).s*.log)"; \
+	else \
+	  echo "FAIL: $(1) (seeds$$failed, logs $(UNIT_BUILD)/logs/$(1).s*.log)"; exit 1; \
+	fi
+endef
+
+# unit_tests NAME
+define unit_tests
+$(1)_UNIT := unit_$$(word 1,$$($(1)_SPEC))
+$(1)_TOP := $$(word 2,$$($(1)_SPEC))
+$(1)_SEEDS := $$(wordlist 3,99,$$($(1)_SPEC))
+$(1)_SOURCES = $$($$($(1)_UNIT)_RTL) $$($$($(1)_UNIT)_TB)
+$(1)_BIN = $(UNIT_BUILD)/vl/$$($(1)_TOP)/V$$($(1)_TOP)
+
+# The simulator compiles and runs in one step, so this build is a compile check.
+build-$(1):
+	@mkdir -p $(UNIT_BUILD)/sim
+	@if [ -z "$$(SIM_COMPILE_ONLY)" ]; then \
+	  echo "tools/tools.mk defines no SIM_COMPILE_ONLY"; echo "FAIL: build-$(1)"; exit 1; \
+	fi
+	@if $$(SIM_SV) $$(SIM_COMPILE_ONLY) $$($(1)_SOURCES) $$(SIM_TOP) $$($(1)_TOP) \
+	    > $(UNIT_BUILD)/sim/build-$(1).log 2>&1; then \
+	  echo "PASS: build-$(1)"; \
+	else \
+	  tail -n 20 $(UNIT_BUILD)/sim/build-$(1).log; echo "FAIL: build-$(1)"; exit 1; \
+	fi
+
+$(1):
+	$$(call unit_check,$(1),$$($(1)_SEEDS),$(UNIT_BUILD)/sim,$$(SIM_SV) \
+	  $$(addprefix $(CURDIR)/,$$($(1)_SOURCES)) $$(SIM_TOP) $$($(1)_TOP) $$(SIM_SEED) $$$$seed $$(call SIM_RANDOM_STATE,$$$$seed,$$($$($(1)_UNIT)_DUT)) \
+	  +seed=$$$$seed $$($(1)_ARGS))
+
+build-$(1)-vl: $$($(1)_BIN)
+	@if [ -x $$($(1)_BIN) ]; then echo "PASS: build-$(1)-vl"; else echo "FAIL: build-$(1)-vl"; exit 1; fi
+
+$(1)-vl: $$($(1)_BIN)
+	$$(call unit_check,$(1)-vl,$$($(1)_SEEDS),$$(dir $$($(1)_BIN)),./$$(notdir $$($(1)_BIN)) \
+	  +seed=$$$$seed +verilator+seed+$$$$seed +verilator+rand+reset+2 $$($(1)_ARGS) $(UNIT_VL_RUN_FLAGS))
+endef
+
+$(foreach test,$(UNIT_SIM_TESTS),$(eval $(call unit_tests,$(test))))
+
+# VERILATOR BUILDS
+# One binary per top module. Unknown bits start random and are redrawn per
+# run from the seed. A failed build leaves no binary and returns success, so
+# every test of that binary still prints its own FAIL line.
+UNIT_VL_BUILD_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --build-jobs $(UNIT_JOBS)
+
+# unit_binary TOP,UNIT
+define unit_binary
+$(UNIT_BUILD)/vl/$(1)/V$(1): $$($(2)_RTL) $$($(2)_TB)
+	@mkdir -p $$(dir $$@)
+	@$(UNIT_VERILATOR) $(UNIT_VL_BUILD_FLAGS) $(UNIT_VL_FLAGS) $$($(2)_RTL) $$($(2)_TB) \
+	  --top-module $(1) -Mdir $$(dir $$@) > $$(dir $$@)build.log 2>&1 \
+	  || { tail -n 30 $$(dir $$@)build.log; rm -f $$@; }
+endef
+
+$(eval $(call unit_binary,tb_memc_fbm,unit_fbm))
+$(eval $(call unit_binary,tb_memc_fbm_lenient,unit_fbm))
+$(eval $(call unit_binary,tb_memc_tile_cache,unit_cache))
+$(eval $(call unit_binary,tb_memc_tile_cache_small,unit_cache))
+
+# SUITE
+unit-build: $(addprefix build-,$(UNIT_TESTS))
+
+unit-test:
+	@if $(MAKE) -f $(UNIT_TOP_MAKEFILE) --no-print-directory -k -j$(UNIT_JOBS) $(UNIT_TESTS); then \
+	  echo "PASS: unit-test"; \
+	else \
+	  echo "FAIL: unit-test"; exit 1; \
+	fi
+
