@@ -1,0 +1,628 @@
+// APB4 register file, commit checking and interrupt.
+module memc_regs
+  import memc_pkg::*;
+#(
+    parameter memc_cfg_t Cfg = MemcCfg,
+    parameter int unsigned GenWidth = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic                        apb_psel,
+    input  logic                        apb_penable,
+    input  logic                        apb_pwrite,
+    input  logic [Cfg.ApbAddrWidth-1:0] apb_paddr,
+    input  logic [                31:0] apb_pwdata,
+    input  logic [                 3:0] apb_pstrb,
+    input  logic [                 2:0] apb_pprot,
+    output logic                        apb_pready,
+    output logic [                31:0] apb_prdata,
+    output logic                        apb_pslverr,
+    output logic                        irq,
+
+    // sequencer
+    output logic                       ctrl_enable,
+    output logic                       pend_valid,
+    output settings_t                  pend_set,
+    output logic      [  GenWidth-1:0] pend_gen,
+    input  logic                       apply_valid,
+    input  logic      [  GenWidth-1:0] apply_gen,
+    input  logic                       in_done_valid,
+    input  logic      [  PicWidth-1:0] in_done_pic,
+    input  logic      [  SadWidth-1:0] in_done_sad_prev,
+    input  logic      [  SadWidth-1:0] in_done_sad_same,
+    input  logic                       drop_valid,
+    input  logic                       out_start_valid,
+    input  logic      [AlphaWidth-1:0] out_start_alpha,
+    input  logic                       in_busy,
+    input  logic                       out_busy,
+    input  logic                       draining,
+
+    // events of other units
+    input cap_err_t                    cap_err_pulse,
+    input logic     [NumRdClients-1:0] axi_rd_err_pulse,
+    input logic     [NumWrClients-1:0] axi_wr_err_pulse,
+    input logic                        link_err_pulse,
+    input logic                        out_sent_valid
+);
+
+  localparam int unsigned NumRules = 9;
+  localparam int unsigned WordWidth = 10;  // word address
+  localparam int unsigned IrqBits = 5;
+  localparam int unsigned ErrBits = 8;
+  localparam int unsigned RingTableClasses = 8;
+
+  localparam logic [WordWidth-1:0] AddrId = 10'h000;
+  localparam logic [WordWidth-1:0] AddrVersion = 10'h001;
+  localparam logic [WordWidth-1:0] AddrCtrl = 10'h002;
+  localparam logic [WordWidth-1:0] AddrStatus = 10'h003;
+  localparam logic [WordWidth-1:0] AddrIrqStatus = 10'h004;
+  localparam logic [WordWidth-1:0] AddrIrqEnable = 10'h005;
+  localparam logic [WordWidth-1:0] AddrErrStatus = 10'h006;
+  localparam logic [WordWidth-1:0] AddrAxiErrClient = 10'h007;
+  localparam logic [WordWidth-1:0] AddrRefuseCause = 10'h008;
+  localparam logic [WordWidth-1:0] AddrSize = 10'h009;
+  localparam logic [WordWidth-1:0] AddrFormat = 10'h00A;
+  localparam logic [WordWidth-1:0] AddrRate = 10'h00B;
+  localparam logic [WordWidth-1:0] AddrGuard = 10'h00C;
+  localparam logic [WordWidth-1:0] AddrConstVec = 10'h00D;
+  localparam logic [WordWidth-1:0] AddrLink = 10'h00E;
+  localparam logic [WordWidth-1:0] AddrRingFirst = 10'h010;
+  localparam logic [WordWidth-1:0] AddrRingLast = 10'h023;
+  localparam logic [WordWidth-1:0] AddrInCount = 10'h028;
+  localparam logic [WordWidth-1:0] AddrOutCount = 10'h029;
+  localparam logic [WordWidth-1:0] AddrDropCount = 10'h02A;
+  localparam logic [WordWidth-1:0] AddrSeqPos = 10'h02B;
+  localparam logic [WordWidth-1:0] AddrSadPrev = 10'h02C;
+  localparam logic [WordWidth-1:0] AddrSadSame = 10'h02D;
+
+  localparam logic [31:0] IdValue = 32'h4D45_4D43;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+
+  localparam int unsigned IrqInDone = 0;
+  localparam int unsigned IrqOutDone = 1;
+  localparam int unsigned IrqApplied = 2;
+  localparam int unsigned IrqRefused = 3;
+  localparam int unsigned IrqError = 4;
+
+  localparam int unsigned ErrShortLine = 0;
+  localparam int unsigned ErrLongLine = 1;
+  localparam int unsigned ErrEarlySop = 2;
+  localparam int unsigned ErrStray = 3;
+  localparam int unsigned ErrAxiRead = 4;
+  localparam int unsigned ErrAxiWrite = 5;
+  localparam int unsigned ErrDropped = 6;
+  localparam int unsigned ErrLink = 7;
+
+  // The protection attribute carries no meaning for this block.
+  logic unused_prot;
+  assign unused_prot = ^apb_pprot;
+
+  // READY AFTER RESET
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign apb_pready = live_q;
+
+  // DECODE
+  logic [WordWidth-1:0] word;
+  logic                 aligned;
+  logic                 mapped;
+  logic                 access;
+  logic                 write;
+  logic [         31:0] byte_mask;
+  // Only the bits of the W1C fields are used from the cleared word.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [         31:0] set_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 ring_hit;
+  logic [          2:0] ring_class;
+  logic [          1:0] ring_reg;
+  logic [          4:0] ring_offset;
+
+  assign word        = apb_paddr[Cfg.ApbAddrWidth-1:2];
+  assign aligned     = apb_paddr[1:0] == 2'b00;
+  assign ring_offset = 5'(word - AddrRingFirst);
+  assign ring_hit    = word >= AddrRingFirst && word <= AddrRingLast;
+  assign ring_class  = ring_offset[4:2];
+  assign ring_reg    = ring_offset[1:0];
+
+  always_comb begin
+    mapped = 1'b0;
+    if (aligned) begin
+      mapped = word <= AddrLink || ring_hit || (word >= AddrInCount && word <= AddrSadSame);
+    end
+  end
+
+  assign access = apb_psel && apb_penable && live_q;
+  assign write  = access && apb_pwrite && mapped;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) byte_mask[8*b+:8] = {8{apb_pstrb[b]}};
+  end
+
+  assign set_bits = apb_pwdata & byte_mask;
+
+  function automatic logic [31:0] merge(input logic [31:0] current, input logic [31:0] wdata,
+                                        input logic [31:0] mask);
+    return (current & ~mask) | (wdata & mask);
+  endfunction
+
+  // WORKING REGISTERS
+  logic                                    enable_q;
+  logic [                12:0]             width_q;
+  logic [                12:0]             height_q;
+  logic                                    interlaced_q;
+  logic                                    drop_mode_q;
+  logic                                    nr_enable_q;
+  logic                                    out_interlaced_q;
+  logic                                    out_first_bottom_q;
+  logic                                    vec_const_q;
+  logic [       RateWidth-1:0]             rate_in_q;
+  logic [       RateWidth-1:0]             rate_out_q;
+  logic [                 7:0]             guard_left_q;
+  logic [                 7:0]             guard_right_q;
+  logic [       VecXWidth-1:0]             vec_x_q;
+  logic [       VecYWidth-1:0]             vec_y_q;
+  logic                                    stripe_mode_q;
+  logic                                    chain_first_q;
+  logic                                    leader_q;
+  logic [   NumBufClasses-1:0][19:0]       ring_base_lo_q;
+  logic [   NumBufClasses-1:0][ 7:0]       ring_base_hi_q;
+  logic [   NumBufClasses-1:0][19:0]       ring_stride_q;
+  logic [   NumBufClasses-1:0][ 3:0]       ring_count_q;
+
+  logic [                31:0]             size_word;
+  logic [                31:0]             format_word;
+  logic [                31:0]             rate_word;
+  logic [                31:0]             guard_word;
+  logic [                31:0]             vec_word;
+  logic [                31:0]             link_word;
+  // Read table padded to every value of the 3-bit class index.
+  logic [RingTableClasses-1:0][ 3:0][31:0] ring_word;
+
+  assign size_word = {3'b000, height_q, 3'b000, width_q};
+  assign format_word = {
+    23'd0,
+    vec_const_q,
+    2'b00,
+    out_first_bottom_q,
+    out_interlaced_q,
+    1'b0,
+    nr_enable_q,
+    drop_mode_q,
+    interlaced_q
+  };
+  assign rate_word = {rate_out_q, rate_in_q};
+  assign guard_word = {8'd0, guard_right_q, 8'd0, guard_left_q};
+  assign vec_word = {6'd0, vec_y_q, 5'd0, vec_x_q};
+  assign link_word = {29'd0, leader_q, chain_first_q, stripe_mode_q};
+
+  always_comb begin
+    ring_word = '0;
+    for (int c = 0; c < NumBufClasses; c++) begin
+      ring_word[c][0] = {ring_base_lo_q[c], 12'h000};
+      ring_word[c][1] = {24'd0, ring_base_hi_q[c]};
+      ring_word[c][2] = {ring_stride_q[c], 12'h000};
+      ring_word[c][3] = {28'd0, ring_count_q[c]};
+    end
+  end
+
+  logic [31:0] current_word;
+  logic [31:0] write_word;
+
+  always_comb begin
+    current_word = '0;
+    if (ring_hit) begin
+      current_word = ring_word[ring_class][ring_reg];
+    end else begin
+      case (word)
+        AddrSize: current_word = size_word;
+        AddrFormat: current_word = format_word;
+        AddrRate: current_word = rate_word;
+        AddrGuard: current_word = guard_word;
+        AddrConstVec: current_word = vec_word;
+        AddrLink: current_word = link_word;
+        default: current_word = '0;
+      endcase
+    end
+  end
+
+  assign write_word = merge(current_word, apb_pwdata, byte_mask);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q           <= 1'b0;
+      width_q            <= 13'd1920;
+      height_q           <= 13'd1080;
+      interlaced_q       <= 1'b0;
+      drop_mode_q        <= 1'b0;
+      nr_enable_q        <= 1'b0;
+      out_interlaced_q   <= 1'b0;
+      out_first_bottom_q <= 1'b0;
+      vec_const_q        <= 1'b1;
+      rate_in_q          <= 16'd60;
+      rate_out_q         <= 16'd120;
+      guard_left_q       <= '0;
+      guard_right_q      <= '0;
+      vec_x_q            <= '0;
+      vec_y_q            <= '0;
+      stripe_mode_q      <= 1'b0;
+      chain_first_q      <= 1'b0;
+      leader_q           <= 1'b0;
+      ring_base_lo_q     <= '0;
+      ring_base_hi_q     <= '0;
+      ring_stride_q      <= '0;
+      ring_count_q       <= '0;
+    end else if (write) begin
+      unique case (1'b1)
+        ring_hit: begin
+          unique case (ring_reg)
+            2'd0: ring_base_lo_q[ring_class] <= write_word[31:12];
+            2'd1: ring_base_hi_q[ring_class] <= write_word[7:0];
+            2'd2: ring_stride_q[ring_class] <= write_word[31:12];
+            default: ring_count_q[ring_class] <= write_word[3:0];
+          endcase
+        end
+        word == AddrCtrl: begin
+          if (apb_pstrb[0]) enable_q <= apb_pwdata[0];
+        end
+        word == AddrSize: begin
+          width_q  <= write_word[12:0];
+          height_q <= write_word[28:16];
+        end
+        word == AddrFormat: begin
+          interlaced_q       <= write_word[0];
+          drop_mode_q        <= write_word[1];
+          nr_enable_q        <= write_word[2];
+          out_interlaced_q   <= write_word[4];
+          out_first_bottom_q <= write_word[5];
+          vec_const_q        <= write_word[8];
+        end
+        word == AddrRate: begin
+          rate_in_q  <= write_word[15:0];
+          rate_out_q <= write_word[31:16];
+        end
+        word == AddrGuard: begin
+          guard_left_q  <= write_word[7:0];
+          guard_right_q <= write_word[23:16];
+        end
+        word == AddrConstVec: begin
+          vec_x_q <= write_word[10:0];
+          vec_y_q <= write_word[25:16];
+        end
+        word == AddrLink: begin
+          stripe_mode_q <= write_word[0];
+          chain_first_q <= write_word[1];
+          leader_q      <= write_word[2];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign ctrl_enable = enable_q;
+
+  // COMMIT CHECK
+  // The working set is checked in the cycle after the commit write.
+  logic                     commit_write;
+  logic                     check_q;
+  logic      [NumRules-1:0] check_cause;
+  settings_t                working;
+
+  assign commit_write = write && word == AddrCtrl && apb_pstrb[0] && apb_pwdata[1];
+
+  always_comb begin
+    working                  = '0;
+    working.width            = XWidth'(width_q);
+    working.height           = height_q;
+    working.interlaced       = interlaced_q;
+    working.drop_mode        = drop_mode_q;
+    working.nr_enable        = nr_enable_q;
+    working.rate_in          = rate_in_q;
+    working.rate_out         = rate_out_q;
+    working.out_interlaced   = out_interlaced_q;
+    working.out_first_bottom = out_first_bottom_q;
+    working.guard_left       = guard_left_q;
+    working.guard_right      = guard_right_q;
+    working.vec_const        = vec_const_q;
+    working.const_vec.x      = vec_x_q;
+    working.const_vec.y      = vec_y_q;
+    working.stripe_mode      = stripe_mode_q;
+    working.chain_first      = chain_first_q;
+    working.leader           = leader_q;
+    for (int c = 0; c < NumBufClasses; c++) begin
+      working.rings[c].base   = {ring_base_hi_q[c], ring_base_lo_q[c], 12'h000};
+      working.rings[c].stride = {ring_stride_q[c], 12'h000};
+      working.rings[c].count  = RingCountWidth'(ring_count_q[c]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= commit_write;
+    end
+  end
+
+  memc_regs_check #(
+      .Cfg     (Cfg),
+      .NumRules(NumRules)
+  ) u_check (
+      .clk        (clk),
+      .width      (width_q),
+      .height     (height_q),
+      .interlaced (interlaced_q),
+      .drop_mode  (drop_mode_q),
+      .nr_enable  (nr_enable_q),
+      .vec_const  (vec_const_q),
+      .rate_in    (rate_in_q),
+      .rate_out   (rate_out_q),
+      .guard_left (guard_left_q),
+      .guard_right(guard_right_q),
+      .stripe_mode(stripe_mode_q),
+      .chain_first(chain_first_q),
+      .leader     (leader_q),
+      .ring_count (ring_count_q),
+      .ring_stride(ring_stride_q),
+      .cause      (check_cause)
+  );
+
+  // PENDING SET
+  logic                     accept_commit;
+  logic                     refuse_commit;
+  logic                     pend_valid_q;
+  logic                     configured_q;
+  logic      [GenWidth-1:0] pend_gen_q;
+  settings_t                pend_set_q;
+  logic      [NumRules-1:0] refuse_cause_q;
+
+  assign accept_commit = check_q && check_cause == '0;
+  assign refuse_commit = check_q && check_cause != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q   <= 1'b0;
+      pend_gen_q     <= '0;
+      configured_q   <= 1'b0;
+      refuse_cause_q <= '0;
+    end else begin
+      if (accept_commit) begin
+        pend_valid_q <= 1'b1;
+        pend_gen_q   <= pend_gen_q + 1'b1;
+      end else if (apply_valid && apply_gen == pend_gen_q) begin
+        pend_valid_q <= 1'b0;
+      end
+      if (apply_valid) configured_q <= 1'b1;
+      if (refuse_commit) refuse_cause_q <= check_cause;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_commit) pend_set_q <= working;
+  end
+
+  assign pend_valid = pend_valid_q;
+  assign pend_set   = pend_set_q;
+  assign pend_gen   = pend_gen_q;
+
+  // INTERRUPTS AND ERRORS
+  logic [     IrqBits-1:0] irq_status_q;
+  logic [     IrqBits-1:0] irq_enable_q;
+  logic [     IrqBits-1:0] irq_set;
+  logic [     ErrBits-1:0] err_status_q;
+  logic [     ErrBits-1:0] err_set;
+  logic [NumRdClients-1:0] axi_rd_client_q;
+  logic [NumWrClients-1:0] axi_wr_client_q;
+  logic                    irq_q;
+
+  always_comb begin
+    err_set               = '0;
+    err_set[ErrShortLine] = cap_err_pulse.short_line;
+    err_set[ErrLongLine]  = cap_err_pulse.long_line;
+    err_set[ErrEarlySop]  = cap_err_pulse.early_sop;
+    err_set[ErrStray]     = cap_err_pulse.stray;
+    err_set[ErrAxiRead]   = axi_rd_err_pulse != '0;
+    err_set[ErrAxiWrite]  = axi_wr_err_pulse != '0;
+    err_set[ErrDropped]   = drop_valid;
+    err_set[ErrLink]      = link_err_pulse;
+  end
+
+  always_comb begin
+    irq_set             = '0;
+    irq_set[IrqInDone]  = in_done_valid || drop_valid;
+    irq_set[IrqOutDone] = out_sent_valid;
+    irq_set[IrqApplied] = apply_valid;
+    irq_set[IrqRefused] = refuse_commit;
+    irq_set[IrqError]   = err_set != '0;
+  end
+
+  // The capture's own AXI flag repeats what the AXI master reports per client.
+  logic unused_cap_axi_err;
+  assign unused_cap_axi_err = cap_err_pulse.axi_err;
+
+  logic clear_irq;
+  logic clear_err;
+  logic clear_client;
+
+  assign clear_irq    = write && word == AddrIrqStatus;
+  assign clear_err    = write && word == AddrErrStatus;
+  assign clear_client = write && word == AddrAxiErrClient;
+
+  // A bit set by the design in the cycle of its clear stays set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q    <= '0;
+      irq_enable_q    <= '0;
+      err_status_q    <= '0;
+      axi_rd_client_q <= '0;
+      axi_wr_client_q <= '0;
+      irq_q           <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~(clear_irq ? set_bits[IrqBits-1:0] : '0)) | irq_set;
+      err_status_q <= (err_status_q & ~(clear_err ? set_bits[ErrBits-1:0] : '0)) | err_set;
+      axi_rd_client_q <= (axi_rd_client_q & ~(clear_client ? set_bits[NumRdClients-1:0] : '0))
+                         | axi_rd_err_pulse;
+      axi_wr_client_q <= (axi_wr_client_q & ~(clear_client ? set_bits[16+:NumWrClients] : '0))
+                         | axi_wr_err_pulse;
+      if (write && word == AddrIrqEnable && apb_pstrb[0]) begin
+        irq_enable_q <= apb_pwdata[IrqBits-1:0];
+      end
+      irq_q <= (irq_status_q & irq_enable_q) != '0;
+    end
+  end
+
+  assign irq = irq_q;
+
+  // COUNTERS AND POSITION
+  logic [          31:0] in_count_q;
+  logic [          31:0] out_count_q;
+  logic [          31:0] drop_count_q;
+  logic [  PicWidth-1:0] seq_pic_q;
+  logic [AlphaWidth-1:0] seq_alpha_q;
+  logic [  SadWidth-1:0] sad_prev_q;
+  logic [  SadWidth-1:0] sad_same_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_count_q   <= '0;
+      out_count_q  <= '0;
+      drop_count_q <= '0;
+      seq_pic_q    <= '0;
+      seq_alpha_q  <= '0;
+      sad_prev_q   <= '0;
+      sad_same_q   <= '0;
+    end else begin
+      if (in_done_valid) begin
+        in_count_q <= in_count_q + 1'b1;
+        seq_pic_q  <= in_done_pic;
+        sad_prev_q <= in_done_sad_prev;
+        sad_same_q <= in_done_sad_same;
+      end
+      if (out_sent_valid) out_count_q <= out_count_q + 1'b1;
+      if (drop_valid) drop_count_q <= drop_count_q + 1'b1;
+      if (out_start_valid) seq_alpha_q <= out_start_alpha;
+    end
+  end
+
+  // READ
+  // The address is decoded in the setup cycle and the data is taken from the
+  // registers in the access cycle, so a read sees every earlier write.
+  logic                 commit_busy;
+  logic [WordWidth-1:0] read_addr_q;
+  logic                 read_mapped_q;
+  logic [          4:0] read_ring_q;
+  logic                 read_ring_hit_q;
+  logic [         31:0] read_word;
+
+  assign commit_busy = check_q || pend_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_addr_q     <= '0;
+      read_mapped_q   <= 1'b0;
+      read_ring_q     <= '0;
+      read_ring_hit_q <= 1'b0;
+    end else if (apb_psel) begin
+      read_addr_q     <= word;
+      read_mapped_q   <= mapped;
+      read_ring_q     <= ring_offset;
+      read_ring_hit_q <= ring_hit;
+    end
+  end
+
+  always_comb begin
+    read_word = '0;
+    if (read_ring_hit_q) begin
+      read_word = ring_word[read_ring_q[4:2]][read_ring_q[1:0]];
+    end else begin
+      case (read_addr_q)
+        AddrId: read_word = IdValue;
+        AddrVersion: read_word = VersionValue;
+        AddrCtrl: read_word = {30'd0, commit_busy, enable_q};
+        AddrStatus: read_word = {27'd0, draining, out_busy, in_busy, configured_q, pend_valid_q};
+        AddrIrqStatus: read_word = 32'(irq_status_q);
+        AddrIrqEnable: read_word = 32'(irq_enable_q);
+        AddrErrStatus: read_word = 32'(err_status_q);
+        AddrAxiErrClient: read_word = {12'd0, axi_wr_client_q, 4'd0, axi_rd_client_q};
+        AddrRefuseCause: read_word = 32'(refuse_cause_q);
+        AddrSize: read_word = size_word;
+        AddrFormat: read_word = format_word;
+        AddrRate: read_word = rate_word;
+        AddrGuard: read_word = guard_word;
+        AddrConstVec: read_word = vec_word;
+        AddrLink: read_word = link_word;
+        AddrInCount: read_word = in_count_q;
+        AddrOutCount: read_word = out_count_q;
+        AddrDropCount: read_word = drop_count_q;
+        AddrSeqPos: read_word = {9'd0, seq_alpha_q, seq_pic_q};
+        AddrSadPrev: read_word = sad_prev_q;
+        AddrSadSame: read_word = sad_same_q;
+        default: read_word = '0;
+      endcase
+    end
+    if (!read_mapped_q) read_word = '0;
+  end
+
+  assign apb_prdata  = (apb_psel && apb_penable) ? read_word : '0;
+  assign apb_pslverr = apb_psel && apb_penable && !read_mapped_q;
+
+  // CHECKS
+  pready_low_after_reset_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !apb_pready);
+
+  apb_writes_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write |=> !write);
+
+  apb_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && !apb_penable |=> apb_psel && apb_penable && $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  ));
+
+  apb_addr_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && !apb_pready |=> $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  ));
+
+  accept_refuse_exclusive_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept_commit && refuse_commit));
+
+  apply_needs_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_valid |-> pend_valid_q);
+
+  irq_follows_status_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == $past(
+      (irq_status_q & irq_enable_q) != '0
+  ));
+
+  set_wins_a :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_set != '0 |=> (irq_status_q & $past(
+      irq_set
+  )) == $past(
+      irq_set
+  ));
+
+  pending_checked_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pend_valid_q |-> 32'(pend_set_q.width) <= Cfg.MaxWidth
+      && 32'(pend_set_q.height) <= Cfg.MaxHeight && pend_set_q.rate_in <= pend_set_q.rate_out
+      && pend_set_q.rate_in != '0);
+
+endmodule

@@ -1,0 +1,175 @@
+#ifndef MEMC_REGS_H
+#define MEMC_REGS_H
+
+#include <stdint.h>
+
+/* REGISTER OFFSETS */
+#define MEMC_ID                     0x000u
+#define MEMC_VERSION                0x004u
+#define MEMC_CTRL                   0x008u
+#define MEMC_STATUS                 0x00Cu
+#define MEMC_IRQ_STATUS             0x010u
+#define MEMC_IRQ_ENABLE             0x014u
+#define MEMC_ERR_STATUS             0x018u
+#define MEMC_AXI_ERR_CLIENT         0x01Cu
+#define MEMC_REFUSE_CAUSE           0x020u
+#define MEMC_SIZE                   0x024u
+#define MEMC_FORMAT                 0x028u
+#define MEMC_RATE                   0x02Cu
+#define MEMC_GUARD                  0x030u
+#define MEMC_CONST_VEC              0x034u
+#define MEMC_LINK                   0x038u
+#define MEMC_RING_BASE_LO(c)        (0x040u + 0x10u * (uint32_t)(c))
+#define MEMC_RING_BASE_HI(c)        (0x044u + 0x10u * (uint32_t)(c))
+#define MEMC_RING_STRIDE(c)         (0x048u + 0x10u * (uint32_t)(c))
+#define MEMC_RING_COUNT(c)          (0x04Cu + 0x10u * (uint32_t)(c))
+#define MEMC_IN_COUNT               0x0A0u
+#define MEMC_OUT_COUNT              0x0A4u
+#define MEMC_DROP_COUNT             0x0A8u
+#define MEMC_SEQ_POS                0x0ACu
+#define MEMC_LAST_SAD_PREV          0x0B0u
+#define MEMC_LAST_SAD_SAME          0x0B4u
+
+/* RESET VALUES */
+#define MEMC_ID_VALUE               0x4D454D43u
+#define MEMC_VERSION_VALUE          0x00010000u
+
+/* RING CLASSES */
+#define MEMC_RING_R                 0u
+#define MEMC_RING_D                 1u
+#define MEMC_RING_V                 2u
+#define MEMC_RING_E                 3u
+#define MEMC_RING_P                 4u
+#define MEMC_RING_CLASSES           5u
+
+/* CTRL */
+#define MEMC_CTRL_ENABLE_SHIFT      0u
+#define MEMC_CTRL_ENABLE_MASK       0x00000001u
+#define MEMC_CTRL_COMMIT_SHIFT      1u
+#define MEMC_CTRL_COMMIT_MASK       0x00000002u
+
+/* STATUS */
+#define MEMC_STATUS_PENDING_SHIFT    0u
+#define MEMC_STATUS_PENDING_MASK     0x00000001u
+#define MEMC_STATUS_CONFIGURED_SHIFT 1u
+#define MEMC_STATUS_CONFIGURED_MASK  0x00000002u
+#define MEMC_STATUS_IN_BUSY_SHIFT    2u
+#define MEMC_STATUS_IN_BUSY_MASK     0x00000004u
+#define MEMC_STATUS_OUT_BUSY_SHIFT   3u
+#define MEMC_STATUS_OUT_BUSY_MASK    0x00000008u
+#define MEMC_STATUS_DRAINING_SHIFT   4u
+#define MEMC_STATUS_DRAINING_MASK    0x00000010u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define MEMC_IRQ_IN_DONE_SHIFT      0u
+#define MEMC_IRQ_IN_DONE_MASK       0x00000001u
+#define MEMC_IRQ_OUT_DONE_SHIFT     1u
+#define MEMC_IRQ_OUT_DONE_MASK      0x00000002u
+#define MEMC_IRQ_APPLIED_SHIFT      2u
+#define MEMC_IRQ_APPLIED_MASK       0x00000004u
+#define MEMC_IRQ_REFUSED_SHIFT      3u
+#define MEMC_IRQ_REFUSED_MASK       0x00000008u
+#define MEMC_IRQ_ERROR_SHIFT        4u
+#define MEMC_IRQ_ERROR_MASK         0x00000010u
+#define MEMC_IRQ_ALL_MASK           0x0000001Fu
+
+/* ERR_STATUS */
+#define MEMC_ERR_SHORT_LINE_SHIFT   0u
+#define MEMC_ERR_SHORT_LINE_MASK    0x00000001u
+#define MEMC_ERR_LONG_LINE_SHIFT    1u
+#define MEMC_ERR_LONG_LINE_MASK     0x00000002u
+#define MEMC_ERR_EARLY_SOP_SHIFT    2u
+#define MEMC_ERR_EARLY_SOP_MASK     0x00000004u
+#define MEMC_ERR_STRAY_SHIFT        3u
+#define MEMC_ERR_STRAY_MASK         0x00000008u
+#define MEMC_ERR_AXI_READ_SHIFT     4u
+#define MEMC_ERR_AXI_READ_MASK      0x00000010u
+#define MEMC_ERR_AXI_WRITE_SHIFT    5u
+#define MEMC_ERR_AXI_WRITE_MASK     0x00000020u
+#define MEMC_ERR_DROPPED_SHIFT      6u
+#define MEMC_ERR_DROPPED_MASK       0x00000040u
+#define MEMC_ERR_LINK_SHIFT         7u
+#define MEMC_ERR_LINK_MASK          0x00000080u
+
+/* AXI_ERR_CLIENT */
+#define MEMC_AXI_ERR_CLIENT_READ_SHIFT  0u
+#define MEMC_AXI_ERR_CLIENT_READ_MASK   0x00000FFFu
+#define MEMC_AXI_ERR_CLIENT_WRITE_SHIFT 16u
+#define MEMC_AXI_ERR_CLIENT_WRITE_MASK  0x000F0000u
+
+/* REFUSE_CAUSE, one bit per rule */
+#define MEMC_REFUSE_WIDTH           0x00000001u
+#define MEMC_REFUSE_HEIGHT          0x00000002u
+#define MEMC_REFUSE_RATE            0x00000004u
+#define MEMC_REFUSE_GUARD           0x00000008u
+#define MEMC_REFUSE_RING_COUNT      0x00000010u
+#define MEMC_REFUSE_RING_STRIDE     0x00000020u
+#define MEMC_REFUSE_DROP_STRIPE     0x00000040u
+#define MEMC_REFUSE_FEATURE         0x00000080u
+#define MEMC_REFUSE_LINK            0x00000100u
+#define MEMC_REFUSE_CAUSE_MASK      0x0000FFFFu
+
+/* SIZE */
+#define MEMC_SIZE_WIDTH_SHIFT       0u
+#define MEMC_SIZE_WIDTH_MASK        0x00001FFFu
+#define MEMC_SIZE_HEIGHT_SHIFT      16u
+#define MEMC_SIZE_HEIGHT_MASK       0x1FFF0000u
+
+/* FORMAT */
+#define MEMC_FORMAT_INTERLACED_SHIFT       0u
+#define MEMC_FORMAT_INTERLACED_MASK        0x00000001u
+#define MEMC_FORMAT_DROP_MODE_SHIFT        1u
+#define MEMC_FORMAT_DROP_MODE_MASK         0x00000002u
+#define MEMC_FORMAT_NR_ENABLE_SHIFT        2u
+#define MEMC_FORMAT_NR_ENABLE_MASK         0x00000004u
+#define MEMC_FORMAT_OUT_INTERLACED_SHIFT   4u
+#define MEMC_FORMAT_OUT_INTERLACED_MASK    0x00000010u
+#define MEMC_FORMAT_OUT_FIRST_BOTTOM_SHIFT 5u
+#define MEMC_FORMAT_OUT_FIRST_BOTTOM_MASK  0x00000020u
+#define MEMC_FORMAT_VEC_CONST_SHIFT        8u
+#define MEMC_FORMAT_VEC_CONST_MASK         0x00000100u
+
+/* RATE */
+#define MEMC_RATE_IN_SHIFT          0u
+#define MEMC_RATE_IN_MASK           0x0000FFFFu
+#define MEMC_RATE_OUT_SHIFT         16u
+#define MEMC_RATE_OUT_MASK          0xFFFF0000u
+
+/* GUARD */
+#define MEMC_GUARD_LEFT_SHIFT       0u
+#define MEMC_GUARD_LEFT_MASK        0x000000FFu
+#define MEMC_GUARD_RIGHT_SHIFT      16u
+#define MEMC_GUARD_RIGHT_MASK       0x00FF0000u
+
+/* CONST_VEC, quarter pels, two's complement */
+#define MEMC_CONST_VEC_X_SHIFT      0u
+#define MEMC_CONST_VEC_X_MASK       0x000007FFu
+#define MEMC_CONST_VEC_Y_SHIFT      16u
+#define MEMC_CONST_VEC_Y_MASK       0x03FF0000u
+
+/* LINK */
+#define MEMC_LINK_STRIPE_MODE_SHIFT 0u
+#define MEMC_LINK_STRIPE_MODE_MASK  0x00000001u
+#define MEMC_LINK_CHAIN_FIRST_SHIFT 1u
+#define MEMC_LINK_CHAIN_FIRST_MASK  0x00000002u
+#define MEMC_LINK_LEADER_SHIFT      2u
+#define MEMC_LINK_LEADER_MASK       0x00000004u
+
+/* RINGS */
+#define MEMC_RING_BASE_LO_MASK      0xFFFFF000u  /* address bits 31:12 */
+#define MEMC_RING_BASE_HI_MASK      0x000000FFu  /* address bits 39:32 */
+#define MEMC_RING_STRIDE_MASK       0xFFFFF000u
+#define MEMC_RING_COUNT_MASK        0x0000000Fu
+#define MEMC_RING_COUNT_MAX         8u
+
+/* SEQ_POS */
+#define MEMC_SEQ_POS_PIC_SHIFT      0u
+#define MEMC_SEQ_POS_PIC_MASK       0x0000FFFFu
+#define MEMC_SEQ_POS_ALPHA_SHIFT    16u
+#define MEMC_SEQ_POS_ALPHA_MASK     0x007F0000u
+
+/* FIELD ACCESS */
+#define MEMC_FIELD_GET(reg, name) (((reg) & name##_MASK) >> name##_SHIFT)
+#define MEMC_FIELD_SET(name, value) (((uint32_t)(value) << name##_SHIFT) & name##_MASK)
+
+#endif
