@@ -1,0 +1,296 @@
+// Sequencer: picture contexts, buffer traffic and the output schedule.
+module memc_seq
+  import memc_pkg::*;
+#(
+    parameter memc_cfg_t Cfg = MemcCfg,
+    parameter int unsigned GenWidth = 8,
+    parameter int unsigned MaxOutputs = 4  // up-converter commands not yet done
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // registers
+    input  logic                       ctrl_enable,
+    input  logic                       pend_valid,
+    input  settings_t                  pend_set,
+    input  logic      [  GenWidth-1:0] pend_gen,
+    output logic                       apply_valid,
+    output logic      [  GenWidth-1:0] apply_gen,
+    output logic                       in_done_valid,
+    output logic      [  PicWidth-1:0] in_done_pic,
+    output logic      [  SadWidth-1:0] in_done_sad_prev,
+    output logic      [  SadWidth-1:0] in_done_sad_same,
+    output logic                       drop_valid,
+    output logic                       out_start_valid,
+    output logic      [AlphaWidth-1:0] out_start_alpha,
+    output logic                       in_busy,
+    output logic                       out_busy,
+    output logic                       draining,
+
+    // buffer manager
+    output logic                         fbm_req_valid,
+    input  logic                         fbm_req_ready,
+    output fbm_req_t                     fbm_req,
+    input  logic                         fbm_rsp_valid,
+    input  fbm_rsp_t                     fbm_rsp,
+    input  logic     [NumBufClasses-1:0] fbm_class_idle,
+
+    // capture
+    output logic      capture_en,
+    input  logic      sop_valid,
+    output logic      sop_ready,
+    input  cap_sop_t  sop,
+    output logic      cap_cmd_valid,
+    input  logic      cap_cmd_ready,
+    output cap_cmd_t  cap_cmd,
+    input  logic      cap_done_valid,
+    output logic      cap_done_ready,
+    input  cap_done_t cap_done,
+
+    // up-converter
+    output logic     up_cmd_valid,
+    input  logic     up_cmd_ready,
+    output up_cmd_t  up_cmd,
+    input  logic     up_done_valid,
+    input  up_done_t up_done,
+    input  logic     up_sent_valid
+);
+
+  localparam int unsigned Slots = Cfg.RingMax;
+
+  typedef logic [PicWidth-1:0] pic_t;
+
+  // Settings an output picture takes from its source picture.
+  typedef struct packed {
+    logic [XWidth-1:0]     width;
+    logic [YWidth-1:0]     height;
+    logic [RateWidth-1:0]  rate_in;
+    logic [RateWidth-1:0]  rate_out;
+    logic                  out_interlaced;
+    logic                  out_first_bottom;
+    logic [GuardWidth-1:0] guard_left;
+    logic [GuardWidth-1:0] guard_right;
+    logic                  vec_const;
+    vec_t                  const_vec;         // clamped
+  } out_set_t;
+
+  typedef struct packed {
+    logic valid;
+    pic_t pic;
+    logic [RingIdxWidth-1:0] p_idx;
+    logic [AddrWidth-1:0] p_addr;
+    logic has_pred;
+    logic complete;
+    logic succ_known;  // the next picture has been started or will start a sequence
+    logic succ_nopred;
+    out_set_t set;
+  } ctx_t;
+
+  // CONTEXT TABLE
+  logic ctx_new_valid;
+  ctx_t ctx_new;
+  logic ctx_succ_valid;
+  pic_t ctx_succ_pic;
+  logic ctx_succ_nopred;
+  logic ctx_complete_valid;
+  pic_t ctx_complete_pic;
+  logic ctx_retire_valid;
+  pic_t ctx_retire_pic;
+  pic_t ctx_look_pic;
+  logic ctx_look_hit;
+  ctx_t ctx_look;
+  logic ctx_next_hit;
+  ctx_t ctx_next;
+
+  memc_seq_context #(
+      .Cfg  (Cfg),
+      .ctx_t(ctx_t)
+  ) u_context (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .new_valid     (ctx_new_valid),
+      .new_ctx       (ctx_new),
+      .succ_valid    (ctx_succ_valid),
+      .succ_pic      (ctx_succ_pic),
+      .succ_nopred   (ctx_succ_nopred),
+      .complete_valid(ctx_complete_valid),
+      .complete_pic  (ctx_complete_pic),
+      .retire_valid  (ctx_retire_valid),
+      .retire_pic    (ctx_retire_pic),
+      .look_pic      (ctx_look_pic),
+      .look_hit      (ctx_look_hit),
+      .look_ctx      (ctx_look),
+      .next_hit      (ctx_next_hit),
+      .next_ctx      (ctx_next)
+  );
+
+  // ARBITER
+  logic     release_request;
+  logic     output_request;
+  logic     drain_request;
+  logic     sop_request;
+  logic     release_grant;
+  logic     done_grant;
+  logic     output_grant;
+  logic     drain_grant;
+  logic     sop_grant;
+  logic     capture_active;
+  logic     capture_op_step;
+  logic     capture_op_need;
+  fbm_req_t capture_op_req;
+  logic     capture_op_done;
+  logic     output_active;
+  logic     output_op_step;
+  logic     output_op_need;
+  fbm_req_t output_op_req;
+  logic     output_op_done;
+  logic     freed;
+
+  memc_seq_arbiter u_arbiter (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .release_request(release_request),
+      .done_request   (cap_done_valid),
+      .output_request (output_request),
+      .drain_request  (drain_request),
+      .sop_request    (sop_request),
+      .release_grant  (release_grant),
+      .done_grant     (done_grant),
+      .output_grant   (output_grant),
+      .drain_grant    (drain_grant),
+      .sop_grant      (sop_grant),
+      .capture_active (capture_active),
+      .capture_op_step(capture_op_step),
+      .capture_op_need(capture_op_need),
+      .capture_op_req (capture_op_req),
+      .capture_op_done(capture_op_done),
+      .output_active  (output_active),
+      .output_op_step (output_op_step),
+      .output_op_need (output_op_need),
+      .output_op_req  (output_op_req),
+      .output_op_done (output_op_done),
+      .freed          (freed),
+      .fbm_req_valid  (fbm_req_valid),
+      .fbm_req_ready  (fbm_req_ready),
+      .fbm_req        (fbm_req),
+      .fbm_rsp_valid  (fbm_rsp_valid)
+  );
+
+  // CAPTURE SIDE
+  logic                    ret_valid;
+  logic [RingIdxWidth-1:0] ret_idx;
+  logic                    ret_drop;
+  logic                    output_quiet;
+  logic [       Slots-1:0] held;
+
+  memc_seq_capture #(
+      .GenWidth (GenWidth),
+      .out_set_t(out_set_t),
+      .ctx_t    (ctx_t)
+  ) u_capture (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctrl_enable     (ctrl_enable),
+      .pend_valid      (pend_valid),
+      .pend_set        (pend_set),
+      .pend_gen        (pend_gen),
+      .apply_valid     (apply_valid),
+      .apply_gen       (apply_gen),
+      .in_done_valid   (in_done_valid),
+      .in_done_pic     (in_done_pic),
+      .drop_valid      (drop_valid),
+      .in_busy         (in_busy),
+      .draining        (draining),
+      .new_valid       (ctx_new_valid),
+      .new_ctx         (ctx_new),
+      .succ_valid      (ctx_succ_valid),
+      .succ_pic        (ctx_succ_pic),
+      .succ_nopred     (ctx_succ_nopred),
+      .complete_valid  (ctx_complete_valid),
+      .complete_pic    (ctx_complete_pic),
+      .drain_request   (drain_request),
+      .sop_request     (sop_request),
+      .done_grant      (done_grant),
+      .drain_grant     (drain_grant),
+      .sop_grant       (sop_grant),
+      .active          (capture_active),
+      .op_step         (capture_op_step),
+      .op_need         (capture_op_need),
+      .op_req          (capture_op_req),
+      .op_done         (capture_op_done),
+      .freed           (freed),
+      .ret_valid       (ret_valid),
+      .ret_idx         (ret_idx),
+      .ret_drop        (ret_drop),
+      .output_quiet    (output_quiet),
+      .fbm_rsp         (fbm_rsp),
+      .fbm_class_idle  (fbm_class_idle),
+      .capture_en      (capture_en),
+      .sop_valid       (sop_valid),
+      .sop_ready       (sop_ready),
+      .sop             (sop),
+      .cap_cmd_valid   (cap_cmd_valid),
+      .cap_cmd_ready   (cap_cmd_ready),
+      .cap_cmd         (cap_cmd),
+      .cap_done_valid  (cap_done_valid),
+      .cap_done_ready  (cap_done_ready),
+      .cap_done_dropped(cap_done.dropped)
+  );
+
+  // OUTPUT SIDE
+  memc_seq_output #(
+      .Cfg       (Cfg),
+      .MaxOutputs(MaxOutputs),
+      .out_set_t (out_set_t),
+      .ctx_t     (ctx_t)
+  ) u_output (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .look_pic       (ctx_look_pic),
+      .look_hit       (ctx_look_hit),
+      .look_ctx       (ctx_look),
+      .next_hit       (ctx_next_hit),
+      .next_ctx       (ctx_next),
+      .retire_valid   (ctx_retire_valid),
+      .retire_pic     (ctx_retire_pic),
+      .release_request(release_request),
+      .output_request (output_request),
+      .release_grant  (release_grant),
+      .output_grant   (output_grant),
+      .active         (output_active),
+      .op_step        (output_op_step),
+      .op_need        (output_op_need),
+      .op_req         (output_op_req),
+      .op_done        (output_op_done),
+      .op_ok          (fbm_rsp.ok),
+      .ret_valid      (ret_valid),
+      .ret_idx        (ret_idx),
+      .ret_drop       (ret_drop),
+      .quiet          (output_quiet),
+      .held           (held),
+      .out_start_valid(out_start_valid),
+      .out_start_alpha(out_start_alpha),
+      .out_busy       (out_busy),
+      .up_cmd_valid   (up_cmd_valid),
+      .up_cmd_ready   (up_cmd_ready),
+      .up_cmd         (up_cmd),
+      .up_done_valid  (up_done_valid),
+      .up_sent_valid  (up_sent_valid)
+  );
+
+  // STATISTICS
+  assign in_done_sad_prev = cap_done.stats.sad_prev;
+  assign in_done_sad_same = cap_done.stats.sad_same;
+
+  // The up-converter's status adds nothing here, and the capture's own errors
+  // reach the registers directly.
+  logic unused_inputs;
+  assign unused_inputs = ^{up_done, cap_done.pic, cap_done.err, cap_done.stats.pic,
+                           cap_done.stats.prev_valid, cap_done.stats.same_valid,
+                           cap_done.stats.hist};
+
+  // CHECKS
+  capture_buffer_unheld_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_new_valid |-> !held[ctx_new.p_idx]);
+
+endmodule

@@ -1,0 +1,112 @@
+// Task arbiter of the sequencer and its one buffer manager request at a time.
+module memc_seq_arbiter
+  import memc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // tasks, highest priority first
+    input  logic release_request,
+    input  logic done_request,
+    input  logic output_request,
+    input  logic drain_request,
+    input  logic sop_request,
+    output logic release_grant,
+    output logic done_grant,
+    output logic output_grant,
+    output logic drain_grant,
+    output logic sop_grant,
+
+    // capture side steps
+    input  logic     capture_active,
+    input  logic     capture_op_step,
+    input  logic     capture_op_need,
+    input  fbm_req_t capture_op_req,
+    output logic     capture_op_done,
+
+    // output side steps
+    input  logic     output_active,
+    input  logic     output_op_step,
+    input  logic     output_op_need,
+    input  fbm_req_t output_op_req,
+    output logic     output_op_done,
+
+    output logic freed,  // a release or retire was answered
+
+    // buffer manager
+    output logic     fbm_req_valid,
+    input  logic     fbm_req_ready,
+    output fbm_req_t fbm_req,
+    input  logic     fbm_rsp_valid
+);
+
+  // TASK SELECTION
+  logic idle;
+
+  assign idle = !capture_active && !output_active;
+  assign release_grant = idle && release_request;
+  assign done_grant = idle && !release_request && done_request;
+  assign output_grant = idle && !release_request && !done_request && output_request;
+  assign drain_grant   = idle && !release_request && !done_request && !output_request
+                         && drain_request;
+  assign sop_grant     = idle && !release_request && !done_request && !output_request
+                         && !drain_request && sop_request;
+
+  // BUFFER REQUEST
+  logic op_wait_q;
+  logic op_step;
+  logic op_need;
+  logic op_done;
+
+  assign op_step         = capture_op_step || output_op_step;
+  assign op_need         = capture_op_step ? capture_op_need : output_op_need;
+  assign fbm_req         = capture_op_step ? capture_op_req : output_op_req;
+  assign fbm_req_valid   = op_step && op_need && !op_wait_q;
+  assign op_done         = op_wait_q && fbm_rsp_valid;
+  assign capture_op_done = op_done && capture_op_step;
+  assign output_op_done  = op_done && output_op_step;
+  assign freed           = op_done && (fbm_req.op == FbmRelease || fbm_req.op == FbmRetire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_wait_q <= 1'b0;
+    end else begin
+      if (fbm_req_valid && fbm_req_ready) op_wait_q <= 1'b1;
+      if (op_done) op_wait_q <= 1'b0;
+    end
+  end
+
+  // CHECKS
+  fbm_req_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fbm_req_valid && !fbm_req_ready |=> fbm_req_valid && $stable(
+      fbm_req
+  ));
+
+  fbm_one_at_a_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n) op_wait_q |-> !fbm_req_valid);
+
+  fbm_rsp_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fbm_rsp_valid |-> op_wait_q);
+
+  fbm_req_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) op_wait_q |-> op_step && $stable(fbm_req));
+
+  one_task_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(capture_active && output_active));
+
+  capture_starts_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_grant || drain_grant || sop_grant |=> capture_active);
+
+  output_starts_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_grant || output_grant |=> output_active);
+
+  capture_step_in_task_a :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_op_step |-> capture_active);
+
+  output_step_in_task_a :
+  assert property (@(posedge clk) disable iff (!rst_n) output_op_step |-> output_active);
+
+endmodule

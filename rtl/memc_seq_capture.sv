@@ -1,0 +1,688 @@
+// Capture side of the sequencer, from buffer acquisition to capture done and drain.
+module memc_seq_capture
+  import memc_pkg::*;
+#(
+    parameter int unsigned GenWidth = 8,
+    parameter type out_set_t = logic,
+    parameter type ctx_t = logic
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // registers
+    input  logic                     ctrl_enable,
+    input  logic                     pend_valid,
+    input  settings_t                pend_set,
+    input  logic      [GenWidth-1:0] pend_gen,
+    output logic                     apply_valid,
+    output logic      [GenWidth-1:0] apply_gen,
+    output logic                     in_done_valid,
+    output logic      [PicWidth-1:0] in_done_pic,
+    output logic                     drop_valid,
+    output logic                     in_busy,
+    output logic                     draining,
+
+    // context table
+    output logic                new_valid,
+    output ctx_t                new_ctx,
+    output logic                succ_valid,
+    output logic [PicWidth-1:0] succ_pic,
+    output logic                succ_nopred,
+    output logic                complete_valid,
+    output logic [PicWidth-1:0] complete_pic,
+
+    // arbiter
+    output logic     drain_request,
+    output logic     sop_request,
+    input  logic     done_grant,
+    input  logic     drain_grant,
+    input  logic     sop_grant,
+    output logic     active,
+    output logic     op_step,
+    output logic     op_need,
+    output fbm_req_t op_req,
+    input  logic     op_done,
+    input  logic     freed,
+
+    // output side
+    input  logic                    ret_valid,
+    input  logic [RingIdxWidth-1:0] ret_idx,
+    output logic                    ret_drop,
+    input  logic                    output_quiet,
+
+    // buffer manager
+    input fbm_rsp_t                     fbm_rsp,
+    input logic     [NumBufClasses-1:0] fbm_class_idle,
+
+    // capture
+    output logic     capture_en,
+    input  logic     sop_valid,
+    output logic     sop_ready,
+    input  cap_sop_t sop,
+    output logic     cap_cmd_valid,
+    input  logic     cap_cmd_ready,
+    output cap_cmd_t cap_cmd,
+    input  logic     cap_done_valid,
+    output logic     cap_done_ready,
+    input  logic     cap_done_dropped
+);
+
+  localparam int unsigned ClassWidth = $clog2(NumBufClasses);
+  localparam int unsigned ClassSlots = 1 << ClassWidth;
+
+  typedef logic [RingIdxWidth-1:0] idx_t;
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [PicWidth-1:0] pic_t;
+
+  typedef struct packed {
+    logic valid;
+    logic drop;
+    pic_t pic;
+    idx_t p_idx;
+    idx_t d_idx;
+    logic prev_held;
+    logic prev_defer;    // D(n-1) still being written when n started
+    idx_t prev_idx;
+    logic same_held;
+    logic same_valid;
+    idx_t same_idx;
+    logic retire_own_d;
+  } cap_slot_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  complete;
+    pic_t  pic;
+    idx_t  idx;
+    addr_t addr;
+  } dec_entry_t;
+
+  typedef enum logic [4:0] {
+    CapIdle,
+    CapDoneP,
+    CapDoneD,
+    CapDoneRelPrev,
+    CapDoneRelSame,
+    CapDoneRetSame,
+    CapDoneRetOwn,
+    CapDoneDefer,
+    CapDoneEnd,
+    CapDrainRetP,
+    CapDrainRetD2,
+    CapDrainRetD1,
+    CapDrainIdle,
+    CapDrainLoad,
+    CapDrainEnd,
+    CapSopEval,
+    CapSopRetD2,
+    CapSopRetD1,
+    CapSopAcqP,
+    CapSopAcqD,
+    CapSopAbort,
+    CapSopDrop,
+    CapSopSame,
+    CapSopPrev,
+    CapSopEnd
+  } cap_state_e;
+
+  // Functions and records below read only part of their structs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic new_sequence(input settings_t next, input settings_t current);
+    return next.width != current.width || next.height != current.height
+        || next.interlaced != current.interlaced || next.nr_enable != current.nr_enable
+        || next.rings != current.rings;
+  endfunction
+
+  function automatic out_set_t out_settings(input settings_t set);
+    out_set_t result;
+    result.width = set.width;
+    result.height = set.height;
+    result.rate_in = set.rate_in;
+    result.rate_out = set.rate_out;
+    result.out_interlaced = set.out_interlaced;
+    result.out_first_bottom = set.out_first_bottom;
+    result.guard_left = set.guard_left;
+    result.guard_right = set.guard_right;
+    result.vec_const = set.vec_const;
+    result.const_vec.x      = (set.const_vec.x > VecXWidth'(VecXMax)) ? VecXWidth'(VecXMax)
+                            : (set.const_vec.x < -VecXWidth'(VecXMax)) ? -VecXWidth'(VecXMax)
+                            : set.const_vec.x;
+    result.const_vec.y      = (set.const_vec.y > VecYWidth'(VecYMax)) ? VecYWidth'(VecYMax)
+                            : (set.const_vec.y < -VecYWidth'(VecYMax)) ? -VecYWidth'(VecYMax)
+                            : set.const_vec.y;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // STATE
+  cap_state_e                  state_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cap_slot_t                   slot0_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cap_slot_t                   slot1_q;
+  cap_slot_t                   slot_build_q;  // built once the statistics holds are known
+  dec_entry_t                  dec1_q;  // D of the last captured picture
+  dec_entry_t                  dec2_q;  // D of the one before it
+  settings_t                   cur_set_q;
+  settings_t                   use_set_q;
+  logic                        use_apply_q;
+  logic       [  GenWidth-1:0] use_gen_q;
+  logic                        applied_any_q;
+  logic                        chain_live_q;
+  logic                        has_pred_q;
+  logic                        draining_q;
+  logic                        retry_armed_q;
+  logic       [  GenWidth-1:0] seen_gen_q;
+  pic_t                        next_pic_q;
+  logic                        got_p_q;
+  idx_t                        p_idx_q;
+  addr_t                       p_addr_q;
+  idx_t                        d_idx_q;
+  addr_t                       d_addr_q;
+  logic                        same_held_q;
+  logic       [ClassWidth-1:0] ring_cls_q;
+  logic                        cap_cmd_valid_q;
+  cap_cmd_t                    cap_cmd_q;
+
+  // RING LOAD
+  // The ring table is padded to a power of two so that every value of
+  // ring_cls_q reads a defined entry. Only classes 0 to 4 are loaded.
+  ring_cfg_t  [ClassSlots-1:0] load_rings;
+
+  always_comb begin
+    load_rings                    = '0;
+    load_rings[NumBufClasses-1:0] = use_set_q.rings;
+  end
+
+  // BUFFER REQUESTS
+  logic op_exit;
+
+  always_comb begin
+    op_step    = 1'b1;
+    op_need    = 1'b0;
+    op_req     = '0;
+    op_req.cls = BufProc;
+    unique case (state_q)
+      CapDoneP: begin
+        op_need    = 1'b1;
+        op_req.op  = FbmComplete;
+        op_req.idx = slot0_q.p_idx;
+        op_req.pic = slot0_q.pic;
+      end
+      CapDoneD: begin
+        op_need    = 1'b1;
+        op_req.op  = FbmComplete;
+        op_req.cls = BufDec;
+        op_req.idx = slot0_q.d_idx;
+        op_req.pic = slot0_q.pic;
+      end
+      CapDoneRelPrev: begin
+        op_need       = slot0_q.prev_held;
+        op_req.op     = FbmRelease;
+        op_req.cls    = BufDec;
+        op_req.idx    = slot0_q.prev_idx;
+        op_req.reader = ReaderStatsPrev;
+      end
+      CapDoneRelSame: begin
+        op_need       = slot0_q.same_held;
+        op_req.op     = FbmRelease;
+        op_req.cls    = BufDec;
+        op_req.idx    = slot0_q.same_idx;
+        op_req.reader = ReaderStatsSame;
+      end
+      CapDoneRetSame: begin
+        op_need    = slot0_q.same_valid;
+        op_req.op  = FbmRetire;
+        op_req.cls = BufDec;
+        op_req.idx = slot0_q.same_idx;
+      end
+      CapDoneRetOwn: begin
+        op_need    = slot0_q.retire_own_d;
+        op_req.op  = FbmRetire;
+        op_req.cls = BufDec;
+        op_req.idx = slot0_q.d_idx;
+      end
+      CapDoneDefer: begin
+        op_need       = slot1_q.valid && slot1_q.prev_defer;
+        op_req.op     = FbmAcquireRead;
+        op_req.cls    = BufDec;
+        op_req.idx    = slot0_q.d_idx;
+        op_req.reader = ReaderStatsPrev;
+      end
+      CapDrainRetP: begin
+        op_need    = ret_valid;
+        op_req.op  = FbmRetire;
+        op_req.idx = ret_idx;
+      end
+      CapDrainRetD2: begin
+        op_need    = dec2_q.valid;
+        op_req.op  = FbmRetire;
+        op_req.cls = BufDec;
+        op_req.idx = dec2_q.idx;
+      end
+      CapDrainRetD1: begin
+        op_need    = dec1_q.valid;
+        op_req.op  = FbmRetire;
+        op_req.cls = BufDec;
+        op_req.idx = dec1_q.idx;
+      end
+      CapDrainLoad: begin
+        op_need     = 1'b1;
+        op_req.op   = FbmLoadRing;
+        op_req.cls  = buf_class_e'(ring_cls_q);
+        op_req.ring = load_rings[ring_cls_q];
+      end
+      CapSopRetD2: begin
+        op_need    = !has_pred_q && dec2_q.valid;
+        op_req.op  = FbmRetire;
+        op_req.cls = BufDec;
+        op_req.idx = dec2_q.idx;
+      end
+      CapSopRetD1: begin
+        op_need    = !has_pred_q && dec1_q.valid && dec1_q.complete;
+        op_req.op  = FbmRetire;
+        op_req.cls = BufDec;
+        op_req.idx = dec1_q.idx;
+      end
+      CapSopAcqP: begin
+        op_need   = 1'b1;
+        op_req.op = FbmAcquireWrite;
+      end
+      CapSopAcqD: begin
+        op_need    = got_p_q;
+        op_req.op  = FbmAcquireWrite;
+        op_req.cls = BufDec;
+      end
+      CapSopAbort: begin
+        op_need    = got_p_q;
+        op_req.op  = FbmAbort;
+        op_req.idx = p_idx_q;
+      end
+      CapSopSame: begin
+        op_need       = has_pred_q && dec2_q.valid;
+        op_req.op     = FbmAcquireRead;
+        op_req.cls    = BufDec;
+        op_req.idx    = dec2_q.idx;
+        op_req.reader = ReaderStatsSame;
+      end
+      CapSopPrev: begin
+        op_need       = has_pred_q && dec1_q.complete;
+        op_req.op     = FbmAcquireRead;
+        op_req.cls    = BufDec;
+        op_req.idx    = dec1_q.idx;
+        op_req.reader = ReaderStatsPrev;
+      end
+      default: op_step = 1'b0;
+    endcase
+  end
+
+  assign op_exit = op_step && (!op_need || op_done);
+
+  // TASKS
+  // A drain waits for the output side to go quiet as well.
+  assign drain_request = draining_q && !slot0_q.valid && output_quiet && !cap_cmd_valid_q;
+  assign sop_request   = sop_valid && !draining_q && !cap_cmd_valid_q && !slot1_q.valid
+                         && retry_armed_q;
+  assign active = state_q != CapIdle;
+
+  // NEW CONTEXT
+  logic       start_sequence;
+  settings_t  sop_set;
+  cap_cmd_t   new_cmd;
+  cap_slot_t  new_slot;
+  dec_entry_t new_dec;
+
+  assign start_sequence = pend_valid && (!applied_any_q || new_sequence(pend_set, cur_set_q));
+  assign sop_set = pend_valid ? pend_set : cur_set_q;
+
+  always_comb begin
+    new_ctx             = '0;
+    new_ctx.valid       = 1'b1;
+    new_ctx.pic         = next_pic_q;
+    new_ctx.p_idx       = p_idx_q;
+    new_ctx.p_addr      = p_addr_q;
+    new_ctx.has_pred    = has_pred_q;
+    new_ctx.set         = out_settings(use_set_q);
+
+    new_cmd             = '0;
+    new_cmd.pic         = next_pic_q;
+    new_cmd.drop        = state_q == CapSopDrop;
+    new_cmd.interlaced  = use_set_q.interlaced;
+    new_cmd.bottom      = sop.bottom;
+    new_cmd.width       = use_set_q.width;
+    new_cmd.height      = use_set_q.height;
+    new_cmd.pic_base    = p_addr_q;
+    new_cmd.write_proc  = 1'b1;
+    new_cmd.dec_base    = d_addr_q;
+    new_cmd.prev_valid  = has_pred_q;
+    new_cmd.prev_base   = dec1_q.addr;
+    new_cmd.same_valid  = has_pred_q && dec2_q.valid;
+    new_cmd.same_base   = dec2_q.addr;
+    new_cmd.stripe_mode = use_set_q.stripe_mode;
+    new_cmd.chain_first = use_set_q.chain_first;
+    if (new_cmd.drop) begin
+      new_cmd.pic_base   = '0;
+      new_cmd.dec_base   = '0;
+      new_cmd.prev_valid = 1'b0;
+      new_cmd.same_valid = 1'b0;
+    end
+
+    new_slot              = '0;
+    new_slot.valid        = 1'b1;
+    new_slot.drop         = state_q == CapSopDrop;
+    new_slot.pic          = next_pic_q;
+    new_slot.p_idx        = p_idx_q;
+    new_slot.d_idx        = d_idx_q;
+    new_slot.prev_held    = 1'b0;
+    new_slot.prev_defer   = has_pred_q && !dec1_q.complete;
+    new_slot.prev_idx     = dec1_q.idx;
+    new_slot.same_held    = same_held_q;
+    new_slot.same_valid   = has_pred_q && dec2_q.valid;
+    new_slot.same_idx     = dec2_q.idx;
+    new_slot.retire_own_d = 1'b0;
+    if (new_slot.drop) begin
+      new_slot.prev_defer = 1'b0;
+      new_slot.same_held  = 1'b0;
+      new_slot.same_valid = 1'b0;
+    end
+
+    new_dec       = '0;
+    new_dec.valid = 1'b1;
+    new_dec.pic   = next_pic_q;
+    new_dec.idx   = d_idx_q;
+    new_dec.addr  = d_addr_q;
+  end
+
+  // CONTEXT TABLE WRITES
+  assign new_valid      = state_q == CapSopEnd;
+  assign succ_valid     = (state_q == CapSopEval && start_sequence) || state_q == CapSopEnd;
+  assign succ_pic       = next_pic_q - 1'b1;
+  assign succ_nopred    = state_q != CapSopEnd || !has_pred_q;
+  assign complete_valid = state_q == CapDoneEnd && !slot0_q.drop;
+  assign complete_pic   = slot0_q.pic;
+
+  // CONTROLLER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= CapIdle;
+      slot0_q         <= '0;
+      slot1_q         <= '0;
+      slot_build_q    <= '0;
+      dec1_q          <= '0;
+      dec2_q          <= '0;
+      cur_set_q       <= '0;
+      use_set_q       <= '0;
+      use_apply_q     <= 1'b0;
+      use_gen_q       <= '0;
+      applied_any_q   <= 1'b0;
+      chain_live_q    <= 1'b0;
+      has_pred_q      <= 1'b0;
+      draining_q      <= 1'b0;
+      retry_armed_q   <= 1'b1;
+      seen_gen_q      <= '0;
+      next_pic_q      <= '0;
+      got_p_q         <= 1'b0;
+      p_idx_q         <= '0;
+      p_addr_q        <= '0;
+      d_idx_q         <= '0;
+      d_addr_q        <= '0;
+      same_held_q     <= 1'b0;
+      ring_cls_q      <= '0;
+      cap_cmd_valid_q <= 1'b0;
+      cap_cmd_q       <= '0;
+    end else begin
+      // a buffer may have become free
+      if (freed) retry_armed_q <= 1'b1;
+      seen_gen_q <= pend_gen;
+      if (pend_gen != seen_gen_q) retry_armed_q <= 1'b1;
+
+      if (cap_cmd_valid_q && cap_cmd_ready) cap_cmd_valid_q <= 1'b0;
+      if (!ctrl_enable) chain_live_q <= 1'b0;
+
+      unique case (state_q)
+        CapIdle: begin
+          if (done_grant) state_q <= slot0_q.drop ? CapDoneEnd : CapDoneP;
+          else if (drain_grant) state_q <= CapDrainRetP;
+          else if (sop_grant) state_q <= CapSopEval;
+        end
+
+        // CAPTURE DONE
+        CapDoneP: if (op_exit) state_q <= CapDoneD;
+        CapDoneD: if (op_exit) state_q <= CapDoneRelPrev;
+        CapDoneRelPrev: if (op_exit) state_q <= CapDoneRelSame;
+        CapDoneRelSame: if (op_exit) state_q <= CapDoneRetSame;
+        CapDoneRetSame: if (op_exit) state_q <= CapDoneRetOwn;
+        CapDoneRetOwn: if (op_exit) state_q <= CapDoneDefer;
+        CapDoneDefer: begin
+          if (op_exit) begin
+            if (op_need) begin
+              slot1_q.prev_held  <= fbm_rsp.ok;
+              slot1_q.prev_defer <= 1'b0;
+            end
+            state_q <= CapDoneEnd;
+          end
+        end
+        CapDoneEnd: begin
+          if (!slot0_q.drop) begin
+            if (dec1_q.valid && dec1_q.pic == slot0_q.pic) dec1_q.complete <= 1'b1;
+            if (dec2_q.valid && dec2_q.pic == slot0_q.pic) dec2_q.complete <= 1'b1;
+          end
+          slot0_q       <= slot1_q;
+          slot1_q.valid <= 1'b0;
+          state_q       <= CapIdle;
+        end
+
+        // DRAIN
+        CapDrainRetP: if (op_exit) state_q <= CapDrainRetD2;
+        CapDrainRetD2: begin
+          if (op_exit) begin
+            dec2_q.valid <= 1'b0;
+            state_q      <= CapDrainRetD1;
+          end
+        end
+        CapDrainRetD1: begin
+          if (op_exit) begin
+            dec1_q.valid <= 1'b0;
+            chain_live_q <= 1'b0;
+            state_q      <= CapDrainIdle;
+          end
+        end
+        CapDrainIdle: begin
+          if (fbm_class_idle == '1) begin
+            use_set_q  <= pend_set;
+            use_gen_q  <= pend_gen;
+            ring_cls_q <= '0;
+            state_q    <= CapDrainLoad;
+          end
+        end
+        CapDrainLoad: begin
+          if (op_exit) begin
+            ring_cls_q <= ring_cls_q + 1'b1;
+            if (32'(ring_cls_q) == NumBufClasses - 1) state_q <= CapDrainEnd;
+          end
+        end
+        CapDrainEnd: begin
+          cur_set_q     <= use_set_q;
+          applied_any_q <= 1'b1;
+          draining_q    <= 1'b0;
+          state_q       <= CapIdle;
+        end
+
+        // START OF PICTURE
+        CapSopEval: begin
+          if (start_sequence) begin
+            draining_q <= 1'b1;
+            state_q    <= CapIdle;
+          end else begin
+            use_set_q   <= sop_set;
+            use_apply_q <= pend_valid;
+            use_gen_q   <= pend_gen;
+            has_pred_q  <= chain_live_q;
+            got_p_q     <= 1'b0;
+            same_held_q <= 1'b0;
+            state_q     <= CapSopRetD2;
+          end
+        end
+        CapSopRetD2: begin
+          if (op_exit) begin
+            if (!has_pred_q) dec2_q.valid <= 1'b0;
+            state_q <= CapSopRetD1;
+          end
+        end
+        CapSopRetD1: begin
+          if (op_exit) begin
+            if (!has_pred_q && dec1_q.valid && !dec1_q.complete) slot0_q.retire_own_d <= 1'b1;
+            if (!has_pred_q) dec1_q.valid <= 1'b0;
+            state_q <= CapSopAcqP;
+          end
+        end
+        CapSopAcqP: begin
+          if (op_exit) begin
+            got_p_q  <= fbm_rsp.ok;
+            p_idx_q  <= fbm_rsp.idx;
+            p_addr_q <= fbm_rsp.addr;
+            state_q  <= fbm_rsp.ok ? CapSopAcqD : CapSopAbort;
+          end
+        end
+        CapSopAcqD: begin
+          if (op_exit) begin
+            d_idx_q  <= fbm_rsp.idx;
+            d_addr_q <= fbm_rsp.addr;
+            state_q  <= fbm_rsp.ok ? CapSopSame : CapSopAbort;
+          end
+        end
+        CapSopAbort: begin
+          if (op_exit) begin
+            if (use_set_q.drop_mode) begin
+              state_q <= CapSopDrop;
+            end else begin
+              retry_armed_q <= 1'b0;
+              state_q       <= CapIdle;
+            end
+          end
+        end
+        CapSopDrop: begin
+          cap_cmd_valid_q <= 1'b1;
+          cap_cmd_q       <= new_cmd;
+          if (slot0_q.valid) slot1_q <= new_slot;
+          else slot0_q <= new_slot;
+          chain_live_q <= 1'b0;
+          if (use_apply_q) begin
+            cur_set_q     <= use_set_q;
+            applied_any_q <= 1'b1;
+          end
+          state_q <= CapIdle;
+        end
+        CapSopSame: begin
+          if (op_exit) begin
+            same_held_q <= op_need && fbm_rsp.ok;
+            state_q     <= CapSopPrev;
+          end
+        end
+        CapSopPrev: begin
+          if (op_exit) begin
+            slot_build_q           <= new_slot;
+            slot_build_q.prev_held <= op_need && fbm_rsp.ok;
+            state_q                <= CapSopEnd;
+          end
+        end
+        CapSopEnd: begin
+          cap_cmd_valid_q <= 1'b1;
+          cap_cmd_q       <= new_cmd;
+          if (slot0_q.valid) slot1_q <= slot_build_q;
+          else slot0_q <= slot_build_q;
+          dec2_q       <= has_pred_q ? dec1_q : '0;
+          dec1_q       <= new_dec;
+          chain_live_q <= ctrl_enable;
+          next_pic_q   <= next_pic_q + 1'b1;
+          if (use_apply_q) begin
+            cur_set_q     <= use_set_q;
+            applied_any_q <= 1'b1;
+          end
+          state_q <= CapIdle;
+        end
+        default: state_q <= CapIdle;
+      endcase
+    end
+  end
+
+  // PORTS
+  assign ret_drop = state_q == CapDrainRetP && op_exit;
+  assign capture_en = ctrl_enable && (applied_any_q || pend_valid);
+  assign sop_ready = state_q == CapSopEnd || state_q == CapSopDrop;
+  assign cap_cmd_valid = cap_cmd_valid_q;
+  assign cap_cmd = cap_cmd_q;
+  assign cap_done_ready = state_q == CapDoneEnd;
+  assign apply_valid      = (state_q == CapDrainEnd)
+                            || ((state_q == CapSopEnd || state_q == CapSopDrop) && use_apply_q);
+  assign apply_gen = use_gen_q;
+  assign in_done_valid = state_q == CapDoneEnd && !slot0_q.drop;
+  assign in_done_pic = slot0_q.pic;
+  assign drop_valid = state_q == CapSopDrop;
+  assign in_busy = (slot0_q.valid && !slot0_q.drop) || (slot1_q.valid && !slot1_q.drop);
+  assign draining = draining_q;
+
+  // The returned picture number adds nothing here.
+  logic unused_rsp;
+  assign unused_rsp = ^fbm_rsp.pic;
+
+  // CHECKS
+  // Only buffer grants for a new picture may be refused.
+  fbm_ok_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_done && state_q != CapSopAcqP && state_q != CapSopAcqD |-> fbm_rsp.ok);
+
+  cap_cmd_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_cmd_valid && !cap_cmd_ready |=> cap_cmd_valid && $stable(
+      cap_cmd
+  ));
+
+  sop_ready_with_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) sop_ready |-> sop_valid && !draining_q);
+
+  done_ready_with_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_done_ready |-> cap_done_valid && slot0_q.valid);
+
+  done_has_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_done_valid |-> slot0_q.valid);
+
+  predecessor_has_dec_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapSopRetD2 && has_pred_q |-> dec1_q.valid);
+
+  dec_cleanup_complete_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapSopRetD2 && !has_pred_q && dec2_q.valid |-> dec2_q.complete);
+
+  own_retire_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapSopRetD1 && !has_pred_q && dec1_q.valid && !dec1_q.complete
+      |-> slot0_q.valid && !slot0_q.drop && slot0_q.pic == dec1_q.pic && !slot1_q.valid);
+
+  deferred_hold_target_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapDoneDefer && op_need |-> slot1_q.prev_idx == slot0_q.d_idx);
+
+  same_complete_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapSopSame && op_need |-> dec2_q.complete);
+
+  settings_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapSopEval |-> applied_any_q || pend_valid);
+
+  ring_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cap_done_valid |-> !slot0_q.drop || cap_done_dropped);
+
+  ring_class_loaded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapDrainLoad |-> 32'(ring_cls_q) < NumBufClasses);
+
+  grant_when_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_grant || drain_grant || sop_grant |-> state_q == CapIdle);
+
+endmodule

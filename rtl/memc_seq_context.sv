@@ -1,0 +1,104 @@
+// Picture context table of the sequencer, one entry per ring slot.
+module memc_seq_context
+  import memc_pkg::*;
+#(
+    parameter memc_cfg_t Cfg = MemcCfg,
+    parameter type ctx_t = logic
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // capture side
+    input logic                new_valid,       // context of a started picture
+    input ctx_t                new_ctx,
+    input logic                succ_valid,      // successor of succ_pic is known
+    input logic [PicWidth-1:0] succ_pic,
+    input logic                succ_nopred,
+    input logic                complete_valid,  // capture of complete_pic done
+    input logic [PicWidth-1:0] complete_pic,
+
+    // output side
+    input  logic                retire_valid,
+    input  logic [PicWidth-1:0] retire_pic,
+    input  logic [PicWidth-1:0] look_pic,
+    output logic                look_hit,
+    output ctx_t                look_ctx,
+    output logic                next_hit,      // look_pic + 1
+    output ctx_t                next_ctx
+);
+
+  localparam int unsigned Slots = Cfg.RingMax;
+  localparam int unsigned SlotWidth = $clog2(Slots);
+
+  typedef logic [PicWidth-1:0] pic_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SlotWidth-1:0] slot_of(input pic_t pic);
+    return pic[SlotWidth-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ctx_t ctx_q[Slots];
+
+  // LOOKUP
+  pic_t next_pic;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t succ_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic succ_hit;
+
+  assign next_pic = look_pic + 1'b1;
+  assign look_ctx = ctx_q[slot_of(look_pic)];
+  assign next_ctx = ctx_q[slot_of(next_pic)];
+  assign look_hit = look_ctx.valid && look_ctx.pic == look_pic;
+  assign next_hit = next_ctx.valid && next_ctx.pic == next_pic;
+  assign succ_ctx = ctx_q[slot_of(succ_pic)];
+  assign succ_hit = succ_ctx.valid && succ_ctx.pic == succ_pic;
+
+  // UPDATE
+  // A new context and its predecessor's successor flags are written in the
+  // same cycle, the flags last.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < Slots; s++) ctx_q[s] <= '0;
+    end else begin
+      if (complete_valid) ctx_q[slot_of(complete_pic)].complete <= 1'b1;
+      if (retire_valid) ctx_q[slot_of(retire_pic)].valid <= 1'b0;
+      if (new_valid) ctx_q[slot_of(new_ctx.pic)] <= new_ctx;
+      if (succ_valid && succ_hit) begin
+        ctx_q[slot_of(succ_pic)].succ_known  <= 1'b1;
+        ctx_q[slot_of(succ_pic)].succ_nopred <= succ_nopred;
+      end
+    end
+  end
+
+  // CHECKS
+  context_slot_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) new_valid |-> !ctx_q[slot_of(
+      new_ctx.pic
+  )].valid);
+
+  one_entry_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {new_valid, complete_valid, retire_valid}
+  ));
+
+  complete_live_a :
+  assert property (@(posedge clk) disable iff (!rst_n) complete_valid |-> ctx_q[slot_of(
+      complete_pic
+  )].valid && ctx_q[slot_of(
+      complete_pic
+  )].pic == complete_pic);
+
+  retire_live_a :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> ctx_q[slot_of(
+      retire_pic
+  )].valid && ctx_q[slot_of(
+      retire_pic
+  )].pic == retire_pic);
+
+  if (Slots != (1 << SlotWidth)) begin : g_slots_power_of_two
+    $error("RingMax must be a power of two");
+  end
+
+endmodule

@@ -1,0 +1,378 @@
+// Output scheduler of the sequencer, with its time base, buffer holds and up-converter commands.
+module memc_seq_output
+  import memc_pkg::*;
+#(
+    parameter memc_cfg_t Cfg = MemcCfg,
+    parameter int unsigned MaxOutputs = 4,  // up-converter commands not yet done
+    parameter type out_set_t = logic,
+    parameter type ctx_t = logic
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // context table
+    output logic [PicWidth-1:0] look_pic,
+    input  logic                look_hit,
+    // Only part of each context is read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_t                look_ctx,
+    input  logic                next_hit,
+    input  ctx_t                next_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                retire_valid,
+    output logic [PicWidth-1:0] retire_pic,
+
+    // arbiter
+    output logic     release_request,
+    output logic     output_request,
+    input  logic     release_grant,
+    input  logic     output_grant,
+    output logic     active,
+    output logic     op_step,
+    output logic     op_need,
+    output fbm_req_t op_req,
+    input  logic     op_done,
+    input  logic     op_ok,
+
+    // capture side
+    output logic                    ret_valid,  // P(a) of the last output, not yet retired
+    output logic [RingIdxWidth-1:0] ret_idx,
+    input  logic                    ret_drop,   // retired by the drain
+    output logic                    quiet,      // nothing planned, held or in flight
+    output logic [ Cfg.RingMax-1:0] held,       // P buffers read by the up-converter
+
+    // registers
+    output logic                  out_start_valid,
+    output logic [AlphaWidth-1:0] out_start_alpha,
+    output logic                  out_busy,
+
+    // up-converter
+    output logic    up_cmd_valid,
+    input  logic    up_cmd_ready,
+    output up_cmd_t up_cmd,
+    input  logic    up_done_valid,
+    input  logic    up_sent_valid
+);
+
+  localparam int unsigned Slots = Cfg.RingMax;
+  localparam int unsigned RefWidth = $clog2(MaxOutputs + 1);
+  localparam int unsigned HoldPtrWidth = $clog2(MaxOutputs);
+  localparam int unsigned UnsentWidth = RefWidth + 1;
+
+  typedef logic [RingIdxWidth-1:0] idx_t;
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [PicWidth-1:0] pic_t;
+  typedef logic [RefWidth-1:0] ref_t;
+
+  typedef struct packed {
+    idx_t prev_idx;
+    logic has_next;
+    idx_t next_idx;
+  } hold_t;
+
+  typedef struct packed {
+    pic_t                  a;
+    idx_t                  a_idx;
+    idx_t                  prev_idx;
+    addr_t                 prev_addr;
+    idx_t                  next_idx;
+    addr_t                 next_addr;
+    logic [AlphaWidth-1:0] alpha;
+    out_set_t              set;
+  } out_cand_t;
+
+  typedef enum logic [2:0] {
+    OutIdle,
+    OutRelPrev,
+    OutRelNext,
+    OutPrev,
+    OutNext,
+    OutRetire,
+    OutEnd
+  } out_state_e;
+
+  // STATE
+  out_state_e                    state_q;
+  logic                          ret_valid_q;
+  pic_t                          ret_pic_q;
+  idx_t                          ret_idx_q;
+  ref_t                          ref_prev_q     [     Slots];
+  ref_t                          ref_next_q     [     Slots];
+  hold_t                         hold_q         [MaxOutputs];
+  logic       [HoldPtrWidth-1:0] hold_head_q;
+  logic       [HoldPtrWidth-1:0] hold_tail_q;
+  logic       [    RefWidth-1:0] hold_count_q;
+  logic       [    RefWidth-1:0] rel_pending_q;
+  logic       [ UnsentWidth-1:0] unsent_q;
+  pic_t                          out_k_q;
+  logic                          cand_valid_q;
+  out_cand_t                     cand_q;
+  logic                          up_cmd_valid_q;
+  up_cmd_t                       up_cmd_q;
+
+  hold_t                         hold_head;
+  assign hold_head = hold_q[hold_head_q];
+
+  // TIME BASE
+  pic_t                  base_pic;
+  logic                  phase_valid;
+  logic [AlphaWidth-1:0] phase;
+  logic                  rate_step;
+
+  memc_seq_rate u_rate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .base_pic   (base_pic),
+      .rates_valid(look_hit),
+      .rate_in    (look_ctx.set.rate_in),
+      .rate_out   (look_ctx.set.rate_out),
+      .phase_valid(phase_valid),
+      .phase      (phase),
+      .step       (rate_step)
+  );
+
+  assign look_pic  = base_pic;
+  assign rate_step = state_q == OutEnd;
+
+  // CANDIDATE
+  // An output waits for P(a) and, with a nonzero phase, for the next picture
+  // to be complete or known to start without a predecessor.
+  logic      plan_ok;
+  out_cand_t plan;
+
+  always_comb begin
+    plan_ok        = 1'b0;
+    plan           = '0;
+    plan.a         = base_pic;
+    plan.a_idx     = look_ctx.p_idx;
+    plan.prev_idx  = look_ctx.p_idx;
+    plan.prev_addr = look_ctx.p_addr;
+    plan.set       = look_ctx.set;
+    if (phase_valid && look_hit && look_ctx.complete && !cand_valid_q && !rate_step) begin
+      if (phase == '0 || (look_ctx.succ_known && look_ctx.succ_nopred)) begin
+        plan_ok = 1'b1;
+      end else if (look_ctx.succ_known && next_hit && next_ctx.complete) begin
+        plan_ok  = 1'b1;
+        plan.set = next_ctx.set;
+        if (phase == 7'd64) begin
+          plan.prev_idx  = next_ctx.p_idx;
+          plan.prev_addr = next_ctx.p_addr;
+        end else begin
+          plan.alpha     = phase;
+          plan.next_idx  = next_ctx.p_idx;
+          plan.next_addr = next_ctx.p_addr;
+        end
+      end
+    end
+  end
+
+  // BUFFER REQUESTS
+  logic op_exit;
+
+  always_comb begin
+    op_step    = 1'b1;
+    op_need    = 1'b0;
+    op_req     = '0;
+    op_req.cls = BufProc;
+    unique case (state_q)
+      OutRelPrev: begin
+        op_need       = ref_prev_q[hold_head.prev_idx] == RefWidth'(1);
+        op_req.op     = FbmRelease;
+        op_req.idx    = hold_head.prev_idx;
+        op_req.reader = ReaderUpPrev;
+      end
+      OutRelNext: begin
+        op_need       = hold_head.has_next && ref_next_q[hold_head.next_idx] == RefWidth'(1);
+        op_req.op     = FbmRelease;
+        op_req.idx    = hold_head.next_idx;
+        op_req.reader = ReaderUpNext;
+      end
+      OutPrev: begin
+        op_need       = ref_prev_q[cand_q.prev_idx] == '0;
+        op_req.op     = FbmAcquireRead;
+        op_req.idx    = cand_q.prev_idx;
+        op_req.reader = ReaderUpPrev;
+      end
+      OutNext: begin
+        op_need       = cand_q.alpha != '0 && ref_next_q[cand_q.next_idx] == '0;
+        op_req.op     = FbmAcquireRead;
+        op_req.idx    = cand_q.next_idx;
+        op_req.reader = ReaderUpNext;
+      end
+      OutRetire: begin
+        op_need    = ret_valid_q && ret_pic_q != cand_q.a;
+        op_req.op  = FbmRetire;
+        op_req.idx = ret_idx_q;
+      end
+      default: op_step = 1'b0;
+    endcase
+  end
+
+  assign op_exit = op_step && (!op_need || op_done);
+
+  // TASKS
+  assign release_request = rel_pending_q != '0;
+  assign output_request  = cand_valid_q && !up_cmd_valid_q && 32'(hold_count_q) < MaxOutputs
+                           && 32'(unsent_q) < 2 * MaxOutputs;
+  assign active = state_q != OutIdle;
+
+  // CONTROLLER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= OutIdle;
+      for (int s = 0; s < Slots; s++) begin
+        ref_prev_q[s] <= '0;
+        ref_next_q[s] <= '0;
+      end
+      for (int h = 0; h < MaxOutputs; h++) hold_q[h] <= '0;
+      ret_valid_q    <= 1'b0;
+      ret_pic_q      <= '0;
+      ret_idx_q      <= '0;
+      hold_head_q    <= '0;
+      hold_tail_q    <= '0;
+      hold_count_q   <= '0;
+      rel_pending_q  <= '0;
+      unsent_q       <= '0;
+      out_k_q        <= '0;
+      cand_valid_q   <= 1'b0;
+      cand_q         <= '0;
+      up_cmd_valid_q <= 1'b0;
+      up_cmd_q       <= '0;
+    end else begin
+      if (up_cmd_valid_q && up_cmd_ready) up_cmd_valid_q <= 1'b0;
+      if (plan_ok) begin
+        cand_valid_q <= 1'b1;
+        cand_q       <= plan;
+      end
+      unsent_q <= unsent_q + UnsentWidth'(state_q == OutEnd) - UnsentWidth'(up_sent_valid);
+      rel_pending_q <= rel_pending_q + RefWidth'(up_done_valid)
+                       - RefWidth'(state_q == OutRelNext && op_exit);
+      if (ret_drop) ret_valid_q <= 1'b0;
+
+      unique case (state_q)
+        OutIdle: begin
+          if (release_grant) state_q <= OutRelPrev;
+          else if (output_grant) state_q <= OutPrev;
+        end
+
+        // RELEASE AFTER AN OUTPUT IS DONE
+        OutRelPrev: if (op_exit) state_q <= OutRelNext;
+        OutRelNext: begin
+          if (op_exit) begin
+            ref_prev_q[hold_head.prev_idx] <= ref_prev_q[hold_head.prev_idx] - 1'b1;
+            if (hold_head.has_next) begin
+              ref_next_q[hold_head.next_idx] <= ref_next_q[hold_head.next_idx] - 1'b1;
+            end
+            hold_head_q  <= hold_head_q + 1'b1;
+            hold_count_q <= hold_count_q - 1'b1;
+            state_q      <= OutIdle;
+          end
+        end
+
+        // OUTPUT START
+        OutPrev:   if (op_exit) state_q <= OutNext;
+        OutNext:   if (op_exit) state_q <= OutRetire;
+        OutRetire: if (op_exit) state_q <= OutEnd;
+        OutEnd: begin
+          up_cmd_valid_q               <= 1'b1;
+          up_cmd_q.out_pic             <= out_k_q;
+          up_cmd_q.alpha               <= cand_q.alpha;
+          up_cmd_q.prev_base           <= cand_q.prev_addr;
+          up_cmd_q.next_base           <= cand_q.alpha != '0 ? cand_q.next_addr : '0;
+          up_cmd_q.width               <= cand_q.set.width;
+          up_cmd_q.height              <= cand_q.set.height;
+          up_cmd_q.guard_left          <= cand_q.set.guard_left;
+          up_cmd_q.guard_right         <= cand_q.set.guard_right;
+          up_cmd_q.interlaced          <= cand_q.set.out_interlaced;
+          up_cmd_q.bottom              <= cand_q.set.out_first_bottom ^ out_k_q[0];
+          up_cmd_q.vec_const           <= cand_q.set.vec_const;
+          up_cmd_q.const_vec           <= cand_q.set.const_vec;
+          up_cmd_q.ero_base            <= '0;
+          hold_q[hold_tail_q].prev_idx <= cand_q.prev_idx;
+          hold_q[hold_tail_q].has_next <= cand_q.alpha != '0;
+          hold_q[hold_tail_q].next_idx <= cand_q.next_idx;
+          hold_tail_q                  <= hold_tail_q + 1'b1;
+          hold_count_q                 <= hold_count_q + 1'b1;
+          ref_prev_q[cand_q.prev_idx]  <= ref_prev_q[cand_q.prev_idx] + 1'b1;
+          if (cand_q.alpha != '0) begin
+            ref_next_q[cand_q.next_idx] <= ref_next_q[cand_q.next_idx] + 1'b1;
+          end
+          ret_valid_q  <= 1'b1;
+          ret_pic_q    <= cand_q.a;
+          ret_idx_q    <= cand_q.a_idx;
+          out_k_q      <= out_k_q + 1'b1;
+          cand_valid_q <= 1'b0;
+          state_q      <= OutIdle;
+        end
+        default:   state_q <= OutIdle;
+      endcase
+    end
+  end
+
+  // CONTEXT RETIRE
+  // The drain retires P(a) on this side's behalf while this side is idle.
+  assign retire_valid = (state_q == OutRetire && op_exit && op_need) || (ret_drop && ret_valid_q);
+  assign retire_pic = ret_pic_q;
+
+  // PORTS
+  assign ret_valid = ret_valid_q;
+  assign ret_idx = ret_idx_q;
+  assign quiet     = !look_hit && !cand_valid_q && hold_count_q == '0 && unsent_q == '0
+                     && !up_cmd_valid_q;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) held[s] = ref_prev_q[s] != '0 || ref_next_q[s] != '0;
+  end
+
+  assign out_start_valid = state_q == OutEnd;
+  assign out_start_alpha = cand_q.alpha;
+  assign out_busy        = unsent_q != '0 || up_cmd_valid_q || hold_count_q != '0;
+  assign up_cmd_valid    = up_cmd_valid_q;
+  assign up_cmd          = up_cmd_q;
+
+  // CHECKS
+  // Only buffer grants for a new picture may be refused.
+  fbm_ok_a :
+  assert property (@(posedge clk) disable iff (!rst_n) op_done |-> op_ok);
+
+  up_cmd_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_cmd_valid && !up_cmd_ready |=> up_cmd_valid && $stable(
+      up_cmd
+  ));
+
+  alpha_below_64_a :
+  assert property (@(posedge clk) disable iff (!rst_n) up_cmd_valid |-> up_cmd.alpha < 7'd64);
+
+  release_held_prev_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == OutRelNext && op_exit |-> ref_prev_q[hold_head.prev_idx] != '0);
+
+  release_held_next_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == OutRelNext && op_exit && hold_head.has_next
+      |-> ref_next_q[hold_head.next_idx] != '0);
+
+  done_matches_output_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_done_valid |-> hold_count_q > rel_pending_q);
+
+  sent_matches_output_a :
+  assert property (@(posedge clk) disable iff (!rst_n) up_sent_valid |-> unsent_q != '0);
+
+  next_has_predecessor_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_ok && phase != '0 && !look_ctx.succ_nopred |-> next_ctx.has_pred);
+
+  holds_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(hold_count_q) <= MaxOutputs && rel_pending_q <= hold_count_q);
+
+  grant_when_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_grant || output_grant |-> state_q == OutIdle);
+
+  drain_retire_when_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_drop |-> state_q == OutIdle);
+
+endmodule
