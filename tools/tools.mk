@@ -10,6 +10,7 @@ TOOL_PROGRAMS := gatesyn poppy laypnr eqcheck
 SIM_SV := poppy sim
 SIM_SEED := --seed
 SIM_TOP := --top
+SIM_COMPILE_ONLY := --lint-only
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 SIM_VERILATE := poppy verilate
 
@@ -20,6 +21,7 @@ ELAB_SCRIPT := $(TOOLS_DIR)/elab
 
 # Synthesis and layout
 SYNTH := $(TOOLS_DIR)/synth
+TIMING := $(TOOLS_DIR)/timing
 SYNTH_PROGRAM := gatesyn
 PNR_EXE := $(shell command -v laypnr 2>/dev/null)
 EQCHECK := eqcheck
