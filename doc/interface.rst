@@ -77,7 +77,7 @@ AXI4 master
 - ``arqos`` = 1 for the output-path clients and 0 for the others, ``awqos`` = 0;
 - the client number of the table below as ``arid`` or ``awid``.
 
-At most 64 read bursts are outstanding. Of these, 24 are kept for the output-path clients, so other clients issue only while fewer than 40 reads are outstanding. ``rready`` and ``bready`` are held high except during reset and the first cycle after it. The master expects responses in order within an ID and accepts any order across IDs. W beats of a burst are sent only after its AW has been accepted, in AW order. The interconnect and the memory are reset with the block.
+At most 64 read bursts are outstanding. Of these, 24 are kept for the output-path clients, so other clients issue only while fewer than 40 reads are outstanding. ``rready`` and ``bready`` are held high except during reset and the first cycle after it. The master expects responses in order within an ID and accepts any order across IDs, including read beats of different IDs interleaved. W beats of a burst are sent only after its AW has been accepted, in AW order. The interconnect and the memory are reset with the block.
 
 .. list-table:: AXI IDs
    :header-rows: 1
@@ -618,7 +618,7 @@ The rings in use and their minimum counts are: D always (4), P always (4 when ca
 Sequences
 ~~~~~~~~~
 
-A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting and rings. When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
+A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting and rings. When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
 
 A commit that changes only other settings (rates, guards, output format, vector, drop mode and link bits) takes effect with the picture that applies it and does not start a new sequence.
 
@@ -630,7 +630,7 @@ Numbering and the start of picture
 
 Captured pictures are numbered 0, 1, 2 and so on from reset, in 16 bits, wrapping. Dropped and discarded pictures get no number.
 
-While ``CTRL.ENABLE`` is 0, or no commit has been applied and none is pending, the input accepts and discards every beat without an error. Otherwise a start-of-picture beat is held (``s_vid_tready`` low) until the sequencer has given the picture its buffers, then accepted as the first beat of the picture. Clearing ``ENABLE`` takes effect at the next start of picture. The picture after a gap in capture (``ENABLE`` cleared and set again, or a dropped picture) has no predecessor.
+While ``CTRL.ENABLE`` is 0, or no commit has been applied and none is pending, the input accepts and discards every beat without an error. Otherwise a start-of-picture beat is held (``s_vid_tready`` low) until the sequencer has given the picture its buffers, then accepted as the first beat of the picture. Clearing ``ENABLE`` takes effect at the next start of picture. A picture whose capture starts after ``ENABLE`` has been low in any cycle since the previous capture started, and a picture that follows a dropped picture, have no predecessor.
 
 The capture of a picture needs a free P buffer and a free D buffer. In stall mode the start-of-picture beat waits until both are free. In drop mode, if either is missing when the start of picture arrives, the picture is dropped: its beats are accepted and discarded up to the next start of picture, ``DROP_COUNT`` is incremented, ``ERR_STATUS.DROPPED`` and ``IRQ_STATUS.IN_DONE`` are set, and the next captured picture has no predecessor.
 
@@ -701,7 +701,7 @@ The phase is α = floor((128 *m_k* + ``RATE.OUT``) / (2 ``RATE.OUT``)), the frac
 
 If P(*a*+1) has no predecessor (it starts a new sequence, or follows a gap), every output picture with that *a* is made at α = 0 from P(*a*), with the output settings of picture *a*. Otherwise output *k* uses the output settings (guards, output format and vector) of picture *a*\+1, or of *a* when α is 0.
 
-Output *k* starts when P(*a*) is complete and, for α > 0, P(*a*+1) is complete or is known to have no predecessor. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
+Output *k* starts when P(*a*) is complete and, for α > 0, P(*a*+1) is complete or is known to have no predecessor. P(*a*+1) is known to have no predecessor from the moment its start of picture begins a new sequence, or a picture is dropped, or ``ENABLE`` is low in a cycle after the capture of P(*a*) started. The outputs with that *a* are then made without waiting for another picture. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
 
 A buffer of P is retired when no later output can use it, that is, once an output with a larger *a* has started or its sequence has ended.
 
@@ -723,6 +723,8 @@ For output pixel (*x*, *y*), *W* by *H* as captured, and offset (*o_x*, *o_y*) o
 - Bilinear: ``h0 = s(xi, yi)*(16-fx) + s(xi+1, yi)*fx``, ``h1`` likewise on line ``yi+1``, ``v = h0*(16-fy) + h1*fy``, result ``(v + 128) >> 8``, a 12-bit sample. Chroma uses ``ci``, ``cfx`` and ``fy``.
 
 With *A* the sample from P(s-1) and *B* from P(s), the output sample is ``min(1023, ((64-α)*A + α*B + 128) >> 8)``. At α = 0 this is the captured input, bit for bit.
+
+The accuracy targets compare this output with a double-precision evaluation of the same algorithm. That evaluation keeps the 1/16-pel offsets, the sample positions and the clamping above, and computes the bilinear and blend steps without rounding.
 
 Output stream
 ~~~~~~~~~~~~~
@@ -765,4 +767,21 @@ Where two events meet
 Not in this build
 -----------------
 
-The decision link, interlaced input, the processing pass, motion estimation and the eroded vector field, the co-located reader, cadence and scene-cut detection. Their registers and rules above are refused or inert as stated.
+The decision link, interlaced input, the processing pass, motion estimation and the eroded vector field, the co-located reader, cadence and scene-cut detection. Their registers and rules above are refused or inert as stated. The rules below are settled now so that the model and the tests can be written ahead of the units.
+
+Output delay
+~~~~~~~~~~~~
+
+In every mode an output picture *k* starts only when picture *a_k* + 1 + *L* has been captured, with *L* = 4 for interlaced input and 2 for progressive input. A 3:2 film pair is confirmed by the statistics of its last field, up to five fields after its first, so one fixed delay that covers film keeps the output running when the cadence locks or breaks. The time base stays continuous across a lock or a break, because it is kept in input pictures in every mode. At the end of a sequence, outputs whose later picture is known to start a new sequence do not wait for *L*. The minimum rings of D, P and R grow by *L* when this rule is in force.
+
+Scene cuts
+~~~~~~~~~~
+
+An output picture whose source pair spans a cut (a cut decided between *s*-1 and *s*) repeats the nearer picture in full: P(*s*-1) for α below 32 and P(*s*) otherwise. It never blends the two shots. The repetition weight ramps up over the outputs before the cut whose decision arrived in time and ramps down over the outputs after it.
+
+Stripe decisions
+~~~~~~~~~~~~~~~~
+
+In stripe mode the four instances must change settings at the same picture. A commit in a non-leader instance stays pending until the leader announces the picture. Software commits the three other instances first and the leader last. The leader then sends ``apply`` with ``apply_pic`` = *n* + 2 on the decision link, where *n* is the picture it is capturing, and every instance, the leader included, applies its pending set at the start of ``apply_pic``. An instance that has no pending set at that picture sets ``ERR_STATUS.LINK``.
+
+An instance that drops or pads a picture, sees stray beats, or leaves reset in stripe mode flags its statistics record for a restart (a bit the record gains with the decision link). The leader then broadcasts ``restart`` with a picture number *r*. Every instance discards its pending decisions, ends its sequence, and captures its next picture as picture *r* of a new sequence, so all four count the same pictures again.
