@@ -81,7 +81,7 @@ module memc_seq
     logic [AddrWidth-1:0] p_addr;
     logic has_pred;
     logic complete;
-    logic succ_known;  // the next picture has been started or will start a sequence
+    logic succ_known;  // next picture started, or known to have no predecessor
     logic succ_nopred;
     out_set_t set;
   } ctx_t;

@@ -393,9 +393,23 @@ module memc_seq_capture
     new_dec.addr  = d_addr_q;
   end
 
+  // CHAIN BREAK
+  // Mark the newest captured picture as soon as the next one is bound to have
+  // no predecessor, so its outputs do not wait for another start of picture.
+  // An open start of picture that has taken a predecessor holds the mark back.
+  logic sop_open;
+  logic chain_broken;
+
+  assign sop_open = state_q inside {CapSopRetD2, CapSopRetD1, CapSopAcqP, CapSopAcqD, CapSopAbort,
+                                    CapSopSame, CapSopPrev, CapSopEnd};
+  assign chain_broken = state_q == CapSopDrop || (!chain_live_q && !(sop_open && has_pred_q));
+
   // CONTEXT TABLE WRITES
+  logic sequence_end;
+
+  assign sequence_end   = state_q == CapSopEval && start_sequence;
   assign new_valid      = state_q == CapSopEnd;
-  assign succ_valid     = (state_q == CapSopEval && start_sequence) || state_q == CapSopEnd;
+  assign succ_valid     = sequence_end || state_q == CapSopEnd || chain_broken;
   assign succ_pic       = next_pic_q - 1'b1;
   assign succ_nopred    = state_q != CapSopEnd || !has_pred_q;
   assign complete_valid = state_q == CapDoneEnd && !slot0_q.drop;
@@ -684,5 +698,10 @@ module memc_seq_capture
   grant_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_grant || drain_grant || sop_grant |-> state_q == CapIdle);
+
+  // Once marked, the chain stays broken until the next capture starts.
+  break_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chain_broken && state_q != CapSopEnd |=> !chain_live_q);
 
 endmodule

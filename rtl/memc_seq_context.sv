@@ -97,6 +97,15 @@ module memc_seq_context
       retire_pic
   )].pic == retire_pic);
 
+  // A no-predecessor mark is never replaced.
+  nopred_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      succ_valid && succ_hit && succ_ctx.succ_known && succ_ctx.succ_nopred |-> succ_nopred);
+
+  successor_flags_match_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      look_hit && next_hit |-> look_ctx.succ_known && look_ctx.succ_nopred == !next_ctx.has_pred);
+
   if (Slots != (1 << SlotWidth)) begin : g_slots_power_of_two
     $error("RingMax must be a power of two");
   end

@@ -136,7 +136,8 @@ module memc_seq_output
 
   // CANDIDATE
   // An output waits for P(a) and, with a nonzero phase, for the next picture
-  // to be complete or known to start without a predecessor.
+  // to be complete or known to have no predecessor. The capture side marks
+  // P(a) as soon as its chain breaks, before P(a+1) is offered.
   logic      plan_ok;
   out_cand_t plan;
 
@@ -371,6 +372,17 @@ module memc_seq_output
   grant_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       release_grant || output_grant |-> state_q == OutIdle);
+
+  single_without_successor_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_ok && look_ctx.succ_known && look_ctx.succ_nopred
+      |-> plan.alpha == '0 && plan.prev_idx == look_ctx.p_idx && plan.set == look_ctx.set);
+
+  // Outputs of a picture at the end of its chain do not wait.
+  no_wait_after_break_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_valid && look_hit && look_ctx.complete && look_ctx.succ_known && look_ctx.succ_nopred
+      && !cand_valid_q && !rate_step |-> plan_ok);
 
   drain_retire_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) ret_drop |-> state_q == OutIdle);
