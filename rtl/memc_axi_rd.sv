@@ -1,0 +1,407 @@
+// Read side of the AXI master: client arbitration, 4 KB split and response routing.
+module memc_axi_rd
+  import memc_pkg::*;
+#(
+    parameter type cmd_t = mem_cmd_t,
+    parameter type rdata_t = mem_rdata_t,
+    parameter type axi_req_t = axi_rd_req_t,
+    parameter type axi_rsp_t = axi_rd_rsp_t,
+    parameter int unsigned NumClients = NumRdClients,
+    parameter logic [NumClients-1:0] OutputPath = RdOutputPath,
+    parameter memc_cfg_t Cfg = MemcCfg
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic     [NumClients-1:0] cmd_valid,
+    output logic     [NumClients-1:0] cmd_ready,
+    input  cmd_t                      cmd        [NumClients],
+    output logic     [NumClients-1:0] rdata_valid,
+    output rdata_t                    rdata,
+    output logic     [NumClients-1:0] err_pulse,
+    output axi_req_t                  axi_req,
+    input  axi_rsp_t                  axi_rsp
+);
+
+  localparam int unsigned ClientWidth = (NumClients > 1) ? $clog2(NumClients) : 1;
+  localparam int unsigned MaxOut = Cfg.AxiMaxOutstanding;
+  localparam int unsigned OtherMaxOut = Cfg.AxiMaxOutstanding - Cfg.AxiOutputReserve;
+  localparam int unsigned OutWidth = $clog2(MaxOut + 1);
+  localparam int unsigned PageBeatWidth = 12 - $clog2(BeatBytes);  // beats in a 4 KB page
+  localparam int unsigned BurstLenWidth = $clog2(Cfg.AxiMaxBurst);
+  localparam int unsigned FlagDepth = MaxOut;
+  localparam int unsigned ClientSlots = 2 ** ClientWidth;  // every value of a client index
+  localparam logic [ClientSlots-1:0] OutputSlots = ClientSlots'(OutputPath);
+
+  typedef logic [ClientWidth-1:0] client_t;
+
+  // Command waiting to be cut into bursts.
+  typedef struct packed {
+    client_t              client;
+    logic [AddrWidth-1:0] addr;
+    logic [LenWidth-1:0]  beats;
+    logic                 split;   // runs past the 4 KB page
+    logic                 qos;
+  } head_t;
+
+  logic live_q;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // PAGE CROSSING PER CLIENT
+  logic [NumClients-1:0] cmd_cross;
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      cmd_cross[c] = ({1'b0, cmd[c].addr[11-:PageBeatWidth]} + (PageBeatWidth + 1)'(cmd[c].beats))
+          > (PageBeatWidth + 1)'(2 ** PageBeatWidth);
+    end
+  end
+
+  // BUDGET
+  // A command takes its one or two burst slots when it is granted and gives
+  // each back with the last beat of that burst.
+  logic [  OutWidth-1:0] reserved_q;
+  logic                  out_room_one;
+  logic                  out_room_two;
+  logic                  other_room_one;
+  logic                  other_room_two;
+  logic [NumClients-1:0] fits;
+
+  assign out_room_one   = reserved_q <= OutWidth'(MaxOut - 1);
+  assign out_room_two   = reserved_q <= OutWidth'(MaxOut - 2);
+  assign other_room_one = reserved_q <= OutWidth'(OtherMaxOut - 1);
+  assign other_room_two = reserved_q <= OutWidth'(OtherMaxOut - 2);
+
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      if (OutputPath[c]) begin
+        fits[c] = cmd_cross[c] ? out_room_two : out_room_one;
+      end else begin
+        fits[c] = cmd_cross[c] ? other_room_two : other_room_one;
+      end
+    end
+  end
+
+  // CLIENT SLOTS
+  // Per-client values are read by index through copies padded to every value
+  // of the index, so a read never passes the end of an array. Spare slots
+  // read as zero and are never picked.
+  cmd_t                   cmd_slot   [ClientSlots];
+  logic [ClientSlots-1:0] fits_slot;
+  logic [ClientSlots-1:0] cross_slot;
+
+  assign fits_slot  = ClientSlots'(fits);
+  assign cross_slot = ClientSlots'(cmd_cross);
+
+  for (genvar s = 0; s < ClientSlots; s++) begin : g_slot
+    if (s < NumClients) begin : g_client
+      assign cmd_slot[s] = cmd[s];
+    end else begin : g_spare
+      assign cmd_slot[s] = '0;
+    end
+  end
+
+  // ARBITRATION
+  // The pick ignores the budget and a picked command that does not fit waits
+  // for it. Skipping it would let single bursts starve a split command.
+  head_t                    head_q;
+  logic                     head_valid_q;
+  logic                     head_free;
+  logic                     head_push;
+  logic                     ar_in_ready;
+  logic    [NumClients-1:0] out_grant;
+  logic    [NumClients-1:0] other_grant;
+  client_t                  out_idx;
+  client_t                  other_idx;
+  logic                     out_any;
+  logic                     other_any;
+  logic                     accept;
+  client_t                  accept_idx;
+
+  assign head_push = head_valid_q && ar_in_ready;
+  assign head_free = !head_valid_q || (head_push && !head_q.split);
+  assign accept_idx = out_any ? out_idx : other_idx;
+  assign accept = live_q && head_free && (out_any || other_any) && fits_slot[accept_idx];
+
+  memc_axi_arb #(
+      .NumClients(NumClients)
+  ) u_out_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (cmd_valid & OutputPath),
+      .advance  (accept && out_any),
+      .grant    (out_grant),
+      .grant_idx(out_idx),
+      .grant_any(out_any)
+  );
+
+  memc_axi_arb #(
+      .NumClients(NumClients)
+  ) u_other_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (cmd_valid & ~OutputPath),
+      .advance  (accept && !out_any),
+      .grant    (other_grant),
+      .grant_idx(other_idx),
+      .grant_any(other_any)
+  );
+
+  always_comb begin
+    cmd_ready = '0;
+    if (accept) cmd_ready = out_any ? out_grant : other_grant;
+  end
+
+  // SPLIT
+  // The head issues the first burst of a crossing command and keeps the
+  // rest, which it issues next.
+  logic    [     LenWidth-1:0] rest_beats;
+  logic    [BurstLenWidth-1:0] burst_len;
+  axi_ax_t                     ar_in;
+  logic                        head_final;
+
+  assign rest_beats = LenWidth'(head_q.addr[11-:PageBeatWidth] + PageBeatWidth'(head_q.beats));
+  // A first half runs to the page end, so its length field is the
+  // complement of the beat offset within the page.
+  assign burst_len = head_q.split ? BurstLenWidth'(~head_q.addr[11-:PageBeatWidth])
+                                  : BurstLenWidth'(head_q.beats - 1'b1);
+  assign head_final = !head_q.split;
+
+  always_comb begin
+    ar_in       = '0;
+    ar_in.id    = IdWidth'(head_q.client);
+    ar_in.addr  = head_q.addr;
+    ar_in.len   = 8'(burst_len);
+    ar_in.size  = AxiSize64;
+    ar_in.burst = AxiBurstIncr;
+    ar_in.qos   = {3'b000, head_q.qos};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (accept) begin
+      head_valid_q <= 1'b1;
+    end else if (head_push && !head_q.split) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      head_q.client <= accept_idx;
+      head_q.addr   <= cmd_slot[accept_idx].addr;
+      head_q.beats  <= cmd_slot[accept_idx].beats;
+      head_q.split  <= cross_slot[accept_idx];
+      head_q.qos    <= OutputSlots[accept_idx];
+    end else if (head_push && head_q.split) begin
+      head_q.addr  <= {head_q.addr[AddrWidth-1:12] + 1'b1, 12'h000};
+      head_q.beats <= rest_beats;
+      head_q.split <= 1'b0;
+    end
+  end
+
+  // AR CHANNEL
+  axi_ax_t       ar_out;
+  logic          ar_out_valid;
+  logic          ar_fire;
+  logic    [1:0] ar_count;
+
+  memc_fifo #(
+      .T    (axi_ax_t),
+      .Depth(2)
+  ) u_ar_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_valid_q),
+      .in_ready (ar_in_ready),
+      .in_data  (ar_in),
+      .out_valid(ar_out_valid),
+      .out_ready(axi_rsp.ar_ready),
+      .out_data (ar_out),
+      .count    (ar_count)
+  );
+
+  assign ar_fire = ar_out_valid && axi_rsp.ar_ready;
+
+  always_comb begin
+    axi_req          = '0;
+    axi_req.ar       = ar_out;
+    axi_req.ar_valid = ar_out_valid;
+    axi_req.r_ready  = live_q;
+  end
+
+  // FINAL-BURST FLAGS
+  // Every client keeps one flag per burst in flight, so the last beat of a
+  // command's first half is not marked last to the client.
+  logic                      r_fire;
+  logic                      r_burst_done;
+  client_t                   r_client;
+  logic    [ NumClients-1:0] flag_valid;
+  logic    [ NumClients-1:0] flag_head;
+  logic    [ NumClients-1:0] flag_in_ready;
+  logic    [ClientSlots-1:0] flag_head_slot;
+
+  assign r_fire = axi_rsp.r_valid && live_q;
+  assign r_burst_done = r_fire && axi_rsp.r.last;
+  assign r_client = client_t'(axi_rsp.r.id);
+  assign flag_head_slot = ClientSlots'(flag_head);
+
+  // The flag queues need no occupancy output.
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar c = 0; c < NumClients; c++) begin : g_flags
+    memc_fifo #(
+        .T    (logic),
+        .Depth(FlagDepth)
+    ) u_flag_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (head_push && head_q.client == client_t'(c)),
+        .in_ready (flag_in_ready[c]),
+        .in_data  (head_final),
+        .out_valid(flag_valid[c]),
+        .out_ready(r_burst_done && r_client == client_t'(c)),
+        .out_data (flag_head[c]),
+        .count    ()
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // RESPONSE ROUTING
+  logic   [NumClients-1:0] rdata_valid_q;
+  logic   [NumClients-1:0] err_pulse_q;
+  rdata_t                  rdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_valid_q <= '0;
+      err_pulse_q   <= '0;
+    end else begin
+      for (int c = 0; c < NumClients; c++) begin
+        rdata_valid_q[c] <= r_fire && r_client == client_t'(c);
+        err_pulse_q[c]   <= r_fire && r_client == client_t'(c) && axi_rsp.r.resp[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      rdata_q.data <= axi_rsp.r.data;
+      rdata_q.last <= axi_rsp.r.last && flag_head_slot[r_client];
+      rdata_q.err  <= axi_rsp.r.resp[1];
+    end
+  end
+
+  assign rdata_valid = rdata_valid_q;
+  assign rdata       = rdata_q;
+  assign err_pulse   = err_pulse_q;
+
+  // BURST COUNTS
+  logic [1:0] grant_bursts;
+
+  assign grant_bursts = !accept ? 2'd0 : (cross_slot[accept_idx] ? 2'd2 : 2'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= reserved_q + OutWidth'(grant_bursts) - OutWidth'(r_burst_done);
+    end
+  end
+
+  // CHECKS
+  // Bursts accepted on AR and not yet finished, counted apart from the budget.
+  logic [OutWidth-1:0] issued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= issued_q + OutWidth'(ar_fire) - OutWidth'(r_burst_done);
+    end
+  end
+
+  ar_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_out_valid && !axi_rsp.ar_ready |=> ar_out_valid && $stable(
+      ar_out
+  ));
+  ar_len_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_out_valid |-> ar_out.len < 8'(Cfg.AxiMaxBurst));
+  ar_page_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_out_valid |-> {1'b0, ar_out.addr[11:6]} + 7'(ar_out.len) < 7'd64);
+  ar_aligned_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_out_valid |-> ar_out.addr[5:0] == '0);
+  ar_id_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_out_valid |-> ar_out.id < IdWidth'(NumClients));
+  ar_qos_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_out_valid |-> ar_out.qos == {3'b000, OutputPath[client_t'(ar_out.id)]});
+  issued_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issued_q <= OutWidth'(MaxOut));
+  issued_reserved_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issued_q + OutWidth'(ar_count) <= reserved_q);
+  reserved_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_q <= OutWidth'(MaxOut));
+  other_issue_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_fire && !ar_out.qos[0] |-> issued_q < OutWidth'(OtherMaxOut));
+  cmd_beats_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> cmd[accept_idx].beats != '0
+          && cmd[accept_idx].beats <= LenWidth'(Cfg.AxiMaxBurst)
+          && cmd[accept_idx].addr[5:0] == '0);
+  cmd_ready_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (cmd_ready & ~cmd_valid) == '0);
+  output_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_ready & ~OutputPath) != '0 |-> (cmd_valid & OutputPath) == '0);
+  cmd_ready_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmd_ready));
+  flag_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) head_push |-> flag_in_ready[head_q.client]);
+  r_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire |-> 32'(axi_rsp.r.id) < NumClients && flag_valid[r_client] && issued_q != '0);
+  rdata_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rdata_valid));
+
+  // Compare a held command with a registered copy, because $stable inside
+  // a generate loop is misjudged by Verilator 5.052.
+  for (genvar c = 0; c < NumClients; c++) begin : g_client_check
+    cmd_t cmd_prev_q;
+    logic cmd_waiting_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cmd_waiting_q <= 1'b0;
+      end else begin
+        cmd_waiting_q <= cmd_valid[c] && !cmd_ready[c];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      cmd_prev_q <= cmd[c];
+    end
+
+    cmd_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_waiting_q |-> cmd_valid[c] && cmd[c] == cmd_prev_q);
+  end
+
+  rready_live_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> axi_req.r_ready);
+  no_ar_first_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !live_q |-> !ar_out_valid);
+
+endmodule
