@@ -1,0 +1,160 @@
+// Banked tile data of the cache and the window read.
+module memc_tile_cache_data
+  import memc_pkg::*;
+#(
+    parameter int unsigned Ways = 8,
+    parameter int unsigned Sets = MemcCfg.CacheSets,
+    parameter type geom_t = logic,
+    localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1,
+    localparam int unsigned WayWidth = $clog2(Ways),
+    localparam int unsigned EntryWidth = TileRowBits / 2,
+    localparam int unsigned PartEntries = 2 * MemcCfg.TileHeight,
+    localparam int unsigned EntryAddrWidth = $clog2(Sets * Ways)
+) (
+    input logic clk,
+    input logic rst_n,
+    // FILL WRITES
+    input logic [1:0][PartEntries-1:0] write_enable,  // [luma, chroma][entry]
+    input logic [1:0][PartEntries-1:0][EntryAddrWidth-1:0] write_addr,  // copy per bank
+    input logic [PartEntries-1:0][EntryWidth-1:0] write_data,
+    // WINDOW READ
+    input logic read_valid,
+    input logic [1:0][SetWidth-1:0] read_set,  // [column]
+    input logic [1:0][1:0][WayWidth-1:0] read_way,  // [column][row]
+    input geom_t read_geom,
+    input logic [1:0] read_row,
+    output logic win_valid,
+    output cache_win_t win,
+    output logic [1:0][1:0] read_slots  // [column][row] tiles read, checks only
+);
+
+  localparam int unsigned HalfSamples = MemcCfg.TileWidth / 2;  // 16
+  localparam int unsigned OffsetWidth = $clog2(HalfSamples);
+  localparam int unsigned LineWidth = $clog2(MemcCfg.TileHeight);
+  localparam int unsigned BankWidth = LineWidth + 1;
+  localparam int unsigned Banks = PartEntries;
+  localparam int unsigned RowIndexWidth = $clog2(WinLuma);
+
+  // BANKING
+  // A part (luma or chroma) is split into eight banks, one per tile line and
+  // half line of 16 samples, each bank one entry per way at set*Ways+way. Two
+  // adjacent lines differ in line bank and any span of up to 16 samples
+  // covers at most two adjacent halves, which differ in half bank, so a
+  // window reads every bank at most once. A fill writes each bank once per
+  // part, on the separate write port, so fills never collide with reads.
+  logic [1:0][LineWidth:0]                     pair_line;  // [window row]
+  logic [1:0][  Banks-1:0]                     read_enable;  // [luma, chroma]
+  logic [1:0][  Banks-1:0][EntryAddrWidth-1:0] read_addr;
+  logic [1:0][  Banks-1:0][    EntryWidth-1:0] read_data;
+  logic [1:0][        1:0][               1:0] unit;  // [part][first, last] column and half
+
+  assign pair_line[0] = read_geom.line[read_row];
+  assign pair_line[1] = read_geom.line[RowIndexWidth'(read_row)+1'b1];
+  assign unit[0][0]   = read_geom.luma_col[0][OffsetWidth+:2];
+  assign unit[0][1]   = read_geom.luma_col[WinLuma-1][OffsetWidth+:2];
+  assign unit[1][0]   = read_geom.chroma_col[0][OffsetWidth-1+:2];
+  assign unit[1][1]   = read_geom.chroma_col[WinChroma-1][OffsetWidth-1+:2];
+
+  always_comb begin
+    read_slots = '0;
+    for (int part = 0; part < 2; part++) begin
+      for (int b = 0; b < Banks; b++) begin
+        logic line_a;
+        logic line_b;
+        logic row_slot;
+        logic has_half;
+        logic col_slot;
+        line_a = (pair_line[0][LineWidth-1:0] == LineWidth'(b >> 1));
+        line_b = (pair_line[1][LineWidth-1:0] == LineWidth'(b >> 1));
+        row_slot = line_a ? pair_line[0][LineWidth] : pair_line[1][LineWidth];
+        has_half = (unit[part][0][0] == b[0]) || (unit[part][1][0] == b[0]);
+        col_slot = (unit[part][0][0] == b[0]) ? unit[part][0][1] : unit[part][1][1];
+        read_enable[part][b] = read_valid && (line_a || line_b) && has_half;
+        if (read_enable[part][b]) read_slots[col_slot][row_slot] = 1'b1;
+        read_addr[part][b] = EntryAddrWidth'(read_set[col_slot]) * EntryAddrWidth'(Ways)
+            + EntryAddrWidth'(read_way[col_slot][row_slot]);
+      end
+    end
+  end
+
+  for (genvar part = 0; part < 2; part++) begin : g_part
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      memc_ram_1r1w #(
+          .Depth(Sets * Ways),
+          .Width(EntryWidth)
+      ) u_bank (
+          .clk  (clk),
+          .we   (write_enable[part][b]),
+          .waddr(write_addr[part][b]),
+          .wdata(write_data[b]),
+          .re   (read_enable[part][b]),
+          .raddr(read_addr[part][b]),
+          .rdata(read_data[part][b])
+      );
+    end
+  end
+
+  // SELECT STAGE
+  logic [          1:0][  LineWidth-1:0] line_q;
+  logic [  WinLuma-1:0][  OffsetWidth:0] luma_pick_q;  // half, offset
+  logic [WinChroma-1:0][OffsetWidth-1:0] chroma_pick_q;  // half, pair offset
+  logic [ FracBits-1:0]                  fx_q;
+  logic [ FracBits-1:0]                  fy_q;
+  logic [ FracBits-1:0]                  cfx_q;
+  logic [          1:0]                  row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) win_valid <= 1'b0;
+    else win_valid <= read_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      line_q[0] <= pair_line[0][LineWidth-1:0];
+      line_q[1] <= pair_line[1][LineWidth-1:0];
+      for (int j = 0; j < WinLuma; j++) luma_pick_q[j] <= read_geom.luma_col[j][OffsetWidth:0];
+      for (int j = 0; j < WinChroma; j++) begin
+        chroma_pick_q[j] <= read_geom.chroma_col[j][OffsetWidth-1:0];
+      end
+      fx_q  <= read_geom.fx;
+      fy_q  <= read_geom.fy;
+      cfx_q <= read_geom.cfx;
+      row_q <= read_row;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < WinLuma; j++) begin
+        logic [BankWidth-1:0] bank;
+        bank = {line_q[i], luma_pick_q[j][OffsetWidth]};
+        win.luma[i][j] = read_data[0][bank][luma_pick_q[j][OffsetWidth-1:0]*StoreWidth+:StoreWidth];
+      end
+      for (int j = 0; j < WinChroma; j++) begin
+        logic [  BankWidth-1:0] bank;
+        logic [OffsetWidth-1:0] cb_offset;
+        logic [OffsetWidth-1:0] cr_offset;
+        bank = {line_q[i], chroma_pick_q[j][OffsetWidth-1]};
+        cb_offset = {chroma_pick_q[j][OffsetWidth-2:0], 1'b0};
+        cr_offset = {chroma_pick_q[j][OffsetWidth-2:0], 1'b1};
+        win.cb[i][j] = read_data[1][bank][cb_offset*StoreWidth+:StoreWidth];
+        win.cr[i][j] = read_data[1][bank][cr_offset*StoreWidth+:StoreWidth];
+      end
+    end
+    win.fx  = fx_q;
+    win.fy  = fy_q;
+    win.cfx = cfx_q;
+    win.row = row_q;
+  end
+
+  // CHECKS
+  for (genvar b = 0; b < Banks; b++) begin : g_check
+    write_single_part_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(write_enable[0][b] && write_enable[1][b]));
+  end
+  line_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid |-> (pair_line[1] == pair_line[0]) || (pair_line[1] == pair_line[0] + 1'b1));
+
+endmodule

@@ -1,0 +1,311 @@
+// Way state of the tile cache: tags, fill state, use counts and LRU ranks.
+module memc_tile_cache_tags
+  import memc_pkg::*;
+#(
+    parameter int unsigned Ways = 8,
+    parameter int unsigned Sets = MemcCfg.CacheSets,
+    parameter int unsigned Lookahead = MemcCfg.CacheLookahead,
+    parameter int unsigned TagWidth = 12,
+    localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1,
+    localparam int unsigned WayWidth = $clog2(Ways)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,  // new pass, every way empty
+    // LOOKUP
+    input logic look_valid,
+    output logic look_commit,
+    input logic [1:0][SetWidth-1:0] look_set,  // [column]
+    input logic [1:0][1:0][TagWidth-1:0] look_tag,  // [column][row]
+    input logic look_two_cols,
+    input logic look_two_rows,
+    input logic desc_ready,
+    input logic miss_room,  // issue queue takes four misses
+    output logic [1:0][1:0][WayWidth-1:0] look_way,
+    output logic [1:0][1:0] look_miss,
+    // RELEASE
+    input logic release_valid,
+    input logic [1:0][SetWidth-1:0] release_set,
+    input logic [1:0][1:0][WayWidth-1:0] release_way,
+    input logic [1:0][1:0] release_used,
+    // FILL STATE
+    input logic [1:0][SetWidth-1:0] query_set,
+    input logic [1:0][1:0][WayWidth-1:0] query_way,
+    output logic [1:0][1:0] query_filled,
+    input logic fill_done,
+    input logic [SetWidth-1:0] fill_set,
+    input logic [WayWidth-1:0] fill_way
+);
+
+  // A way is referenced at most once per block, by the blocks in the
+  // descriptor FIFO and the one being read.
+  localparam int unsigned UseWidth = $clog2(Lookahead + 2);
+  localparam logic [UseWidth-1:0] UseMax = UseWidth'(Lookahead + 1);
+  localparam logic [WayWidth-1:0] Newest = WayWidth'(Ways - 1);
+
+  typedef logic [Ways-1:0][UseWidth-1:0] set_use_t;
+  typedef logic [Ways-1:0][WayWidth-1:0] set_rank_t;
+  typedef logic [Ways-1:0][TagWidth-1:0] set_tag_t;
+
+  logic      [Ways-1:0]                         valid_q                    [Sets];
+  logic      [Ways-1:0]                         filled_q                   [Sets];
+  set_use_t                                     use_q                      [Sets];
+  set_rank_t                                    rank_q                     [Sets];
+  set_tag_t                                     tag_q                      [Sets];
+
+  // LOOKUP PER COLUMN
+  logic      [     1:0]                         column_ok;
+  logic      [     1:0][Ways-1:0]               touch;
+  logic      [     1:0][Ways-1:0]               alloc;
+  set_rank_t [     1:0]                         next_rank;
+  logic      [     1:0][     1:0][UseWidth-1:0] chosen_use;  // checks only
+  logic      [     1:0][     1:0]               chosen_valid;
+  logic      [     1:0][     1:0]               chosen_filled;
+
+  for (genvar c = 0; c < 2; c++) begin : g_column
+    logic      [    Ways-1:0]               set_valid;
+    logic      [    Ways-1:0]               set_filled;
+    set_use_t                               set_use;
+    set_rank_t                              set_rank;
+    set_tag_t                               set_tag;
+    logic      [         1:0]               used;
+    logic      [         1:0][    Ways-1:0] hit_mask;
+    logic      [         1:0]               hit;
+    logic      [         1:0][WayWidth-1:0] hit_way;
+    logic      [    Ways-1:0]               free;
+    logic      [    Ways-1:0]               free_by_rank;
+    logic                                   first_found;
+    logic                                   second_found;
+    logic      [WayWidth-1:0]               first_rank;
+    logic      [WayWidth-1:0]               second_rank;
+    logic      [WayWidth-1:0]               first_way;
+    logic      [WayWidth-1:0]               second_way;
+    logic      [         1:0][WayWidth-1:0] way_sel;
+    logic      [WayWidth-1:0]               old_rank;
+
+    assign set_valid  = valid_q[look_set[c]];
+    assign set_filled = filled_q[look_set[c]];
+    assign set_use    = use_q[look_set[c]];
+    assign set_rank   = rank_q[look_set[c]];
+    assign set_tag    = tag_q[look_set[c]];
+
+    assign used[0]    = (c == 0) || look_two_cols;
+    assign used[1]    = used[0] && look_two_rows;
+
+    // Hits, and idle ways not hit by this block
+    always_comb begin
+      for (int r = 0; r < 2; r++) begin
+        hit_way[r] = '0;
+        for (int w = 0; w < Ways; w++) begin
+          hit_mask[r][w] = set_valid[w] && (set_tag[w] == look_tag[c][r]);
+          if (hit_mask[r][w]) hit_way[r] = hit_way[r] | WayWidth'(w);
+        end
+        hit[r] = |hit_mask[r];
+      end
+      for (int w = 0; w < Ways; w++) begin
+        free[w] = (set_use[w] == '0) && !(used[0] && hit_mask[0][w])
+            && !(used[1] && hit_mask[1][w]);
+      end
+    end
+
+    // Two oldest idle ways
+    always_comb begin
+      free_by_rank = '0;
+      for (int w = 0; w < Ways; w++) begin
+        if (free[w]) free_by_rank[set_rank[w]] = 1'b1;
+      end
+      first_found  = 1'b0;
+      second_found = 1'b0;
+      first_rank   = '0;
+      second_rank  = '0;
+      for (int k = 0; k < Ways; k++) begin
+        if (free_by_rank[k]) begin
+          if (!first_found) begin
+            first_found = 1'b1;
+            first_rank  = WayWidth'(k);
+          end else if (!second_found) begin
+            second_found = 1'b1;
+            second_rank  = WayWidth'(k);
+          end
+        end
+      end
+      first_way  = '0;
+      second_way = '0;
+      for (int w = 0; w < Ways; w++) begin
+        if (set_rank[w] == first_rank) first_way = first_way | WayWidth'(w);
+        if (set_rank[w] == second_rank) second_way = second_way | WayWidth'(w);
+      end
+    end
+
+    // Way per tile row
+    assign look_miss[c][0] = used[0] && !hit[0];
+    assign look_miss[c][1] = used[1] && !hit[1];
+    assign way_sel[0] = hit[0] ? hit_way[0] : first_way;
+    assign way_sel[1] = hit[1] ? hit_way[1] : (look_miss[c][0] ? second_way : first_way);
+    assign look_way[c] = way_sel;
+
+    always_comb begin
+      case ({
+        look_miss[c][1], look_miss[c][0]
+      })
+        2'b00:   column_ok[c] = 1'b1;
+        2'b11:   column_ok[c] = second_found;
+        default: column_ok[c] = first_found;
+      endcase
+    end
+
+    // Touched ways become the newest, row 1 after row 0
+    always_comb begin
+      next_rank[c] = set_rank;
+      old_rank     = '0;
+      touch[c]     = '0;
+      alloc[c]     = '0;
+      for (int r = 0; r < 2; r++) begin
+        if (used[r]) begin
+          old_rank = next_rank[c][way_sel[r]];
+          for (int w = 0; w < Ways; w++) begin
+            if (next_rank[c][w] > old_rank) next_rank[c][w] = next_rank[c][w] - 1'b1;
+          end
+          next_rank[c][way_sel[r]] = Newest;
+          touch[c][way_sel[r]] = 1'b1;
+          if (look_miss[c][r]) alloc[c][way_sel[r]] = 1'b1;
+        end
+      end
+    end
+
+    for (genvar r = 0; r < 2; r++) begin : g_row
+      assign chosen_use[c][r]    = set_use[way_sel[r]];
+      assign chosen_valid[c][r]  = set_valid[way_sel[r]];
+      assign chosen_filled[c][r] = set_filled[way_sel[r]];
+    end
+  end
+
+  assign look_commit = look_valid && desc_ready && (&column_ok) && (miss_room || !(|look_miss));
+
+  // RELEASE MASKS
+  logic [1:0][Ways-1:0] release_mask;
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      release_mask[c] = '0;
+      for (int r = 0; r < 2; r++) begin
+        if (release_used[c][r]) release_mask[c][release_way[c][r]] = 1'b1;
+      end
+    end
+  end
+
+  // USE COUNT STEPS
+  logic [Ways-1:0] use_up  [Sets];
+  logic [Ways-1:0] use_down[Sets];
+
+  always_comb begin
+    for (int s = 0; s < Sets; s++) begin
+      use_up[s]   = '0;
+      use_down[s] = '0;
+      for (int c = 0; c < 2; c++) begin
+        if (look_commit && (look_set[c] == SetWidth'(s))) use_up[s] = use_up[s] | touch[c];
+        if (release_valid && (release_set[c] == SetWidth'(s))) begin
+          use_down[s] = use_down[s] | release_mask[c];
+        end
+      end
+    end
+  end
+
+  // WAY STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < Sets; s++) begin
+        valid_q[s]  <= '0;
+        filled_q[s] <= '0;
+        use_q[s]    <= '0;
+        for (int w = 0; w < Ways; w++) rank_q[s][w] <= WayWidth'(w);
+      end
+    end else begin
+      for (int s = 0; s < Sets; s++) begin
+        for (int c = 0; c < 2; c++) begin
+          if (look_commit && (look_set[c] == SetWidth'(s))) begin
+            valid_q[s]  <= valid_q[s] | alloc[c];
+            filled_q[s] <= filled_q[s] & ~alloc[c];
+            rank_q[s]   <= next_rank[c];
+          end
+        end
+        if (fill_done && (fill_set == SetWidth'(s))) filled_q[s][fill_way] <= 1'b1;
+        if (clear) begin
+          valid_q[s]  <= '0;
+          filled_q[s] <= '0;
+        end
+        for (int w = 0; w < Ways; w++) begin
+          if (use_up[s][w] && !use_down[s][w]) use_q[s][w] <= use_q[s][w] + 1'b1;
+          else if (use_down[s][w] && !use_up[s][w]) use_q[s][w] <= use_q[s][w] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_commit) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int r = 0; r < 2; r++) begin
+          if (look_miss[c][r]) tag_q[look_set[c]][look_way[c][r]] <= look_tag[c][r];
+        end
+      end
+    end
+  end
+
+  // FILL STATE QUERY
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      for (int r = 0; r < 2; r++) begin
+        query_filled[c][r] = filled_q[query_set[c]][query_way[c][r]];
+      end
+    end
+  end
+
+  // CHECKS
+  logic [1:0][1:0][UseWidth-1:0] release_use;
+  logic                          any_in_use;
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      for (int r = 0; r < 2; r++) begin
+        release_use[c][r] = use_q[release_set[c]][release_way[c][r]];
+      end
+    end
+    any_in_use = 1'b0;
+    for (int s = 0; s < Sets; s++) any_in_use = any_in_use || (use_q[s] != '0);
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_check_column
+    for (genvar r = 0; r < 2; r++) begin : g_check_row
+      use_overflow_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          look_commit && g_column[c].used[r] |-> chosen_use[c][r] != UseMax);
+      use_underflow_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          release_valid && release_used[c][r] |-> release_use[c][r] != '0);
+      retag_idle_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          look_commit && look_miss[c][r] |-> chosen_use[c][r] == '0);
+      retag_no_fill_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          look_commit && look_miss[c][r] && chosen_valid[c][r] |-> chosen_filled[c][r]);
+      hit_unique_a :
+      assert property (@(posedge clk) disable iff (!rst_n) look_valid |-> $onehot0(
+          g_column[c].hit_mask[r]
+      ));
+    end
+    rows_distinct_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        look_commit && g_column[c].used[1] |-> look_way[c][0] != look_way[c][1]);
+  end
+
+  sets_distinct_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      look_valid && look_two_cols |-> look_set[0] != look_set[1]);
+  clear_unused_a :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !any_in_use && !look_valid);
+  fill_in_flight_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_done |-> valid_q[fill_set][fill_way] && !filled_q[fill_set][fill_way]);
+
+endmodule
