@@ -1,0 +1,408 @@
+// Up-converter that fetches both pictures through two tile caches, blends them and rasters the result.
+module memc_upconv
+  import memc_pkg::*;
+#(
+    parameter memc_cfg_t Cfg = MemcCfg,
+    parameter type cmd_t = mem_cmd_t,
+    parameter type rdata_t = mem_rdata_t
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        cmd_valid,
+    output logic                        cmd_ready,
+    input  up_cmd_t                     cmd,
+    output logic                        done_valid,
+    output up_done_t                    done,
+    output logic                        sent_valid,
+    output logic     [             1:0] rd_valid,
+    input  logic     [             1:0] rd_ready,
+    output cmd_t                        rd_cmd        [2],
+    input  logic     [             1:0] rd_rdata_valid,
+    input  rdata_t                      rd_rdata,
+    output logic                        m_vid_tvalid,
+    input  logic                        m_vid_tready,
+    output logic     [VidDataWidth-1:0] m_vid_tdata,
+    output logic     [VidUserWidth-1:0] m_vid_tuser,
+    output logic                        m_vid_tlast,
+    output logic                        busy
+);
+
+  localparam int unsigned Pictures = 2;  // 0 is P(s-1), 1 is P(s)
+  localparam int unsigned CacheWays = 8;
+  localparam int unsigned ColWidth = XWidth - 2;
+  localparam int unsigned BlockRowWidth = YWidth - 2;
+  localparam int unsigned BilinearLatency = 4;
+  localparam int unsigned BlendLatency = 2;
+  localparam int unsigned Latency = BilinearLatency + BlendLatency;
+  localparam logic [AlphaWidth-1:0] AlphaFull = AlphaWidth'(64);
+
+  // COMMAND
+  logic                     cmd_fire;
+  logic                     active;
+  logic                     use_next;
+  logic [     PicWidth-1:0] out_pic;
+  logic [   AlphaWidth-1:0] alpha;
+  logic [    AddrWidth-1:0] base             [Pictures];
+  logic [       XWidth-1:0] width;
+  logic [       YWidth-1:0] height;
+  vec_t                     vec;
+  logic [     ColWidth-1:0] last_col;
+  logic [BlockRowWidth-1:0] last_block_row;
+  logic                     raster_pic_ready;
+  logic                     windows_done;
+  logic                     drained;
+  logic                     caches_idle;
+  logic                     axi_err;
+  logic                     raster_busy;
+
+  assign cmd_ready = !active && raster_pic_ready;
+  assign cmd_fire  = cmd_valid && cmd_ready;
+
+  always_ff @(posedge clk) begin
+    if (cmd_fire) begin
+      out_pic        <= cmd.out_pic;
+      alpha          <= cmd.alpha;
+      base[0]        <= cmd.prev_base;
+      base[1]        <= cmd.next_base;
+      width          <= cmd.width;
+      height         <= cmd.height;
+      vec            <= cmd.const_vec;
+      last_col       <= ColWidth'((cmd.width >> 2) - 1'b1);
+      last_block_row <= BlockRowWidth'((cmd.height >> 2) - 1'b1);
+    end
+  end
+
+  assign use_next = (alpha != '0);
+
+  // PASSES AND BLOCKS
+  logic        [Pictures-1:0] pass_valid;
+  logic        [Pictures-1:0] pass_ready;
+  cache_cmd_t                 pass        [Pictures];
+  logic        [Pictures-1:0] blk_valid;
+  logic        [Pictures-1:0] blk_ready;
+  cache_blk_t                 blk         [Pictures];
+  logic        [Pictures-1:0] win_valid;
+  logic        [Pictures-1:0] win_ready;
+  cache_win_t                 win         [Pictures];
+  logic        [Pictures-1:0] cache_idle;
+  logic        [Pictures-1:0] start_ready;
+  logic        [Pictures-1:0] blocks_busy;
+  logic signed [AlphaWidth:0] weight      [Pictures];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_valid <= '0;
+    end else if (cmd_fire) begin
+      pass_valid <= {cmd.alpha != '0, 1'b1};
+    end else begin
+      pass_valid <= pass_valid & ~pass_ready;
+    end
+  end
+
+  assign weight[0] = -$signed({1'b0, alpha});
+  assign weight[1] = $signed({1'b0, AlphaFull - alpha});
+
+  for (genvar k = 0; k < Pictures; k++) begin : g_picture
+    assign pass[k].base   = base[k];
+    assign pass[k].width  = width;
+    assign pass[k].height = height;
+
+    memc_upconv_blocks u_blocks (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .start_valid(pass_valid[k] && pass_ready[k]),
+        .start_ready(start_ready[k]),
+        .weight     (weight[k]),
+        .vec        (vec),
+        .width      (width),
+        .height     (height),
+        .blk_valid  (blk_valid[k]),
+        .blk_ready  (blk_ready[k]),
+        .blk        (blk[k]),
+        .busy       (blocks_busy[k])
+    );
+
+    memc_tile_cache #(
+        .Cfg    (Cfg),
+        .Ways   (CacheWays),
+        .cmd_t  (cmd_t),
+        .rdata_t(rdata_t)
+    ) u_cache (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .pass_valid     (pass_valid[k]),
+        .pass_ready     (pass_ready[k]),
+        .pass           (pass[k]),
+        .blk_valid      (blk_valid[k]),
+        .blk_ready      (blk_ready[k]),
+        .blk            (blk[k]),
+        .win_valid      (win_valid[k]),
+        .win_ready      (win_ready[k]),
+        .win            (win[k]),
+        .mem_valid      (rd_valid[k]),
+        .mem_ready      (rd_ready[k]),
+        .mem_cmd        (rd_cmd[k]),
+        .mem_rdata_valid(rd_rdata_valid[k]),
+        .mem_rdata      (rd_rdata),
+        .idle           (cache_idle[k])
+    );
+  end
+
+  // WINDOW JOIN
+  // A block row is started only with a free raster half in hand, so the
+  // datapath never stalls and the raster takes every result as it comes.
+  logic                     join_fire;
+  logic                     windows_ready;
+  logic [              1:0] credits;
+  logic                     row_open;
+  logic                     half_free;
+  logic [              1:0] join_row;
+  logic [     ColWidth-1:0] join_col;
+  logic [BlockRowWidth-1:0] join_block_row;
+  logic                     row_end;
+  logic                     pic_end;
+
+  assign windows_ready = win_valid[0] && (win_valid[1] || !use_next);
+  assign join_fire = active && !windows_done && windows_ready && (row_open || (credits != '0));
+  assign win_ready[0] = join_fire;
+  assign win_ready[1] = join_fire && use_next;
+  assign row_end = (join_row == 2'd3) && (join_col == last_col);
+  assign pic_end = row_end && (join_block_row == last_block_row);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credits        <= 2'd2;
+      row_open       <= 1'b0;
+      join_row       <= '0;
+      join_col       <= '0;
+      join_block_row <= '0;
+    end else begin
+      credits <= credits + {1'b0, half_free} - {1'b0, join_fire && !row_open};
+      if (cmd_fire) begin
+        join_row       <= '0;
+        join_col       <= '0;
+        join_block_row <= '0;
+      end else if (join_fire) begin
+        row_open <= !row_end;
+        join_row <= join_row + 1'b1;
+        if (join_row == 2'd3) join_col <= (join_col == last_col) ? '0 : join_col + 1'b1;
+        if (row_end) join_block_row <= join_block_row + 1'b1;
+      end
+    end
+  end
+
+  // PICTURE STATE
+  assign caches_idle  = cache_idle[0] && (cache_idle[1] || !use_next);
+  assign done_valid   = drained && caches_idle;
+  assign done.out_pic = out_pic;
+  assign done.axi_err = axi_err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active       <= 1'b0;
+      windows_done <= 1'b0;
+      drained      <= 1'b0;
+      axi_err      <= 1'b0;
+    end else begin
+      if (cmd_fire) begin
+        active       <= 1'b1;
+        windows_done <= 1'b0;
+        drained      <= 1'b0;
+        axi_err      <= 1'b0;
+      end else begin
+        if (join_fire && pic_end) windows_done <= 1'b1;
+        // Idle is sampled from the cycle after the flag, so an idle that
+        // lags the last window release by a cycle is not taken for done.
+        drained <= windows_done && !done_valid;
+        if (done_valid) begin
+          active       <= 1'b0;
+          windows_done <= 1'b0;
+        end
+        if ((rd_rdata_valid != '0) && rd_rdata.err) axi_err <= 1'b1;
+      end
+    end
+  end
+
+  // JOIN REGISTER
+  cache_win_t                  join_win     [ Pictures];
+  logic       [     Latency:0] tag_valid;
+  logic       [     Latency:0] tag_last_row;
+  logic       [AlphaWidth-1:0] tag_alpha    [Latency+1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid <= '0;
+    end else begin
+      tag_valid <= {tag_valid[Latency-1:0], join_fire};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_last_row <= {tag_last_row[Latency-1:0], join_fire && row_end};
+    tag_alpha[0] <= alpha;
+    for (int s = 1; s <= Latency; s++) tag_alpha[s] <= tag_alpha[s-1];
+    join_win[0] <= win[0];
+    // The unused picture is zeroed so its weight of zero gives exact zeros.
+    join_win[1] <= use_next ? win[1] : '0;
+  end
+
+  // INTERPOLATION
+  store_t [BeatPixels-1:0][1:0] samples[Pictures];
+
+  for (genvar k = 0; k < Pictures; k++) begin : g_interp
+    for (genvar p = 0; p < BeatPixels; p++) begin : g_pixel
+      localparam int unsigned Pair = p / 2;
+
+      memc_upconv_bilinear u_luma (
+          .clk         (clk),
+          .top_left    (join_win[k].luma[0][p]),
+          .top_right   (join_win[k].luma[0][p+1]),
+          .bottom_left (join_win[k].luma[1][p]),
+          .bottom_right(join_win[k].luma[1][p+1]),
+          .fx          (join_win[k].fx),
+          .fy          (join_win[k].fy),
+          .sample      (samples[k][p][0])
+      );
+
+      if (p % 2 == 0) begin : g_cb
+        memc_upconv_bilinear u_chroma (
+            .clk         (clk),
+            .top_left    (join_win[k].cb[0][Pair]),
+            .top_right   (join_win[k].cb[0][Pair+1]),
+            .bottom_left (join_win[k].cb[1][Pair]),
+            .bottom_right(join_win[k].cb[1][Pair+1]),
+            .fx          (join_win[k].cfx),
+            .fy          (join_win[k].fy),
+            .sample      (samples[k][p][1])
+        );
+      end else begin : g_cr
+        memc_upconv_bilinear u_chroma (
+            .clk         (clk),
+            .top_left    (join_win[k].cr[0][Pair]),
+            .top_right   (join_win[k].cr[0][Pair+1]),
+            .bottom_left (join_win[k].cr[1][Pair]),
+            .bottom_right(join_win[k].cr[1][Pair+1]),
+            .fx          (join_win[k].cfx),
+            .fy          (join_win[k].fy),
+            .sample      (samples[k][p][1])
+        );
+      end
+    end
+  end
+
+  // BLEND AND RASTER
+  raster_in_t raster_in;
+
+  memc_upconv_blend u_blend (
+      .clk         (clk),
+      .alpha       (tag_alpha[BilinearLatency]),
+      .prev_samples(samples[0]),
+      .next_samples(samples[1]),
+      .pixels      (raster_in.data)
+  );
+
+  assign raster_in.last_row = tag_last_row[Latency];
+
+  memc_out_raster #(
+      .Cfg(Cfg)
+  ) u_raster (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pic_valid      (cmd_fire),
+      .pic_ready      (raster_pic_ready),
+      .pic_width      (cmd.width),
+      .pic_height     (cmd.height),
+      .pic_guard_left (cmd.guard_left),
+      .pic_guard_right(cmd.guard_right),
+      .pic_interlaced (cmd.interlaced),
+      .pic_bottom     (cmd.bottom),
+      .in_valid       (tag_valid[Latency]),
+      .in_data        (raster_in),
+      .half_free      (half_free),
+      .m_vid_tvalid   (m_vid_tvalid),
+      .m_vid_tready   (m_vid_tready),
+      .m_vid_tdata    (m_vid_tdata),
+      .m_vid_tuser    (m_vid_tuser),
+      .m_vid_tlast    (m_vid_tlast),
+      .sent_valid     (sent_valid),
+      .busy           (raster_busy)
+  );
+
+  assign busy = active || (pass_valid != '0) || (blocks_busy != '0) || (tag_valid != '0)
+      || raster_busy;
+
+  // CHECKS
+  alpha_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_fire |-> cmd.alpha < AlphaFull);
+  const_vec_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_fire |-> cmd.vec_const);
+  size_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_fire |-> cmd.width != '0
+      && cmd.width[4:0] == '0 && cmd.height != '0 && cmd.height[2:0] == '0
+      && 32'(cmd.width) <= Cfg.MaxWidth && 32'(cmd.height) <= Cfg.MaxHeight);
+  cmd_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid
+      && $stable(
+      cmd
+  ));
+  one_pass_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_fire |-> pass_valid == '0
+      && blocks_busy == '0);
+  start_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid != '0 |-> start_ready == '1);
+  credit_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) credits <= 2'd2);
+  credit_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n) join_fire && !row_open |-> credits != '0);
+  window_row_a :
+  assert property (@(posedge clk) disable iff (!rst_n) join_fire |-> win[0].row == join_row);
+  window_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n) join_fire && use_next |->
+      win[1].row == join_row);
+  next_unused_a :
+  assert property (@(posedge clk) disable iff (!rst_n) active && !use_next |->
+      !win_valid[1] && !blk_valid[1] && !pass_valid[1]);
+  done_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> active && windows_done);
+  done_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid);
+  cache_win_t win_prev;  // unpacked elements copied for $stable
+  cache_win_t win_next;
+  cache_cmd_t pass_prev;
+  ;
+  cmd_t rd_cmd_prev;
+  cmd_t rd_cmd_next;
+
+  assign win_prev    = win[0];
+  assign win_next    = win[1];
+  assign pass_prev   = pass[0];
+  assign rd_cmd_prev = rd_cmd[0];
+  assign rd_cmd_next = rd_cmd[1];
+
+  win_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) win_valid[0] && !win_ready[0] |=>
+      win_valid[0] && $stable(
+      win_prev
+  ));
+  win_next_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) win_valid[1] && !win_ready[1] |=>
+      win_valid[1] && $stable(
+      win_next
+  ));
+  pass_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid[0] && !pass_ready[0] |=>
+      pass_valid[0] && $stable(
+      pass_prev
+  ));
+  rd_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid[0] && !rd_ready[0] |=>
+      rd_valid[0] && $stable(
+      rd_cmd_prev
+  ));
+  rd_next_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid[1] && !rd_ready[1] |=>
+      rd_valid[1] && $stable(
+      rd_cmd_next
+  ));
+
+endmodule
