@@ -1,0 +1,34 @@
+rtl/memc_pkg.sv
+rtl/memc_fifo.sv
+rtl/memc_ram_sp.sv
+rtl/memc_ram_1r1w.sv
+rtl/memc_regs_check.sv
+rtl/memc_regs.sv
+rtl/memc_seq_rate.sv
+rtl/memc_seq_context.sv
+rtl/memc_seq_arbiter.sv
+rtl/memc_seq_capture.sv
+rtl/memc_seq_output.sv
+rtl/memc_seq.sv
+rtl/memc_in_protocol.sv
+rtl/memc_in_decimate.sv
+rtl/memc_in_tiler.sv
+rtl/memc_in_stats.sv
+rtl/memc_stats_link.sv
+rtl/memc_in_writer.sv
+rtl/memc_fbm.sv
+rtl/memc_axi_arb.sv
+rtl/memc_axi_rd.sv
+rtl/memc_axi_wr.sv
+rtl/memc_tile_cache_reach.sv
+rtl/memc_tile_cache_tags.sv
+rtl/memc_tile_cache_issue.sv
+rtl/memc_tile_cache_fill.sv
+rtl/memc_tile_cache_data.sv
+rtl/memc_tile_cache.sv
+rtl/memc_upconv_blocks.sv
+rtl/memc_upconv_bilinear.sv
+rtl/memc_upconv_blend.sv
+rtl/memc_out_raster.sv
+rtl/memc_upconv.sv
+rtl/memc_top.sv

@@ -1,0 +1,458 @@
+// Converter top level: capture, buffers, AXI master, up-converter and registers.
+module memc_top
+  import memc_pkg::*;
+#(
+    parameter memc_cfg_t Cfg = MemcCfg
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // VIDEO IN
+    input  logic        s_vid_tvalid,
+    output logic        s_vid_tready,
+    input  logic [79:0] s_vid_tdata,
+    input  logic [ 1:0] s_vid_tuser,
+    input  logic        s_vid_tlast,
+
+    // VIDEO OUT
+    output logic        m_vid_tvalid,
+    input  logic        m_vid_tready,
+    output logic [79:0] m_vid_tdata,
+    output logic [ 1:0] m_vid_tuser,
+    output logic        m_vid_tlast,
+
+    // AXI4 MASTER
+    output logic [  3:0] m_axi_awid,
+    output logic [ 39:0] m_axi_awaddr,
+    output logic [  7:0] m_axi_awlen,
+    output logic [  2:0] m_axi_awsize,
+    output logic [  1:0] m_axi_awburst,
+    output logic         m_axi_awlock,
+    output logic [  3:0] m_axi_awcache,
+    output logic [  2:0] m_axi_awprot,
+    output logic [  3:0] m_axi_awqos,
+    output logic         m_axi_awvalid,
+    input  logic         m_axi_awready,
+    output logic [511:0] m_axi_wdata,
+    output logic [ 63:0] m_axi_wstrb,
+    output logic         m_axi_wlast,
+    output logic         m_axi_wvalid,
+    input  logic         m_axi_wready,
+    input  logic [  3:0] m_axi_bid,
+    input  logic [  1:0] m_axi_bresp,
+    input  logic         m_axi_bvalid,
+    output logic         m_axi_bready,
+    output logic [  3:0] m_axi_arid,
+    output logic [ 39:0] m_axi_araddr,
+    output logic [  7:0] m_axi_arlen,
+    output logic [  2:0] m_axi_arsize,
+    output logic [  1:0] m_axi_arburst,
+    output logic         m_axi_arlock,
+    output logic [  3:0] m_axi_arcache,
+    output logic [  2:0] m_axi_arprot,
+    output logic [  3:0] m_axi_arqos,
+    output logic         m_axi_arvalid,
+    input  logic         m_axi_arready,
+    input  logic [  3:0] m_axi_rid,
+    input  logic [511:0] m_axi_rdata,
+    input  logic [  1:0] m_axi_rresp,
+    input  logic         m_axi_rlast,
+    input  logic         m_axi_rvalid,
+    output logic         m_axi_rready,
+
+    // APB4
+    input  logic        apb_psel,
+    input  logic        apb_penable,
+    input  logic        apb_pwrite,
+    input  logic [11:0] apb_paddr,
+    input  logic [31:0] apb_pwdata,
+    input  logic [ 3:0] apb_pstrb,
+    input  logic [ 2:0] apb_pprot,
+    output logic        apb_pready,
+    output logic [31:0] apb_prdata,
+    output logic        apb_pslverr,
+
+    output logic irq,
+
+    // STRIPE LINK
+    input  logic         link_stats_valid_i,
+    input  logic [465:0] link_stats_i,
+    output logic         link_stats_valid_o,
+    output logic [465:0] link_stats_o,
+    input  logic         link_decision_valid_i,
+    input  logic [ 41:0] link_decision_i,
+    output logic         link_decision_valid_o,
+    output logic [ 41:0] link_decision_o
+);
+
+  // AXI MASTER
+  localparam logic [NumRdClients-1:0] RdUsed = (1 << RdUpPrev) | (1 << RdUpNext) | (1 << RdCapStats);
+
+  axi_rd_req_t                     axi_rd_req;
+  axi_rd_rsp_t                     axi_rd_rsp;
+  axi_wr_req_t                     axi_wr_req;
+  axi_wr_rsp_t                     axi_wr_rsp;
+
+  logic        [ NumRdClients-1:0] rd_valid;
+  logic        [ NumRdClients-1:0] rd_ready;
+  mem_cmd_t                        rd_cmd           [NumRdClients];
+  logic        [ NumRdClients-1:0] rd_rdata_valid;
+  mem_rdata_t                      rd_rdata;
+  logic        [ NumRdClients-1:0] rd_err_pulse;
+
+  logic        [ NumWrClients-1:0] wr_valid;
+  logic        [ NumWrClients-1:0] wr_ready;
+  mem_cmd_t                        wr_cmd           [NumWrClients];
+  logic        [ NumWrClients-1:0] wdata_valid;
+  logic        [ NumWrClients-1:0] wdata_ready;
+  mem_wdata_t                      wdata            [NumWrClients];
+  logic        [ NumWrClients-1:0] wr_done_valid;
+  logic        [ NumWrClients-1:0] wr_done_err;
+  logic        [ NumWrClients-1:0] wr_err_pulse;
+
+  // CONTROL
+  logic                            ctrl_enable;
+  logic                            pend_valid;
+  settings_t                       pend_set;
+  logic        [              7:0] pend_gen;
+  logic                            apply_valid;
+  logic        [              7:0] apply_gen;
+  logic                            in_done_valid;
+  logic        [     PicWidth-1:0] in_done_pic;
+  logic        [     SadWidth-1:0] in_done_sad_prev;
+  logic        [     SadWidth-1:0] in_done_sad_same;
+  logic                            drop_valid;
+  logic                            out_start_valid;
+  logic        [   AlphaWidth-1:0] out_start_alpha;
+  logic                            in_busy;
+  logic                            out_busy;
+  logic                            draining;
+
+  logic                            fbm_req_valid;
+  logic                            fbm_req_ready;
+  fbm_req_t                        fbm_req;
+  logic                            fbm_rsp_valid;
+  fbm_rsp_t                        fbm_rsp;
+  logic        [NumBufClasses-1:0] fbm_class_idle;
+
+  logic                            capture_en;
+  logic                            sop_valid;
+  logic                            sop_ready;
+  cap_sop_t                        sop;
+  logic                            cap_cmd_valid;
+  logic                            cap_cmd_ready;
+  cap_cmd_t                        cap_cmd;
+  logic                            cap_done_valid;
+  logic                            cap_done_ready;
+  cap_done_t                       cap_done;
+  cap_err_t                        cap_err_pulse;
+  logic                            capture_busy;
+
+  logic                            up_cmd_valid;
+  logic                            up_cmd_ready;
+  up_cmd_t                         up_cmd;
+  logic                            up_done_valid;
+  up_done_t                        up_done;
+  logic                            up_sent_valid;
+  logic                            upconv_busy;
+
+  logic                            link_err_pulse;
+  pic_stats_t                      link_stats_in;
+  pic_stats_t                      link_stats_out;
+
+  // REGISTERS
+  memc_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .apb_psel        (apb_psel),
+      .apb_penable     (apb_penable),
+      .apb_pwrite      (apb_pwrite),
+      .apb_paddr       (apb_paddr),
+      .apb_pwdata      (apb_pwdata),
+      .apb_pstrb       (apb_pstrb),
+      .apb_pprot       (apb_pprot),
+      .apb_pready      (apb_pready),
+      .apb_prdata      (apb_prdata),
+      .apb_pslverr     (apb_pslverr),
+      .irq             (irq),
+      .ctrl_enable     (ctrl_enable),
+      .pend_valid      (pend_valid),
+      .pend_set        (pend_set),
+      .pend_gen        (pend_gen),
+      .apply_valid     (apply_valid),
+      .apply_gen       (apply_gen),
+      .in_done_valid   (in_done_valid),
+      .in_done_pic     (in_done_pic),
+      .in_done_sad_prev(in_done_sad_prev),
+      .in_done_sad_same(in_done_sad_same),
+      .drop_valid      (drop_valid),
+      .out_start_valid (out_start_valid),
+      .out_start_alpha (out_start_alpha),
+      .in_busy         (in_busy),
+      .out_busy        (out_busy),
+      .draining        (draining),
+      .cap_err_pulse   (cap_err_pulse),
+      .axi_rd_err_pulse(rd_err_pulse),
+      .axi_wr_err_pulse(wr_err_pulse),
+      .link_err_pulse  (link_err_pulse),
+      .out_sent_valid  (up_sent_valid)
+  );
+
+  // SEQUENCER
+  memc_seq #(
+      .Cfg(Cfg)
+  ) u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctrl_enable     (ctrl_enable),
+      .pend_valid      (pend_valid),
+      .pend_set        (pend_set),
+      .pend_gen        (pend_gen),
+      .apply_valid     (apply_valid),
+      .apply_gen       (apply_gen),
+      .in_done_valid   (in_done_valid),
+      .in_done_pic     (in_done_pic),
+      .in_done_sad_prev(in_done_sad_prev),
+      .in_done_sad_same(in_done_sad_same),
+      .drop_valid      (drop_valid),
+      .out_start_valid (out_start_valid),
+      .out_start_alpha (out_start_alpha),
+      .in_busy         (in_busy),
+      .out_busy        (out_busy),
+      .draining        (draining),
+      .fbm_req_valid   (fbm_req_valid),
+      .fbm_req_ready   (fbm_req_ready),
+      .fbm_req         (fbm_req),
+      .fbm_rsp_valid   (fbm_rsp_valid),
+      .fbm_rsp         (fbm_rsp),
+      .fbm_class_idle  (fbm_class_idle),
+      .capture_en      (capture_en),
+      .sop_valid       (sop_valid),
+      .sop_ready       (sop_ready),
+      .sop             (sop),
+      .cap_cmd_valid   (cap_cmd_valid),
+      .cap_cmd_ready   (cap_cmd_ready),
+      .cap_cmd         (cap_cmd),
+      .cap_done_valid  (cap_done_valid),
+      .cap_done_ready  (cap_done_ready),
+      .cap_done        (cap_done),
+      .up_cmd_valid    (up_cmd_valid),
+      .up_cmd_ready    (up_cmd_ready),
+      .up_cmd          (up_cmd),
+      .up_done_valid   (up_done_valid),
+      .up_done         (up_done),
+      .up_sent_valid   (up_sent_valid)
+  );
+
+  // BUFFER MANAGER
+  memc_fbm #(
+      .Cfg(Cfg)
+  ) u_fbm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (fbm_req_valid),
+      .req_ready (fbm_req_ready),
+      .req       (fbm_req),
+      .rsp_valid (fbm_rsp_valid),
+      .rsp       (fbm_rsp),
+      .class_idle(fbm_class_idle)
+  );
+
+  // CAPTURE
+  assign link_stats_in = pic_stats_t'(link_stats_i);
+  assign link_stats_o  = link_stats_out;
+
+  memc_in_writer #(
+      .Cfg(Cfg)
+  ) u_capture (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_vid_tvalid      (s_vid_tvalid),
+      .s_vid_tready      (s_vid_tready),
+      .s_vid_tdata       (s_vid_tdata),
+      .s_vid_tuser       (s_vid_tuser),
+      .s_vid_tlast       (s_vid_tlast),
+      .capture_en        (capture_en),
+      .sop_valid         (sop_valid),
+      .sop_ready         (sop_ready),
+      .sop               (sop),
+      .cmd_valid         (cap_cmd_valid),
+      .cmd_ready         (cap_cmd_ready),
+      .cmd               (cap_cmd),
+      .done_valid        (cap_done_valid),
+      .done_ready        (cap_done_ready),
+      .done              (cap_done),
+      .err_pulse         (cap_err_pulse),
+      .wr_valid          (wr_valid[int'(WrCapture)]),
+      .wr_ready          (wr_ready[int'(WrCapture)]),
+      .wr_cmd            (wr_cmd[int'(WrCapture)]),
+      .wdata_valid       (wdata_valid[int'(WrCapture)]),
+      .wdata_ready       (wdata_ready[int'(WrCapture)]),
+      .wdata             (wdata[int'(WrCapture)]),
+      .wr_done_valid     (wr_done_valid[int'(WrCapture)]),
+      .wr_done_err       (wr_done_err[int'(WrCapture)]),
+      .rd_valid          (rd_valid[RdCapStats]),
+      .rd_ready          (rd_ready[RdCapStats]),
+      .rd_cmd            (rd_cmd[RdCapStats]),
+      .rd_rdata_valid    (rd_rdata_valid[RdCapStats]),
+      .rd_rdata          (rd_rdata),
+      .link_stats_valid_i(link_stats_valid_i),
+      .link_stats_i      (link_stats_in),
+      .link_stats_valid_o(link_stats_valid_o),
+      .link_stats_o      (link_stats_out),
+      .link_err_pulse    (link_err_pulse),
+      .busy              (capture_busy)
+  );
+
+  // UP-CONVERTER
+  memc_upconv #(
+      .Cfg(Cfg)
+  ) u_upconv (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd_valid     (up_cmd_valid),
+      .cmd_ready     (up_cmd_ready),
+      .cmd           (up_cmd),
+      .done_valid    (up_done_valid),
+      .done          (up_done),
+      .sent_valid    (up_sent_valid),
+      .rd_valid      (rd_valid[RdUpNext:RdUpPrev]),
+      .rd_ready      (rd_ready[RdUpNext:RdUpPrev]),
+      .rd_cmd        (rd_cmd[RdUpPrev:RdUpNext]),
+      .rd_rdata_valid(rd_rdata_valid[RdUpNext:RdUpPrev]),
+      .rd_rdata      (rd_rdata),
+      .m_vid_tvalid  (m_vid_tvalid),
+      .m_vid_tready  (m_vid_tready),
+      .m_vid_tdata   (m_vid_tdata),
+      .m_vid_tuser   (m_vid_tuser),
+      .m_vid_tlast   (m_vid_tlast),
+      .busy          (upconv_busy)
+  );
+
+  // Clients of the estimation, post-processing and processing passes are
+  // not in this build.
+  for (genvar client = 0; client < NumRdClients; client++) begin : g_rd_idle
+    if (client != RdUpPrev && client != RdUpNext && client != RdCapStats) begin : g_tie
+      assign rd_valid[client] = 1'b0;
+      assign rd_cmd[client]   = '0;
+    end
+  end
+
+  for (genvar client = 0; client < NumWrClients; client++) begin : g_wr_idle
+    if (client != WrCapture) begin : g_tie
+      assign wr_valid[client]    = 1'b0;
+      assign wr_cmd[client]      = '0;
+      assign wdata_valid[client] = 1'b0;
+      assign wdata[client]       = '0;
+    end
+  end
+
+  memc_axi_rd #(
+      .Cfg(Cfg)
+  ) u_axi_rd (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmd_valid  (rd_valid),
+      .cmd_ready  (rd_ready),
+      .cmd        (rd_cmd),
+      .rdata_valid(rd_rdata_valid),
+      .rdata      (rd_rdata),
+      .err_pulse  (rd_err_pulse),
+      .axi_req    (axi_rd_req),
+      .axi_rsp    (axi_rd_rsp)
+  );
+
+  memc_axi_wr #(
+      .Cfg(Cfg)
+  ) u_axi_wr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmd_valid  (wr_valid),
+      .cmd_ready  (wr_ready),
+      .cmd        (wr_cmd),
+      .wdata_valid(wdata_valid),
+      .wdata_ready(wdata_ready),
+      .wdata      (wdata),
+      .done_valid (wr_done_valid),
+      .done_err   (wr_done_err),
+      .err_pulse  (wr_err_pulse),
+      .axi_req    (axi_wr_req),
+      .axi_rsp    (axi_wr_rsp)
+  );
+
+  // AXI PORTS
+  assign m_axi_arid            = axi_rd_req.ar.id;
+  assign m_axi_araddr          = axi_rd_req.ar.addr;
+  assign m_axi_arlen           = axi_rd_req.ar.len;
+  assign m_axi_arsize          = axi_rd_req.ar.size;
+  assign m_axi_arburst         = axi_rd_req.ar.burst;
+  assign m_axi_arlock          = 1'b0;
+  assign m_axi_arcache         = 4'b0011;
+  assign m_axi_arprot          = 3'b000;
+  assign m_axi_arqos           = axi_rd_req.ar.qos;
+  assign m_axi_arvalid         = axi_rd_req.ar_valid;
+  assign m_axi_rready          = axi_rd_req.r_ready;
+  assign axi_rd_rsp.ar_ready   = m_axi_arready;
+  assign axi_rd_rsp.r.id       = m_axi_rid;
+  assign axi_rd_rsp.r.data     = m_axi_rdata;
+  assign axi_rd_rsp.r.resp     = m_axi_rresp;
+  assign axi_rd_rsp.r.last     = m_axi_rlast;
+  assign axi_rd_rsp.r_valid    = m_axi_rvalid;
+
+  assign m_axi_awid            = axi_wr_req.aw.id;
+  assign m_axi_awaddr          = axi_wr_req.aw.addr;
+  assign m_axi_awlen           = axi_wr_req.aw.len;
+  assign m_axi_awsize          = axi_wr_req.aw.size;
+  assign m_axi_awburst         = axi_wr_req.aw.burst;
+  assign m_axi_awlock          = 1'b0;
+  assign m_axi_awcache         = 4'b0011;
+  assign m_axi_awprot          = 3'b000;
+  assign m_axi_awqos           = axi_wr_req.aw.qos;
+  assign m_axi_awvalid         = axi_wr_req.aw_valid;
+  assign m_axi_wdata           = axi_wr_req.w.data;
+  assign m_axi_wstrb           = axi_wr_req.w.strb;
+  assign m_axi_wlast           = axi_wr_req.w.last;
+  assign m_axi_wvalid          = axi_wr_req.w_valid;
+  assign m_axi_bready          = axi_wr_req.b_ready;
+  assign axi_wr_rsp.aw_ready   = m_axi_awready;
+  assign axi_wr_rsp.w_ready    = m_axi_wready;
+  assign axi_wr_rsp.b.id       = m_axi_bid;
+  assign axi_wr_rsp.b.resp     = m_axi_bresp;
+  assign axi_wr_rsp.b_valid    = m_axi_bvalid;
+
+  // DECISION LINK
+  // The leader's decisions come with the cadence unit, which is not in this
+  // build, so nothing is sent and the input is not read.
+  assign link_decision_valid_o = 1'b0;
+  assign link_decision_o       = '0;
+
+  // Ready and response bits of the clients that are not in this build
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    link_decision_valid_i,
+    link_decision_i,
+    capture_busy,
+    upconv_busy,
+    rd_ready & ~RdUsed,
+    rd_rdata_valid & ~RdUsed,
+    wr_ready[NumWrClients-1:1],
+    wdata_ready[NumWrClients-1:1],
+    wr_done_valid[NumWrClients-1:1],
+    wr_done_err[NumWrClients-1:1]
+  };
+
+  // CHECKS
+  // Nothing leaves the block in the first cycle after reset.
+  logic reset_seen;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b0;
+    else reset_seen <= 1'b1;
+  end
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk) !reset_seen |-> !(m_vid_tvalid || m_axi_arvalid || m_axi_awvalid
+                                                    || m_axi_wvalid || s_vid_tready || apb_pready));
+
+endmodule
