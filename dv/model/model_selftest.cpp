@@ -961,6 +961,53 @@ static void test_gaps() {
   }
 }
 
+// An output at alpha 64 waits for the next picture across a drop, a gap or a new sequence
+static void test_alpha64_breaks() {
+  std::mt19937 rng(31);
+  const unsigned width = 64, height = 8;
+  const char* names[] = {"drop", "gap in ENABLE", "new sequence"};
+  for (int kind = 0; kind < 3; ++kind) {
+    Settings settings = small_settings(width, height);
+    settings.rate_in = 127;
+    settings.rate_out = 128;
+    settings.drop_mode = kind == 0;
+    Model model;
+    model.commit(settings);
+    model.set_enable(true);
+    feed(model, beats_of(random_source(width, height, rng)));
+    std::vector<OutPicture> outs = drain(model);
+    const bool first = outs.size() == 1 && outs[0].a == 0;
+
+    // Output 1 is t = 127/128, alpha 64 of picture 0
+    const std::vector<Beat> lost = beats_of(random_source(width, height, rng));
+    if (kind == 0) {
+      model.input_beat(lost[0]);
+      model.input_dropped();
+      for (size_t i = 1; i < lost.size(); ++i) model.input_beat(lost[i]);
+    } else if (kind == 1) {
+      model.set_enable(false);
+      model.set_enable(true);
+    } else {
+      settings.rings[RingDec].base += 0x1000;
+      model.commit(settings);
+    }
+    const bool held = drain(model).empty();
+
+    const Source next = random_source(width, height, rng);
+    feed(model, beats_of(next));
+    outs = drain(model);
+    bool made = outs.size() == 1 && outs[0].k == 1 && outs[0].a == 1 && outs[0].alpha == 0 &&
+                outs[0].single && !model.has_predecessor(1);
+    if (made)
+      for (size_t i = 0; i < outs[0].beats.size(); ++i)
+        made &= outs[0].beats[i].y[0] == next.y[4 * i] && outs[0].beats[i].c[3] == next.c[4 * i + 3];
+    char name[120];
+    std::snprintf(name, sizeof name, "alpha 64 before a %s is the next picture at alpha 0",
+                  names[kind]);
+    check(first && held && made, name);
+  }
+}
+
 // Optional output delay rule
 static void test_output_delay() {
   std::mt19937 rng(29);
@@ -1149,6 +1196,7 @@ int main() {
   group("output pictures", test_outputs);
   group("phase sweep", test_phase_sweep);
   group("gaps", test_gaps);
+  group("alpha 64 across breaks", test_alpha64_breaks);
   group("output delay", test_output_delay);
   group("accuracy", test_accuracy);
   group("run time", test_speed);

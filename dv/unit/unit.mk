@@ -28,6 +28,10 @@ unit_cache_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_tile_cache*.sv))
 unit_cache_TB := dv/unit/cache/tb_memc_tile_cache.sv
 unit_cache_DUT := memc_tile_cache
 
+# Summary METRIC lines, echoed to the console. The logs keep every line.
+unit_fbm_SUMMARY := requests
+unit_cache_SUMMARY := waits after warm-up|windows per cycle
+
 # TESTS
 # name: unit, top module, seeds, plusargs
 unit-fbm_SPEC := fbm tb_memc_fbm 1 2 3
@@ -43,9 +47,10 @@ UNIT_TESTS := $(UNIT_SIM_TESTS) $(UNIT_VL_TESTS)
 
 .PHONY: unit-test unit-build $(UNIT_TESTS) $(addprefix build-,$(UNIT_TESTS))
 
-# unit_check NAME,SEEDS,DIR,COMMAND
+# unit_check NAME,SEEDS,DIR,COMMAND,SUMMARY
 # COMMAND runs in DIR and sees the seed as $$seed. A run passes when it exits
-# 0 and its log holds the testbench's own RESULT: PASS line.
+# 0 and its log holds the testbench's own RESULT: PASS line. Only METRIC lines
+# matching SUMMARY are echoed.
 define unit_check
 	@mkdir -p $(UNIT_BUILD)/logs $(3)
 	@failed=""; \
@@ -54,7 +59,7 @@ define unit_check
 	  if ! (cd $(3) && timeout $(UNIT_TIMEOUT) $(4)) > $$log 2>&1 || ! grep -qx "RESULT: PASS" $$log; then \
 	    failed="$$failed $$seed"; \
 	  fi; \
-	  grep "^METRIC:" $$log | sed "s/^METRIC:/METRIC: seed $$seed/"; \
+	  grep -E "^METRIC: ($(5))" $$log | sed "s/^METRIC:/METRIC: $(1) seed $$seed/"; \
 	done; \
 	if [ -z "$$failed" ]; then \
 	  echo "PASS: $(1)"; \
@@ -89,14 +94,14 @@ build-$(1):
 $(1):
 	$$(call unit_check,$(1),$$($(1)_SEEDS),$(UNIT_BUILD)/sim,$$(SIM_SV) \
 	  $$(addprefix $(CURDIR)/,$$($(1)_SOURCES)) $$(SIM_TOP) $$($(1)_TOP) $$(SIM_SEED) $$$$seed $$(call SIM_RANDOM_STATE,$$$$seed,$$($$($(1)_UNIT)_DUT)) \
-	  +seed=$$$$seed $$($(1)_ARGS))
+	  +seed=$$$$seed $$($(1)_ARGS),$$($$($(1)_UNIT)_SUMMARY))
 
 build-$(1)-vl: $$($(1)_BIN)
 	@if [ -x $$($(1)_BIN) ]; then echo "PASS: build-$(1)-vl"; else echo "FAIL: build-$(1)-vl"; exit 1; fi
 
 $(1)-vl: $$($(1)_BIN)
 	$$(call unit_check,$(1)-vl,$$($(1)_SEEDS),$$(dir $$($(1)_BIN)),./$$(notdir $$($(1)_BIN)) \
-	  +seed=$$$$seed +verilator+seed+$$$$seed +verilator+rand+reset+2 $$($(1)_ARGS) $(UNIT_VL_RUN_FLAGS))
+	  +seed=$$$$seed +verilator+seed+$$$$seed +verilator+rand+reset+2 $$($(1)_ARGS) $(UNIT_VL_RUN_FLAGS),$$($$($(1)_UNIT)_SUMMARY))
 endef
 
 $(foreach test,$(UNIT_SIM_TESTS),$(eval $(call unit_tests,$(test))))

@@ -1,0 +1,133 @@
+SIM_VERILATE ?= verilator
+COVERAGE_VERILATE ?= verilator
+COVERAGE_REPORT ?= verilator_coverage
+
+DV_BUILD := $(BUILD)/dv
+DV_MODEL_DIR ?= dv/model
+DV_RTL ?= -f $(FILELIST) $(MACRO_MODELS)
+DV_JOBS ?= 2
+DV_TIMEOUT ?= 900
+
+# Tests in run order. Known issues still print FAIL but do not fail the target.
+DV_TESTS := throughput smoke alpha0_exact rates alpha64 vector interlaced_out guards wide errors axi_errors \
+  refusals drop_mode drop_recover stall_mode commits reset link capture_dram irq commit_drain \
+  enable_gap stats_regs reset_mid
+DV_CHAIN_TESTS := link
+DV_KNOWN_ISSUES ?=
+TEST ?=
+
+-include $(DV_MODEL_DIR)/model.mk
+include dv/unit/unit.mk
+
+DV_SELECTED := $(if $(TEST),$(TEST),$(DV_TESTS))
+DV_SOURCES := $(wildcard dv/harness/*.cpp dv/harness/*.h dv/tests/*.cpp dv/tests/*.h \
+  $(DV_MODEL_DIR)/*.cpp $(DV_MODEL_DIR)/*.h) $(wildcard dv/tb/*.sv dv/tb/*.svh)
+DV_CPP := $(wildcard dv/harness/*.cpp dv/tests/*.cpp) \
+  $(filter-out %selftest.cpp,$(wildcard $(DV_MODEL_DIR)/*.cpp))
+DV_RTL_FILES := $(wildcard $(shell cat $(FILELIST) 2>/dev/null) $(MACRO_MODELS))
+
+# Random start state comes from the harness, which seeds it with the test seed.
+DV_CFLAGS := -O2 -std=c++17 -I$(abspath dv/harness) -I$(abspath dv/tests) -I$(abspath $(DV_MODEL_DIR))
+DV_VFLAGS := --cc --exe --build --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
+  -Idv/tb --build-jobs $(DV_JOBS) -CFLAGS "$(DV_CFLAGS)"
+
+# A change of simulator, options or file list rebuilds the harness.
+DV_FLAGS_FILE := $(DV_BUILD)/flags.txt
+DV_FLAGS_TEXT := $(SIM_VERILATE) $(DV_VFLAGS) $(DV_RTL)
+$(shell mkdir -p $(DV_BUILD); [ "$$(cat $(DV_FLAGS_FILE) 2>/dev/null)" = '$(DV_FLAGS_TEXT)' ] \
+  || echo '$(DV_FLAGS_TEXT)' > $(DV_FLAGS_FILE))
+
+DV_BIN := $(DV_BUILD)/obj/Vmemc_tb_top
+DV_CHAIN_BIN := $(DV_BUILD)/obj_chain/Vmemc_tb_chain
+DV_COV_BIN := $(DV_BUILD)/cov/obj/Vmemc_tb_top
+
+.PHONY: dv-test dv-build dv-selfcheck coverage dv-coverage-run
+
+$(DV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_FLAGS_FILE)
+	@mkdir -p $(DV_BUILD)
+	$(SIM_VERILATE) $(DV_VFLAGS) $(DV_RTL) dv/tb/memc_tb_top.sv $(DV_CPP) \
+	  --top-module memc_tb_top -Mdir $(DV_BUILD)/obj > $(DV_BUILD)/build_top.log 2>&1 \
+	  || { tail -n 40 $(DV_BUILD)/build_top.log; exit 1; }
+
+$(DV_CHAIN_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_FLAGS_FILE)
+	@mkdir -p $(DV_BUILD)
+	$(SIM_VERILATE) $(DV_VFLAGS) -CFLAGS -DMEMC_TB_CHAIN $(DV_RTL) dv/tb/memc_tb_chain.sv \
+	  $(DV_CPP) --top-module memc_tb_chain -Mdir $(DV_BUILD)/obj_chain \
+	  > $(DV_BUILD)/build_chain.log 2>&1 || { tail -n 40 $(DV_BUILD)/build_chain.log; exit 1; }
+
+dv-build: $(DV_BIN) $(if $(filter $(DV_CHAIN_TESTS),$(DV_SELECTED)),$(DV_CHAIN_BIN))
+
+# dv_run NAME,BINARY,EXTRA
+# Prints one PASS or FAIL line and leaves the verdict in NAME.status for dv-test.
+define dv_run
+	@mkdir -p $(DV_BUILD)/logs
+	@log=$(DV_BUILD)/logs/$(1).log; \
+	if [ -x $(2) ] && timeout $(DV_TIMEOUT) $(2) +test=$(1) $(3) > $$log 2>&1 \
+	    && grep -qx "RESULT: PASS $(1)" $$log; then \
+	  grep "^METRIC:" $$log; echo "PASS: $(1)"; echo PASS > $(DV_BUILD)/logs/$(1).status; \
+	elif echo " $(DV_KNOWN_ISSUES) " | grep -q " $(1) "; then \
+	  grep "^METRIC:" $$log 2>/dev/null; echo "FAIL: $(1) (known issue, log $$log)"; \
+	  echo KNOWN > $(DV_BUILD)/logs/$(1).status; \
+	else \
+	  grep "^METRIC:" $$log 2>/dev/null; echo "FAIL: $(1) (log $$log)"; \
+	  echo FAIL > $(DV_BUILD)/logs/$(1).status; \
+	fi
+endef
+
+dv-run-%:
+	$(call dv_run,$*,$(if $(filter $*,$(DV_CHAIN_TESTS)),$(DV_CHAIN_BIN),$(DV_BIN)),$(DV_RUN_FLAGS))
+
+# A failed build still gives one FAIL line per test.
+dv-test:
+	@rm -f $(addprefix $(DV_BUILD)/logs/,$(addsuffix .status,$(DV_SELECTED)))
+	@$(MAKE) --no-print-directory dv-build TEST="$(TEST)" || true
+	@$(MAKE) --no-print-directory -j$(DV_JOBS) $(addprefix dv-run-,$(DV_SELECTED))
+	@for test in $(DV_SELECTED); do \
+	  grep -qx -e PASS -e KNOWN $(DV_BUILD)/logs/$$test.status 2>/dev/null || exit 1; \
+	done
+
+# Harness self-check: DRAM model against a scripted master, no design involved
+dv-selfcheck: $(DV_BIN)
+	$(call dv_run,harness_selfcheck,$(DV_BIN),)
+	@grep -qx PASS $(DV_BUILD)/logs/harness_selfcheck.status
+
+# COVERAGE
+# Line and branch coverage of the same harness in Verilator. Not part of test.
+DV_COV_VFLAGS := $(subst --build-jobs,--coverage-line --coverage-user --build-jobs,$(DV_VFLAGS))
+
+$(DV_COV_BIN): $(DV_SOURCES) $(DV_RTL_FILES)
+	@mkdir -p $(DV_BUILD)/cov
+	$(COVERAGE_VERILATE) $(DV_COV_VFLAGS) $(DV_RTL) dv/tb/memc_tb_top.sv $(DV_CPP) \
+	  --top-module memc_tb_top -Mdir $(DV_BUILD)/cov/obj > $(DV_BUILD)/cov/build_top.log 2>&1 \
+	  || { tail -n 40 $(DV_BUILD)/cov/build_top.log; exit 1; }
+
+# The chain test is left out. Its coverage build took more than 10 minutes to compile at two
+# jobs, so the summing of link records in stripe mode is not in these figures.
+DV_COV_TESTS := $(filter-out $(DV_CHAIN_TESTS),$(DV_SELECTED))
+
+dv-coverage-run: $(DV_COV_BIN)
+	@rm -f $(DV_BUILD)/cov/*.dat $(addprefix $(DV_BUILD)/cov/logs/,$(addsuffix .status,$(DV_COV_TESTS)))
+	@$(MAKE) --no-print-directory -j$(DV_JOBS) $(addprefix dv-run-,$(DV_COV_TESTS)) \
+	  DV_BIN=$(DV_COV_BIN) DV_BUILD=$(DV_BUILD)/cov DV_RUN_FLAGS='+cov_file=$(DV_BUILD)/cov/$$*.dat'
+	@for test in $(DV_COV_TESTS); do \
+	  grep -qx -e PASS -e KNOWN $(DV_BUILD)/cov/logs/$$test.status 2>/dev/null || exit 1; \
+	  [ -s $(DV_BUILD)/cov/$$test.dat ] || { echo "no coverage data from $$test"; exit 1; }; \
+	done
+
+# Verilator's summary, over rtl/ and the macro models
+coverage: dv-coverage-run
+	@$(COVERAGE_REPORT) --write-info $(DV_BUILD)/cov/coverage.info $(DV_BUILD)/cov/*.dat
+	@$(COVERAGE_REPORT) --annotate $(DV_BUILD)/cov/annotated --annotate-min 1 \
+	  $(DV_BUILD)/cov/*.dat > $(DV_BUILD)/cov/annotate.log
+	@grep -E '^ *(line|branch) *:|lines with all' $(DV_BUILD)/cov/annotate.log \
+	  || { cat $(DV_BUILD)/cov/annotate.log; echo "FAIL: coverage (no summary)"; exit 1; }
+
+# ONE TEST
+# build-T compiles, T runs and fails on a failed check. The mutant runner uses
+# these on a copy of the RTL.
+$(addprefix build-,$(DV_TESTS)): build-%:
+	@$(MAKE) --no-print-directory dv-build TEST=$*
+
+$(DV_TESTS): %: build-%
+	$(call dv_run,$*,$(if $(filter $*,$(DV_CHAIN_TESTS)),$(DV_CHAIN_BIN),$(DV_BIN)),$(DV_RUN_FLAGS))
+	@grep -qx PASS $(DV_BUILD)/logs/$*.status

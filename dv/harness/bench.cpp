@@ -1,0 +1,714 @@
+#include "bench.h"
+
+#include <cinttypes>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+
+#ifdef MEMC_TB_CHAIN
+#include "Vmemc_tb_chain.h"
+using TbTop = Vmemc_tb_chain;
+#else
+#include "Vmemc_tb_top.h"
+using TbTop = Vmemc_tb_top;
+#endif
+
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+namespace tb {
+
+// FAILURES AND LOGGING
+namespace {
+std::string current_test = "none";
+
+std::string format_text(const char* format, va_list args) {
+  char text[2048];
+  vsnprintf(text, sizeof text, format, args);
+  return text;
+}
+}  // namespace
+
+const std::string& test_name() { return current_test; }
+void set_test_name(const std::string& name) { current_test = name; }
+
+void fail(const char* format, ...) {
+  va_list args;
+  va_start(args, format);
+  std::string text = format_text(format, args);
+  va_end(args);
+  throw Failure(text);
+}
+
+void check(bool condition, const char* format, ...) {
+  if (condition) return;
+  va_list args;
+  va_start(args, format);
+  std::string text = format_text(format, args);
+  va_end(args);
+  throw Failure(text);
+}
+
+void note(const char* format, ...) {
+  va_list args;
+  va_start(args, format);
+  std::string text = format_text(format, args);
+  va_end(args);
+  printf("%s: %s\n", current_test.c_str(), text.c_str());
+  fflush(stdout);
+}
+
+std::vector<TestEntry>& registry() {
+  static std::vector<TestEntry> entries;
+  return entries;
+}
+
+bool reg::mapped(uint32_t address) {
+  if (address <= kLink) return address % 4 == 0;
+  if (address >= kRingBase && address < kRingBase + 5 * 16) return address % 4 == 0;
+  if (address >= kInCount && address <= kLastSadSame) return address % 4 == 0;
+  return false;
+}
+
+std::vector<uint8_t> wide_bytes(const VlWide<15>& wide, unsigned bits) {
+  std::vector<uint8_t> bytes((bits + 7) / 8, 0);
+  for (unsigned bit = 0; bit < bits; ++bit)
+    if ((wide[bit / 32] >> (bit % 32)) & 1) bytes[bit / 8] |= uint8_t(1u << (bit % 8));
+  return bytes;
+}
+
+// SETTINGS AND PICTURES
+uint64_t p_size(unsigned width, unsigned height) { return uint64_t(width / 32) * (height / 4) * 384; }
+
+uint64_t d_size(unsigned width, unsigned height) {
+  return uint64_t((width + 63) / 64) * (height / 8) * 128;
+}
+
+memc::Settings settings(unsigned width, unsigned height, unsigned rate_in, unsigned rate_out,
+                        uint64_t base) {
+  auto round_page = [](uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); };
+  memc::Settings s;
+  s.width = width;
+  s.height = height;
+  s.rate_in = rate_in;
+  s.rate_out = rate_out;
+  s.rings[1].base = base;
+  s.rings[1].stride = round_page(d_size(width, height));
+  s.rings[1].count = 4;
+  s.rings[4].base = base + 0x10000000;
+  s.rings[4].stride = round_page(p_size(width, height));
+  s.rings[4].count = 4;
+  return s;
+}
+
+Image noise_image(unsigned width, unsigned height, Rng& rng) {
+  Image image;
+  image.width = width;
+  image.height = height;
+  image.y.resize(width * height);
+  image.c.resize(width * height);
+  for (auto& sample : image.y) sample = rng.below(1024);
+  for (auto& sample : image.c) sample = rng.below(1024);
+  return image;
+}
+
+// Samples depend on the position minus the shift only, so a shifted copy is exact.
+Image texture_image(unsigned width, unsigned height, int shift_x, int shift_y, uint64_t seed) {
+  Image image;
+  image.width = width;
+  image.height = height;
+  image.y.resize(width * height);
+  image.c.resize(width * height);
+  auto hash = [seed](int64_t x, int64_t y, unsigned plane) {
+    uint64_t h = seed * 0x9E3779B97F4A7C15ull ^ (uint64_t(x) * 0xBF58476D1CE4E5B9ull) ^
+                 (uint64_t(y) * 0x94D049BB133111EBull) ^ (uint64_t(plane) << 40);
+    h ^= h >> 31;
+    h *= 0xD6E8FEB86659FD39ull;
+    h ^= h >> 29;
+    return unsigned(h & 63);
+  };
+  double fx = 0.05 + 0.01 * double(seed % 7), fy = 0.07 + 0.01 * double(seed % 5);
+  for (unsigned row = 0; row < height; ++row) {
+    for (unsigned x = 0; x < width; ++x) {
+      int64_t u = int64_t(x) - shift_x, v = int64_t(row) - shift_y;
+      double wave = std::sin(double(u) * fx) * std::cos(double(v) * fy) +
+                    0.5 * std::sin(double(u + 2 * v) * 0.021);
+      int luma = 480 + int(std::lround(300.0 * wave)) + int(hash(u, v, 0));
+      int64_t pair = u >> 1;  // Cb and Cr of a pixel pair move together
+      double chroma_wave = std::cos(double(pair) * 0.09 + double(v) * 0.05);
+      int chroma = 512 + int(std::lround(200.0 * chroma_wave)) + int(hash(pair, v, 1 + (u & 1)));
+      image.y[row * width + x] = uint16_t(std::min(1023, std::max(0, luma)));
+      image.c[row * width + x] = uint16_t(std::min(1023, std::max(0, chroma)));
+    }
+  }
+  return image;
+}
+
+// INSTANCE
+Instance::Instance(Bench& bench, int number, const Ports& ports, uint64_t seed)
+    : index(number), p(ports), rng(seed), dram(rng), model(new memc::Model), bench_(bench) {
+  source.accepted = [this](const memc::Beat& beat) {
+    if (accepted_beats.empty()) first_input_cycle = bench_.cycle();
+    accepted_beats.push_back(beat);
+    model_beat(beat);
+  };
+}
+
+void Instance::reset_state() {
+  dram.reset();
+  apb.reset();
+  source.reset();
+  sink.reset();
+  model.reset(new memc::Model);
+  events_.clear();
+  outputs.clear();
+  accepted_beats.clear();
+  link_records.clear();
+  irq_checks_.clear();
+  drop_count_ = 0;
+  drop_query_ = commit_hold_ = false;
+  irq_enable = 0;
+  picture_open_ = false;
+}
+
+void Instance::model_beat(const memc::Beat& beat) {
+  if (drop_tracking) {
+    if (beat.sop) picture_open_ = true;
+    events_.push_back({Event::kBeat, beat, {}, false});
+    return;
+  }
+  model->input_beat(beat);
+  pop_outputs();
+}
+
+void Instance::push_event(const Event& event) {
+  events_.push_back(event);
+  if (!drop_tracking) flush_model();
+}
+
+void Instance::flush_model() {
+  for (const Event& event : events_) {
+    switch (event.kind) {
+      case Event::kBeat:
+        model->input_beat(event.beat);
+        break;
+      case Event::kDropped:
+        model->input_dropped();
+        break;
+      case Event::kEnable:
+        model->set_enable(event.flag);
+        break;
+      case Event::kCommit: {
+        uint32_t cause = model->commit(event.settings);
+        uint32_t expected = memc::refuse_cause(event.settings);
+        check(cause == expected, "model commit refused 0x%x, refuse_cause() gives 0x%x", cause,
+              expected);
+        break;
+      }
+      case Event::kEnd:
+        model->end_of_input();
+        break;
+    }
+  }
+  events_.clear();
+  pop_outputs();
+}
+
+void Instance::pop_outputs() {
+  memc::OutPicture picture;
+  while (model->pop_output(picture)) {
+    outputs.push_back(picture);
+    sink.expect(std::move(picture));
+  }
+}
+
+// A dropped picture is told to the model right after its start of picture, so the beats of
+// a picture are held here until DROP_COUNT has been read before the next start of picture.
+void Instance::resolve_drop(uint32_t count) {
+  if (count != drop_count_) {
+    check(count == drop_count_ + 1, "DROP_COUNT went from %u to %u over one picture", drop_count_,
+          count);
+    for (size_t i = 0; i < events_.size(); ++i) {
+      if (events_[i].kind == Event::kBeat && events_[i].beat.sop) {
+        events_.insert(events_.begin() + long(i) + 1, Event{Event::kDropped, {}, {}, false});
+        break;
+      }
+    }
+  }
+  drop_count_ = count;
+  picture_open_ = false;
+  flush_model();
+}
+
+void Instance::query_drops() {
+  if (!drop_tracking || drop_query_ || !picture_open_) return;
+  drop_query_ = true;
+  apb.push({false, reg::kDropCount, 0, 0xF, [this](uint32_t data, bool error) {
+              check(!error, "APB error reading DROP_COUNT");
+              drop_query_ = false;
+              resolve_drop(data);
+            }});
+}
+
+void Instance::hold_for_commit() {
+  commit_hold_ = true;
+  bench_.run_until([this] { return !source.presenting_sop(); }, "start of picture accepted");
+  query_drops();
+  bench_.run_until([this] { return !drop_query_; }, "DROP_COUNT read");
+}
+
+// REGISTERS
+uint32_t Instance::read(uint32_t address, bool expect_error) {
+  bool done = false;
+  uint32_t value = 0;
+  apb.push({false, address, 0, 0xF, [&](uint32_t data, bool error) {
+              check(error == expect_error, "APB read 0x%03x: pslverr %d, expected %d", address,
+                    error, expect_error);
+              value = data;
+              done = true;
+            }});
+  bench_.run_until([&] { return done; }, "APB read");
+  if (address == reg::kIrqStatus) irq_checks_.push_back({bench_.cycle() - 1, value, irq_enable});
+  return value;
+}
+
+void Instance::write(uint32_t address, uint32_t data, unsigned strobe, bool expect_error) {
+  bool done = false;
+  apb.push({true, address, data, strobe, [&](uint32_t, bool error) {
+              check(error == expect_error, "APB write 0x%03x: pslverr %d, expected %d", address,
+                    error, expect_error);
+              done = true;
+              if (on_write) on_write(address, data, bench_.cycle());
+            }});
+  bench_.run_until([&] { return done; }, "APB write");
+  if (address == reg::kIrqEnable && (strobe & 1)) irq_enable = data & 0x1F;
+}
+
+void Instance::write_settings(const memc::Settings& s) {
+  write(reg::kSize, (s.width & 0x1FFF) | (s.height & 0x1FFF) << 16);
+  write(reg::kFormat, uint32_t(s.interlaced) | uint32_t(s.drop_mode) << 1 |
+                          uint32_t(s.nr_enable) << 2 | uint32_t(s.out_interlaced) << 4 |
+                          uint32_t(s.out_first_bottom) << 5 | uint32_t(s.vec_const) << 8);
+  write(reg::kRate, (s.rate_in & 0xFFFF) | (s.rate_out & 0xFFFF) << 16);
+  write(reg::kGuard, (s.guard_left & 0xFF) | (s.guard_right & 0xFF) << 16);
+  write(reg::kConstVec, (uint32_t(s.vec_x) & 0x7FF) | (uint32_t(s.vec_y) & 0x3FF) << 16);
+  write(reg::kLink, uint32_t(s.stripe_mode) | uint32_t(s.chain_first) << 1 |
+                        uint32_t(s.leader) << 2);
+  for (unsigned cls = 0; cls < 5; ++cls) {
+    const memc::Ring& ring = s.rings[cls];
+    write(reg::ring(cls, 0), uint32_t(ring.base) & 0xFFFFF000u);
+    write(reg::ring(cls, 1), uint32_t(ring.base >> 32) & 0xFF);
+    write(reg::ring(cls, 2), ring.stride & 0xFFFFF000u);
+    write(reg::ring(cls, 3), ring.count & 0xF);
+  }
+}
+
+uint32_t Instance::commit(const memc::Settings& s, bool enable, bool hold) {
+  if (hold) hold_for_commit();
+  write_settings(s);
+  uint32_t expected = memc::refuse_cause(s);
+  write(reg::kCtrl, (enable ? reg::kCtrlEnable : 0) | reg::kCtrlCommit);
+  push_event({Event::kEnable, {}, {}, enable});
+  push_event({Event::kCommit, {}, s, false});
+  bench_.run(4);
+
+  if (expected) {
+    uint32_t status = read(reg::kIrqStatus);
+    check(status & reg::kIrqRefused, "commit with cause 0x%x not refused (IRQ_STATUS 0x%x)",
+          expected, status);
+    uint32_t cause = read(reg::kRefuseCause);
+    check(cause == expected, "REFUSE_CAUSE 0x%x, expected 0x%x", cause, expected);
+    write(reg::kIrqStatus, reg::kIrqRefused);
+  } else {
+    uint32_t status = read(reg::kStatus);
+    check(status & reg::kStatusPending, "commit not pending after it was written (STATUS 0x%x)",
+          status);
+    uint32_t control = read(reg::kCtrl);
+    check((control & 3) == ((enable ? 1u : 0u) | reg::kCtrlCommit),
+          "CTRL reads 0x%x while a commit is pending", control);
+  }
+  if (hold) commit_hold_ = false;
+  return expected;
+}
+
+void Instance::set_enable(bool enable) {
+  hold_for_commit();
+  write(reg::kCtrl, enable ? reg::kCtrlEnable : 0);
+  push_event({Event::kEnable, {}, {}, enable});
+  commit_hold_ = false;
+}
+
+void Instance::finish_input() {
+  bench_.run_until([this] { return source.empty(); }, "every input beat accepted");
+  query_drops();
+  bench_.run_until([this] { return !drop_query_; }, "DROP_COUNT read");
+  push_event({Event::kEnd, {}, {}, false});
+  flush_model();
+  sink.finished_input = true;
+  sink.expect_done();
+}
+
+void Instance::wait_outputs(unsigned quiet) {
+  bench_.run_until([this] { return sink.all_seen(); }, "every expected output beat");
+  bench_.run(quiet);
+  bench_.run_until([this] { return dram.idle(); }, "AXI idle");
+}
+
+// END OF TEST CHECKS
+void Instance::check_counters(uint32_t err_mask) {
+  unsigned captured = model->captured();
+  uint32_t in_count = read(reg::kInCount);
+  check(in_count == captured, "IN_COUNT %u, model captured %u", in_count, captured);
+  uint32_t out_count = read(reg::kOutCount);
+  check(out_count == sink.pictures_expected(), "OUT_COUNT %u, expected %u", out_count,
+        sink.pictures_expected());
+  uint32_t drop_count = read(reg::kDropCount);
+  check(drop_count == model->dropped(), "DROP_COUNT %u, model dropped %u", drop_count,
+        model->dropped());
+
+  memc::ErrFlags flags = model->errors();
+  uint32_t expected = (flags.short_line ? reg::kErrShortLine : 0) |
+                      (flags.long_line ? reg::kErrLongLine : 0) |
+                      (flags.early_sop ? reg::kErrEarlySop : 0) |
+                      (flags.stray ? reg::kErrStray : 0) |
+                      (dram.read_error_ids ? reg::kErrAxiRead : 0) |
+                      (dram.write_error_ids ? reg::kErrAxiWrite : 0) |
+                      (model->dropped() ? reg::kErrDropped : 0);
+  uint32_t err_status = read(reg::kErrStatus);
+  check((err_status & ~err_mask) == (expected & ~err_mask), "ERR_STATUS 0x%02x, expected 0x%02x",
+        err_status, expected);
+  uint32_t clients = read(reg::kAxiErrClient);
+  uint32_t expected_clients = (dram.read_error_ids & 0xFFF) | (dram.write_error_ids & 0xF) << 16;
+  check(clients == expected_clients, "AXI_ERR_CLIENT 0x%05x, expected 0x%05x", clients,
+        expected_clients);
+
+  if (captured) {
+    unsigned last = captured - 1;
+    uint32_t position = read(reg::kSeqPos);
+    check((position & 0xFFFF) == (last & 0xFFFF), "SEQ_POS.PIC %u, expected %u",
+          position & 0xFFFF, last & 0xFFFF);
+    if (!outputs.empty())
+      check(((position >> 16) & 0x7F) == outputs.back().alpha, "SEQ_POS.ALPHA %u, expected %u",
+            (position >> 16) & 0x7F, outputs.back().alpha);
+    const memc::PicStats& stats = model->stats(last);
+    uint32_t sad_prev = read(reg::kLastSadPrev), sad_same = read(reg::kLastSadSame);
+    check(sad_prev == stats.sad_prev && sad_same == stats.sad_same,
+          "LAST_SAD_PREV/SAME %u/%u, model %u/%u", sad_prev, sad_same, stats.sad_prev,
+          stats.sad_same);
+  }
+
+  // Standalone statistics on the link
+  if (!bench_.chain()) {
+    check(link_records.size() == captured, "%zu link statistics records, %u pictures captured",
+          link_records.size(), captured);
+    for (const auto& record : link_records) {
+      unsigned pic = record_pic(record);
+      std::vector<uint8_t> expected_record = memc::pack_stats(model->stats(pic));
+      expected_record.resize(record.size());
+      check(expected_record == record, "link statistics of picture %u differ from the model", pic);
+    }
+  }
+}
+
+unsigned record_pic(const std::vector<uint8_t>& record) {
+  unsigned pic = 0;
+  for (unsigned bit = 0; bit < 16; ++bit) {
+    unsigned position = 450 + bit;
+    pic |= unsigned((record[position / 8] >> (position % 8)) & 1) << bit;
+  }
+  return pic;
+}
+
+// The design is quiet here, so IRQ_STATUS holds still and irq must follow every enable.
+void Instance::check_irq_steady() {
+  uint32_t enable = read(reg::kIrqEnable);
+  check(enable == irq_enable, "IRQ_ENABLE reads 0x%x, written 0x%x", enable, irq_enable);
+  uint32_t status = read(reg::kIrqStatus) & 0x1F;
+  for (uint32_t mask : {0x00u, 0x1Fu, status, 0x1Fu & ~status, enable}) {
+    write(reg::kIrqEnable, mask);
+    bench_.run(2);
+    bool expected = (status & mask) != 0;
+    check(irq_now_ == expected, "irq %d with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x", irq_now_,
+          status, mask);
+  }
+  write(reg::kIrqEnable, 0x1F);
+  write(reg::kIrqStatus, 0x1F);
+  uint32_t cleared = read(reg::kIrqStatus) & 0x1F;
+  check(cleared == 0, "IRQ_STATUS 0x%x after writing ones to clear it", cleared);
+  bench_.run(2);
+  check(!irq_now_, "irq high with IRQ_STATUS clear");
+  write(reg::kIrqEnable, enable);
+}
+
+// PER CYCLE
+void Instance::drive(uint64_t cycle, bool) {
+  if (drop_tracking && source.next_is_sop()) query_drops();
+  source.hold_sop = commit_hold_ || drop_query_;
+  if (poll_irq && apb.idle() && cycle % 512 == 0) {
+    apb.push({false, reg::kIrqStatus, 0, 0xF, [this](uint32_t data, bool) {
+                irq_checks_.push_back({bench_.cycle(), data, irq_enable});
+              }});
+  }
+  source.drive(p, rng);
+  sink.drive(p, rng);
+  dram.drive(p, cycle);
+  apb.drive(p);
+}
+
+void Instance::sample(uint64_t cycle, bool out_of_reset) {
+  if (!out_of_reset) {
+    check(!*p.s_vid_tready && !*p.m_vid_tvalid && !*p.awvalid && !*p.wvalid && !*p.arvalid &&
+              !*p.rready && !*p.bready && !*p.pready && !*p.irq && !*p.stats_valid_o &&
+              !*p.decision_valid_o,
+          "outputs not quiet during reset or the first cycle after it (cycle %" PRIu64
+          "): tready %u tvalid %u awvalid %u wvalid %u arvalid %u rready %u bready %u pready %u "
+          "irq %u link %u %u",
+          cycle, *p.s_vid_tready, *p.m_vid_tvalid, *p.awvalid, *p.wvalid, *p.arvalid, *p.rready,
+          *p.bready, *p.pready, *p.irq, *p.stats_valid_o, *p.decision_valid_o);
+  }
+  check(!*p.decision_valid_o, "link_decision_valid_o high, the decision link is not in this build");
+  source.sample(p);
+  sink.sample(p, cycle, out_of_reset);
+  dram.sample(p, cycle, out_of_reset);
+  apb.sample(p, out_of_reset);
+  irq_now_ = *p.irq;
+  if (out_of_reset && *p.stats_valid_o) link_records.push_back(wide_bytes(*p.stats_o, 466));
+}
+
+void Instance::update(uint64_t cycle) {
+  source.update();
+  sink.update(cycle);
+  dram.update(cycle);
+  apb.update();
+
+  // irq follows IRQ_STATUS & IRQ_ENABLE one or two cycles after a read of IRQ_STATUS
+  irq_history_.push_back({cycle, irq_now_});
+  if (irq_history_.size() > 8) irq_history_.pop_front();
+  while (!irq_checks_.empty() && irq_checks_.front().cycle + 3 <= cycle) {
+    IrqCheck item = irq_checks_.front();
+    irq_checks_.pop_front();
+    bool expected = (item.status & item.enable & 0x1F) != 0, seen = false;
+    for (auto [when, level] : irq_history_)
+      if (when >= item.cycle && when <= item.cycle + 2 && level == expected) seen = true;
+    check(seen, "irq not %d after IRQ_STATUS read 0x%x with IRQ_ENABLE 0x%x (cycle %" PRIu64 ")",
+          expected, item.status, item.enable, item.cycle);
+  }
+  if (on_cycle) on_cycle(cycle);
+}
+
+bool Instance::progress() const { return source.fire() || sink.fire() || dram.progress; }
+
+// BENCH
+#define MEMC_BIND(n)                                \
+  {                                                 \
+    Ports& p = ports[n];                            \
+    p.s_vid_tvalid = &top->s_vid_tvalid_##n;        \
+    p.s_vid_tready = &top->s_vid_tready_##n;        \
+    p.s_vid_tdata = &top->s_vid_tdata_##n;          \
+    p.s_vid_tuser = &top->s_vid_tuser_##n;          \
+    p.s_vid_tlast = &top->s_vid_tlast_##n;          \
+    p.m_vid_tvalid = &top->m_vid_tvalid_##n;        \
+    p.m_vid_tready = &top->m_vid_tready_##n;        \
+    p.m_vid_tdata = &top->m_vid_tdata_##n;          \
+    p.m_vid_tuser = &top->m_vid_tuser_##n;          \
+    p.m_vid_tlast = &top->m_vid_tlast_##n;          \
+    p.awid = &top->m_axi_awid_##n;                  \
+    p.awaddr = &top->m_axi_awaddr_##n;              \
+    p.awlen = &top->m_axi_awlen_##n;                \
+    p.awsize = &top->m_axi_awsize_##n;              \
+    p.awburst = &top->m_axi_awburst_##n;            \
+    p.awlock = &top->m_axi_awlock_##n;              \
+    p.awcache = &top->m_axi_awcache_##n;            \
+    p.awprot = &top->m_axi_awprot_##n;              \
+    p.awqos = &top->m_axi_awqos_##n;                \
+    p.awvalid = &top->m_axi_awvalid_##n;            \
+    p.awready = &top->m_axi_awready_##n;            \
+    p.wdata = &top->m_axi_wdata_##n;                \
+    p.wstrb = &top->m_axi_wstrb_##n;                \
+    p.wlast = &top->m_axi_wlast_##n;                \
+    p.wvalid = &top->m_axi_wvalid_##n;              \
+    p.wready = &top->m_axi_wready_##n;              \
+    p.bid = &top->m_axi_bid_##n;                    \
+    p.bresp = &top->m_axi_bresp_##n;                \
+    p.bvalid = &top->m_axi_bvalid_##n;              \
+    p.bready = &top->m_axi_bready_##n;              \
+    p.arid = &top->m_axi_arid_##n;                  \
+    p.araddr = &top->m_axi_araddr_##n;              \
+    p.arlen = &top->m_axi_arlen_##n;                \
+    p.arsize = &top->m_axi_arsize_##n;              \
+    p.arburst = &top->m_axi_arburst_##n;            \
+    p.arlock = &top->m_axi_arlock_##n;              \
+    p.arcache = &top->m_axi_arcache_##n;            \
+    p.arprot = &top->m_axi_arprot_##n;              \
+    p.arqos = &top->m_axi_arqos_##n;                \
+    p.arvalid = &top->m_axi_arvalid_##n;            \
+    p.arready = &top->m_axi_arready_##n;            \
+    p.rid = &top->m_axi_rid_##n;                    \
+    p.rdata = &top->m_axi_rdata_##n;                \
+    p.rresp = &top->m_axi_rresp_##n;                \
+    p.rlast = &top->m_axi_rlast_##n;                \
+    p.rvalid = &top->m_axi_rvalid_##n;              \
+    p.rready = &top->m_axi_rready_##n;              \
+    p.psel = &top->apb_psel_##n;                    \
+    p.penable = &top->apb_penable_##n;              \
+    p.pwrite = &top->apb_pwrite_##n;                \
+    p.paddr = &top->apb_paddr_##n;                  \
+    p.pwdata = &top->apb_pwdata_##n;                \
+    p.pstrb = &top->apb_pstrb_##n;                  \
+    p.pprot = &top->apb_pprot_##n;                  \
+    p.pready = &top->apb_pready_##n;                \
+    p.prdata = &top->apb_prdata_##n;                \
+    p.pslverr = &top->apb_pslverr_##n;              \
+    p.irq = &top->irq_##n;                          \
+    p.stats_valid_o = &top->link_stats_valid_o_##n; \
+    p.stats_o = &top->link_stats_o_##n;             \
+    p.decision_valid_o = &top->link_decision_valid_o_##n; \
+    p.decision_o = &top->link_decision_o_##n;       \
+  }
+
+Bench::Bench(int argc, char** argv, const std::string& test, uint64_t seed)
+    : rng(seed), seed_(seed) {
+  // Random start state of every register and memory, from the test seed
+  context_.reset(new VerilatedContext);
+  context_->randReset(2);
+  context_->randSeed(int(seed & 0x7FFFFFFF));
+  context_->commandArgs(argc, argv);
+  context_->fatalOnError(false);
+  TbTop* top = new TbTop(context_.get(), "top");
+  top_ = top;
+  set_test_name(test);
+
+#ifdef MEMC_TB_CHAIN
+  Ports ports[4];
+  MEMC_BIND(0)
+  MEMC_BIND(1)
+  MEMC_BIND(2)
+  MEMC_BIND(3)
+  for (int i = 0; i < 4; ++i)
+    instances_.emplace_back(new Instance(*this, i, ports[i], seed * 4 + unsigned(i) + 1));
+#else
+  Ports ports[1];
+  MEMC_BIND(0)
+  ports[0].stats_valid_i = &top->link_stats_valid_i_0;
+  ports[0].stats_i = &top->link_stats_i_0;
+  ports[0].decision_valid_i = &top->link_decision_valid_i_0;
+  ports[0].decision_i = &top->link_decision_i_0;
+  instances_.emplace_back(new Instance(*this, 0, ports[0], seed * 4 + 1));
+#endif
+
+  // Start with rst_n high so the first reset makes a falling edge for the asynchronous resets
+  top->clk = 0;
+  top->rst_n = 1;
+  top->eval();
+}
+
+Bench::~Bench() {
+#if VM_COVERAGE
+  const char* file = context_->commandArgsPlusMatch("cov_file=");
+  if (file && *file) {
+    std::string path = std::string(file).substr(std::string("+cov_file=").size());
+    context_->coveragep()->write(path.c_str());
+  }
+#endif
+  TbTop* top = static_cast<TbTop*>(top_);
+  top->final();
+  delete top;
+}
+
+bool Bench::chain() const {
+#ifdef MEMC_TB_CHAIN
+  return true;
+#else
+  return false;
+#endif
+}
+
+void Bench::drive_link(bool valid, const std::vector<uint8_t>& stats) {
+  link_valid_ = valid;
+  link_stats_ = stats;
+}
+
+void Bench::eval_half(bool clock) {
+  TbTop* top = static_cast<TbTop*>(top_);
+  top->clk = clock;
+  top->rst_n = rst_n_;
+  top->eval();
+  context_->timeInc(1);
+  if (context_->gotError()) fail("the RTL reported an error or assertion failure (cycle %" PRIu64 ")", cycle_);
+}
+
+void Bench::step() {
+  bool out_of_reset = rst_n_ && cycle_ > reset_release_;
+  for (auto& instance : instances_) instance->drive(cycle_, !out_of_reset);
+
+  // Link inputs of the standalone instance
+  Instance& first = *instances_[0];
+  if (first.p.stats_valid_i) {
+    *first.p.stats_valid_i = link_valid_;
+    for (unsigned word = 0; word < 15; ++word) (*first.p.stats_i)[word] = 0;
+    for (size_t byte = 0; byte < link_stats_.size() && byte < 59; ++byte)
+      (*first.p.stats_i)[byte / 4] |= uint32_t(link_stats_[byte]) << (8 * (byte % 4));
+    *first.p.decision_valid_i = 0;
+    *first.p.decision_i = 0;
+  }
+
+  eval_half(false);
+  for (auto& instance : instances_) instance->sample(cycle_, out_of_reset);
+  eval_half(true);
+  for (auto& instance : instances_) instance->update(cycle_);
+  link_valid_ = false;
+
+  bool moved = false;
+  for (auto& instance : instances_) moved = moved || instance->progress();
+  if (moved || !rst_n_) {
+    idle_ = 0;
+  } else if (++idle_ >= watchdog) {
+    std::string state;
+    for (auto& instance : instances_) {
+      char text[400];
+      snprintf(text, sizeof text,
+               "; instance %d: %zu input beats accepted, %zu queued, %u of %u output pictures "
+               "seen, %s, model captured %u dropped %u, %u reads outstanding",
+               instance->index, instance->accepted_beats.size(), instance->source.queued(),
+               instance->sink.pictures_seen(), instance->sink.pictures_expected(),
+               instance->sink.waiting_for().c_str(), instance->model->captured(),
+               instance->model->dropped(), instance->dram.outstanding);
+      state += text;
+    }
+    fail("watchdog: no stream beat and no AXI transfer for %u cycles (cycle %" PRIu64 ")%s",
+         watchdog, cycle_, state.c_str());
+  }
+  ++cycle_;
+}
+
+void Bench::run(unsigned cycles) {
+  for (unsigned i = 0; i < cycles; ++i) step();
+}
+
+void Bench::run_until(const std::function<bool()>& done, const char* what) {
+  uint64_t start = cycle_;
+  while (!done()) {
+    try {
+      step();
+    } catch (const Failure& failure) {
+      fail("%s (waiting for %s since cycle %" PRIu64 ")", failure.what(), what, start);
+    }
+  }
+}
+
+// Reset is asserted at once, as it is asynchronous, and released just after a rising edge.
+void Bench::reset(unsigned cycles, bool mid_traffic) {
+  TbTop* top = static_cast<TbTop*>(top_);
+  rst_n_ = false;
+  top->rst_n = 0;
+  top->eval();
+  for (auto& instance : instances_) instance->reset_state();
+  if (mid_traffic) note("reset asserted at cycle %" PRIu64, cycle_);
+  run(cycles);
+  rst_n_ = true;
+  reset_release_ = cycle_;
+  idle_ = 0;
+}
+
+}  // namespace tb

@@ -1,0 +1,441 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "verilated.h"
+#include "memc_model.h"
+
+namespace tb {
+
+// FAILURES AND LOGGING
+class Failure : public std::runtime_error {
+ public:
+  using std::runtime_error::runtime_error;
+};
+
+[[noreturn]] void fail(const char* format, ...) __attribute__((format(printf, 1, 2)));
+void note(const char* format, ...) __attribute__((format(printf, 1, 2)));
+void check(bool condition, const char* format, ...) __attribute__((format(printf, 2, 3)));
+const std::string& test_name();
+void set_test_name(const std::string& name);
+
+class Rng {
+ public:
+  explicit Rng(uint64_t seed) : engine_(seed) {}
+  uint64_t next() { return engine_(); }
+  unsigned below(unsigned limit) { return limit ? unsigned(engine_() % limit) : 0; }
+  int range(int low, int high) { return low + int(engine_() % uint64_t(high - low + 1)); }
+  bool chance(double probability) { return double(engine_() >> 11) * 0x1.0p-53 < probability; }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+// REGISTER MAP
+namespace reg {
+constexpr uint32_t kId = 0x000, kVersion = 0x004, kCtrl = 0x008, kStatus = 0x00C;
+constexpr uint32_t kIrqStatus = 0x010, kIrqEnable = 0x014, kErrStatus = 0x018;
+constexpr uint32_t kAxiErrClient = 0x01C, kRefuseCause = 0x020, kSize = 0x024;
+constexpr uint32_t kFormat = 0x028, kRate = 0x02C, kGuard = 0x030, kConstVec = 0x034;
+constexpr uint32_t kLink = 0x038, kRingBase = 0x040, kInCount = 0x0A0;
+constexpr uint32_t kOutCount = 0x0A4, kDropCount = 0x0A8, kSeqPos = 0x0AC;
+constexpr uint32_t kLastSadPrev = 0x0B0, kLastSadSame = 0x0B4;
+
+constexpr uint32_t kCtrlEnable = 1u << 0, kCtrlCommit = 1u << 1;
+constexpr uint32_t kStatusPending = 1u << 0, kStatusConfigured = 1u << 1;
+constexpr uint32_t kStatusInBusy = 1u << 2, kStatusOutBusy = 1u << 3, kStatusDraining = 1u << 4;
+constexpr uint32_t kIrqInDone = 1u << 0, kIrqOutDone = 1u << 1, kIrqApplied = 1u << 2;
+constexpr uint32_t kIrqRefused = 1u << 3, kIrqError = 1u << 4;
+constexpr uint32_t kErrShortLine = 1u << 0, kErrLongLine = 1u << 1, kErrEarlySop = 1u << 2;
+constexpr uint32_t kErrStray = 1u << 3, kErrAxiRead = 1u << 4, kErrAxiWrite = 1u << 5;
+constexpr uint32_t kErrDropped = 1u << 6, kErrLink = 1u << 7;
+
+inline uint32_t ring(unsigned cls, unsigned word) { return kRingBase + 16 * cls + 4 * word; }
+bool mapped(uint32_t address);
+}  // namespace reg
+
+// PORTS OF ONE INSTANCE
+struct Ports {
+  CData *s_vid_tvalid, *s_vid_tready, *s_vid_tuser, *s_vid_tlast;
+  VlWide<3>* s_vid_tdata;
+  CData *m_vid_tvalid, *m_vid_tready, *m_vid_tuser, *m_vid_tlast;
+  VlWide<3>* m_vid_tdata;
+
+  CData *awid, *awlen, *awsize, *awburst, *awlock, *awcache, *awprot, *awqos, *awvalid, *awready;
+  QData* awaddr;
+  VlWide<16>* wdata;
+  QData* wstrb;
+  CData *wlast, *wvalid, *wready;
+  CData *bid, *bresp, *bvalid, *bready;
+  CData *arid, *arlen, *arsize, *arburst, *arlock, *arcache, *arprot, *arqos, *arvalid, *arready;
+  QData* araddr;
+  CData *rid, *rresp, *rlast, *rvalid, *rready;
+  VlWide<16>* rdata;
+
+  CData *psel, *penable, *pwrite, *pstrb, *pprot, *pready, *pslverr;
+  SData* paddr;
+  IData *pwdata, *prdata;
+  CData* irq;
+
+  CData* stats_valid_i = nullptr;  // absent inside the chain
+  VlWide<15>* stats_i = nullptr;
+  CData* decision_valid_i = nullptr;
+  QData* decision_i = nullptr;
+  CData* stats_valid_o;
+  VlWide<15>* stats_o;
+  CData* decision_valid_o;
+  QData* decision_o;
+};
+
+// DRAM BEHIND THE AXI MASTER
+struct DramConfig {
+  double ar_ready = 0.8, aw_ready = 0.8, w_ready = 0.8;
+  double r_gap = 0.1;           // chance of an idle R cycle
+  unsigned latency_mean = 40;   // cycles from AR to the first R beat
+  unsigned latency_jitter = 20; // uniform spread either side
+  unsigned write_latency = 12;  // cycles from the last W beat to B
+  double interleave = 0.25;     // chance that a ready ID cuts into an unfinished burst
+};
+
+struct ErrorRegion {
+  uint64_t low, high;  // byte range [low, high)
+  uint8_t resp;        // 2 SLVERR, 3 DECERR
+  bool read, write;
+};
+
+class Dram {
+ public:
+  Dram(Rng& rng) : rng_(rng) {}
+  DramConfig config;
+  std::vector<ErrorRegion> errors;
+
+  void reset();
+  void drive(Ports& p, uint64_t cycle);
+  void sample(const Ports& p, uint64_t cycle, bool out_of_reset);
+  void update(uint64_t cycle);
+
+  uint8_t read_byte(uint64_t address) const;
+  void write_byte(uint64_t address, uint8_t value);
+  std::vector<uint8_t> read_bytes(uint64_t address, size_t count) const;
+  bool idle() const;
+  bool writes_idle() const;  // no W beat or B response still due
+
+  // Activity
+  bool progress = false;
+  uint64_t read_beats = 0, write_beats = 0, read_bursts = 0, write_bursts = 0;
+  unsigned outstanding = 0, max_outstanding = 0;
+  uint32_t read_error_ids = 0, write_error_ids = 0;  // IDs that got an error response
+  uint64_t first_read_cycle = 0;
+  uint64_t interleaved_beats = 0;  // R beats sent while a burst of another ID was unfinished
+  uint64_t last_write_cycle = 0;   // last AW or W handshake
+
+ private:
+  struct ReadBurst {
+    unsigned id, len, beat = 0;
+    uint64_t address, ready_cycle;
+  };
+  struct WriteBurst {
+    unsigned id, len, beat = 0;
+    uint64_t address;
+    uint8_t resp = 0;
+  };
+  struct WriteResp {
+    unsigned id;
+    uint8_t resp;
+    uint64_t ready_cycle;
+  };
+
+  void check_address(const char* channel, unsigned id, uint64_t address, unsigned len,
+                     unsigned size, unsigned burst, unsigned lock, unsigned cache, unsigned prot);
+  uint8_t response(uint64_t address, unsigned beats, bool read) const;
+
+  Rng& rng_;
+  std::unordered_map<uint64_t, std::vector<uint8_t>> pages_;
+  std::deque<ReadBurst> reads_[16];
+  std::deque<WriteBurst> writes_;  // accepted AW, W data still due
+  std::deque<WriteResp> responses_[16];
+
+  // Driven values and the handshakes seen at the coming edge
+  bool ar_ready_ = false, aw_ready_ = false, w_ready_ = false;
+  int r_id_ = -1;  // ID whose beat is on R
+  int b_id_ = -1;
+  bool ar_fire_ = false, aw_fire_ = false, w_fire_ = false, r_fire_ = false, b_fire_ = false;
+  unsigned ar_id_, ar_len_, aw_id_, aw_len_;
+  uint64_t ar_address_, aw_address_;
+  std::vector<uint8_t> w_data_;
+  bool w_last_ = false;
+  int r_current_ = -1;  // ID of the unfinished burst last returned
+
+  // Stability of held requests
+  bool ar_held_ = false, aw_held_ = false, w_held_ = false;
+  uint64_t ar_signature_ = 0, aw_signature_ = 0, w_signature_ = 0;
+};
+
+// APB DRIVER
+struct ApbAccess {
+  bool write;
+  uint32_t address, data;
+  unsigned strobe = 0xF;
+  std::function<void(uint32_t data, bool error)> done;
+};
+
+class Apb {
+ public:
+  void reset();
+  void push(ApbAccess access) { queue_.push_back(std::move(access)); }
+  bool idle() const { return queue_.empty() && state_ == kIdle; }
+  void drive(Ports& p);
+  void sample(const Ports& p, bool out_of_reset);
+  void update();
+  uint64_t accesses = 0;
+
+ private:
+  enum State { kIdle, kSetup, kAccess } state_ = kIdle;
+  std::deque<ApbAccess> queue_;
+  bool complete_ = false;
+  uint32_t prdata_ = 0;
+  bool pslverr_ = false;
+};
+
+// VIDEO SOURCE
+struct Image {
+  unsigned width = 0, height = 0;
+  std::vector<uint16_t> y, c;  // 10-bit samples, row-major
+  uint16_t& luma(unsigned x, unsigned row) { return y[row * width + x]; }
+  uint16_t& chroma(unsigned x, unsigned row) { return c[row * width + x]; }
+};
+
+std::vector<memc::Beat> picture_beats(const Image& image, bool bottom = false);
+
+class Source {
+ public:
+  double valid_chance = 0.9;
+  bool hold_sop = false;  // keep the next start of picture back
+  std::function<void(const memc::Beat&)> accepted;
+
+  void reset();
+  void push(const std::vector<memc::Beat>& beats);
+  bool empty() const { return queue_.empty() && !presenting_; }
+  size_t queued() const { return queue_.size() + (presenting_ ? 1 : 0); }
+  bool presenting_sop() const { return presenting_ && current_.sop; }
+  bool next_is_sop() const { return !presenting_ && !queue_.empty() && queue_.front().sop; }
+  void drive(Ports& p, Rng& rng);
+  void sample(const Ports& p);
+  void update();
+  bool fire() const { return fire_; }
+  uint64_t beats = 0, first_cycle = 0;
+
+ private:
+  std::deque<memc::Beat> queue_;
+  memc::Beat current_{};
+  bool presenting_ = false, fire_ = false;
+};
+
+// VIDEO SINK AND COMPARISON
+class Sink {
+ public:
+  double ready_chance = 0.9;
+  bool finished_input = false;  // the model has all input, so an extra beat is an error
+
+  void reset();
+  void expect(memc::OutPicture picture);
+  void expect_done() { compare(); }
+  void drive(Ports& p, Rng& rng);
+  void sample(const Ports& p, uint64_t cycle, bool out_of_reset);
+  void update(uint64_t cycle);
+  bool fire() const { return fire_; }
+  bool all_seen() const;
+  std::string waiting_for() const;
+  unsigned pictures_expected() const { return pictures_expected_; }
+  unsigned pictures_seen() const { return pictures_seen_; }
+  std::function<void(const memc::OutPicture&, const std::vector<memc::Beat>&)> picture_done;
+  uint64_t picture_end_cycle = 0;  // edge of the last beat of the last picture compared
+
+  // Timing of the output for throughput
+  uint64_t beats = 0, pixels = 0;
+  uint64_t line_cycles = 0, picture_cycles = 0;
+  uint64_t first_beat_cycle = 0, last_beat_cycle = 0;
+  uint64_t active_cycles() const;  // first to last beat of every picture
+
+ private:
+  void compare();
+
+  std::deque<memc::OutPicture> expected_;
+  std::deque<memc::Beat> seen_;
+  std::deque<uint64_t> seen_cycles_;
+  std::vector<memc::Beat> current_seen_;
+  size_t beat_index_ = 0;
+  unsigned pictures_expected_ = 0, pictures_seen_ = 0;
+  bool ready_ = false, fire_ = false;
+  bool held_ = false;
+  memc::Beat held_beat_{};
+  memc::Beat sampled_{};
+  uint64_t line_start_ = 0, picture_start_ = 0;
+  bool in_line_ = false, in_picture_ = false;
+};
+
+// ONE CONVERTER WITH ITS ENVIRONMENT
+class Bench;
+
+class Instance {
+ public:
+  Instance(Bench& bench, int index, const Ports& ports, uint64_t seed);
+
+  int index;
+  Ports p;
+  Rng rng;
+  Dram dram;
+  Apb apb;
+  Source source;
+  Sink sink;
+  std::unique_ptr<memc::Model> model;
+
+  // Registers, blocking
+  uint32_t read(uint32_t address, bool expect_error = false);
+  void write(uint32_t address, uint32_t data, unsigned strobe = 0xF, bool expect_error = false);
+  void write_settings(const memc::Settings& settings);
+  // hold = false writes the commit while a start of picture waits on the input, which only
+  // a test that knows the design is draining may do.
+  uint32_t commit(const memc::Settings& settings, bool enable = true, bool hold = true);
+  void set_enable(bool enable);
+  void hold_for_commit();
+  void release_hold() { commit_hold_ = false; }
+
+  // Input, model and end of test
+  void send(const Image& image, bool bottom = false) { source.push(picture_beats(image, bottom)); }
+  void send_beats(const std::vector<memc::Beat>& beats) { source.push(beats); }
+  void finish_input();
+  void wait_outputs(unsigned quiet = 1000);
+  void check_counters(uint32_t err_mask = 0);
+  void check_irq_steady();
+
+  bool drop_tracking = false;  // read DROP_COUNT before every start of picture
+  bool poll_irq = true;        // read IRQ_STATUS now and then and check irq against it
+  uint32_t irq_enable = 0;
+  bool irq() const { return irq_now_; }  // level sampled in the last cycle
+  std::function<void(uint64_t cycle)> on_cycle;  // after every edge, once the harness has updated
+  std::function<void(uint32_t address, uint32_t data, uint64_t edge)> on_write;  // by write()
+  std::vector<memc::OutPicture> outputs;  // every expected picture, in order
+  std::vector<memc::Beat> accepted_beats;
+  uint64_t first_input_cycle = 0;
+  std::vector<std::vector<uint8_t>> link_records;  // link_stats_o at each valid
+
+  // Per cycle
+  void reset_state();
+  void drive(uint64_t cycle, bool in_reset);
+  void sample(uint64_t cycle, bool out_of_reset);
+  void update(uint64_t cycle);
+  bool progress() const;
+
+ private:
+  struct Event {
+    enum Kind { kBeat, kDropped, kEnable, kCommit, kEnd } kind;
+    memc::Beat beat;
+    memc::Settings settings;
+    bool flag;
+  };
+
+  void model_beat(const memc::Beat& beat);
+  void push_event(const Event& event);
+  void flush_model();
+  void pop_outputs();
+  void query_drops();
+  void resolve_drop(uint32_t count);
+
+  Bench& bench_;
+  std::vector<Event> events_;  // model calls in input order
+  bool picture_open_ = false;
+  uint32_t drop_count_ = 0;
+  bool drop_query_ = false, commit_hold_ = false;
+  std::deque<std::pair<uint64_t, bool>> irq_history_;
+  struct IrqCheck {
+    uint64_t cycle;
+    uint32_t status, enable;
+  };
+  std::deque<IrqCheck> irq_checks_;
+  bool irq_now_ = false;
+};
+
+unsigned record_pic(const std::vector<uint8_t>& record);
+
+class Bench {
+ public:
+  Bench(int argc, char** argv, const std::string& test, uint64_t seed);
+  ~Bench();
+
+  int instances() const { return int(instances_.size()); }
+  Instance& dut(int i = 0) { return *instances_.at(i); }
+  Rng rng;
+  unsigned watchdog = 20000;  // cycles without progress
+  uint64_t cycle() const { return cycle_; }
+  uint64_t seed() const { return seed_; }
+
+  void reset(unsigned cycles = 8, bool mid_traffic = false);
+  void step();
+  void run(unsigned cycles);
+  void run_until(const std::function<bool()>& done, const char* what);
+
+  // Stripe link, single-instance build only
+  void drive_link(bool valid, const std::vector<uint8_t>& stats);
+  std::function<void(int instance, const std::vector<uint8_t>& stats)> link_seen;
+
+  bool chain() const;
+
+ private:
+  void eval_half(bool clock);
+
+  std::unique_ptr<VerilatedContext> context_;
+  void* top_;
+  std::vector<std::unique_ptr<Instance>> instances_;
+  uint64_t cycle_ = 0, seed_;
+  uint64_t idle_ = 0;
+  bool rst_n_ = false;
+  uint64_t reset_release_ = 0;  // first edge with rst_n high
+  bool link_valid_ = false;
+  std::vector<uint8_t> link_stats_;
+};
+
+// SETTINGS AND PICTURES
+memc::Settings settings(unsigned width, unsigned height, unsigned rate_in, unsigned rate_out,
+                        uint64_t base = 0x100000000ull);
+uint64_t p_size(unsigned width, unsigned height);
+uint64_t d_size(unsigned width, unsigned height);
+Image noise_image(unsigned width, unsigned height, Rng& rng);
+Image texture_image(unsigned width, unsigned height, int shift_x, int shift_y, uint64_t seed);
+void check_bits(const memc::Beat& seen, const memc::Beat& expected, const char* what);
+std::vector<uint8_t> wide_bytes(const VlWide<15>& wide, unsigned bits);
+
+// TESTS
+using TestBody = void (*)(Bench&);
+struct TestEntry {
+  const char* name;
+  TestBody body;
+  uint64_t seed;
+  bool chain;
+};
+std::vector<TestEntry>& registry();
+struct Register {
+  Register(const char* name, TestBody body, uint64_t seed, bool chain = false) {
+    registry().push_back({name, body, seed, chain});
+  }
+};
+
+}  // namespace tb
+
+#define MEMC_TEST(name, seed)                                  \
+  static void test_##name(tb::Bench&);                         \
+  static tb::Register register_##name(#name, test_##name, seed); \
+  static void test_##name(tb::Bench& bench)
+
+#define MEMC_CHAIN_TEST(name, seed)                                  \
+  static void test_##name(tb::Bench&);                               \
+  static tb::Register register_##name(#name, test_##name, seed, true); \
+  static void test_##name(tb::Bench& bench)

@@ -1,0 +1,105 @@
+#pragma once
+
+#include "bench.h"
+
+namespace tb {
+
+struct Phase {
+  unsigned a, alpha;
+};
+
+// Output phases for constant rates from picture 0, computed from the time base alone
+inline std::vector<Phase> phase_sequence(unsigned rate_in, unsigned rate_out, unsigned pictures) {
+  std::vector<Phase> phases;
+  for (uint64_t k = 0;; ++k) {
+    uint64_t time = k * rate_in;
+    unsigned a = unsigned(time / rate_out), m = unsigned(time % rate_out);
+    unsigned alpha = unsigned((128ull * m + rate_out) / (2ull * rate_out));
+    if (alpha == 64) {
+      ++a;
+      alpha = 0;
+    }
+    bool available = alpha == 0 ? a < pictures : a + 1 < pictures;
+    if (!available) break;
+    phases.push_back({a, alpha});
+  }
+  return phases;
+}
+
+inline void check_sequence(const Instance& dut, unsigned rate_in, unsigned rate_out,
+                           unsigned pictures) {
+  std::vector<Phase> phases = phase_sequence(rate_in, rate_out, pictures);
+  check(dut.outputs.size() == phases.size(), "%u -> %u over %u pictures: model made %zu outputs, "
+        "the time base gives %zu", rate_in, rate_out, pictures, dut.outputs.size(), phases.size());
+  for (size_t k = 0; k < phases.size(); ++k)
+    check(dut.outputs[k].a == phases[k].a && dut.outputs[k].alpha == phases[k].alpha,
+          "%u -> %u output %zu: model a %u alpha %u, time base a %u alpha %u", rate_in, rate_out, k,
+          dut.outputs[k].a, dut.outputs[k].alpha, phases[k].a, phases[k].alpha);
+}
+
+inline void bring_up(Instance& dut) {
+  uint32_t id = dut.read(reg::kId), version = dut.read(reg::kVersion);
+  check(id == 0x4D454D43, "ID reads 0x%08x", id);
+  check(version == 0x00010000, "VERSION reads 0x%08x", version);
+  dut.write(reg::kIrqEnable, 0x1F);
+}
+
+// Send pictures, then wait for every output the model expects and check the registers.
+inline void drain_and_check(Instance& dut, uint32_t err_mask = 0) {
+  dut.finish_input();
+  dut.wait_outputs();
+  dut.check_counters(err_mask);
+  dut.check_irq_steady();
+}
+
+// Byte that the harness leaves in buffer space before the design writes it
+inline uint8_t fill_byte(uint64_t address) {
+  uint64_t h = address * 0x9E3779B97F4A7C15ull;
+  return uint8_t((h >> 40) | 1);
+}
+
+inline void fill_rings(Instance& dut, const memc::Settings& s) {
+  for (unsigned ring : {memc::RingDec, memc::RingProc}) {
+    const memc::Ring& r = s.rings[ring];
+    for (uint64_t at = r.base; at < r.base + uint64_t(r.count) * r.stride; ++at)
+      dut.dram.write_byte(at, fill_byte(at));
+  }
+}
+
+// The rings of s still hold only the fill, so the design never wrote them
+inline void check_rings_unwritten(Instance& dut, const memc::Settings& s, const char* what) {
+  for (unsigned ring : {memc::RingDec, memc::RingProc}) {
+    const memc::Ring& r = s.rings[ring];
+    for (uint64_t at = r.base; at < r.base + uint64_t(r.count) * r.stride; ++at)
+      check(dut.dram.read_byte(at) == fill_byte(at), "%s: ring %u byte 0x%llx was written", what,
+            ring, (unsigned long long)at);
+  }
+}
+
+// Every picture sent so far is captured, its statistics are out and its writes answered.
+inline void wait_capture_quiet(Bench& bench, Instance& dut) {
+  bench.run_until([&] { return dut.source.empty(); }, "pictures accepted");
+  bench.run_until([&] { return dut.link_records.size() >= dut.model->captured(); },
+                  "statistics of the last picture");
+  bench.run_until([&] {
+    return dut.dram.writes_idle() && bench.cycle() > dut.dram.last_write_cycle + 400;
+  }, "capture writes done");
+}
+
+// Buffer slot of ring holds picture pic exactly, as the model packs it
+inline bool buffer_holds(Instance& dut, const memc::Settings& s, unsigned ring, unsigned slot,
+                         unsigned pic) {
+  std::vector<uint8_t> expected =
+      ring == memc::RingProc ? dut.model->tile_bytes(pic) : dut.model->dec_bytes(pic);
+  const memc::Ring& r = s.rings[ring];
+  return dut.dram.read_bytes(r.base + uint64_t(slot) * r.stride, expected.size()) == expected;
+}
+
+inline void traffic(Instance& dut, double valid, double ready, unsigned latency, unsigned jitter) {
+  dut.source.valid_chance = valid;
+  dut.sink.ready_chance = ready;
+  dut.dram.config.latency_mean = latency;
+  dut.dram.config.latency_jitter = jitter;
+}
+
+}  // namespace tb
