@@ -15,7 +15,7 @@ OPEN_PROGRAMS := verilator slang python3 make g++
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
-.PHONY: mutants synth pnr tools-check clean
+.PHONY: mutants formal synth synth-unit timing-unit pnr tools-check clean
 
 # check NAME,LOG,COMMAND
 define check
@@ -60,10 +60,10 @@ lint-slang:
 # TEST
 -include dv/dv.mk
 
-# dv/dv.mk defines dv-test, which runs every testbench.
+# Model self-test, harness self-check, unit testbenches, then the top-level tests
 test:
 	@if [ ! -f dv/dv.mk ]; then echo "dv/dv.mk is missing"; echo "FAIL: test"; exit 1; fi
-	$(call group,test,dv-test)
+	$(call group,test,model-selftest textures-check dv-selfcheck unit-test dv-test)
 
 # ELABORATION
 elab:
@@ -79,10 +79,23 @@ elab-design:
 mutants:
 	@if scripts/mutants/run $(MUTANT_TABLE); then echo "PASS: mutants"; else echo "FAIL: mutants"; exit 1; fi
 
+# FORMAL
+# Not in CI yet. The buffer manager's ownership proof, unbounded, at reduced size.
+formal:
+	$(call check,formal-fbm,$(BUILD)/formal/fbm.log,\
+	  sby -f --prefix $(BUILD)/formal/fbm formal/fbm/memc_fbm.sby)
+
 # SYNTHESIS AND LAYOUT
 # Not run in CI. Both read syn/config.mk and need FLOW_HOME.
 synth:
 	@if $(SYNTH) syn/config.mk $(BUILD)/syn; then echo "PASS: synth"; else echo "FAIL: synth"; exit 1; fi
+
+# One unit with its settings in syn/units, for example UNIT=memc_fbm
+synth-unit:
+	@if $(SYNTH) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT); then echo "PASS: synth-$(UNIT)"; else echo "FAIL: synth-$(UNIT)"; exit 1; fi
+
+timing-unit: synth-unit
+	@if $(TIMING) $(UNIT) $(BUILD)/syn/$(UNIT); then echo "PASS: timing-$(UNIT)"; else echo "FAIL: timing-$(UNIT)"; exit 1; fi
 
 pnr: synth
 	@if $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
