@@ -26,3 +26,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export SYNTH_HIERARCHICAL = 1
+
+# The way state of the full-size tile cache is held in flops so that the ways
+# of a set compare in parallel. Its tag array alone is 12,288 bits, which the
+# default memory limit refuses.
+export SYNTH_MEMORY_MAX_BITS = 16384

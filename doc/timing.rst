@@ -1,0 +1,311 @@
+Timing at the slow corner
+=========================
+
+The converter runs on one 320 MHz clock, so every register-to-register path
+has 3125 ps at the ASAP7 slow corner (SS, 0.63 V, 100 C). We synthesize it
+unit by unit against ``syn/memc.sdc``: 50 ps of clock uncertainty, and a third
+of the period taken by the far side of every input and output. Every unit
+meets the clock before placement once its high-fanout nets are buffered, and
+no RTL path fails.
+
+Results
+-------
+
+Every row comes from ``make timing-unit UNIT=<unit>``, which runs ``make
+synth-unit`` with the unit's settings in ``syn/units`` and then the static
+timing script ``syn/netlist_timing.tcl``. The ``memc_top`` row uses the
+settings of ``syn/config.mk``.
+
+Slacks are in ps. The synthesis column is the synthesizer's own estimate of
+the layout, with wires, clock tree and port buffers. The two netlist columns
+come from static timing of the gate netlist with an ideal clock and no wires,
+first as synthesized and then after load repair (buffers and sizes for slew
+and load, as the flow adds them at placement). Only data pins are timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size synthesized
+     - Cells
+     - Registers
+     - Synthesis
+     - Netlist
+     - Repaired
+     - Worst path after repair
+   * - ``memc_fbm``
+     - full
+     - 6,044
+     - 1,617
+     - 4
+     - 200
+     - 156
+     - ``req`` -> ``rsp_addr_q``
+   * - ``memc_regs``
+     - full
+     - 4,711
+     - 1,096
+     - 301
+     - 488
+     - 488
+     - ``in_done_valid`` -> ``in_count_q``
+   * - ``memc_seq``
+     - full
+     - 13,639
+     - 3,405
+     - 44
+     - 907
+     - 955
+     - ``pend_valid`` -> ``capture_en``
+   * - ``memc_axi_rd``
+     - full
+     - 7,980
+     - 1,707
+     - 4
+     - 235
+     - 235
+     - ``cmd`` -> ``cmd_ready``
+   * - ``memc_axi_wr``
+     - full
+     - 7,394
+     - 1,609
+     - 43
+     - 283
+     - 283
+     - ``cmd_valid`` -> ``cmd_ready``
+   * - ``memc_tile_cache``
+     - 16 sets, 8 ways
+     - 40,001
+     - 6,968
+     - 4
+     - 534
+     - 543
+     - ``u_reach/u_look_fifo`` read pointer -> ``u_tags/rank_q``
+   * - ``memc_in_writer``
+     - full
+     - 68,027
+     - 17,819
+     - 8
+     - 71
+     - 701
+     - ``u_link/u_own`` read pointer -> ``u_link/link_stats_o``
+   * - ``memc_upconv``
+     - full
+     - 388,952
+     - 63,944
+     - -32
+     - -614
+     - 704
+     - ``u_cache.u_reach/u_look_fifo`` read pointer -> ``u_cache.u_tags/rank_q``
+   * - ``memc_top``
+     - full
+     - 482,021
+     - 88,425
+     - -50
+     - -643
+     - 593
+     - ``apb_psel`` -> ``apb_prdata``
+
+The rows of ``memc_seq``, ``memc_tile_cache``, ``memc_upconv`` and
+``memc_top`` were timed again after the sequencer was split and the cache
+fill and raster addresses were copied per macro group. Their cell and register
+counts are those of the first run. In ``memc_top`` and ``memc_upconv`` the
+synthesis estimate is negative only at the boundary of the kept tag module
+(``look_two_rows``), where the estimate splits the budget between the modules.
+The flat netlist meets the clock on that path after load repair.
+
+The synthesizer gives spare time back as area, so an estimate of a few ps
+means the clock is met and not that the unit is marginal. The netlist slack is
+the figure to compare between units.
+
+Worst paths
+-----------
+
+The table lists the three worst groups of paths per unit after load repair,
+with the RTL that sets their depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack
+     - Path
+     - Logic
+   * - ``memc_fbm``
+     - 156
+     - ``req`` -> ``rsp_addr_q``
+     - class decode, free-slot pick, slot times stride pages (3 by 20 bits), 40-bit add of the ring base
+   * -
+     - 457
+     - ``req`` -> ``state_q``
+     - request decode and slot state update
+   * -
+     - 540
+     - ``req`` -> ``retired_q``
+     - request decode and retire update
+   * - ``memc_regs``
+     - 488
+     - ``in_done_valid`` -> ``in_count_q``
+     - 32-bit event counter
+   * -
+     - 691
+     - ``apb_psel`` -> ``apb_prdata``
+     - register read multiplexer, input to output
+   * -
+     - 763
+     - ``out_sent_valid`` -> ``out_count_q``
+     - 32-bit event counter
+   * - ``memc_seq``
+     - 959
+     - ``pend_valid`` -> ``capture_en``
+     - input to output
+   * -
+     - 971
+     - ``cap_done`` -> ``in_done_sad_prev``, ``in_done_sad_same``
+     - input to output
+   * -
+     - 1097
+     - ``state_q`` -> ``apply_valid``
+     - state decode
+   * - ``memc_axi_rd``
+     - 235
+     - ``cmd`` -> ``cmd_ready``
+     - page-crossing sum of each command, budget compare, arbitration, input to output
+   * -
+     - 1063
+     - ``cmd`` -> ``head_q``
+     - granted command into the AR head
+   * -
+     - 1146
+     - ``cmd`` -> ``reserved_q``
+     - burst budget
+   * - ``memc_axi_wr``
+     - 283
+     - ``cmd_valid`` -> ``cmd_ready``
+     - arbitration and budget, input to output
+   * -
+     - 929
+     - ``cmd_valid`` -> ``reserved_q``
+     - burst budget
+   * -
+     - 996
+     - ``cmd_valid`` -> ``g_split[].u_split_fifo``
+     - split FIFO push
+   * - ``memc_tile_cache``
+     - 587
+     - ``u_reach/u_look_fifo`` -> ``u_tags/rank_q``
+     - set read of the way state, eight tag compares, oldest idle way, LRU rank update
+   * -
+     - 635
+     - ``u_reach/u_look_fifo`` -> ``u_tags/use_q``
+     - the same look-up into the use counts
+   * -
+     - 875
+     - ``u_reach/u_look_fifo`` -> ``u_tags/tag_q``
+     - the same look-up into the tag write
+   * - ``memc_in_writer``
+     - 701
+     - ``u_link/u_own`` -> ``u_link/link_stats_o``
+     - FIFO head and upstream slot, saturating sums of SAD and histogram bins
+   * -
+     - 795
+     - ``s_vid_tvalid`` -> ``s_vid_tready``
+     - input to output
+   * -
+     - 856
+     - ``u_stats/u_geom`` -> ``u_stats/rd_cmd``
+     - read command address from the geometry FIFO
+   * - ``memc_upconv``
+     - 737
+     - ``u_cache.u_reach/u_look_fifo`` -> ``u_cache.u_tags/rank_q``
+     - as in ``memc_tile_cache``, with 128 sets
+   * -
+     - 748
+     - ``u_cache.u_reach/u_look_fifo`` -> ``u_cache.u_tags/use_q``
+     - as in ``memc_tile_cache``, with 128 sets
+   * -
+     - 868
+     - ``u_cache.u_issue/read_ptr`` -> ``u_cache.u_issue/mem_cmd``
+     - miss queue head into the read command
+   * - ``memc_top``
+     - 736
+     - ``apb_psel`` -> ``apb_prdata``
+     - register read multiplexer, input to output
+   * -
+     - 792
+     - ``s_vid_tvalid`` -> ``s_vid_tready``
+     - input to output
+   * -
+     - 796
+     - ``u_upconv`` cache look-up -> ``u_tags/use_q``
+     - as in ``memc_upconv``
+
+In ``memc_top`` the sequencer drives the buffer manager request from
+``u_seq/state_q`` without a register. That path ends at ``u_fbm/rsp_addr_q``
+with 873 ps to spare, so the unit-level budget of a third of the period at
+``req`` is pessimistic there.
+
+Nets that need buffers
+----------------------
+
+The first run showed nets driven by one cell into very large loads. The fill
+address of the tile cache (``head.set`` and ``head.way`` of the fill-order
+FIFO) drove the write address of all 384 data macros of a cache and the tag
+state, 389 pins on one bit, at -17,487 ps before buffering. The raster's line
+buffer addresses drove 75 macros at -8,903 ps. Both now have a registered copy
+per macro group: every bank of the cache has its own write enable and address
+(24 macro pins per bit), and every macro column of the raster its own enables
+and addresses (15 macros). Their paths have more than 2 ns of slack before
+buffering.
+
+One such net is left. The read address of the cache's data banks comes from
+the descriptor head through the per-bank read multiplexers and reaches 96
+macro pins per bit, 32 nets in ``memc_upconv`` at -614 ps before buffering.
+Load repair meets the clock on it, but after placement it spans the macro
+field, so it is the first place to look if the layout misses the clock.
+
+Full design
+-----------
+
+The way state of ``memc_tile_cache_tags`` is built from flops, and its tag
+array (128 sets by 96 bits) is over the default memory limit of 4096 bits, so
+``syn/config.mk`` raises ``SYNTH_MEMORY_MAX_BITS`` to 16384. With it the whole
+design synthesizes in under two minutes (the row ``memc_top`` above). The way state of
+the two full-size tile caches (``u_tags``) makes up 281,562 of its 482,021
+cells. Its 901 macros hold 78 % of the cell area. In ``memc_in_writer`` the 54
+macros hold 63 % of the area, and in ``memc_upconv`` the 847 macros hold 80 %.
+
+Layout
+------
+
+``memc_fbm`` went through the stock layout flow with the router by hand, not through a make target, from the
+netlist of the table. After routing it meets setup at the slow corner with
+309 ps to spare, with no DRC errors. Hold at the fast corner misses by 6.3 ps
+at 49 endpoints (total -247 ps). The 50 ps uncertainty of ``syn/memc.sdc``
+applies to hold as well, which leaves 2,378 endpoints to repair, and hold
+repair stopped at its buffer limit. A setup-only uncertainty or a higher
+buffer limit is the likely cure. No other unit was placed.
+
+How it was run
+--------------
+
+Each unit has a settings file in ``syn/units`` that includes
+``syn/config.mk`` and changes only the top, the nickname and the tile cache
+size. ``make synth-unit UNIT=<unit>`` synthesizes it, and ``make timing-unit
+UNIT=<unit>`` also times the netlist with the router's static timing at the
+slow-corner libraries of the PDK and the macros.
+
+Not covered:
+
+- The reset net. Its recovery checks fail before the flow builds a tree for
+  it (-213 ps in ``memc_fbm``), so they were left out.
+- Wires and clock tree, except in the synthesis estimate and the layout of
+  ``memc_fbm``.
+- Hold, except in the layout of ``memc_fbm``.
+- ``memc_tile_cache`` alone at 128 sets. It is timed at full size inside
+  ``memc_upconv``.
+- Equivalence of the netlists with the RTL.
+
+The reads that could pass the end of an array (an index wider than its
+table) in ``memc_axi_rd``, ``memc_seq``, ``memc_regs`` and ``memc_in_tiler``
+were made provably in range, and ``make elab`` no longer reports them.
