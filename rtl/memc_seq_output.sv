@@ -138,8 +138,15 @@ module memc_seq_output
   // An output waits for P(a) and, with a nonzero phase, for the next picture
   // to be complete or known to have no predecessor. The capture side marks
   // P(a) as soon as its chain breaks, before P(a+1) is offered.
+  // A phase of 64 is made at alpha 0 from P(a+1) alone and waits for it even
+  // after a chain break. It retires P(a), so it must not need the context of P(a).
+  localparam logic [AlphaWidth-1:0] PhaseNext = AlphaWidth'(64);
+
+  logic      next_ready;
   logic      plan_ok;
   out_cand_t plan;
+
+  assign next_ready = next_hit && next_ctx.complete;
 
   always_comb begin
     plan_ok        = 1'b0;
@@ -149,17 +156,23 @@ module memc_seq_output
     plan.prev_idx  = look_ctx.p_idx;
     plan.prev_addr = look_ctx.p_addr;
     plan.set       = look_ctx.set;
-    if (phase_valid && look_hit && look_ctx.complete && !cand_valid_q && !rate_step) begin
-      if (phase == '0 || (look_ctx.succ_known && look_ctx.succ_nopred)) begin
-        plan_ok = 1'b1;
-      end else if (look_ctx.succ_known && next_hit && next_ctx.complete) begin
-        plan_ok  = 1'b1;
-        plan.set = next_ctx.set;
-        if (phase == 7'd64) begin
+    if (phase_valid && !cand_valid_q && !rate_step) begin
+      if (phase == PhaseNext) begin
+        if (next_ready) begin
+          plan_ok        = 1'b1;
+          plan.a         = base_pic + 1'b1;
+          plan.a_idx     = next_ctx.p_idx;
           plan.prev_idx  = next_ctx.p_idx;
           plan.prev_addr = next_ctx.p_addr;
-        end else begin
+          plan.set       = next_ctx.set;
+        end
+      end else if (look_hit && look_ctx.complete) begin
+        if (phase == '0 || (look_ctx.succ_known && look_ctx.succ_nopred)) begin
+          plan_ok = 1'b1;
+        end else if (look_ctx.succ_known && next_ready) begin
+          plan_ok        = 1'b1;
           plan.alpha     = phase;
+          plan.set       = next_ctx.set;
           plan.next_idx  = next_ctx.p_idx;
           plan.next_addr = next_ctx.p_addr;
         end
@@ -318,8 +331,16 @@ module memc_seq_output
   // PORTS
   assign ret_valid = ret_valid_q;
   assign ret_idx = ret_idx_q;
-  assign quiet     = !look_hit && !cand_valid_q && hold_count_q == '0 && unsent_q == '0
-                     && !up_cmd_valid_q;
+
+  // The old sequence has nothing left to make once the next output needs a
+  // picture it will not capture. A phase of 64 on its last picture belongs to
+  // the first picture of the new sequence, so the drain must not wait for it.
+  logic sequence_done;
+
+  assign sequence_done = !next_hit && (!look_hit || (phase_valid && phase == PhaseNext
+                         && look_ctx.succ_known && look_ctx.succ_nopred));
+  assign quiet         = sequence_done && !cand_valid_q && hold_count_q == '0 && unsent_q == '0
+                         && !up_cmd_valid_q;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) held[s] = ref_prev_q[s] != '0 || ref_next_q[s] != '0;
@@ -343,7 +364,7 @@ module memc_seq_output
   ));
 
   alpha_below_64_a :
-  assert property (@(posedge clk) disable iff (!rst_n) up_cmd_valid |-> up_cmd.alpha < 7'd64);
+  assert property (@(posedge clk) disable iff (!rst_n) up_cmd_valid |-> up_cmd.alpha < PhaseNext);
 
   release_held_prev_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -363,7 +384,7 @@ module memc_seq_output
 
   next_has_predecessor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_ok && phase != '0 && !look_ctx.succ_nopred |-> next_ctx.has_pred);
+      plan_ok && plan.alpha != '0 |-> next_ctx.has_pred);
 
   holds_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -375,14 +396,30 @@ module memc_seq_output
 
   single_without_successor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_ok && look_ctx.succ_known && look_ctx.succ_nopred
+      plan_ok && phase != PhaseNext && look_ctx.succ_known && look_ctx.succ_nopred
       |-> plan.alpha == '0 && plan.prev_idx == look_ctx.p_idx && plan.set == look_ctx.set);
 
   // Outputs of a picture at the end of its chain do not wait.
   no_wait_after_break_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phase_valid && look_hit && look_ctx.complete && look_ctx.succ_known && look_ctx.succ_nopred
-      && !cand_valid_q && !rate_step |-> plan_ok);
+      phase_valid && phase != PhaseNext && look_hit && look_ctx.complete && look_ctx.succ_known
+      && look_ctx.succ_nopred && !cand_valid_q && !rate_step |-> plan_ok);
+
+  // A phase of 64 is made from P(a+1) alone, whatever its predecessor.
+  next_picture_at_64_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_ok && phase == PhaseNext
+      |-> next_ready && plan.alpha == '0 && plan.a == base_pic + 1'b1
+      && plan.prev_idx == next_ctx.p_idx && plan.set == next_ctx.set);
+
+  no_wait_at_64_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_valid && phase == PhaseNext && next_ready && !cand_valid_q && !rate_step |-> plan_ok);
+
+  // The drain retires only the P buffer of the last output.
+  drain_frees_base_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiet && look_hit |-> ret_valid_q && ret_pic_q == base_pic);
 
   drain_retire_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) ret_drop |-> state_q == OutIdle);

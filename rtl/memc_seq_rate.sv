@@ -32,6 +32,7 @@ module memc_seq_rate
   logic        [   RateWidth-1:0] last_in_q;
   logic        [   RateWidth-1:0] last_out_q;
   logic                           snap_check_q;
+  logic                           reuse_q;  // rates of pic_q held, the picture may be retired
   logic        [    NumWidth-1:0] rem_q;
   logic        [    NumWidth-1:0] den_q;
   logic        [QuotientBits-1:0] quot_q;
@@ -45,6 +46,17 @@ module memc_seq_rate
 
   assign rates_changed = rate_in != last_in_q || rate_out != last_out_q;
   assign frac_start = (snap_check_q && rates_changed) ? '0 : frac_q;
+
+  // RATES OF THE SOURCE PICTURE
+  // A step that stays on the same picture keeps its rates. An output with a
+  // phase of 64 retires P(a) while later outputs still count from it.
+  logic                 rates_ready;
+  logic [RateWidth-1:0] look_in;
+  logic [RateWidth-1:0] look_out;
+
+  assign rates_ready = rates_valid || reuse_q;
+  assign look_in     = reuse_q ? rate_in_q : rate_in;
+  assign look_out    = reuse_q ? rate_out_q : rate_out;
 
   // DIVIDER STEP
   logic [NumWidth:0] diff;
@@ -70,6 +82,7 @@ module memc_seq_rate
       last_in_q    <= '0;
       last_out_q   <= '0;
       snap_check_q <= 1'b0;
+      reuse_q      <= 1'b0;
       rem_q        <= '0;
       den_q        <= '0;
       quot_q       <= '0;
@@ -77,15 +90,15 @@ module memc_seq_rate
     end else begin
       unique case (state_q)
         RateLook: begin
-          if (rates_valid) begin
+          if (rates_ready) begin
             frac_q       <= frac_start;
-            rate_in_q    <= rate_in;
-            rate_out_q   <= rate_out;
+            rate_in_q    <= look_in;
+            rate_out_q   <= look_out;
             snap_check_q <= 1'b0;
             quot_q       <= '0;
             count_q      <= '0;
-            rem_q        <= {frac_start, 7'd0} + NumWidth'(rate_out);
-            den_q        <= {1'b0, rate_out, 7'd0};
+            rem_q        <= {frac_start, 7'd0} + NumWidth'(look_out);
+            den_q        <= {1'b0, look_out, 7'd0};
             state_q      <= (frac_start == '0) ? RateHold : RateDivide;
           end
         end
@@ -102,10 +115,12 @@ module memc_seq_rate
               frac_q       <= RateWidth'(wrapped);
               pic_q        <= pic_q + 1'b1;
               snap_check_q <= 1'b1;
+              reuse_q      <= 1'b0;
               last_in_q    <= rate_in_q;
               last_out_q   <= rate_out_q;
             end else begin
-              frac_q <= RateWidth'(sum);
+              frac_q  <= RateWidth'(sum);
+              reuse_q <= 1'b1;
             end
             state_q <= RateLook;
           end
@@ -137,9 +152,18 @@ module memc_seq_rate
   step_only_when_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) step |-> state_q == RateHold);
 
+  // The held rates are those the context would give.
+  reuse_matches_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == RateLook && reuse_q && rates_valid
+      |-> rate_in == rate_in_q && rate_out == rate_out_q);
+
+  reuse_no_snap_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reuse_q |-> !snap_check_q);
+
   divide_length_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == RateLook && rates_valid && frac_start != '0 |=> state_q == RateDivide [* 7]
+      state_q == RateLook && rates_ready && frac_start != '0 |=> state_q == RateDivide [* 7]
       ##1 state_q == RateHold);
 
 endmodule
