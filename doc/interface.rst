@@ -127,7 +127,7 @@ APB4
 Interrupt
 ~~~~~~~~~
 
-``irq`` is a level output, high while any bit of ``IRQ_STATUS`` and the same bit of ``IRQ_ENABLE`` are both set. It is registered, so it follows a change of either register by one cycle.
+``irq`` is a level output, high while any bit of ``IRQ_STATUS`` and the same bit of ``IRQ_ENABLE`` are both set. It is registered, so it follows a change of either register by one cycle. A status bit is set at most three cycles after the event that sets it.
 
 Stripe link
 ~~~~~~~~~~~
@@ -618,7 +618,7 @@ The rings in use and their minimum counts are: D always (4), P always (4 when ca
 Sequences
 ~~~~~~~~~
 
-A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting and rings. When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
+A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting and rings. When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
 
 A commit that changes only other settings (rates, guards, output format, vector, drop mode and link bits) takes effect with the picture that applies it and does not start a new sequence.
 
@@ -697,11 +697,11 @@ Output pictures are numbered *k* = 0, 1, 2 and so on from reset. Each has a time
 - *t_0* = 0, the time of picture 0;
 - *t_{k+1}* = *t_k* + ``RATE.IN``/``RATE.OUT``, with the rates of the settings of picture *a_k*. If the settings of picture *a_{k+1}* have different rates from those of *a_k*, *m_{k+1}* is set to 0 (the time snaps to the start of that picture). Only the rates in the commit count, so re-committing the same rates changes nothing.
 
-The phase is α = floor((128 *m_k* + ``RATE.OUT``) / (2 ``RATE.OUT``)), the fraction rounded to the nearest 1/64 with halves up. If α is 64, the picture is made as α = 0 of *a_k* + 1. Output *k* is interpolated between P(*s*-1) = P(*a*) and P(*s*) = P(*a*+1) at phase α. With α = 0 only P(*a*) is used.
+The phase is α = floor((128 *m_k* + ``RATE.OUT``) / (2 ``RATE.OUT``)), the fraction rounded to the nearest 1/64 with halves up. If α is 64, the picture is made as α = 0 of *a_k* + 1, and the rules below apply to it with *a* = *a_k* + 1. Output *k* is interpolated between P(*s*-1) = P(*a*) and P(*s*) = P(*a*+1) at phase α. With α = 0 only P(*a*) is used.
 
 If P(*a*+1) has no predecessor (it starts a new sequence, or follows a gap), every output picture with that *a* is made at α = 0 from P(*a*), with the output settings of picture *a*. Otherwise output *k* uses the output settings (guards, output format and vector) of picture *a*\+1, or of *a* when α is 0.
 
-Output *k* starts when P(*a*) is complete and, for α > 0, P(*a*+1) is complete or is known to have no predecessor. P(*a*+1) is known to have no predecessor from the moment its start of picture begins a new sequence, or a picture is dropped, or ``ENABLE`` is low in a cycle after the capture of P(*a*) started. The outputs with that *a* are then made without waiting for another picture. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
+Output *k* starts when P(*a*) is complete and, for α > 0, P(*a*+1) is complete or is known to have no predecessor. P(*a*+1) is known to have no predecessor from the moment its start of picture begins a new sequence, or, when P(*a*) is the newest captured picture, from the moment a picture is dropped or ``ENABLE`` is low in a cycle after the capture of P(*a*) started. The outputs with that *a* are then made without waiting for another picture. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
 
 A buffer of P is retired when no later output can use it, that is, once an output with a larger *a* has started or its sequence has ended.
 
@@ -734,7 +734,7 @@ Each output line carries the pixels from ``GUARD.LEFT`` to *W* - ``GUARD.RIGHT``
 Buffers
 -------
 
-Every class of buffer is a ring of ``RING_COUNT`` buffers, buffer *i* at ``base + i*stride``. Each buffer is free, being written, or complete with a picture number, and records which readers hold it. A writer is given only a free buffer, the first free one in ring order after the last one given. A reader is given only a complete buffer. A complete buffer becomes free when its picture is retired and no reader holds it. Two readers may hold one buffer. A retire while a reader holds the buffer takes effect when the last reader releases it. Rings are loaded only when all buffers of the class are free.
+Every class of buffer is a ring of ``RING_COUNT`` buffers, buffer *i* at ``base + i*stride``. Each buffer is free, being written, or complete with a picture number, and records which readers hold it. A writer is given only a free buffer, the first free one in ring order after the last one given. A reader is given only a complete buffer. A complete buffer becomes free when its picture is retired and no reader holds it. Two readers may hold one buffer. A retire while a reader holds the buffer takes effect when the last reader releases it. Rings are loaded only when all buffers of the class are free, and the first buffer given after a load is buffer 0.
 
 Errors
 ------

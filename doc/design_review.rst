@@ -1,0 +1,84 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and worked from the requirements and the plan alone. A second review of the plan followed. Each row below is a fault that was shown with a concrete case, with the fix that went into the plan or the specification and the check that covers it. A check named "not yet built" belongs to a unit that is not in this build. Test names are those of ``make test`` (top level) and of the unit testbenches under ``dv/unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Noise reduction is switched off and committed while picture *s* is captured. The processing pass of *s* starts later, reads "off" and is skipped, so P(*s*) is never written and the output waits forever. A size change in the middle of the chain reads old buffers with the new geometry.
+     - high
+     - Every pass of a picture takes the settings of that picture's context, snapshotted at its start of picture. A change of size, format or bypass starts a new sequence.
+     - ``commits`` for size and ring changes; noise reduction and interlaced input are refused in this build
+   * - 2
+     - Four stripes of 3:2 film with a changing logo in one stripe. Three stripes lock to film and one stays in video, so objects crossing a seam show at two times.
+     - high
+     - Statistics are summed along a stripe link and the leader decides for all four. Drop mode is refused in stripe mode.
+     - ``link`` for the statistics chain, ``refusals`` for drop mode; the decision and the seam check are not yet built
+   * - 3
+     - 3:2 film is locked and an edit replaces a field. The new field was already woven into the old frame before its statistics existed, so two shots are mixed.
+     - high
+     - Every field is captured on its own. The weave is decided only after the second field's statistics.
+     - not yet built
+   * - 4
+     - An object moves 32 lines vertically over a static background. A direct-mapped cache aliases within one block row, the prefetcher stalls on the background and the output waits a DRAM round trip at every object edge.
+     - high
+     - The tile cache has sets per tile column with 6 to 8 ways, a victim among ways with use count zero and at least 128 blocks of lookahead.
+     - unit tests ``unit-cache`` and ``unit-cache-nostall`` (moving object, no wait on a fill after warm-up), ``throughput``
+   * - 5
+     - Progressive input with the processing pass bypassed writes P at capture. With a ring of three P buffers none is free at the next start of picture, and a complete P(*s*\+1) that nobody has read could be given to a writer.
+     - high
+     - Buffers are free, being written or complete. A complete buffer is freed only when retired with no readers. The P ring must hold four buffers when capture writes P, and a smaller commit is refused.
+     - unit test ``unit-fbm`` (a ring of four P buffers written by capture), ``make formal``, ``refusals``, ``throughput``
+   * - 6
+     - Inconsistent blocks need the non-compensated average at their own position. Fetching it through the cache can alias two tags in one slot, and fetching it everywhere takes 89% of the read port.
+     - high
+     - A separate co-located reader per picture feeds a small FIFO, only for blocks whose median or ramp weight is nonzero.
+     - not yet built
+   * - 7
+     - In a static 1080i scene opposite-parity fields are half a decimated row apart, not a quarter, so field vectors settle half a line off and the de-interlacer falls back to intra.
+     - medium
+     - The match engine applies a half-row parity phase with a 74-row window.
+     - not yet built
+   * - 8
+     - The estimation window refill needs about 0.68 beats per cycle, more reads than the output path leaves, so a block takes about 27 cycles rather than 14.
+     - low
+     - Budget corrected. It still fits a 4K60 source picture.
+     - not yet built
+   * - 9
+     - The noise recursion in 10.2 with truncation drifts about 0.3 LSB over a long static run.
+     - low
+     - The recursion rounds to nearest.
+     - not yet built
+   * - 10
+     - A 1080p sequence runs and software commits 3840x2160 with the same base. Capture is given a free P buffer at the new stride and overwrites two pictures that the up-converter is still reading. Ownership is per buffer, so the proof and the assertions still pass.
+     - high
+     - A new sequence starts only after the old one has been output and every buffer is free. The input is stalled while the old sequence drains.
+     - ``commits`` (rings moved during output), ``commit_drain``
+   * - 11
+     - 1080i input locks to 3:2 film. The first output after the lock needs a film frame whose pair is confirmed five fields after its first field, so the output stops for about six pictures.
+     - high
+     - The output runs with one fixed delay in every mode, long enough for 3:2 film, and the time base stays continuous across a lock or a break.
+     - rule in the specification (Output delay); not yet built
+   * - 12
+     - Software commits a new source rate in each of the four stripes through its own APB port, and an output picture starts between the writes. From then on the stripes' time bases stay 0.3 of a picture apart and moving objects break at the seams.
+     - high
+     - In stripe mode the leader announces on the decision link the picture at which every instance applies its committed settings.
+     - rule in the specification (Stripe decisions); not yet built
+   * - 13
+     - One stripe loses a start of picture and counts every later picture one ahead, or one instance is reset and the other three wait forever for its statistics.
+     - high
+     - A lost or padded picture or a reset in stripe mode requests a restart, and the leader restarts all four at one picture number.
+     - rule in the specification (Stripe decisions); not yet built
+   * - 14
+     - At a scene cut both vector fields are zero and agree, so the outputs between the shots are blends of two unrelated pictures while the cut ramp is only part of the way to repetition.
+     - medium
+     - Every output whose source pair spans a cut repeats the nearer picture in full. The ramp runs before and after the cut.
+     - rule in the specification (Scene cuts); not yet built
