@@ -60,10 +60,12 @@ lint-slang:
 # TEST
 -include dv/dv.mk
 
-# Model self-test, harness self-check, unit testbenches, then the top-level tests
+# Model self-test, harness self-check, unit testbenches, then the top-level tests.
+# They run one after the other because the harness check and the top-level
+# tests share one harness build, and each step runs its own jobs.
 test:
 	@if [ ! -f dv/dv.mk ]; then echo "dv/dv.mk is missing"; echo "FAIL: test"; exit 1; fi
-	$(call group,test,model-selftest textures-check dv-selfcheck unit-test dv-test)
+	$(call group,test,-j1 model-selftest textures-check dv-selfcheck unit-test dv-test)
 
 # ELABORATION
 elab:

@@ -5,7 +5,7 @@ COVERAGE_REPORT ?= verilator_coverage
 DV_BUILD := $(BUILD)/dv
 DV_MODEL_DIR ?= dv/model
 DV_RTL ?= -f $(FILELIST) $(MACRO_MODELS)
-DV_JOBS ?= 2
+DV_JOBS ?= $(shell nproc)
 DV_TIMEOUT ?= 900
 
 # Tests in run order. Known issues still print FAIL but do not fail the target.

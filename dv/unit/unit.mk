@@ -1,5 +1,5 @@
-# Unit testbenches of the buffer manager and the reference tile cache, run in
-# the simulator and in Verilator. Included by dv/dv.mk.
+# Unit testbenches of the buffer manager, the reference tile cache and the
+# capture unit, run in the simulator and in Verilator. Included by dv/dv.mk.
 
 ifndef SIM_SV
 include tools/tools.mk
@@ -11,7 +11,7 @@ UNIT_BUILD := $(BUILD)/unit
 UNIT_VERILATOR ?= verilator
 UNIT_VL_FLAGS ?=
 UNIT_VL_RUN_FLAGS ?=
-UNIT_JOBS ?= 4
+UNIT_JOBS ?= $(shell nproc)
 UNIT_TIMEOUT ?= 300
 UNIT_KNOWN_ISSUES ?=
 
@@ -28,9 +28,15 @@ unit_cache_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_tile_cache*.sv))
 unit_cache_TB := dv/unit/cache/tb_memc_tile_cache.sv
 unit_cache_DUT := memc_tile_cache
 
+unit_capture_RTL := $(UNIT_COMMON_RTL) rtl/memc_in_protocol.sv rtl/memc_in_decimate.sv \
+  rtl/memc_in_tiler.sv rtl/memc_in_stats.sv rtl/memc_stats_link.sv rtl/memc_in_writer.sv $(UNIT_MACRO_MODELS)
+unit_capture_TB := dv/unit/capture/tb_memc_in_writer.sv
+unit_capture_DUT := memc_in_writer
+
 # Summary METRIC lines, echoed to the console. The logs keep every line.
 unit_fbm_SUMMARY := requests
 unit_cache_SUMMARY := waits after warm-up|windows per cycle
+unit_capture_SUMMARY := stalls inside pictures|beats per cycle
 
 # TESTS
 # name: unit, top module, seeds, plusargs
@@ -40,8 +46,10 @@ unit-cache_SPEC := cache tb_memc_tile_cache 1 2 3
 unit-cache-small_SPEC := cache tb_memc_tile_cache_small 1 2
 unit-cache-nostall_SPEC := cache tb_memc_tile_cache 1 2
 unit-cache-nostall_ARGS := +mode=nostall
+unit-capture_SPEC := capture tb_memc_in_writer 1 2 3
 
-UNIT_SIM_TESTS := unit-fbm unit-fbm-lenient unit-cache unit-cache-small unit-cache-nostall
+UNIT_SIM_TESTS := unit-fbm unit-fbm-lenient unit-cache unit-cache-small unit-cache-nostall \
+  unit-capture
 UNIT_VL_TESTS := $(addsuffix -vl,$(UNIT_SIM_TESTS))
 UNIT_TESTS := $(UNIT_SIM_TESTS) $(UNIT_VL_TESTS)
 
@@ -126,6 +134,7 @@ $(eval $(call unit_binary,tb_memc_fbm,unit_fbm))
 $(eval $(call unit_binary,tb_memc_fbm_lenient,unit_fbm))
 $(eval $(call unit_binary,tb_memc_tile_cache,unit_cache))
 $(eval $(call unit_binary,tb_memc_tile_cache_small,unit_cache))
+$(eval $(call unit_binary,tb_memc_in_writer,unit_capture))
 
 # SUITE
 unit-build: $(addprefix build-,$(UNIT_TESTS))
