@@ -18,6 +18,7 @@ rtl/memc_stats_link.sv
 rtl/memc_in_writer.sv
 rtl/memc_fbm.sv
 rtl/memc_axi_arb.sv
+rtl/memc_axi_split.sv
 rtl/memc_axi_rd.sv
 rtl/memc_axi_wr.sv
 rtl/memc_tile_cache_reach.sv

@@ -34,14 +34,11 @@ module memc_axi_rd
 
   typedef logic [ClientWidth-1:0] client_t;
 
-  // Command waiting to be cut into bursts.
+  // Fields a command carries through the split.
   typedef struct packed {
-    client_t              client;
-    logic [AddrWidth-1:0] addr;
-    logic [LenWidth-1:0]  beats;
-    logic                 split;   // runs past the 4 KB page
-    logic                 qos;
-  } head_t;
+    client_t client;
+    logic    qos;
+  } side_t;
 
   logic live_q;  // low in reset and the first cycle after it
 
@@ -110,9 +107,8 @@ module memc_axi_rd
   // ARBITRATION
   // The pick ignores the budget and a picked command that does not fit waits
   // for it. Skipping it would let single bursts starve a split command.
-  head_t                    head_q;
-  logic                     head_valid_q;
-  logic                     head_free;
+  logic                     head_valid;
+  logic                     head_ready;
   logic                     head_push;
   logic                     ar_in_ready;
   logic    [NumClients-1:0] out_grant;
@@ -121,13 +117,14 @@ module memc_axi_rd
   client_t                  other_idx;
   logic                     out_any;
   logic                     other_any;
+  logic                     offer;
   logic                     accept;
   client_t                  accept_idx;
 
-  assign head_push = head_valid_q && ar_in_ready;
-  assign head_free = !head_valid_q || (head_push && !head_q.split);
+  assign head_push = head_valid && ar_in_ready;
   assign accept_idx = out_any ? out_idx : other_idx;
-  assign accept = live_q && head_free && (out_any || other_any) && fits_slot[accept_idx];
+  assign offer = live_q && (out_any || other_any) && fits_slot[accept_idx];
+  assign accept = offer && head_ready;
 
   memc_axi_arb #(
       .NumClients(NumClients)
@@ -159,52 +156,44 @@ module memc_axi_rd
   end
 
   // SPLIT
-  // The head issues the first burst of a crossing command and keeps the
-  // rest, which it issues next.
-  logic    [     LenWidth-1:0] rest_beats;
+  side_t                       accept_side;
+  side_t                       head_side;
+  logic    [    AddrWidth-1:0] head_addr;
   logic    [BurstLenWidth-1:0] burst_len;
   axi_ax_t                     ar_in;
   logic                        head_final;
 
-  assign rest_beats = LenWidth'(head_q.addr[11-:PageBeatWidth] + PageBeatWidth'(head_q.beats));
-  // A first half runs to the page end, so its length field is the
-  // complement of the beat offset within the page.
-  assign burst_len = head_q.split ? BurstLenWidth'(~head_q.addr[11-:PageBeatWidth])
-                                  : BurstLenWidth'(head_q.beats - 1'b1);
-  assign head_final = !head_q.split;
+  assign accept_side.client = accept_idx;
+  assign accept_side.qos    = OutputSlots[accept_idx];
+
+  memc_axi_split #(
+      .side_t(side_t),
+      .Cfg   (Cfg)
+  ) u_split (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (offer),
+      .in_ready (head_ready),
+      .in_addr  (cmd_slot[accept_idx].addr),
+      .in_beats (cmd_slot[accept_idx].beats),
+      .in_cross (cross_slot[accept_idx]),
+      .in_side  (accept_side),
+      .out_valid(head_valid),
+      .out_ready(ar_in_ready),
+      .out_addr (head_addr),
+      .out_len  (burst_len),
+      .out_last (head_final),
+      .out_side (head_side)
+  );
 
   always_comb begin
     ar_in       = '0;
-    ar_in.id    = IdWidth'(head_q.client);
-    ar_in.addr  = head_q.addr;
+    ar_in.id    = IdWidth'(head_side.client);
+    ar_in.addr  = head_addr;
     ar_in.len   = 8'(burst_len);
     ar_in.size  = AxiSize64;
     ar_in.burst = AxiBurstIncr;
-    ar_in.qos   = {3'b000, head_q.qos};
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_q <= 1'b0;
-    end else if (accept) begin
-      head_valid_q <= 1'b1;
-    end else if (head_push && !head_q.split) begin
-      head_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      head_q.client <= accept_idx;
-      head_q.addr   <= cmd_slot[accept_idx].addr;
-      head_q.beats  <= cmd_slot[accept_idx].beats;
-      head_q.split  <= cross_slot[accept_idx];
-      head_q.qos    <= OutputSlots[accept_idx];
-    end else if (head_push && head_q.split) begin
-      head_q.addr  <= {head_q.addr[AddrWidth-1:12] + 1'b1, 12'h000};
-      head_q.beats <= rest_beats;
-      head_q.split <= 1'b0;
-    end
+    ar_in.qos   = {3'b000, head_side.qos};
   end
 
   // AR CHANNEL
@@ -219,7 +208,7 @@ module memc_axi_rd
   ) u_ar_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (head_valid_q),
+      .in_valid (head_valid),
       .in_ready (ar_in_ready),
       .in_data  (ar_in),
       .out_valid(ar_out_valid),
@@ -262,7 +251,7 @@ module memc_axi_rd
     ) u_flag_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (head_push && head_q.client == client_t'(c)),
+        .in_valid (head_push && head_side.client == client_t'(c)),
         .in_ready (flag_in_ready[c]),
         .in_data  (head_final),
         .out_valid(flag_valid[c]),
@@ -356,11 +345,6 @@ module memc_axi_rd
   other_issue_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_fire && !ar_out.qos[0] |-> issued_q < OutWidth'(OtherMaxOut));
-  cmd_beats_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> cmd[accept_idx].beats != '0
-          && cmd[accept_idx].beats <= LenWidth'(Cfg.AxiMaxBurst)
-          && cmd[accept_idx].addr[5:0] == '0);
   cmd_ready_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n) (cmd_ready & ~cmd_valid) == '0);
   output_first_a :
@@ -369,7 +353,7 @@ module memc_axi_rd
   cmd_ready_onehot_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmd_ready));
   flag_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) head_push |-> flag_in_ready[head_q.client]);
+  assert property (@(posedge clk) disable iff (!rst_n) head_push |-> flag_in_ready[head_side.client]);
   r_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_fire |-> 32'(axi_rsp.r.id) < NumClients && flag_valid[r_client] && issued_q != '0);

@@ -32,13 +32,8 @@ module memc_axi_wr
 
   typedef logic [ClientWidth-1:0] client_t;
 
-  // Command waiting to be cut into bursts.
-  typedef struct packed {
-    client_t              client;
-    logic [AddrWidth-1:0] addr;
-    logic [LenWidth-1:0]  beats;
-    logic                 split;   // runs past the 4 KB page
-  } head_t;
+  // Fields a command carries through the split.
+  typedef struct packed {client_t client;} side_t;
 
   typedef struct packed {
     axi_ax_t ax;
@@ -87,19 +82,17 @@ module memc_axi_wr
 
   // ARBITRATION
   // The pick ignores the budget, so a split command is never passed over.
-  head_t                    head_q;
-  logic                     head_valid_q;
-  logic                     head_free;
-  logic                     head_push;
+  logic                     head_valid;
+  logic                     head_ready;
   logic                     aw_in_ready;
   logic    [NumClients-1:0] grant;
   client_t                  grant_idx;
   logic                     grant_any;
+  logic                     offer;
   logic                     accept;
 
-  assign head_push = head_valid_q && aw_in_ready;
-  assign head_free = !head_valid_q || (head_push && !head_q.split);
-  assign accept    = live_q && head_free && grant_any && fits[grant_idx];
+  assign offer     = live_q && grant_any && fits[grant_idx];
+  assign accept    = offer && head_ready;
   assign cmd_ready = accept ? grant : '0;
 
   memc_axi_arb #(
@@ -115,47 +108,43 @@ module memc_axi_wr
   );
 
   // SPLIT
-  logic      [     LenWidth-1:0] rest_beats;
+  side_t                         accept_side;
+  side_t                         head_side;
+  logic      [    AddrWidth-1:0] head_addr;
   logic      [BurstLenWidth-1:0] burst_len;
+  logic                          head_final;
   aw_entry_t                     aw_in;
 
-  assign rest_beats = LenWidth'(head_q.addr[11-:PageBeatWidth] + PageBeatWidth'(head_q.beats));
-  // A first half runs to the page end, so its length field is the
-  // complement of the beat offset within the page.
-  assign burst_len = head_q.split ? BurstLenWidth'(~head_q.addr[11-:PageBeatWidth])
-                                  : BurstLenWidth'(head_q.beats - 1'b1);
+  assign accept_side.client = grant_idx;
+
+  memc_axi_split #(
+      .side_t(side_t),
+      .Cfg   (Cfg)
+  ) u_split (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (offer),
+      .in_ready (head_ready),
+      .in_addr  (cmd[grant_idx].addr),
+      .in_beats (cmd[grant_idx].beats),
+      .in_cross (cmd_cross[grant_idx]),
+      .in_side  (accept_side),
+      .out_valid(head_valid),
+      .out_ready(aw_in_ready),
+      .out_addr (head_addr),
+      .out_len  (burst_len),
+      .out_last (head_final),
+      .out_side (head_side)
+  );
 
   always_comb begin
     aw_in             = '0;
-    aw_in.ax.id       = IdWidth'(head_q.client);
-    aw_in.ax.addr     = head_q.addr;
+    aw_in.ax.id       = IdWidth'(head_side.client);
+    aw_in.ax.addr     = head_addr;
     aw_in.ax.len      = 8'(burst_len);
     aw_in.ax.size     = AxiSize64;
     aw_in.ax.burst    = AxiBurstIncr;
-    aw_in.final_burst = !head_q.split;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_q <= 1'b0;
-    end else if (accept) begin
-      head_valid_q <= 1'b1;
-    end else if (head_push && !head_q.split) begin
-      head_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      head_q.client <= grant_idx;
-      head_q.addr   <= cmd[grant_idx].addr;
-      head_q.beats  <= cmd[grant_idx].beats;
-      head_q.split  <= cmd_cross[grant_idx];
-    end else if (head_push && head_q.split) begin
-      head_q.addr  <= {head_q.addr[AddrWidth-1:12] + 1'b1, 12'h000};
-      head_q.beats <= rest_beats;
-      head_q.split <= 1'b0;
-    end
+    aw_in.final_burst = head_final;
   end
 
   // AW CHANNEL
@@ -170,7 +159,7 @@ module memc_axi_wr
   ) u_aw_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (head_valid_q),
+      .in_valid (head_valid),
       .in_ready (aw_in_ready),
       .in_data  (aw_in),
       .out_valid(aw_out_valid),
@@ -408,11 +397,6 @@ module memc_axi_wr
   assert property (@(posedge clk) disable iff (!rst_n) reserved_q <= OutWidth'(MaxBursts));
   w_owed_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) w_owed_q <= issued_q);
-  cmd_beats_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> cmd[grant_idx].beats != '0
-          && cmd[grant_idx].beats <= LenWidth'(Cfg.AxiMaxBurst)
-          && cmd[grant_idx].addr[5:0] == '0);
   cmd_ready_onehot_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmd_ready));
   split_room_a :
