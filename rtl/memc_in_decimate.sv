@@ -21,6 +21,7 @@ module memc_in_decimate
     input  logic      [     XWidth-3:0] pix_beat,
     input  logic      [            2:0] pix_line,        // modulo eight
     input  logic                        pix_eol,
+    input  logic                        pix_field,       // line of a field
     // Tile to the write client
     output logic                        dec_valid,
     output logic      [2*DataWidth-1:0] dec_data,
@@ -94,9 +95,13 @@ module memc_in_decimate
   );
 
   // PAIR SUMS
+  // A field line is a D row on its own. Frame rows add the pair sums of an
+  // even line, kept in the pair store, to those of the odd line below it.
   logic [    PairWidth-1:0] pair0;
   logic [    PairWidth-1:0] pair1;
   logic                     odd_line;
+  logic                     row_line;  // line completes a D row
+  logic                     row_end;  // last line of a D tile row
   logic [  2*PairWidth-1:0] pair_stage;
   logic                     pair_we;
   logic                     pair_re;
@@ -106,12 +111,14 @@ module memc_in_decimate
   assign pair0     = PairWidth'(pix_data[0].y) + PairWidth'(pix_data[1].y);
   assign pair1     = PairWidth'(pix_data[2].y) + PairWidth'(pix_data[3].y);
   assign odd_line  = pix_line[0];
-  assign pair_we   = pix_take && !odd_line && pix_beat[0];
-  assign pair_re   = pix_take && odd_line && !pix_beat[0];
+  assign row_line  = odd_line || pix_field;
+  assign row_end   = pix_eol && (pix_field ? pix_line[1:0] == 2'd3 : pix_line[2:0] == 3'd7);
+  assign pair_we   = pix_take && !row_line && pix_beat[0];
+  assign pair_re   = pix_take && !pix_field && odd_line && !pix_beat[0];
   assign pair_addr = PairAddrWidth'(pix_beat >> 1);
 
   always_ff @(posedge clk) begin
-    if (pix_take && !odd_line && !pix_beat[0]) pair_stage <= {pair1, pair0};
+    if (pix_take && !row_line && !pix_beat[0]) pair_stage <= {pair1, pair0};
   end
 
   memc_ram_1r1w #(
@@ -128,8 +135,8 @@ module memc_in_decimate
   );
 
   // WRITE PERMISSION
-  // D rows are counted modulo four on both sides of the store. Only odd
-  // lines write it, one tile column per 16 beats.
+  // D tile rows are counted modulo four on both sides of the store. Odd frame
+  // lines and every field line write it, one tile column per 16 beats.
   logic [         1:0] input_row;
   logic [         1:0] write_row;
   logic [         1:0] rd_word;
@@ -139,12 +146,12 @@ module memc_in_decimate
   logic [ColWidth-1:0] pix_col;
 
   assign pix_col   = ColWidth'(pix_beat >> 4);
-  assign pix_ready = !odd_line || ((input_row - read_row) != 2'd1) || (read_col > pix_col);
+  assign pix_ready = !row_line || ((input_row - read_row) != 2'd1) || (read_col > pix_col);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       input_row <= '0;
-    end else if (pix_take && pix_eol && pix_line[2:0] == 3'd7) begin
+    end else if (pix_take && row_end) begin
       input_row <= input_row + 1'b1;
     end
   end
@@ -157,6 +164,7 @@ module memc_in_decimate
   logic [      SegWidth-1:0] s1_seg;
   logic [               1:0] s1_row;
   logic                      s1_eol;
+  logic                      s1_field;
   logic [     PairWidth-1:0] even0;
   logic [     PairWidth-1:0] even1;
   logic [     PairWidth+1:0] sum0;
@@ -177,7 +185,7 @@ module memc_in_decimate
     if (!rst_n) begin
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= pix_take && odd_line;
+      s1_valid <= pix_take && row_line;
     end
   end
 
@@ -186,16 +194,30 @@ module memc_in_decimate
     s1_pair1 <= pair1;
     s1_pos   <= pix_beat[3:0];
     s1_seg   <= SegWidth'(pix_beat >> 4);
-    s1_row   <= pix_line[2:1];
+    s1_row   <= pix_field ? pix_line[1:0] : pix_line[2:1];
     s1_eol   <= pix_eol;
+    s1_field <= pix_field;
   end
 
-  assign even0 = s1_pos[0] ? pair_rdata[2*PairWidth+:PairWidth] : pair_rdata[0+:PairWidth];
-  assign even1 = s1_pos[0] ? pair_rdata[3*PairWidth+:PairWidth] : pair_rdata[PairWidth+:PairWidth];
-  assign sum0  = (PairWidth + 2)'(even0) + (PairWidth + 2)'(s1_pair0) + (PairWidth + 2)'(8);
-  assign sum1  = (PairWidth + 2)'(even1) + (PairWidth + 2)'(s1_pair1) + (PairWidth + 2)'(8);
-  assign dec0  = sum0[PairWidth+1] ? '1 : sum0[PairWidth:4];
-  assign dec1  = sum1[PairWidth+1] ? '1 : sum1[PairWidth:4];
+  // A field row adds its own pair sums twice, because (2p + 8) >> 4 equals
+  // (p + 4) >> 3 and the rounding and clamp below then serve both kinds.
+  always_comb begin
+    if (s1_field) begin
+      even0 = s1_pair0;
+      even1 = s1_pair1;
+    end else if (s1_pos[0]) begin
+      even0 = pair_rdata[2*PairWidth+:PairWidth];
+      even1 = pair_rdata[3*PairWidth+:PairWidth];
+    end else begin
+      even0 = pair_rdata[0+:PairWidth];
+      even1 = pair_rdata[PairWidth+:PairWidth];
+    end
+  end
+
+  assign sum0 = (PairWidth + 2)'(even0) + (PairWidth + 2)'(s1_pair0) + (PairWidth + 2)'(8);
+  assign sum1 = (PairWidth + 2)'(even1) + (PairWidth + 2)'(s1_pair1) + (PairWidth + 2)'(8);
+  assign dec0 = sum0[PairWidth+1] ? '1 : sum0[PairWidth:4];
+  assign dec1 = sum1[PairWidth+1] ? '1 : sum1[PairWidth:4];
 
   always_comb begin
     dec_word = dec_stage;
@@ -357,6 +379,20 @@ module memc_in_decimate
   assign tile_valid = full && !counted;
 
   // CHECKS
+  logic group_field;  // kind of the D tile row being input
+  logic group_start;
+
+  assign group_start = (pix_beat == '0) &&
+      (pix_field ? pix_line[1:0] == 2'd0 : pix_line[2:0] == 3'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_field <= 1'b0;
+    end else if (pix_take && group_start) begin
+      group_field <= pix_field;
+    end
+  end
+
   row_distance_a :
   assert property (@(posedge clk) disable iff (!rst_n) (input_row - read_row) <= 2'd1);
   take_when_ready_a :
@@ -370,6 +406,9 @@ module memc_in_decimate
   ));
   write_beats_a :
   assert property (@(posedge clk) disable iff (!rst_n) s2_we |-> !store_re);
+  field_steady_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pix_take && !group_start |-> pix_field == group_field);
   line_pairs_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       pix_take && pix_eol |-> pix_beat[3:0] == 4'd7 || pix_beat[3:0] == 4'd15);

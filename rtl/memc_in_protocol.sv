@@ -31,6 +31,7 @@ module memc_in_protocol
     output logic      [             2:0] pix_line,      // modulo eight
     output logic                         pix_eol,
     output logic                         pix_eop,
+    output logic                         pix_field,
     output cap_err_t                     err_pulse,
     output logic                         open
 );
@@ -56,6 +57,7 @@ module memc_in_protocol
     logic [2:0]           line;
     logic                 eol;
     logic                 eop;
+    logic                 field;
   } pix_t;
 
   state_e                   state;
@@ -64,6 +66,7 @@ module memc_in_protocol
   logic     [   YWidth-1:0] line;
   logic     [BeatWidth-1:0] last_beat;
   logic     [   YWidth-1:0] last_line;
+  logic                     field;  // picture is one field of the frame
   pixel_t                   pad_pixel;
   cap_err_t                 pic_err;
 
@@ -149,6 +152,7 @@ module memc_in_protocol
       line      <= '0;
       last_beat <= '0;
       last_line <= '0;
+      field     <= 1'b0;
       pic_err   <= '0;
       err_pulse <= '0;
     end else begin
@@ -180,7 +184,8 @@ module memc_in_protocol
             beat      <= '0;
             line      <= '0;
             last_beat <= BeatWidth'((cmd.width >> 2) - 1'b1);
-            last_line <= cmd.height - 1'b1;
+            last_line <= (cmd.interlaced ? cmd.height >> 1 : cmd.height) - 1'b1;
+            field     <= cmd.interlaced;
           end
         end
         StDrop: begin
@@ -231,11 +236,12 @@ module memc_in_protocol
 
   // OUTPUT STAGE
   always_comb begin
-    fifo_in.data = emit_pad ? {BeatPixels{pad_pixel}} : vid_data_t'(s_vid_tdata);
-    fifo_in.beat = beat;
-    fifo_in.line = line[2:0];
-    fifo_in.eol  = at_eol;
-    fifo_in.eop  = at_eop;
+    fifo_in.data  = emit_pad ? {BeatPixels{pad_pixel}} : vid_data_t'(s_vid_tdata);
+    fifo_in.beat  = beat;
+    fifo_in.line  = line[2:0];
+    fifo_in.eol   = at_eol;
+    fifo_in.eop   = at_eop;
+    fifo_in.field = field;
   end
 
   memc_fifo #(
@@ -260,6 +266,7 @@ module memc_in_protocol
   assign pix_line = fifo_out.line;
   assign pix_eol = fifo_out.eol;
   assign pix_eop = fifo_out.eop;
+  assign pix_field = fifo_out.field;
 
   assign end_valid = close_pic;
   assign end_err = pic_err | pic_err_now;
@@ -296,6 +303,16 @@ module memc_in_protocol
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> open);
   eop_at_eol_a :
   assert property (@(posedge clk) disable iff (!rst_n) pix_valid && pix_eop |-> pix_eol);
+  field_lines_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && !cmd.drop && cmd.interlaced |-> cmd.height[2:0] == 3'd0 && cmd.height != '0);
+  field_parity_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && cmd.interlaced |-> cmd.bottom == sop.bottom);
+  field_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) open && $past(open) |-> $stable(field));
+  field_last_line_a :
+  assert property (@(posedge clk) disable iff (!rst_n) open && field |-> last_line[1:0] == 2'd3);
   one_error_kind_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(err_now));
 

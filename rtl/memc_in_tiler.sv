@@ -12,7 +12,7 @@ module memc_in_tiler
     input  logic                        pic_valid,
     output logic                        pic_ready,
     input  logic      [     XWidth-1:0] pic_width,
-    input  logic      [     YWidth-1:0] pic_height,
+    input  logic      [     YWidth-1:0] pic_height,     // lines, half the frame for a field
     input  logic      [  AddrWidth-1:0] pic_base,
     // Framed pixels
     input  logic                        pix_take,
@@ -479,6 +479,9 @@ module memc_in_tiler
       wdata_valid && !order_src |-> full[data_buf] && commanded[data_buf]);
   one_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(tile_done && dec_done));
+  whole_tile_rows_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pic_valid |-> pic_height[1:0] == 2'd0 && pic_height != '0);
   dec_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) dec_sent && !dec_done |-> dec_valid);
 

@@ -82,6 +82,7 @@ module memc_in_writer
   logic      [       2:0] pix_line;  // modulo eight
   logic                   pix_eol;
   logic                   pix_eop;
+  logic                   pix_field;
   logic                   pic_open;
 
   memc_in_protocol u_protocol (
@@ -110,6 +111,7 @@ module memc_in_writer
       .pix_line    (pix_line),
       .pix_eol     (pix_eol),
       .pix_eop     (pix_eop),
+      .pix_field   (pix_field),
       .err_pulse   (stream_err),
       .open        (pic_open)
   );
@@ -182,6 +184,13 @@ module memc_in_writer
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // PICTURE LINES
+  // D keeps H/2 rows for fields and frames alike, so only the tiles see
+  // the line count of a field.
+  logic [YWidth-1:0] pic_lines;
+
+  assign pic_lines = cmd.interlaced ? cmd.height >> 1 : cmd.height;
+
   // PIXEL FORK
   logic tiler_ready;
   logic dec_ready;
@@ -212,7 +221,7 @@ module memc_in_writer
       .pic_valid    (capture),
       .pic_ready    (tiler_pic_ready),
       .pic_width    (cmd.width),
-      .pic_height   (cmd.height),
+      .pic_height   (pic_lines),
       .pic_base     (cmd.pic_base),
       .pix_take     (pix_take),
       .pix_ready    (tiler_ready),
@@ -287,6 +296,7 @@ module memc_in_writer
       .pix_beat      (pix_beat),
       .pix_line      (pix_line[2:0]),
       .pix_eol       (pix_eol),
+      .pix_field     (pix_field),
       .dec_valid     (dec_valid),
       .dec_data      (dec_data),
       .dec_addr      (dec_addr),
@@ -440,6 +450,9 @@ module memc_in_writer
   assert property (@(posedge clk) disable iff (!rst_n) pix_take |-> tiler_ready && dec_ready);
   eop_closes_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pix_take && pix_eop |-> pix_eol && pix_line[2:0] == 3'd7);
+      pix_take && pix_eop && !pix_field |-> pix_eol && pix_line[2:0] == 3'd7);
+  field_eop_closes_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pix_take && pix_eop && pix_field |-> pix_eol && pix_line[1:0] == 2'd3);
 
 endmodule
