@@ -174,7 +174,7 @@ Stripe link
 
 The link has no ready. A valid is a one-cycle pulse that carries one picture's record. The layout of both structs is that of ``memc_pkg`` (``pic_stats_t`` from most to least significant bit: picture number 16, ``prev_valid``, ``same_valid``, ``sad_prev`` 32, ``sad_same`` 32, then the 16 histogram bins of 24 bits, bin 15 first).
 
-For each captured picture *n* an instance sends on ``link_stats_o`` the sum of its own statistics of *n* and, in stripe mode when it is not first in the chain, of the record for *n* received on ``link_stats_i``. Sums saturate at the field width. The valid flags are ANDed. The record is sent one or more cycles after the capture of *n* has completed and the input record for *n* has arrived. An instance holds up to two input records that arrive before its own capture is done. A record whose picture number matches no picture that is pending is dropped and sets ``ERR_STATUS.LINK``. Standalone, and first in the chain, an instance sends its own statistics.
+For each captured picture *n* an instance sends on ``link_stats_o`` the sum of its own statistics of *n* and, in stripe mode when it is not first in the chain, of the record for *n* received on ``link_stats_i``. Sums saturate at the field width. The valid flags are ANDed. The record is sent one or more cycles after the capture of *n* has completed and the input record for *n* has arrived. Records arrive in picture order. An instance holds up to four input records for the next pictures it has still to send, so the upstream instance may run up to four pictures ahead. A record for any other picture is dropped and sets ``ERR_STATUS.LINK``. Standalone, and first in the chain, an instance sends its own statistics.
 
 The decision link is not in this build. ``link_decision_valid_o`` is held low and ``link_decision_i`` is ignored.
 

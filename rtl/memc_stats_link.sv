@@ -17,7 +17,8 @@ module memc_stats_link
     output logic       link_err_pulse
 );
 
-  localparam int unsigned Slots = 2;
+  localparam int unsigned Slots = 4;
+  localparam int unsigned SlotWidth = $clog2(Slots);
 
   typedef struct packed {
     pic_stats_t stats;
@@ -51,18 +52,19 @@ module memc_stats_link
   );
 
   // UPSTREAM RECORDS
-  // A record is kept when it is for the next picture to be sent or the one
-  // after it. Anything else matches no pending picture and is dropped.
-  logic       [PicWidth-1:0] next_pic;
-  logic       [   Slots-1:0] slot_valid;
-  pic_stats_t                slot                                       [Slots];
-  logic       [   Slots-1:0] slot_match;  // record for the head picture
-  logic       [   Slots-1:0] slot_dup;
-  logic                      in_pending;
-  logic                      in_keep;
-  logic                      in_slot;
-  logic                      match_slot;
-  logic                      have_match;
+  // A record is kept when it is for one of the next Slots pictures to be
+  // sent. Anything else matches no pending picture and is dropped.
+  logic       [ PicWidth-1:0] next_pic;
+  logic       [ PicWidth-1:0] in_ahead;
+  logic       [    Slots-1:0] slot_valid;
+  pic_stats_t                 slot                                       [Slots];
+  logic       [    Slots-1:0] slot_match;  // record for the head picture
+  logic       [    Slots-1:0] slot_dup;
+  logic                       in_pending;
+  logic                       in_keep;
+  logic       [SlotWidth-1:0] in_slot;
+  logic       [SlotWidth-1:0] match_slot;
+  logic                       have_match;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -71,12 +73,19 @@ module memc_stats_link
     end
   end
 
+  always_comb begin
+    in_slot    = '0;
+    match_slot = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (!slot_valid[s]) in_slot = SlotWidth'(s);
+      if (slot_match[s]) match_slot = SlotWidth'(s);
+    end
+  end
+
   assign have_match = |slot_match;
-  assign match_slot = slot_match[1];
-  assign in_pending = (link_stats_i.pic == next_pic) || (link_stats_i.pic == next_pic + 1'b1);
-  assign in_slot = slot_valid[0];
-  assign in_keep    = link_stats_valid_i && in_pending && (slot_dup == '0) &&
-      !(slot_valid[0] && slot_valid[1]);
+  assign in_ahead   = link_stats_i.pic - next_pic;
+  assign in_pending = in_ahead < PicWidth'(Slots);
+  assign in_keep    = link_stats_valid_i && in_pending && (slot_dup == '0) && !(&slot_valid);
   assign send = head_valid && (!head.chain || have_match);
 
   always_ff @(posedge clk or negedge rst_n) begin
