@@ -13,6 +13,8 @@ UNIT_VL_FLAGS ?=
 UNIT_VL_RUN_FLAGS ?=
 UNIT_JOBS ?= $(shell nproc)
 UNIT_TIMEOUT ?= 300
+# Stripe records trailing by several pictures are lost, a case the
+# specification leaves open (Stripe link).
 UNIT_KNOWN_ISSUES ?=
 
 # DESIGN FILES
@@ -46,10 +48,12 @@ unit-cache_SPEC := cache tb_memc_tile_cache 1 2 3
 unit-cache-small_SPEC := cache tb_memc_tile_cache_small 1 2
 unit-cache-nostall_SPEC := cache tb_memc_tile_cache 1 2
 unit-cache-nostall_ARGS := +mode=nostall
-unit-capture_SPEC := capture tb_memc_in_writer 1 2 3
+unit-capture_SPEC := capture tb_memc_in_writer 1 2 3 4 5 6
+unit-capture-late-links_SPEC := capture tb_memc_in_writer 13 21
+unit-capture-late-links_ARGS := +late_links +mode=frames
 
 UNIT_SIM_TESTS := unit-fbm unit-fbm-lenient unit-cache unit-cache-small unit-cache-nostall \
-  unit-capture
+  unit-capture unit-capture-late-links
 UNIT_VL_TESTS := $(addsuffix -vl,$(UNIT_SIM_TESTS))
 UNIT_TESTS := $(UNIT_SIM_TESTS) $(UNIT_VL_TESTS)
 
