@@ -26,7 +26,6 @@ module memc_axi_rd
   localparam int unsigned MaxOut = Cfg.AxiMaxOutstanding;
   localparam int unsigned OtherMaxOut = Cfg.AxiMaxOutstanding - Cfg.AxiOutputReserve;
   localparam int unsigned OutWidth = $clog2(MaxOut + 1);
-  localparam int unsigned PageBeatWidth = 12 - $clog2(BeatBytes);  // beats in a 4 KB page
   localparam int unsigned BurstLenWidth = $clog2(Cfg.AxiMaxBurst);
   localparam int unsigned FlagDepth = MaxOut;
   localparam int unsigned ClientSlots = 2 ** ClientWidth;  // every value of a client index
@@ -55,8 +54,7 @@ module memc_axi_rd
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      cmd_cross[c] = ({1'b0, cmd[c].addr[11-:PageBeatWidth]} + (PageBeatWidth + 1)'(cmd[c].beats))
-          > (PageBeatWidth + 1)'(2 ** PageBeatWidth);
+      cmd_cross[c] = crosses_page(cmd[c].addr[11-:PageBeatWidth], cmd[c].beats);
     end
   end
 

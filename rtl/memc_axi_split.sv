@@ -22,7 +22,6 @@ module memc_axi_split
     output side_t                     out_side
 );
 
-  localparam int unsigned PageBeatWidth = 12 - $clog2(BeatBytes);  // beats in a 4 KB page
   localparam int unsigned BeatOffsetWidth = $clog2(BeatBytes);
 
   typedef struct packed {
@@ -94,9 +93,9 @@ module memc_axi_split
           && in_beats <= LenWidth'(Cfg.AxiMaxBurst)
           && in_addr[BeatOffsetWidth-1:0] == '0);
   in_cross_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_fire |-> in_cross == (({1'b0, in_addr[11-:PageBeatWidth]} + (PageBeatWidth + 1)'(in_beats))
-          > (PageBeatWidth + 1)'(2 ** PageBeatWidth)));
+  assert property (@(posedge clk) disable iff (!rst_n) in_fire |-> in_cross == crosses_page(
+      in_addr[11-:PageBeatWidth], in_beats
+  ));
   out_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready |=> out_valid && $stable(

@@ -27,7 +27,6 @@ module memc_axi_wr
 
   localparam int unsigned ClientWidth = (NumClients > 1) ? $clog2(NumClients) : 1;
   localparam int unsigned OutWidth = $clog2(MaxBursts + 1);
-  localparam int unsigned PageBeatWidth = 12 - $clog2(BeatBytes);  // beats in a 4 KB page
   localparam int unsigned BurstLenWidth = $clog2(Cfg.AxiMaxBurst);
 
   typedef logic [ClientWidth-1:0] client_t;
@@ -62,8 +61,7 @@ module memc_axi_wr
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      cmd_cross[c] = ({1'b0, cmd[c].addr[11-:PageBeatWidth]} + (PageBeatWidth + 1)'(cmd[c].beats))
-          > (PageBeatWidth + 1)'(2 ** PageBeatWidth);
+      cmd_cross[c] = crosses_page(cmd[c].addr[11-:PageBeatWidth], cmd[c].beats);
     end
   end
 

@@ -303,6 +303,15 @@ package memc_pkg;
     logic   b_valid;
   } axi_wr_rsp_t;
 
+  // A command of `beats` beats that starts at beat `first` of its 4 KB page
+  // (address bits 11:6) runs past the page.
+  localparam int unsigned PageBeatWidth = 12 - $clog2(BeatBytes);  // beats in a 4 KB page
+
+  function automatic logic crosses_page(logic [PageBeatWidth-1:0] first,
+                                        logic [LenWidth-1:0] beats);
+    return ({1'b0, first} + (PageBeatWidth + 1)'(beats)) > (PageBeatWidth + 1)'(2 ** PageBeatWidth);
+  endfunction
+
   localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
