@@ -106,16 +106,28 @@ At most 64 read bursts are outstanding. Of these, 24 are kept for the output-pat
      - capture statistics, D(n-1) and D(n-2)
      - read
      - no
-   * - 5 to 11
-     - estimation, post-processing and processing (not in this build)
+   * - 5
+     - estimation, search window and grid blocks from D
+     - read
+     - no
+   * - 6
+     - estimation, temporal vector rows of V(s-1)
+     - read
+     - no
+   * - 7 to 11
+     - post-processing and processing (not in this build)
      - read
      - no
    * - 0
      - capture, picture tiles and decimated plane
      - write
      - 
-   * - 1 to 3
-     - estimation, post-processing and processing (not in this build)
+   * - 1
+     - estimation, vector rows of F and B
+     - write
+     - 
+   * - 2 to 3
+     - post-processing and processing (not in this build)
      - write
      - 
 
@@ -261,6 +273,13 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - RO
      - 0
      - the old sequence is being output before a new one starts
+   * - 
+     - 
+     - ``ME_BUSY``
+     - 5
+     - RO
+     - 0
+     - an estimation pass is running or a captured picture waits for one
    * - 0x010
      - ``IRQ_STATUS``
      - ``IN_DONE``
@@ -436,6 +455,13 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - RW
      - 1
      - vectors from ``CONST_VEC``; 0 selects estimated vectors (not in this build)
+   * - 
+     - 
+     - ``ME_ENABLE``
+     - 9
+     - RW
+     - 0
+     - estimate F and B for every picture with a predecessor
    * - 0x02C
      - ``RATE``
      - ``IN``
@@ -576,8 +602,50 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - RO
      - 0
      - ``sad_same`` of the last captured picture, own stripe
+   * - 0x0C0
+     - ``ME_PENALTY``
+     - ``SPATIAL``
+     - 7:0
+     - RW
+     - 0
+     - added to the SAD of the two spatial candidates
+   * - 
+     - 
+     - ``TEMPORAL``
+     - 15:8
+     - RW
+     - 8
+     - added to the SAD of the three temporal candidates
+   * - 
+     - 
+     - ``UPDATE``
+     - 23:16
+     - RW
+     - 32
+     - added to the SAD of the two update candidates
+   * - 
+     - 
+     - ``ZERO``
+     - 31:24
+     - RW
+     - 16
+     - added to the SAD of the zero vector
+   * - 0x0C4
+     - ``ME_PENALTY_PARAM``
+     - ``PARAM``
+     - 7:0
+     - RW
+     - 8
+     - added to the SAD of the parametric candidate
+   * - 0x0C8
+     - ``ME_CYCLES``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - cycles taken by the last estimation pass that finished, saturating
 
-Ring *c* is 0 for R (raw), 1 for D (decimated), 2 for V (F and B vectors), 3 for E (eroded) and 4 for P (processed). The counters wrap. Registers from ``SIZE`` to ``RING_COUNT[4]`` are working registers. They read back what was written. The design uses them only through a commit.
+Ring *c* is 0 for R (raw), 1 for D (decimated), 2 for V (F and B vectors), 3 for E (eroded) and 4 for P (processed). The counters wrap. Registers from ``SIZE`` to ``RING_COUNT[4]``, ``ME_PENALTY`` and ``ME_PENALTY_PARAM`` are working registers. They read back what was written. The design uses them only through a commit.
 
 Settings, commits and refusal
 -----------------------------
@@ -609,18 +677,18 @@ Software writes the working registers and then writes ``CTRL`` with ``COMMIT`` s
    * - 6
      - drop mode is not set in stripe mode
    * - 7
-     - ``INTERLACED``, ``NR_ENABLE`` and estimated vectors are off (not in this build)
+     - ``INTERLACED`` and ``NR_ENABLE`` are off and ``VEC_CONST`` is set (not in this build)
    * - 8
      - ``LEADER`` and ``CHAIN_FIRST`` are set only in stripe mode
 
-The rings in use and their minimum counts are: D always (4), P always (4 when capture writes P, otherwise 3), R when the processing pass runs (4), and V and E when vectors are estimated (3 each). Capture writes P when the input is progressive and noise reduction is off, which in this build is always. Buffer sizes in bytes, with *W* the width and *H* the frame height, are ``(W/32)*(H/4)*384`` for P and for R with progressive input, ``(W/32)*(H/8)*384`` for R with interlaced input, and ``ceil(W/64)*(H/8)*128`` for D. The rule on D uses the same size for fields and frames. Rings may overlap each other in memory, and software must avoid that.
+The rings in use and their minimum counts are: D always (4), P always (4 when capture writes P, otherwise 3), R when the processing pass runs (4), V when ``ME_ENABLE`` is set (3), and E when the up-converter takes estimated vectors (3). Capture writes P when the input is progressive and noise reduction is off, which in this build is always. Buffer sizes in bytes, with *W* the width and *H* the frame height, are ``(W/32)*(H/4)*384`` for P and for R with progressive input, ``(W/32)*(H/8)*384`` for R with interlaced input, ``ceil(W/64)*(H/8)*128`` for D, and ``2*ceil(H/16)*ceil(W/256)*64`` for V (see Vector fields). The rule on D uses the same size for fields and frames. Rings may overlap each other in memory, and software must avoid that.
 
 Sequences
 ~~~~~~~~~
 
-A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting and rings. When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
+A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting, ``ME_ENABLE`` and rings. When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
 
-A commit that changes only other settings (rates, guards, output format, vector, drop mode and link bits) takes effect with the picture that applies it and does not start a new sequence.
+A commit that changes only other settings (rates, guards, output format, vector, penalties, drop mode and link bits) takes effect with the picture that applies it and does not start a new sequence.
 
 Capture
 -------
@@ -685,6 +753,121 @@ For each captured picture *n* the capture computes ``pic_stats_t`` over its deci
 - ``sad_same``, the same against D(n-2), and ``same_valid``, when *n*-1 and *n*-2 are in the sequence without a gap, otherwise both zero.
 
 Sums saturate at 32 bits and counts at 24 bits. For fields, D(n-2) is the previous field of the same parity. D(n-1) and D(n-2) are read from DRAM during the capture of *n* (read ID 4).
+
+Motion estimation
+-----------------
+
+With ``ME_ENABLE`` set, every captured picture *s* that has a predecessor gets two block vector fields: the forward field F(*s*) on the block grid of *s*-1 with *s* as reference, and the backward field B(*s*) on the grid of *s* with *s*-1 as reference. For true motion *m* per picture, F is close to *m* and B to -*m*. Both are estimated by 3-D recursive search on the decimated planes D(*s*-1) and D(*s*). A picture without a predecessor is not estimated and its vectors are zero. It gets no V buffer.
+
+Blocks and scan
+~~~~~~~~~~~~~~~
+
+A block is 8 by 8 samples of the decimated plane, 16 by 16 pixels. With *W* and *H* as captured, the grid has *BW* = *W*/16 columns and *BH* = ceil(*H*/16) rows, and *DW* = *W*/2 and *DH* = *H*/2 are the width and height of the decimated plane. The last block row may reach below the plane. Blocks are numbered *n* = 0 to *BW* *BH* - 1 in a meandering scan: block *n* is in row *by* = *n* / *BW*, at column *bx* = *n* mod *BW* on even rows and *BW* - 1 - (*n* mod *BW*) on odd rows. The scan direction *dir* is +1 on even rows and -1 on odd rows. The forward pass runs before the backward pass.
+
+Matching
+~~~~~~~~
+
+A vector *v* = (*v_x*, *v_y*) is in quarter pels of full resolution, which are eighths of a decimated sample. The SAD of block (*bx*, *by*) at *v* compares the grid picture *G* with the reference picture *R*:
+
+``SAD(v) = sum over i, j in 0..7 of |G(8 bx + i, 8 by + j) - r(i, j)|``
+
+where *G*(*x*, *y*) is read with *y* clamped to [0, *DH*-1]. The reference sample is interpolated bilinearly in eighths:
+
+- ``X = 8*(8 bx + i) + v_x`` and ``Y = 8*(8 by + j) + v_y + phase``;
+- ``xi = X >> 3``, ``fx = X & 7``, ``yi = Y >> 3``, ``fy = Y & 7``;
+- ``h0 = R(xi, yi)*(8-fx) + R(xi+1, yi)*fx`` and ``h1`` likewise on row ``yi+1``;
+- ``r = (h0*(8-fy) + h1*fy + 32) >> 6``, an 8-bit sample.
+
+Every *R* read is clamped to columns [0, *DW*-1] and rows [0, *DH*-1]. For frames the phase is 0. For fields it is ``4*(grid_bottom - ref_bottom)`` in eighths of a row, because a bottom field sits half a decimated row below a top field. A static interlaced scene therefore estimates zero vectors.
+
+Candidates
+~~~~~~~~~~
+
+Each block evaluates nine candidates. The index gives the order for ties and is not the order of evaluation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Candidate
+     - Vector
+     - Penalty
+   * - 0
+     - previous block
+     - result of block *n*-1 of this pass, zero for *n* = 0
+     - ``SPATIAL``
+   * - 1
+     - ahead
+     - result of this pass at (clamp(*bx* + *dir*), *by* - 1), zero on row 0
+     - ``SPATIAL``
+   * - 2
+     - temporal, same block
+     - same field of *s*-1 (F for the forward pass, B for the backward pass) at (*bx*, *by*)
+     - ``TEMPORAL``
+   * - 3
+     - temporal, ahead
+     - same field of *s*-1 at (clamp(*bx* + *dir*), *by*)
+     - ``TEMPORAL``
+   * - 4
+     - temporal, below
+     - same field of *s*-1 at (*bx*, min(*by* + 1, *BH* - 1))
+     - ``TEMPORAL``
+   * - 5
+     - zero
+     - (0, 0)
+     - ``ZERO``
+   * - 6
+     - parametric
+     - from the global motion model, see below
+     - ``PARAM``
+   * - 7
+     - previous block update
+     - candidate 0 plus ``U[n mod 16]``
+     - ``UPDATE``
+   * - 8
+     - ahead update
+     - candidate 1 plus ``U[(n + 8) mod 16]``
+     - ``UPDATE``
+
+clamp(*c*) limits a block column to [0, *BW*-1]. The temporal candidates are zero when *s*-1 has no vectors (it had no predecessor). Every candidate, the sums of the updates included, is clamped to [-512, 512] horizontally and [-256, 256] vertically before it is matched.
+
+The update set *U* holds quarter-pel, half-pel and whole-pel steps, in quarter pels:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entries
+     - Vectors (x, y)
+   * - 0 to 3
+     - (1, 0), (-1, 0), (0, 1), (0, -1)
+   * - 4 to 7
+     - (4, 0), (-4, 0), (0, 4), (0, -4)
+   * - 8 to 11
+     - (2, 0), (-2, 0), (0, 2), (0, -2)
+   * - 12 to 15
+     - (12, 0), (-12, 0), (0, 8), (0, -8)
+
+The cost of a candidate is its SAD plus the penalty of its type from ``ME_PENALTY`` and ``ME_PENALTY_PARAM``, as committed for picture *s*. The candidate with the lowest cost wins, and of equal costs the lowest index wins. The block's result is the winning vector with the match error ``SAD >> 3`` of the winner, without its penalty.
+
+Parametric candidate
+~~~~~~~~~~~~~~~~~~~~
+
+The global motion model has four parameters: *p1* and *p2* in quarter pels with 4 fraction bits (16 bits signed), and *p3* and *p4* in quarter pels per pixel with 16 fraction bits (18 bits signed). For block (*bx*, *by*) with its centre at ``xc = 16 bx + 8 - W/2`` and ``yc = 16 by + 8 - H/2`` pixels (frame lines for fields too), the forward candidate is
+
+``P_x = (p1*4096 + p3*xc + 32768) >> 16`` and ``P_y = (p2*4096 + p4*yc + 32768) >> 16``,
+
+each clamped to the vector range. The backward pass uses (-*P_x*, -*P_y*) of the same block position. The parameters are zero after reset and at the start of every sequence, and stay zero in this build, because the global motion fitter is not in it.
+
+Vector fields
+~~~~~~~~~~~~~
+
+A block result is one 32-bit word: the match error in bits 31:21, *v_y* in bits 20:11 and *v_x* in bits 10:0, both two's complement (``block_vec_t``). A field is *BH* rows of *BW* words, word *bx* of a row at byte 4 *bx*, with rows ``VP = ceil(W/256)*64`` bytes apart. Words past *BW* in a row are zero. A V buffer holds F(*s*) from its base and B(*s*) from ``base + BH*VP``. Each row is written as one burst when its last block is estimated.
+
+V buffers are taken in ring order, one for each estimated picture. Picture *s* is estimated once its capture is complete and the estimation of *s*-1 has finished. The passes of *s* hold D(*s*-1), D(*s*) and V(*s*-1) as readers. V(*s*-1) is retired when both passes of *s* have finished, or when its sequence ends. Estimation runs alongside capture and output, and it never delays an output picture, which takes its vectors from ``CONST_VEC`` in this build. A D buffer that estimation still reads is not free for capture, so a slow estimation stalls the input in stall mode and drops pictures in drop mode.
+
+``ME_CYCLES`` counts the cycles from the start of a pass to the acknowledgement of its last row write and is updated when each pass ends.
+
+An AXI error response during estimation is recorded as for every client, the data is used as returned and the pass completes.
 
 Output pictures
 ---------------
@@ -767,7 +950,7 @@ Where two events meet
 Not in this build
 -----------------
 
-The decision link, interlaced input, the processing pass, motion estimation and the eroded vector field, the co-located reader, cadence and scene-cut detection. Their registers and rules above are refused or inert as stated. The rules below are settled now so that the model and the tests can be written ahead of the units.
+The decision link, interlaced input, the processing pass, vector post-processing and the eroded vector field, the global motion fitter, the co-located reader, cadence and scene-cut detection. Their registers and rules above are refused or inert as stated. The rules below are settled now so that the model and the tests can be written ahead of the units.
 
 Output delay
 ~~~~~~~~~~~~

@@ -318,6 +318,53 @@ package memc_pkg;
   localparam logic [1:0] AxiBurstIncr = 2'b01;
   localparam logic [2:0] AxiSize64 = 3'd6;
 
+  // ESTIMATION
+  // Blocks are 8x8 decimated samples, 16x16 pixels, scanned as a meander.
+  localparam int unsigned MeBlockSide = 8;  // decimated samples
+  localparam int unsigned MeBlockPixels = 16;  // pixels and frame lines
+  localparam int unsigned MeBlockCols = MemcCfg.MaxWidth / MeBlockPixels;  // 240
+  localparam int unsigned MeBlockRows = (MemcCfg.MaxHeight + MeBlockPixels - 1) / MeBlockPixels;  // 270
+  localparam int unsigned MeBlockColWidth = $clog2(MeBlockCols + 1);
+  localparam int unsigned MeBlockRowWidth = $clog2(MeBlockRows + 1);
+  localparam int unsigned VecRowWords = 16;  // block vector words per beat
+  localparam int unsigned MatchSadWidth = 14;  // 64 differences of 8 bits
+  localparam int unsigned PenaltyWidth = 8;
+  localparam int unsigned CostWidth = MatchSadWidth + 1;  // SAD plus penalty
+  localparam int unsigned UpdateSetSize = 16;
+  localparam int unsigned NumCands = 9;
+
+  // Index order decides ties, so it is not the issue order.
+  typedef enum logic [3:0] {
+    CandPrev = 4'd0,       // previous block in scan order
+    CandAhead = 4'd1,      // row above, one block ahead
+    CandTempCo = 4'd2,     // previous field, same block
+    CandTempAhead = 4'd3,  // previous field, one block ahead
+    CandTempBelow = 4'd4,  // previous field, block below
+    CandZero = 4'd5,
+    CandParam = 4'd6,      // global motion model
+    CandPrevUpd = 4'd7,    // previous block plus update
+    CandAheadUpd = 4'd8    // ahead block plus update
+  } cand_e;
+
+  typedef struct packed {
+    logic [PenaltyWidth-1:0] param;
+    logic [PenaltyWidth-1:0] zero;
+    logic [PenaltyWidth-1:0] update;
+    logic [PenaltyWidth-1:0] temporal;
+    logic [PenaltyWidth-1:0] spatial;
+  } me_penalty_t;
+
+  // Global motion model D_x = p1 + p3 x, D_y = p2 + p4 y, with x and y in
+  // pixels from the picture centre.
+  localparam int unsigned GmfOffsetWidth = 16;  // quarter pels, 4 fraction bits
+  localparam int unsigned GmfZoomWidth = 18;    // quarter pels per pixel, 16 fraction bits
+  typedef struct packed {
+    logic signed [GmfZoomWidth-1:0]   p4;
+    logic signed [GmfZoomWidth-1:0]   p3;
+    logic signed [GmfOffsetWidth-1:0] p2;
+    logic signed [GmfOffsetWidth-1:0] p1;
+  } gmf_params_t;
+
   // SETTINGS
   // Shadowed settings, snapshotted per source picture into its context.
   typedef struct packed {
@@ -337,6 +384,8 @@ package memc_pkg;
     logic                  stripe_mode;
     logic                  chain_first;
     logic                  leader;
+    logic                  me_enable;   // estimate F and B of every picture with a predecessor
+    me_penalty_t           me_penalty;
     ring_set_t             rings;
   } settings_t;
 
@@ -390,6 +439,81 @@ package memc_pkg;
     cap_err_t            err;
     pic_stats_t          stats;  // own stripe only
   } cap_done_t;
+
+  // ESTIMATION PASS
+  // One command per pass. The forward pass F(s) has the grid of s-1 and
+  // reference s, the backward pass B(s) the grid of s and reference s-1.
+  typedef struct packed {
+    logic                 backward;
+    logic [XWidth-1:0]    width;           // pixels
+    logic [YWidth-1:0]    height;          // frame lines
+    logic                 interlaced;
+    logic                 grid_bottom;     // parity of the grid picture
+    logic                 ref_bottom;      // parity of the reference picture
+    logic [AddrWidth-1:0] grid_base;       // D buffers
+    logic [AddrWidth-1:0] ref_base;
+    logic                 temporal_valid;  // V(s-1) holds estimated vectors
+    logic [AddrWidth-1:0] temporal_base;   // V(s-1) buffer
+    logic [AddrWidth-1:0] vec_base;        // V(s) buffer
+    me_penalty_t          penalty;
+    gmf_params_t          params;          // forward model, negated inside for B
+  } me_cmd_t;
+
+  typedef struct packed {
+    logic        axi_err;  // an error response on any estimation client
+    logic [31:0] cycles;   // command accepted to done, saturating
+  } me_done_t;
+
+  // Candidate generator to match engine, in block order. Every candidate of
+  // a block comes before any of the next block.
+  typedef struct packed {
+    logic [MeBlockColWidth-1:0] bx;
+    logic [MeBlockRowWidth-1:0] by;
+    vec_t                     vec;   // clamped
+    cand_e                    kind;
+    logic                     last;  // last candidate of the block
+  } match_cand_t;
+
+  // One result per candidate, in issue order
+  typedef struct packed {
+    logic [MatchSadWidth-1:0] sad;
+    cand_e                    kind;
+    logic                     last;
+  } match_res_t;
+
+  typedef struct packed {
+    logic [XWidth-1:0]    width;
+    logic [YWidth-1:0]    height;
+    logic                 interlaced;
+    logic signed [3:0]    phase_y;    // eighths of a decimated row: -4, 0 or 4
+    logic [AddrWidth-1:0] grid_base;
+    logic [AddrWidth-1:0] ref_base;
+  } match_cmd_t;
+
+  typedef struct packed {
+    logic [XWidth-1:0] width;
+    logic [YWidth-1:0] height;
+    logic              backward;
+    me_penalty_t       penalty;
+    gmf_params_t       params;     // already negated for B
+  } cand_cmd_t;
+
+  // Vector memory: field bases are those of F or B, not of the buffer.
+  typedef struct packed {
+    logic [XWidth-1:0]    width;
+    logic [YWidth-1:0]    height;
+    logic                 temporal_valid;
+    logic [AddrWidth-1:0] temporal_base;
+    logic [AddrWidth-1:0] out_base;
+  } vec_mem_cmd_t;
+
+  // Neighbours of one block, in scan order
+  typedef struct packed {
+    vec_t ahead;         // zero on block row 0
+    vec_t temp_co;       // zero without a temporal field
+    vec_t temp_ahead;
+    vec_t temp_below;
+  } me_neigh_t;
 
   // UP-CONVERSION PASS
   typedef struct packed {

@@ -11,6 +11,27 @@
 
 namespace memc {
 
+// ESTIMATION TYPES
+struct MePenalty {
+  unsigned spatial = 0, temporal = 8, update = 32, zero = 16, param = 8;
+};
+
+// Global motion model, fixed point as in the interface specification
+struct GmfParams {
+  int p1 = 0, p2 = 0, p3 = 0, p4 = 0;
+};
+
+struct BlockVec {
+  int x = 0, y = 0;  // quarter pels
+  unsigned err = 0;  // SAD of the winner >> 3
+};
+
+// Block (bx, by) at index by*bw + bx
+struct VecField {
+  unsigned bw = 0, bh = 0;
+  std::vector<BlockVec> v;
+};
+
 // SETTINGS
 struct Ring {
   uint64_t base = 0;
@@ -27,6 +48,8 @@ struct Settings {
   unsigned rate_in = 60, rate_out = 120, guard_left = 0, guard_right = 0;
   int vec_x = 0, vec_y = 0;  // register fields, clamped on use
   bool stripe_mode = false, chain_first = false, leader = false;
+  bool me_enable = false;
+  MePenalty penalty;
   Ring rings[5];
 };
 
@@ -197,6 +220,30 @@ struct Kernels {
 template <typename T>
 using ModelT = Kernels<T>;
 
+// ESTIMATION KERNELS
+// Decimated planes are row-major, width/2 by height/2 samples.
+struct PassGeometry {
+  unsigned width = 0, height = 0;  // pixels and frame lines as captured
+  bool interlaced = false, grid_bottom = false, ref_bottom = false;
+};
+
+// SAD of block (bx, by) at vector (vx, vy), quarter pels, vector not clamped here
+unsigned match_sad(const std::vector<uint8_t>& grid, const std::vector<uint8_t>& ref,
+                   const PassGeometry&, unsigned bx, unsigned by, int vx, int vy);
+
+// Parametric candidate of the forward pass at block (bx, by), clamped
+void parametric_vector(const GmfParams&, unsigned width, unsigned height, unsigned bx,
+                       unsigned by, int& vx, int& vy);
+
+// One pass. temporal is the same field of s-1, or null when s-1 has none.
+VecField estimate_pass(const std::vector<uint8_t>& grid, const std::vector<uint8_t>& ref,
+                       const PassGeometry&, const VecField* temporal, const MePenalty&,
+                       const GmfParams&, bool backward);
+
+// Bytes of a V buffer, F then B, as the interface specification lays them out
+std::vector<uint8_t> pack_vec_buffer(const VecField& forward, const VecField& backward,
+                                     unsigned width, unsigned height);
+
 // Render the sent pixels of one output picture. next is null when only prev
 // is used (alpha taken as 0). Planes are row-major over the sent lines.
 // exact_positions takes the offsets unrounded (double only).
@@ -239,6 +286,11 @@ class Model {
 
   std::vector<uint8_t> tile_bytes(unsigned pic) const;
   std::vector<uint8_t> dec_bytes(unsigned pic) const;
+
+  // Vector fields of an estimated picture, null when pic was not estimated
+  const VecField* forward(unsigned pic) const;
+  const VecField* backward(unsigned pic) const;
+  std::vector<uint8_t> vec_bytes(unsigned pic) const;  // its V buffer
 
   // Double build of output k, over the same pixels as its beats. By default
   // the positions are those of the fixed-point build and only the

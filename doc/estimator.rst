@@ -1,0 +1,176 @@
+Estimator design
+================
+
+The estimator runs one pass at a time, forward then backward, for every picture that the sequencer schedules. It is four modules. ``memc_me`` is the pass shell that the sequencer talks to. It splits each command into a command for the candidate generator ``memc_me_cand``, the match engine ``memc_match`` and the vector memory ``memc_vec_mem``, and reports done when the last row of the field has been written. The arithmetic of every step is that of the interface specification (Motion estimation). The types are in ``memc_pkg``.
+
+.. code-block:: text
+
+   seq --me_cmd--> memc_me --cand_cmd--> memc_me_cand <--neigh-- memc_vec_mem <--> AXI rd 6, wr 1
+                      |                      |    ^                  ^
+                      |                 cand |    | res              | result
+                      |                      v    |                  |
+                      +----match_cmd---> memc_match <--> AXI rd 5    |
+                                             memc_me_cand -----------+
+
+Block period
+------------
+
+The match engine takes one candidate per cycle and returns one SAD per candidate, in issue order, a fixed number of cycles later. The candidate generator issues the seven candidates of block *n* that do not depend on block *n*-1 (ahead, its update, the three temporal, zero and parametric), then waits for the result of block *n*-1, then issues the previous-block candidate and its update, with ``last`` on the second. The seven independent candidates of block *n*\+1 follow at once and fill the pipeline while block *n* is in flight. The block period is therefore the time from the issue of a block's last candidate to its result plus two cycles, and never less than nine. Every candidate of a block is issued before any of the next block.
+
+Interfaces
+----------
+
+Every stream is valid/ready with the usual rules: a source holds valid and data until ready, and a transfer happens in a cycle where both are high. The results of the match engine (``res_*``) have no ready, because the candidate generator accepts one in every cycle.
+
+``memc_me``
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``cmd_valid``, ``cmd_ready``, ``cmd``
+     - in, out, in
+     - ``me_cmd_t``
+     - one pass
+   * - ``done_valid``, ``done``
+     - out, out
+     - ``me_done_t``
+     - one-cycle pulse when the pass has written and acknowledged its last row
+   * - ``win_rd_*``
+     - 
+     - ``mem_cmd_t``, ``mem_rdata_t``
+     - read client 5 (``RdMeWindow``) of the match engine
+   * - ``vec_rd_*``
+     - 
+     - ``mem_cmd_t``, ``mem_rdata_t``
+     - read client 6 (``RdMeVec``) of the vector memory
+   * - ``vec_wr_*``
+     - 
+     - ``mem_cmd_t``, ``mem_wdata_t``
+     - write client 1 (``WrMeVec``) of the vector memory
+
+The read client ports are ``*_rd_valid``, ``*_rd_ready``, ``*_rd_cmd``, ``*_rdata_valid`` and ``*_rdata``, and the write client ports are ``vec_wr_valid``, ``vec_wr_ready``, ``vec_wr_cmd``, ``vec_wdata_valid``, ``vec_wdata_ready``, ``vec_wdata``, ``vec_wr_done_valid`` and ``vec_wr_done_err``, as on the AXI master (``memc_axi_rd``, ``memc_axi_wr``). A read client raises ``rd_valid`` only when it has room for every beat of the command, because read data has no ready.
+
+The shell accepts a command only when all three units are idle. It computes the field bases (F at the buffer base, B at ``base + BH*VP``), the parity phase and the negated parameters of the backward pass, counts the cycles of the pass and ORs the ``err`` bits of its read data and write acknowledgements into ``done.axi_err``.
+
+``memc_me_cand``
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``cmd_valid``, ``cmd_ready``, ``cmd``
+     - in, out, in
+     - ``cand_cmd_t``
+     - one pass; ``cmd_ready`` is high while idle
+   * - ``neigh_valid``, ``neigh_ready``, ``neigh``
+     - in, out, in
+     - ``me_neigh_t``
+     - neighbours of each block in scan order
+   * - ``cand_valid``, ``cand_ready``, ``cand``
+     - out, in, out
+     - ``match_cand_t``
+     - candidates to the match engine
+   * - ``res_valid``, ``res``
+     - in, in
+     - ``match_res_t``
+     - SAD of each candidate, in issue order
+   * - ``result_valid``, ``result_ready``, ``result``
+     - out, in, out
+     - ``block_vec_t``
+     - result of each block in scan order
+   * - ``idle``
+     - out
+     - 
+     - no pass open
+
+The generator derives the scan position, the update index and the parametric vector itself. It clamps every candidate and adds the penalties. A block's result is sent as soon as the SAD of its last candidate has arrived.
+
+``memc_match``
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``cmd_valid``, ``cmd_ready``, ``cmd``
+     - in, out, in
+     - ``match_cmd_t``
+     - one pass; ``cmd_ready`` is high while idle
+   * - ``cand_valid``, ``cand_ready``, ``cand``
+     - in, out, in
+     - ``match_cand_t``
+     - one candidate per cycle
+   * - ``res_valid``, ``res``
+     - out, out
+     - ``match_res_t``
+     - one result per candidate, in order
+   * - ``rd_valid``, ``rd_ready``, ``rd_cmd``, ``rdata_valid``, ``rdata``
+     - 
+     - ``mem_cmd_t``, ``mem_rdata_t``
+     - read client 5
+   * - ``idle``
+     - out
+     - 
+     - no pass open and no read outstanding
+
+The match engine fetches the grid blocks and its search window from the D buffers itself, in the meandering order, ahead of the candidates. ``cand_ready`` is low only while the window or the grid block of the offered candidate's block is not yet loaded. The pass ends after the result of the last candidate of block *BW* *BH* - 1, and no read is issued past what the pass needs.
+
+The window must hold every sample that a block's candidates reach: 137 columns by 74 rows of the decimated plane around the block (plus or minus 64 columns and 32 rows of vector, the block, the bilinear neighbour and half a row of parity phase), with margin so the refill runs ahead of the scan. It is refilled from whole D tiles, never one DRAM read per candidate. A horizontal run of tiles in one tile row is contiguous in DRAM, so wider refills need fewer bursts. The estimation clients together may have at most 40 reads outstanding, and at a DRAM latency of 250 cycles that sets how fast the window can slide. Reads outside the plane are clamped in the window and never issued.
+
+``memc_vec_mem``
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``cmd_valid``, ``cmd_ready``, ``cmd``
+     - in, out, in
+     - ``vec_mem_cmd_t``
+     - one pass; ``cmd_ready`` is high while idle
+   * - ``neigh_valid``, ``neigh_ready``, ``neigh``
+     - out, in, out
+     - ``me_neigh_t``
+     - neighbours of each block in scan order
+   * - ``result_valid``, ``result_ready``, ``result``
+     - in, out, in
+     - ``block_vec_t``
+     - result of each block in scan order
+   * - ``rd_*``
+     - 
+     - ``mem_cmd_t``, ``mem_rdata_t``
+     - read client 6
+   * - ``wr_*``, ``wdata_*``, ``wr_done_*``
+     - 
+     - ``mem_cmd_t``, ``mem_wdata_t``
+     - write client 1
+   * - ``done_valid``, ``done_err``
+     - out, out
+     - 
+     - one-cycle pulse when every row is written and acknowledged
+   * - ``idle``
+     - out
+     - 
+     - no pass open
+
+The vector memory streams the temporal field of *s*-1 from DRAM ahead of the scan and keeps the rows it needs on chip (rows *by* and *by*\+1 while row *by* is scanned). It keeps the results of the row above for the ahead candidate and writes each row as one burst when its last result arrives. It offers the neighbours of block *n*\+1 only after it has received the result of block *n*-1, because the ahead candidate of the first block of a row is the second-last block of the row above. A block-row turnaround never waits on DRAM: the temporal rows of the next block row are fetched during the current one, and a row buffer is free again before it is needed.
+
+Checks
+------
+
+Each module carries assertions on its handshakes (valid held until ready, data stable), on the block order (every candidate of a block before the next block, results in issue order) and on its counters. The match engine's pipeline latency and the block period are printed by the unit testbench and by the top-level ``me_throughput`` test.
