@@ -495,7 +495,7 @@ package memc_pkg;
     logic [YWidth-1:0] height;
     logic              backward;
     me_penalty_t       penalty;
-    gmf_params_t       params;     // already negated for B
+    gmf_params_t       params;     // forward model, also for B
   } cand_cmd_t;
 
   // Vector memory: field bases are those of F or B, not of the buffer.

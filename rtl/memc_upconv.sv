@@ -369,7 +369,6 @@ module memc_upconv
   cache_win_t win_prev;  // unpacked elements copied for $stable
   cache_win_t win_next;
   cache_cmd_t pass_prev;
-  ;
   cmd_t rd_cmd_prev;
   cmd_t rd_cmd_next;
 
