@@ -55,7 +55,7 @@ Every stream is valid/ready with the usual rules: a source holds valid and data 
 
 The read client ports are ``*_rd_valid``, ``*_rd_ready``, ``*_rd_cmd``, ``*_rdata_valid`` and ``*_rdata``, and the write client ports are ``vec_wr_valid``, ``vec_wr_ready``, ``vec_wr_cmd``, ``vec_wdata_valid``, ``vec_wdata_ready``, ``vec_wdata``, ``vec_wr_done_valid`` and ``vec_wr_done_err``, as on the AXI master (``memc_axi_rd``, ``memc_axi_wr``). A read client raises ``rd_valid`` only when it has room for every beat of the command, because read data has no ready.
 
-The shell accepts a command only when all three units are idle. It computes the field bases (F at the buffer base, B at ``base + BH*VP``), the parity phase and the negated parameters of the backward pass, counts the cycles of the pass and ORs the ``err`` bits of its read data and write acknowledgements into ``done.axi_err``.
+The shell accepts a command only when all three units are idle. It computes the field bases (F at the buffer base, B at ``base + BH*VP``) and the parity phase, passes the model parameters unchanged, counts the cycles of the pass and ORs the ``err`` bits of its read data and write acknowledgements into ``done.axi_err``.
 
 ``memc_me_cand``
 ~~~~~~~~~~~~~~~~
@@ -92,7 +92,7 @@ The shell accepts a command only when all three units are idle. It computes the 
      - 
      - no pass open
 
-The generator derives the scan position, the update index and the parametric vector itself. It clamps every candidate and adds the penalties. A block's result is sent as soon as the SAD of its last candidate has arrived.
+The generator derives the scan position, the update index and the parametric vector itself. In the backward pass it negates the parametric vector after rounding and clamping. It clamps every candidate and adds the penalties. The issue order within a block is ahead, ahead update, the three temporal candidates in index order, zero, parametric, previous block and previous block update. A block's result is sent as soon as the SAD of its last candidate has arrived.
 
 ``memc_match``
 ~~~~~~~~~~~~~~
