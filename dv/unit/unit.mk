@@ -1,5 +1,6 @@
-# Unit testbenches of the buffer manager, the reference tile cache and the
-# capture unit, run in the simulator and in Verilator. Included by dv/dv.mk.
+# Unit testbenches of the buffer manager, the reference tile cache, the
+# capture unit and the match engine, run in the simulator and in Verilator.
+# Included by dv/dv.mk.
 
 ifndef SIM_SV
 include tools/tools.mk
@@ -35,10 +36,16 @@ unit_capture_RTL := $(UNIT_COMMON_RTL) rtl/memc_in_protocol.sv rtl/memc_in_decim
 unit_capture_TB := dv/unit/capture/tb_memc_in_writer.sv
 unit_capture_DUT := memc_in_writer
 
+unit_match_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_match*.sv)) $(UNIT_MACRO_MODELS)
+unit_match_TB := dv/unit/match/tb_memc_match.sv
+unit_match_DUT := memc_match
+
+
 # Summary METRIC lines, echoed to the console. The logs keep every line.
 unit_fbm_SUMMARY := requests
 unit_cache_SUMMARY := waits after warm-up|windows per cycle
 unit_capture_SUMMARY := stalls inside pictures|beats per cycle
+unit_match_SUMMARY := latency|bubbles|candidates per cycle|cycles per block
 
 # TESTS
 # name: unit, top module, seeds, plusargs
@@ -51,9 +58,12 @@ unit-cache-nostall_ARGS := +mode=nostall
 unit-capture_SPEC := capture tb_memc_in_writer 1 2 3 4 5 6
 unit-capture-late-links_SPEC := capture tb_memc_in_writer 13 21
 unit-capture-late-links_ARGS := +late_links +mode=frames
+unit-match_SPEC := match tb_memc_match 1 2 3 4 5 6
+unit-match-long_SPEC := match tb_memc_match 7
+unit-match-long_ARGS := +long
 
 UNIT_SIM_TESTS := unit-fbm unit-fbm-lenient unit-cache unit-cache-small unit-cache-nostall \
-  unit-capture unit-capture-late-links
+  unit-capture unit-capture-late-links unit-match unit-match-long
 UNIT_VL_TESTS := $(addsuffix -vl,$(UNIT_SIM_TESTS))
 UNIT_TESTS := $(UNIT_SIM_TESTS) $(UNIT_VL_TESTS)
 
@@ -139,6 +149,7 @@ $(eval $(call unit_binary,tb_memc_fbm_lenient,unit_fbm))
 $(eval $(call unit_binary,tb_memc_tile_cache,unit_cache))
 $(eval $(call unit_binary,tb_memc_tile_cache_small,unit_cache))
 $(eval $(call unit_binary,tb_memc_in_writer,unit_capture))
+$(eval $(call unit_binary,tb_memc_match,unit_match))
 
 # SUITE
 unit-build: $(addprefix build-,$(UNIT_TESTS))
