@@ -26,7 +26,7 @@ int sign_extend(int value, unsigned bits) {
 
 bool same_sequence(const Settings& a, const Settings& b) {
   if (a.width != b.width || a.height != b.height || a.interlaced != b.interlaced ||
-      a.nr_enable != b.nr_enable)
+      a.nr_enable != b.nr_enable || a.me_enable != b.me_enable)
     return false;
   for (unsigned ring = 0; ring < 5; ++ring) {
     if (a.rings[ring].base != b.rings[ring].base || a.rings[ring].stride != b.rings[ring].stride ||
@@ -107,6 +107,11 @@ Settings register_view(const Settings& in) {
   s.guard_right &= 0xFF;
   s.vec_x = sign_extend(in.vec_x, 11);
   s.vec_y = sign_extend(in.vec_y, 10);
+  s.penalty.spatial &= 0xFF;
+  s.penalty.temporal &= 0xFF;
+  s.penalty.update &= 0xFF;
+  s.penalty.zero &= 0xFF;
+  s.penalty.param &= 0xFF;
   for (auto& ring : s.rings) {
     ring.base &= 0xFFFFFFF000ull;
     ring.stride &= 0xFFFFF000u;
@@ -125,8 +130,12 @@ uint64_t ring_buffer_bytes(const Settings& in, unsigned ring) {
       return (width / 32) * (height / (s.interlaced ? 8 : 4)) * 384;
     case RingDec:
       return ((width + 63) / 64) * (height / 8) * 128;
+    case RingVec:
+      return 2 * ((height + 15) / 16) * ((width + 255) / 256) * 64;
+    case RingEro:
+      return width * height / 2;
     default:
-      return 0;  // V and E sizes are not given for this build
+      return 0;
   }
 }
 
@@ -146,10 +155,10 @@ uint32_t refuse_cause(const Settings& in, unsigned output_delay) {
 
   // rings in use and their minimum counts
   const bool writes_proc = !s.interlaced && !s.nr_enable;
-  const bool estimated = !s.vec_const;
   unsigned minimum[5] = {0, 4 + output_delay, 0, 0, (writes_proc ? 4u : 3u) + output_delay};
   if (!writes_proc) minimum[RingRaw] = 4 + output_delay;
-  if (estimated) minimum[RingVec] = minimum[RingEro] = 3;
+  if (s.me_enable) minimum[RingVec] = 3;
+  if (!s.vec_const) minimum[RingEro] = 3;
   for (unsigned ring = 0; ring < 5; ++ring) {
     if (minimum[ring] == 0) continue;
     const Ring& r = s.rings[ring];
@@ -466,13 +475,18 @@ void Model::start_picture(const Beat& beat) {
     has_pending_ = false;
     configured_ = true;
   }
-  if (new_sequence) ++sequences_;
+  if (new_sequence) {
+    ++sequences_;
+    vec_taken_ = 0;
+    params_ = GmfParams();
+  }
 
   const size_t pic = pictures_.size();
   Picture picture;
   picture.settings = current_;
   picture.no_predecessor = new_sequence || gap_ || pic == 0;
   picture.new_sequence = new_sequence;
+  picture.bottom = current_.interlaced && beat.bottom;
   picture.stats.pic = static_cast<uint16_t>(pic);
   gap_ = false;
   pictures_.push_back(picture);
@@ -558,6 +572,8 @@ void Model::finish_picture() {
   picture.stats.pic = static_cast<uint16_t>(pic);
   decs_[pic] = std::move(dec);
   picture.complete = true;
+  if (picture.settings.me_enable && !picture.no_predecessor) estimate(pic);
+  if (picture.settings.me_enable) post_process(pic);
   ++captured_;
   open_frame_ = nullptr;
   in_state_ = InState::Idle;
@@ -748,6 +764,7 @@ void Model::evict() {
   const size_t frame_limit = std::min(needed, window);
   while (!frames_.empty() && frames_.begin()->first < frame_limit) frames_.erase(frames_.begin());
   while (!decs_.empty() && decs_.begin()->first < window) decs_.erase(decs_.begin());
+  while (!eroded_.empty() && eroded_.begin()->first < window) eroded_.erase(eroded_.begin());
 }
 
 // ACCESS

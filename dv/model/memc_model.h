@@ -231,7 +231,8 @@ struct PassGeometry {
 unsigned match_sad(const std::vector<uint8_t>& grid, const std::vector<uint8_t>& ref,
                    const PassGeometry&, unsigned bx, unsigned by, int vx, int vy);
 
-// Parametric candidate of the forward pass at block (bx, by), clamped
+// Parametric candidate of the forward pass at block (bx, by), clamped. A
+// parameter outside its register field throws.
 void parametric_vector(const GmfParams&, unsigned width, unsigned height, unsigned bx,
                        unsigned by, int& vx, int& vy);
 
@@ -243,6 +244,74 @@ VecField estimate_pass(const std::vector<uint8_t>& grid, const std::vector<uint8
 // Bytes of a V buffer, F then B, as the interface specification lays them out
 std::vector<uint8_t> pack_vec_buffer(const VecField& forward, const VecField& backward,
                                      unsigned width, unsigned height);
+
+// POST-PROCESSING TYPES
+// VPOST_CTRL and GMF_CTRL fields
+struct PostControls {
+  unsigned occlusion = 8, divergence = 4;  // quarter pels
+  unsigned bound = 16, min_samples = 16;
+};
+
+struct ErodedRecord {
+  int fwd_x = 0, fwd_y = 0, bwd_x = 0, bwd_y = 0;
+  unsigned consist = 0, err = 0;
+  bool first = false, uncovered = false, covered = false, cut = false;
+};
+
+// Record (c, r) at index r*columns + c, one per 4x4 pixels
+struct ErodedField {
+  unsigned columns = 0, rows = 0;
+  std::vector<ErodedRecord> records;
+};
+
+// VEC_* registers of one pass
+struct VecStats {
+  uint16_t pic = 0;
+  int32_t sum_x = 0, sum_y = 0;
+  uint32_t sq_x = 0, sq_y = 0, inconsistent = 0, err_sum = 0;
+};
+
+struct GmfSample {
+  int x = 0, y = 0;    // block centre, pixels from the picture centre
+  int dx = 0, dy = 0;  // F vector, quarter pels
+};
+
+// GMF_P1 to GMF_P4 and GMF_STATUS after one fit
+struct GmfFit {
+  uint16_t pic = 0;
+  GmfParams params;
+  unsigned accepted = 0;
+  bool degenerate = false, refit_degenerate = false;
+};
+
+// Unrounded least squares in the units of p1 to p4
+struct GmfDouble {
+  double p1 = 0, p2 = 0, p3 = 0, p4 = 0;
+  bool degenerate = true;
+};
+
+// POST-PROCESSING KERNELS
+// E field of a picture with estimated vectors, and of one without a predecessor
+ErodedField erode_fields(const VecField& forward, const VecField& backward, unsigned width,
+                         unsigned height, const PostControls&);
+ErodedField first_field(unsigned width, unsigned height);
+std::vector<uint8_t> pack_eroded(const ErodedField&);  // W*H/2 bytes
+
+VecStats vector_stats(const VecField& forward, const VecField& backward, unsigned occlusion);
+
+// The 64 samples, sample 8l + k at index 8l + k
+std::vector<GmfSample> sample_vectors(const VecField& forward, unsigned width, unsigned height);
+
+// R(num, det, f) before the clamp, det positive
+int64_t gmf_round(int64_t num, int64_t det, unsigned fraction);
+
+// One least-squares fit, false when degenerate
+bool gmf_fit_once(const std::vector<GmfSample>&, unsigned min_samples, GmfParams&);
+
+// Fit, residual check and refit
+GmfFit fit_global_motion(const std::vector<GmfSample>&, const PostControls&);
+
+GmfDouble gmf_fit_double(const std::vector<GmfSample>&);
 
 // Render the sent pixels of one output picture. next is null when only prev
 // is used (alpha taken as 0). Planes are row-major over the sent lines.
@@ -287,10 +356,27 @@ class Model {
   std::vector<uint8_t> tile_bytes(unsigned pic) const;
   std::vector<uint8_t> dec_bytes(unsigned pic) const;
 
-  // Vector fields of an estimated picture, null when pic was not estimated
+  // Vector fields of an estimated picture, null when pic was not estimated.
+  // The fields of every picture are kept, whatever set_retain says.
   const VecField* forward(unsigned pic) const;
   const VecField* backward(unsigned pic) const;
-  std::vector<uint8_t> vec_bytes(unsigned pic) const;  // its V buffer
+  std::vector<uint8_t> vec_bytes(unsigned pic) const;  // its V buffer, empty when not estimated
+  int vec_buffer_index(unsigned pic) const;  // buffer of the V ring, -1 when not estimated
+  const GmfParams& params_of(unsigned pic) const;  // parametric model its estimation used
+
+  // Post-processing and fitter of a picture with ME_ENABLE, null otherwise. A
+  // picture without a predecessor gets first records and zero statistics. The
+  // units are not connected in this build, so by default the fitted parameters
+  // do not reach the estimation. E fields are kept like decimated planes, the
+  // rest for every picture. The controls apply to pictures captured after the
+  // call.
+  const ErodedField* eroded(unsigned pic) const;
+  std::vector<uint8_t> eroded_bytes(unsigned pic) const;  // empty when not held
+  const VecStats* vec_stats(unsigned pic) const;
+  const std::vector<GmfSample>* samples(unsigned pic) const;  // null when no fit ran
+  const GmfFit* fit(unsigned pic) const;
+  void set_post_controls(const PostControls& controls) { post_controls_ = controls; }
+  void set_gmf_feedback(bool on) { gmf_feedback_ = on; }  // estimation of s+1 takes the fit of s
 
   // Double build of output k, over the same pixels as its beats. By default
   // the positions are those of the fixed-point build and only the
@@ -341,6 +427,7 @@ class Model {
     bool no_predecessor = false;
     bool new_sequence = false;
     bool complete = false;
+    bool bottom = false;  // field parity, interlaced input only
     PicStats stats;
   };
 
@@ -367,6 +454,8 @@ class Model {
   bool settings_known(size_t pic) const { return pic < pictures_.size(); }
   bool complete(size_t pic) const { return pic < pictures_.size() && pictures_[pic].complete; }
   bool delay_met(size_t later) const;
+  void estimate(size_t pic);
+  void post_process(size_t pic);
 
   // CONTROL
   bool enable_ = false;
@@ -404,6 +493,21 @@ class Model {
   bool ended_ = false;
   std::vector<OutRecord> records_;
   std::deque<size_t> queue_;  // records not yet popped
+
+  // ESTIMATION
+  std::map<size_t, VecField> forward_, backward_;
+  std::map<size_t, unsigned> vec_index_;
+  unsigned vec_taken_ = 0;  // V buffers given since the ring load
+  GmfParams params_;        // stays zero without set_gmf_feedback
+  std::map<size_t, GmfParams> params_used_;
+
+  // POST-PROCESSING
+  PostControls post_controls_;
+  bool gmf_feedback_ = false;
+  std::map<size_t, ErodedField> eroded_;
+  std::map<size_t, VecStats> vec_stats_;
+  std::map<size_t, std::vector<GmfSample>> samples_;
+  std::map<size_t, GmfFit> fits_;
 };
 
 }  // namespace memc

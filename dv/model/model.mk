@@ -2,12 +2,13 @@
 
 MODEL_MK := $(lastword $(MAKEFILE_LIST))
 MODEL_DIR := dv/model
-MODEL_BUILD := build/model
+MODEL_BUILD := $(or $(BUILD),build)/model
 MODEL_CXX ?= g++
 MODEL_CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
 MODEL_INC := -I$(MODEL_DIR)
 MODEL_HEADERS := $(MODEL_DIR)/memc_model.h
-MODEL_OBJS := $(MODEL_BUILD)/memc_model.o
+MODEL_OBJS := $(patsubst $(MODEL_DIR)/%.cpp,$(MODEL_BUILD)/%.o,\
+  $(filter-out %selftest.cpp,$(wildcard $(MODEL_DIR)/*.cpp)))
 MODEL_SELFTEST := $(MODEL_BUILD)/model_selftest
 
 .PHONY: model-objs model-build model-selftest textures-check model-clean

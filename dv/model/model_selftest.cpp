@@ -1,11 +1,13 @@
 #include "memc_model.h"
 
+#include <algorithm>
 #include <chrono>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
 #include <random>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -225,7 +227,7 @@ static void test_refusal() {
       {"drop alone", [](Settings& s) { s.drop_mode = true; }, 0},
       {"interlaced", [](Settings& s) { s.interlaced = true; }, 0x080 | 0x010 | 0x020},
       {"noise reduction", [](Settings& s) { s.nr_enable = true; }, 0x080 | 0x010 | 0x020},
-      {"estimated vectors", [](Settings& s) { s.vec_const = false; }, 0x080 | 0x010},
+      {"estimated vectors", [](Settings& s) { s.vec_const = false; }, 0x080 | 0x010 | 0x020},
       {"leader alone", [](Settings& s) { s.leader = true; }, 0x100},
       {"chain first alone", [](Settings& s) { s.chain_first = true; }, 0x100},
       {"link bits in stripe mode", [](Settings& s) { s.stripe_mode = true; s.leader = true; s.chain_first = true; }, 0},
@@ -1150,6 +1152,1476 @@ static void test_accuracy() {
   }
 }
 
+// ESTIMATION
+namespace {
+
+using Plane = std::vector<uint8_t>;
+
+struct Vec {
+  int x = 0, y = 0;
+  bool operator==(const Vec& other) const { return x == other.x && y == other.y; }
+  bool operator!=(const Vec& other) const { return !(*this == other); }
+};
+
+std::string text(const Vec& v) { return "(" + std::to_string(v.x) + ", " + std::to_string(v.y) + ")"; }
+
+// Update set, quarter pels
+const Vec update_set[16] = {{1, 0},  {-1, 0}, {0, 1}, {0, -1}, {4, 0},  {-4, 0}, {0, 4}, {0, -4},
+                            {2, 0},  {-2, 0}, {0, 2}, {0, -2}, {12, 0}, {-12, 0}, {0, 8}, {0, -8}};
+
+PassGeometry geometry_of(unsigned width, unsigned height, bool interlaced = false,
+                         bool grid_bottom = false, bool ref_bottom = false) {
+  PassGeometry g;
+  g.width = width;
+  g.height = height;
+  g.interlaced = interlaced;
+  g.grid_bottom = grid_bottom;
+  g.ref_bottom = ref_bottom;
+  return g;
+}
+
+// Decimated plane of a width x height picture
+Plane plane_of(unsigned width, unsigned height, const std::function<int(int, int)>& value) {
+  const unsigned dw = width / 2, dh = height / 2;
+  Plane p(static_cast<size_t>(dw) * dh);
+  for (unsigned y = 0; y < dh; ++y)
+    for (unsigned x = 0; x < dw; ++x)
+      p[static_cast<size_t>(y) * dw + x] = static_cast<uint8_t>(value(static_cast<int>(x), static_cast<int>(y)));
+  return p;
+}
+
+Plane noise_plane(unsigned width, unsigned height, std::mt19937& rng) {
+  std::uniform_int_distribution<int> sample(0, 255);
+  return plane_of(width, height, [&](int, int) { return sample(rng); });
+}
+
+// Reference sample at a position in eighths, the four weights taken at once.
+// Every weight is a multiple of 1/64, so the double sum is exact.
+long interpolated(const Plane& ref, long dw, long dh, long position_x, long position_y) {
+  const long xi = floor_div(position_x, 8), yi = floor_div(position_y, 8);
+  const double fx = (position_x - 8 * xi) / 8.0, fy = (position_y - 8 * yi) / 8.0;
+  auto at = [&](long x, long y) -> double {
+    x = x < 0 ? 0 : (x >= dw ? dw - 1 : x);
+    y = y < 0 ? 0 : (y >= dh ? dh - 1 : y);
+    return ref[static_cast<size_t>(y * dw + x)];
+  };
+  const double value = at(xi, yi) * (1 - fx) * (1 - fy) + at(xi + 1, yi) * fx * (1 - fy) +
+                       at(xi, yi + 1) * (1 - fx) * fy + at(xi + 1, yi + 1) * fx * fy;
+  return static_cast<long>(std::floor(value + 0.5));
+}
+
+unsigned reference_sad(const Plane& grid, const Plane& ref, const PassGeometry& g, unsigned bx,
+                       unsigned by, int vx, int vy) {
+  const long dw = g.width / 2, dh = g.height / 2;
+  const long phase = g.interlaced ? (g.grid_bottom ? 4 : 0) - (g.ref_bottom ? 4 : 0) : 0;
+  unsigned sad = 0;
+  for (long j = 0; j < 8; ++j) {
+    for (long i = 0; i < 8; ++i) {
+      const long x = 8 * long(bx) + i, y = 8 * long(by) + j;
+      const long sample = grid[static_cast<size_t>(std::min(y, dh - 1) * dw + x)];
+      sad += static_cast<unsigned>(
+          std::labs(sample - interpolated(ref, dw, dh, 8 * x + vx, 8 * y + vy + phase)));
+    }
+  }
+  return sad;
+}
+
+// Block (bx, by) of scan position n
+void scan_position(unsigned n, unsigned bw, unsigned& bx, unsigned& by) {
+  by = n / bw;
+  bx = by % 2 ? bw - 1 - n % bw : n % bw;
+}
+
+VecField field_of(unsigned bw, unsigned bh, const std::function<Vec(unsigned, unsigned)>& value) {
+  VecField f;
+  f.bw = bw;
+  f.bh = bh;
+  for (unsigned by = 0; by < bh; ++by)
+    for (unsigned bx = 0; bx < bw; ++bx) {
+      const Vec v = value(bx, by);
+      BlockVec b;
+      b.x = v.x;
+      b.y = v.y;
+      f.v.push_back(b);
+    }
+  return f;
+}
+
+Vec vec_at(const VecField& f, unsigned bx, unsigned by) {
+  const BlockVec& b = f.v[static_cast<size_t>(by) * f.bw + bx];
+  return {b.x, b.y};
+}
+
+// Grid whose block (bx, by) equals ref interpolated at target[by*bw + bx].
+// The height must be a multiple of 16, so no grid row is clamped.
+Plane matching_grid(const Plane& ref, unsigned width, unsigned height, const std::vector<Vec>& target) {
+  const long dw = width / 2, dh = height / 2;
+  const unsigned bw = width / 16;
+  Plane grid(ref.size());
+  for (long y = 0; y < dh; ++y)
+    for (long x = 0; x < dw; ++x) {
+      const Vec t = target[static_cast<size_t>(y / 8) * bw + static_cast<size_t>(x / 8)];
+      grid[static_cast<size_t>(y * dw + x)] =
+          static_cast<uint8_t>(interpolated(ref, dw, dh, 8 * x + t.x, 8 * y + t.y));
+    }
+  return grid;
+}
+
+// Low-pass noise, 8-bit, size x size samples
+std::vector<int> smooth_texture(unsigned size, unsigned seed) {
+  std::mt19937 rng(seed);
+  std::uniform_int_distribution<int> sample(0, 1000);
+  std::vector<double> v(static_cast<size_t>(size) * size);
+  for (double& s : v) s = sample(rng);
+  for (int pass = 0; pass < 3; ++pass) {
+    std::vector<double> blurred(v.size());
+    const int radius = 2;
+    for (int y = 0; y < int(size); ++y)
+      for (int x = 0; x < int(size); ++x) {
+        double sum = 0;
+        int count = 0;
+        for (int dy = -radius; dy <= radius; ++dy)
+          for (int dx = -radius; dx <= radius; ++dx) {
+            const int xx = x + dx, yy = y + dy;
+            if (xx < 0 || yy < 0 || xx >= int(size) || yy >= int(size)) continue;
+            sum += v[static_cast<size_t>(yy) * size + xx];
+            ++count;
+          }
+        blurred[static_cast<size_t>(y) * size + x] = sum / count;
+      }
+    v = blurred;
+  }
+  double mean = 0, square = 0;
+  for (double s : v) mean += s;
+  mean /= v.size();
+  for (double s : v) square += (s - mean) * (s - mean);
+  const double sigma = std::sqrt(square / v.size());
+  std::vector<int> out;
+  for (double s : v)
+    out.push_back(static_cast<int>(std::lround(std::clamp(128 + 45 * (s - mean) / sigma, 0.0, 255.0))));
+  return out;
+}
+
+// Picture s of a texture moving by (dx, dy) decimated samples per picture
+Plane moving_plane(const std::vector<int>& texture, unsigned size, unsigned width,
+                   unsigned height, int dx, int dy, int s) {
+  const int origin = static_cast<int>(size) / 2 - static_cast<int>(width) / 4;
+  return plane_of(width, height, [&](int x, int y) {
+    const int tx = x + origin - s * dx, ty = y + origin - s * dy;
+    if (tx < 0 || ty < 0 || tx >= int(size) || ty >= int(size))
+      throw std::logic_error("moving_plane: texture too small");
+    return texture[static_cast<size_t>(ty) * size + tx];
+  });
+}
+
+MePenalty penalties(unsigned spatial, unsigned temporal, unsigned update, unsigned zero,
+                    unsigned param) {
+  MePenalty p;
+  p.spatial = spatial;
+  p.temporal = temporal;
+  p.update = update;
+  p.zero = zero;
+  p.param = param;
+  return p;
+}
+
+// Independent word decoder
+BlockVec decode_word(const std::vector<uint8_t>& bytes, size_t offset) {
+  uint32_t word = 0;
+  for (unsigned b = 0; b < 4; ++b) word |= uint32_t{bytes.at(offset + b)} << (8 * b);
+  BlockVec v;
+  const int x = static_cast<int>(word & 0x7FF), y = static_cast<int>((word >> 11) & 0x3FF);
+  v.x = x >= 1024 ? x - 2048 : x;
+  v.y = y >= 512 ? y - 1024 : y;
+  v.err = word >> 21;
+  return v;
+}
+
+bool same_field(const VecField& a, const VecField& b) {
+  if (a.bw != b.bw || a.bh != b.bh || a.v.size() != b.v.size()) return false;
+  for (size_t i = 0; i < a.v.size(); ++i)
+    if (a.v[i].x != b.v[i].x || a.v[i].y != b.v[i].y || a.v[i].err != b.v[i].err) return false;
+  return true;
+}
+
+// Fields decoded from a V buffer against the model's
+bool buffer_holds(const std::vector<uint8_t>& bytes, const VecField& forward,
+                  const VecField& backward, unsigned width, unsigned height) {
+  const size_t pitch = (width + 255) / 256 * 64, rows = (height + 15) / 16;
+  if (bytes.size() != 2 * rows * pitch) return false;
+  const VecField* fields[2] = {&forward, &backward};
+  for (unsigned f = 0; f < 2; ++f)
+    for (size_t by = 0; by < rows; ++by)
+      for (size_t word = 0; word < pitch / 4; ++word) {
+        const size_t offset = f * rows * pitch + by * pitch + 4 * word;
+        const BlockVec got = decode_word(bytes, offset);
+        if (word >= width / 16) {
+          if (got.x || got.y || got.err) return false;
+          continue;
+        }
+        const BlockVec& want = fields[f]->v[by * (width / 16) + word];
+        if (got.x != want.x || got.y != want.y || got.err != want.err) return false;
+      }
+  return true;
+}
+
+}  // namespace
+
+static void test_matching() {
+  const unsigned width = 32, height = 16;
+  const PassGeometry frame = geometry_of(width, height);
+  const Plane zero = plane_of(width, height, [](int, int) { return 0; });
+  const Plane ramp = plane_of(width, height, [](int x, int y) { return 10 * x + y; });
+
+  // hand-computed sums against a zero grid
+  struct Case {
+    const char* name;
+    PassGeometry geometry;
+    unsigned bx, by;
+    int vx, vy;
+    unsigned expected;
+  };
+  const std::vector<Case> cases = {
+      {"whole vector zero", frame, 0, 0, 0, 0, 2464},
+      {"fraction (3, 5) eighths", frame, 0, 0, 3, 5, 2720},
+      {"fraction (3, 5), right column clamped", frame, 1, 0, 3, 5, 7815},
+      {"fraction (-3, -5)", frame, 1, 0, -3, -5, 7328},
+      {"left edge clamped", frame, 0, 0, -80, 0, 224},
+      {"top edge clamped, half row up", frame, 0, 0, 0, -12, 2408},
+      {"bottom field grid on top reference", geometry_of(width, height, true, true, false), 0, 0, 0, 0, 2520},
+      {"top field grid on bottom reference", geometry_of(width, height, true, false, true), 0, 0, 0, 0, 2464},
+      {"both bottom", geometry_of(width, height, true, true, true), 0, 0, 0, 0, 2464},
+      {"parities ignored for frames", geometry_of(width, height, false, true, false), 0, 0, 0, 0, 2464},
+  };
+  for (const Case& c : cases) {
+    const unsigned got = match_sad(zero, ramp, c.geometry, c.bx, c.by, c.vx, c.vy);
+    const unsigned reference = reference_sad(zero, ramp, c.geometry, c.bx, c.by, c.vx, c.vy);
+    check(got == c.expected && reference == c.expected,
+          std::string("SAD ") + c.name + ": got " + std::to_string(got) + ", reference " +
+              std::to_string(reference) + ", by hand " + std::to_string(c.expected));
+  }
+
+  // last block row below the plane, grid and reference rows clamped
+  {
+    const unsigned h = 24;
+    const Plane rows = plane_of(width, h, [](int, int y) { return y; });
+    const Plane zero24 = plane_of(width, h, [](int, int) { return 0; });
+    const Plane ramp24 = plane_of(width, h, [](int x, int y) { return 10 * x + y; });
+    const PassGeometry g = geometry_of(width, h);
+    check(match_sad(rows, zero24, g, 0, 1, 0, 0) == 656, "SAD grid rows clamped below the plane");
+    check(match_sad(zero24, ramp24, g, 0, 1, 0, 0) == 2896, "SAD reference rows clamped below the plane");
+  }
+
+  // one differing sample, error is SAD >> 3
+  {
+    const Plane spot = plane_of(width, height, [](int x, int y) { return x == 0 && y == 0 ? 13 : 0; });
+    const VecField f = estimate_pass(zero, spot, frame, nullptr, penalties(255, 255, 255, 0, 255),
+                                     GmfParams(), false);
+    check(vec_at(f, 0, 0) == Vec{0, 0} && f.v[0].err == 1 && f.v[1].err == 0,
+          "match error is the winner's SAD >> 3");
+  }
+
+  // random planes, vectors past the clamp range, both parities
+  std::mt19937 rng(31);
+  const unsigned w = 96, h = 40;
+  const Plane grid = noise_plane(w, h, rng), ref = noise_plane(w, h, rng);
+  std::uniform_int_distribution<int> vx(-600, 600), vy(-300, 300), bit(0, 1);
+  std::uniform_int_distribution<unsigned> bx(0, w / 16 - 1), by(0, (h + 15) / 16 - 1);
+  unsigned mismatches = 0;
+  for (int trial = 0; trial < 3000; ++trial) {
+    const PassGeometry g = geometry_of(w, h, bit(rng), bit(rng), bit(rng));
+    const unsigned x = bx(rng), y = by(rng);
+    const int v_x = vx(rng), v_y = vy(rng);
+    if (match_sad(grid, ref, g, x, y, v_x, v_y) != reference_sad(grid, ref, g, x, y, v_x, v_y))
+      ++mismatches;
+  }
+  check(mismatches == 0, "SAD of random planes against the four-weight evaluation, " +
+                             std::to_string(mismatches) + " of 3000 differ");
+}
+
+static void test_parametric() {
+  struct Case {
+    const char* name;
+    GmfParams params;
+    unsigned width, height, bx, by;
+    Vec expected;
+  };
+  auto params = [](int p1, int p2, int p3, int p4) {
+    GmfParams p;
+    p.p1 = p1;
+    p.p2 = p2;
+    p.p3 = p3;
+    p.p4 = p4;
+    return p;
+  };
+  // 64x32: xc is -24, -8, 8, 24 by column, yc is -8, 8 by row
+  const std::vector<Case> cases = {
+      {"p1 half up", params(8, 0, 0, 0), 64, 32, 0, 0, {1, 0}},
+      {"p1 minus half up", params(-8, 0, 0, 0), 64, 32, 0, 0, {0, 0}},
+      {"p1 one and a half", params(24, 0, 0, 0), 64, 32, 3, 1, {2, 0}},
+      {"p1 minus one and a half", params(-24, 0, 0, 0), 64, 32, 3, 1, {-1, 0}},
+      {"p1 below half", params(7, 0, 0, 0), 64, 32, 0, 0, {0, 0}},
+      {"p1 below minus half", params(-9, 0, 0, 0), 64, 32, 0, 0, {-1, 0}},
+      {"p2 whole", params(0, -16, 0, 0), 64, 32, 2, 0, {0, -1}},
+      {"p2 minus half up", params(0, -8, 0, 0), 64, 32, 2, 0, {0, 0}},
+      {"p3 at xc 8", params(0, 0, 4096, 0), 64, 32, 2, 0, {1, 0}},
+      {"p3 at xc -8", params(0, 0, 4096, 0), 64, 32, 1, 0, {0, 0}},
+      {"p3 at xc 24", params(0, 0, 4096, 0), 64, 32, 3, 0, {2, 0}},
+      {"p3 at xc -24", params(0, 0, 4096, 0), 64, 32, 0, 0, {-1, 0}},
+      {"p4 at yc -8", params(0, 0, 0, -4096), 64, 32, 0, 0, {0, 1}},
+      {"p4 at yc 8", params(0, 0, 0, -4096), 64, 32, 0, 1, {0, 0}},
+      {"p1 and p3 cancel", params(8, 0, 4096, 0), 64, 32, 1, 0, {0, 0}},
+      {"p1 and p3 add", params(8, 0, 4096, 0), 64, 32, 2, 0, {1, 0}},
+      {"p1 at the range", params(8192, 0, 0, 0), 64, 32, 0, 0, {512, 0}},
+      {"p1 past the range", params(8200, 0, 0, 0), 64, 32, 0, 0, {512, 0}},
+      {"p1 at minus range", params(-8200, 0, 0, 0), 64, 32, 0, 0, {-512, 0}},
+      {"p1 past minus range", params(-8216, 0, 0, 0), 64, 32, 0, 0, {-512, 0}},
+      {"p2 past the range", params(0, 4112, 0, 0), 64, 32, 0, 0, {0, 256}},
+      {"p1 largest", params(32767, 0, 0, 0), 64, 32, 0, 0, {512, 0}},
+      {"p1 smallest", params(-32768, 0, 0, 0), 64, 32, 0, 0, {-512, 0}},
+      {"p2 largest", params(0, 32767, 0, 0), 64, 32, 0, 0, {0, 256}},
+      {"p2 smallest", params(0, -32768, 0, 0), 64, 32, 0, 0, {0, -256}},
+      {"p3 largest, right column", params(0, 0, 131071, 0), 3840, 2160, 239, 0, {512, 0}},
+      {"p3 largest, left column", params(0, 0, 131071, 0), 3840, 2160, 0, 0, {-512, 0}},
+      {"p3 smallest, right column", params(0, 0, -131072, 0), 3840, 2160, 239, 0, {-512, 0}},
+      {"p4 largest, bottom row", params(0, 0, 0, 131071), 3840, 2160, 0, 134, {0, 256}},
+      {"p4 largest, top row", params(0, 0, 0, 131071), 3840, 2160, 0, 0, {0, -256}},
+      {"p4 smallest, bottom row", params(0, 0, 0, -131072), 3840, 2160, 0, 134, {0, -256}},
+      {"all largest", params(32767, 32767, 131071, 131071), 3840, 2160, 239, 134, {512, 256}},
+      {"all smallest", params(-32768, -32768, -131072, -131072), 3840, 2160, 239, 134, {-512, -256}},
+      {"p3 one step at xc 1912", params(0, 0, 18, 0), 3840, 2160, 239, 0, {1, 0}},
+      {"p3 one step short", params(0, 0, 17, 0), 3840, 2160, 239, 0, {0, 0}},
+  };
+  for (const Case& c : cases) {
+    Vec got;
+    parametric_vector(c.params, c.width, c.height, c.bx, c.by, got.x, got.y);
+    check(got == c.expected, std::string("parametric ") + c.name + ": got " + text(got) +
+                                 ", by hand " + text(c.expected));
+  }
+
+  // parameters outside their fields are refused
+  bool thrown = false;
+  try {
+    int x, y;
+    parametric_vector(params(32768, 0, 0, 0), 64, 32, 0, 0, x, y);
+  } catch (const std::out_of_range&) {
+    thrown = true;
+  }
+  check(thrown, "parametric p1 of 32768 is outside its field");
+
+  // sweep against the rounding written as a quotient
+  std::mt19937 rng(37);
+  std::uniform_int_distribution<int> p16(-32768, 32767), p18(-131072, 131071), small(-40, 40);
+  unsigned mismatches = 0;
+  for (int trial = 0; trial < 20000; ++trial) {
+    const bool tiny = trial % 2;
+    const GmfParams p = tiny ? params(small(rng), small(rng), 64 * small(rng), 64 * small(rng))
+                             : params(p16(rng), p16(rng), p18(rng), p18(rng));
+    const unsigned bx = static_cast<unsigned>(rng() % 240), by = static_cast<unsigned>(rng() % 135);
+    const long xc = 16 * long(bx) + 8 - 1920, yc = 16 * long(by) + 8 - 1080;
+    const long ex = std::clamp(round_half_up(long(p.p1) * 4096 + long(p.p3) * xc, 65536), -512L, 512L);
+    const long ey = std::clamp(round_half_up(long(p.p2) * 4096 + long(p.p4) * yc, 65536), -256L, 256L);
+    Vec got;
+    parametric_vector(p, 3840, 2160, bx, by, got.x, got.y);
+    if (got.x != ex || got.y != ey) ++mismatches;
+  }
+  check(mismatches == 0, "parametric sweep, " + std::to_string(mismatches) + " of 20000 differ");
+
+  // backward pass takes the negated forward vector, rounded first
+  const unsigned width = 64, height = 32;
+  const Plane flat = plane_of(width, height, [](int, int) { return 100; });
+  const PassGeometry g = geometry_of(width, height);
+  const MePenalty param_first = penalties(9, 9, 9, 9, 0);
+  for (const GmfParams& p : {params(8, -8, 0, 0), params(32767, -32768, 0, 0), params(8, 0, 4096, -4096)}) {
+    const VecField forward = estimate_pass(flat, flat, g, nullptr, param_first, p, false);
+    const VecField backward = estimate_pass(flat, flat, g, nullptr, param_first, p, true);
+    bool ok = true;
+    for (unsigned by = 0; by < 2; ++by)
+      for (unsigned bx = 0; bx < 4; ++bx) {
+        Vec model;
+        parametric_vector(p, width, height, bx, by, model.x, model.y);
+        ok &= vec_at(forward, bx, by) == model && vec_at(backward, bx, by) == Vec{-model.x, -model.y};
+      }
+    check(ok, "backward parametric candidate negates the forward one, p1 " + std::to_string(p.p1));
+  }
+  {
+    const VecField backward = estimate_pass(flat, flat, g, nullptr, param_first, params(8, -8, 0, 0), true);
+    check(vec_at(backward, 0, 0) == Vec{-1, 0}, "backward candidate of p1 8 is -1, not the rounding of -8");
+  }
+}
+
+static void test_penalties() {
+  const unsigned width = 64, height = 32, bw = 4, bh = 2;
+  const Plane flat = plane_of(width, height, [](int, int) { return 100; });
+  const PassGeometry g = geometry_of(width, height);
+  const VecField far = field_of(bw, bh, [](unsigned, unsigned) { return Vec{40, -20}; });
+  const VecField spread =
+      field_of(bw, bh, [](unsigned bx, unsigned by) { return Vec{8 * int(bx) - 12, 4 * int(by) - 2}; });
+  GmfParams model;
+  model.p1 = 320;
+  model.p2 = -96;
+  model.p3 = 8192;
+
+  // every SAD is zero, so the lowest penalty decides
+  auto every = [&](const VecField& f, const std::function<Vec(unsigned, unsigned)>& expected) {
+    bool ok = true;
+    for (unsigned by = 0; by < bh; ++by)
+      for (unsigned bx = 0; bx < bw; ++bx) ok &= vec_at(f, bx, by) == expected(bx, by) && f.v[by * bw + bx].err == 0;
+    return ok;
+  };
+  check(every(estimate_pass(flat, flat, g, &far, penalties(3, 2, 4, 1, 2), model, false),
+              [](unsigned, unsigned) { return Vec{0, 0}; }),
+        "flat plane, zero penalty lowest: zero vectors");
+  check(every(estimate_pass(flat, flat, g, &spread, penalties(5, 0, 5, 5, 5), model, false),
+              [&](unsigned bx, unsigned by) { return vec_at(spread, bx, by); }),
+        "flat plane, temporal penalty lowest: co-located temporal vector");
+  check(every(estimate_pass(flat, flat, g, &spread, penalties(5, 5, 5, 5, 0), model, false),
+              [](unsigned bx, unsigned) { return Vec{17 + 2 * int(bx), -6}; }),
+        "flat plane, parametric penalty lowest: model vector by hand");
+  check(every(estimate_pass(flat, flat, g, &spread, penalties(5, 5, 5, 5, 0), model, true),
+              [](unsigned bx, unsigned) { return Vec{-17 - 2 * int(bx), 6}; }),
+        "flat plane, parametric penalty lowest, backward: negated model vector");
+
+  // update penalty lowest: previous block plus U[n mod 16], which then
+  // undoes itself at n + 1
+  const VecField updated = estimate_pass(flat, flat, g, &far, penalties(5, 5, 0, 5, 5), model, false);
+  bool chain = true;
+  for (unsigned n = 0; n < bw * bh; ++n) {
+    unsigned bx, by;
+    scan_position(n, bw, bx, by);
+    const Vec expected = n % 2 ? Vec{0, 0} : update_set[n % 16];
+    chain &= vec_at(updated, bx, by) == expected;
+  }
+  check(chain, "flat plane, update penalty lowest: chain of U[n mod 16] along the meander");
+
+  // penalty fields as the registers hold them
+  Settings s;
+  s.penalty = penalties(0x1FF, 0x100, 0xAB, 0x3FF, 0x123);
+  const Settings r = register_view(s);
+  check(r.penalty.spatial == 0xFF && r.penalty.temporal == 0 && r.penalty.update == 0xAB &&
+            r.penalty.zero == 0xFF && r.penalty.param == 0x23,
+        "penalties cut to eight bits");
+}
+
+static void test_ties() {
+  const unsigned width = 64, height = 16, bw = 4;
+  const Plane ramp = plane_of(width, height, [](int x, int) { return x; });
+  const PassGeometry g = geometry_of(width, height);
+  const VecField right = field_of(bw, 1, [](unsigned, unsigned) { return Vec{8, 0}; });
+  const VecField left = field_of(bw, 1, [](unsigned, unsigned) { return Vec{-8, 0}; });
+  GmfParams one_right;
+  one_right.p1 = 128;
+
+  // the costs the cases rely on
+  bool sads = true;
+  for (unsigned bx = 0; bx < 3; ++bx) sads &= match_sad(ramp, ramp, g, bx, 0, 8, 0) == 64;
+  for (unsigned bx = 1; bx < 4; ++bx) sads &= match_sad(ramp, ramp, g, bx, 0, -8, 0) == 64;
+  sads &= match_sad(ramp, ramp, g, 3, 0, 8, 0) == 56 && match_sad(ramp, ramp, g, 0, 0, -8, 0) == 56;
+  check(sads, "ramp SADs one sample off are 64, and 56 at a clamped edge");
+
+  auto row = [&](const VecField& f) {
+    std::vector<Vec> v;
+    for (unsigned bx = 0; bx < bw; ++bx) v.push_back(vec_at(f, bx, 0));
+    return v;
+  };
+  const std::vector<Vec> all_right(4, Vec{8, 0});
+  const std::vector<Vec> zero_then_right = {{0, 0}, {0, 0}, {0, 0}, {8, 0}};
+
+  // temporal (index 2) against zero (index 5)
+  const VecField tie = estimate_pass(ramp, ramp, g, &right, penalties(255, 0, 255, 64, 255), GmfParams(), false);
+  check(row(tie) == all_right, "equal cost of temporal and zero: temporal, the lower index");
+  check(tie.v[0].err == 8 && tie.v[3].err == 7, "match error without the penalty");
+  check(row(estimate_pass(ramp, ramp, g, &right, penalties(255, 0, 255, 63, 255), GmfParams(), false)) == zero_then_right,
+        "zero one below the temporal cost wins");
+  check(row(estimate_pass(ramp, ramp, g, &right, penalties(255, 0, 255, 65, 255), GmfParams(), false)) == all_right,
+        "zero one above the temporal cost loses");
+
+  // zero (index 5) against parametric (index 6)
+  check(row(estimate_pass(ramp, ramp, g, nullptr, penalties(255, 255, 255, 64, 0), one_right, false)) == zero_then_right,
+        "equal cost of zero and parametric: zero, the lower index");
+  check(row(estimate_pass(ramp, ramp, g, nullptr, penalties(255, 255, 255, 65, 0), one_right, false)) == all_right,
+        "parametric one below the zero cost wins");
+
+  // temporal left against parametric right, equal SAD inside, unequal at the edges
+  const std::vector<Vec> expected = {{-8, 0}, {-8, 0}, {-8, 0}, {8, 0}};
+  check(row(estimate_pass(ramp, ramp, g, &left, penalties(255, 0, 255, 255, 0), one_right, false)) == expected,
+        "temporal and parametric of equal cost: temporal, lower cost at the edges wins");
+
+  // two updates of equal cost on a flat plane: previous block update
+  const Plane flat = plane_of(width, height, [](int, int) { return 7; });
+  const VecField updates = estimate_pass(flat, flat, g, nullptr, penalties(9, 9, 0, 9, 9), GmfParams(), false);
+  check(vec_at(updates, 0, 0) == Vec{1, 0}, "updates (1, 0) and (2, 0) of equal cost: index 7");
+}
+
+// Each block of the grid matches the reference exactly at its own target, and
+// only the candidate under test offers it.
+static void test_candidate_positions() {
+  const unsigned width = 128, height = 64, bw = 8, bh = 4;
+  std::mt19937 rng(41);
+  const Plane ref = noise_plane(width, height, rng);
+  const PassGeometry g = geometry_of(width, height);
+  const MePenalty flat_costs = penalties(0, 0, 0, 0, 0);
+  const Vec unused{400, 200};
+
+  // targets with distinct nonzero x, so no two blocks share one
+  std::vector<int> columns;
+  for (int x = -40; x <= 40; x += 2)
+    if (x != 0) columns.push_back(x);
+  std::shuffle(columns.begin(), columns.end(), rng);
+  std::vector<Vec> distinct;
+  for (unsigned i = 0; i < bw * bh; ++i) distinct.push_back({columns[i], 4 * int(rng() % 9) - 16});
+  auto target_at = [&](unsigned bx, unsigned by) { return distinct[by * bw + bx]; };
+
+  auto run = [&](const char* name, const std::vector<Vec>& targets, const VecField* temporal,
+                 const std::function<bool(unsigned, unsigned)>& checked) {
+    const Plane grid = matching_grid(ref, width, height, targets);
+    const VecField f = estimate_pass(grid, ref, g, temporal, flat_costs, GmfParams(), false);
+    unsigned wrong = 0, count = 0;
+    for (unsigned by = 0; by < bh; ++by)
+      for (unsigned bx = 0; bx < bw; ++bx) {
+        if (!checked(bx, by)) continue;
+        ++count;
+        const size_t i = by * bw + bx;
+        if (vec_at(f, bx, by) != targets[i] || f.v[i].err != 0) ++wrong;
+      }
+    check(count > 0 && wrong == 0, std::string("candidate ") + name + ": " + std::to_string(wrong) +
+                                       " of " + std::to_string(count) + " blocks missed their target");
+  };
+  auto ahead_column = [&](unsigned bx, unsigned by) {
+    const int dir = by % 2 ? -1 : 1;
+    return static_cast<unsigned>(std::clamp(int(bx) + dir, 0, int(bw) - 1));
+  };
+  std::vector<Vec> targets(bw * bh);
+  for (unsigned by = 0; by < bh; ++by)
+    for (unsigned bx = 0; bx < bw; ++bx) targets[by * bw + bx] = target_at(bx, by);
+
+  // 2, co-located
+  {
+    const VecField t = field_of(bw, bh, target_at);
+    run("2, temporal same block", targets, &t, [](unsigned, unsigned) { return true; });
+  }
+
+  // 3, ahead in the scan direction of the row
+  {
+    VecField t = field_of(bw, bh, [&](unsigned, unsigned) { return unused; });
+    for (unsigned by = 0; by < bh; ++by)
+      for (unsigned bx = 0; bx < bw; ++bx) {
+        const unsigned ahead = ahead_column(bx, by);
+        if (ahead == bx) continue;
+        t.v[by * bw + ahead].x = target_at(bx, by).x;
+        t.v[by * bw + ahead].y = target_at(bx, by).y;
+      }
+    run("3, temporal ahead", targets, &t,
+        [&](unsigned bx, unsigned by) { return ahead_column(bx, by) != bx; });
+  }
+
+  // 4, below, last row excluded
+  {
+    VecField t = field_of(bw, bh, [&](unsigned, unsigned) { return unused; });
+    for (unsigned by = 0; by + 1 < bh; ++by)
+      for (unsigned bx = 0; bx < bw; ++bx) {
+        t.v[(by + 1) * bw + bx].x = target_at(bx, by).x;
+        t.v[(by + 1) * bw + bx].y = target_at(bx, by).y;
+      }
+    run("4, temporal below", targets, &t, [&](unsigned, unsigned by) { return by + 1 < bh; });
+  }
+
+  // 1 and 8, row 0 from the co-located temporal vector, later rows from the
+  // result ahead in the row above
+  for (int with_update = 0; with_update < 2; ++with_update) {
+    std::vector<Vec> chained(bw * bh);
+    for (unsigned n = 0; n < bw * bh; ++n) {
+      unsigned bx, by;
+      scan_position(n, bw, bx, by);
+      if (by == 0) {
+        chained[bx] = target_at(bx, 0);
+        continue;
+      }
+      Vec v = chained[(by - 1) * bw + ahead_column(bx, by)];
+      if (with_update) {
+        // probe lattice: nibbles of n mod 256 reversed, 64 by 32 quarter pels
+        static const int reversed[16] = {0, 8, 4, 12, 2, 10, 6, 14, 1, 9, 5, 13, 3, 11, 7, 15};
+        v.x = std::clamp(v.x + (reversed[n % 16] - 8) * 64, -512, 512);
+        v.y = std::clamp(v.y + (reversed[(n / 16) % 16] - 8) * 32, -256, 256);
+      }
+      chained[by * bw + bx] = v;
+    }
+    VecField t = field_of(bw, bh, [&](unsigned, unsigned) { return unused; });
+    for (unsigned bx = 0; bx < bw; ++bx) {
+      t.v[bx].x = chained[bx].x;
+      t.v[bx].y = chained[bx].y;
+    }
+    // Lattice steps push some targets past the plane, where clamped reads can
+    // tie two candidates, so only targets that read inside it are checked.
+    auto inside = [&](unsigned bx, unsigned by) {
+      const Vec v = chained[by * bw + bx];
+      const int x = 64 * int(bx) + v.x, y = 64 * int(by) + v.y;
+      return x >= 0 && x + 64 < 8 * int(width / 2) && y >= 0 && y + 64 < 8 * int(height / 2);
+    };
+    if (with_update)
+      run("8, ahead update", chained, &t, inside);
+    else
+      run("1, ahead", chained, &t, [](unsigned, unsigned) { return true; });
+  }
+
+  // 0 and 7, block 0 from the temporal field, then the previous block plus U[n mod 16]
+  for (int with_update = 0; with_update < 2; ++with_update) {
+    std::vector<Vec> chained(bw * bh);
+    Vec v = target_at(0, 0);
+    for (unsigned n = 0; n < bw * bh; ++n) {
+      unsigned bx, by;
+      scan_position(n, bw, bx, by);
+      if (n > 0 && with_update) {
+        v.x += update_set[n % 16].x;
+        v.y += update_set[n % 16].y;
+      }
+      chained[by * bw + bx] = v;
+    }
+    VecField t = field_of(bw, bh, [&](unsigned, unsigned) { return unused; });
+    t.v[0].x = chained[0].x;
+    t.v[0].y = chained[0].y;
+    run(with_update ? "7, previous update" : "0, previous", chained, &t, [](unsigned, unsigned) { return true; });
+  }
+}
+
+static void test_candidate_clamp() {
+  const unsigned width = 512, height = 256, bw = 32, bh = 16;
+  const PassGeometry g = geometry_of(width, height);
+  const Plane bright = plane_of(width, height, [](int, int) { return 255; });
+  const MePenalty none = penalties(0, 0, 0, 0, 0);
+
+  // the SAD keeps falling past the range, so only the clamp stops the search
+  struct Case {
+    const char* name;
+    std::function<int(int, int)> ramp;
+    Vec limit;
+    std::function<bool(unsigned, unsigned)> reach;  // reads stay inside the plane
+    Vec beyond;
+  };
+  const std::vector<Case> cases = {
+      {"+x", [](int x, int) { return x; }, {512, 0}, [](unsigned bx, unsigned) { return bx <= 22; }, {516, 0}},
+      {"-x", [](int x, int) { return 255 - x; }, {-512, 0}, [](unsigned bx, unsigned) { return bx >= 9; }, {-516, 0}},
+      {"+y", [](int, int y) { return y; }, {0, 256}, [](unsigned, unsigned by) { return by <= 10; }, {0, 260}},
+      {"-y", [](int, int y) { return 127 - y; }, {0, -256}, [](unsigned, unsigned by) { return by >= 5; }, {0, -260}},
+  };
+  for (const Case& c : cases) {
+    const Plane ref = plane_of(width, height, c.ramp);
+    const VecField limit = field_of(bw, bh, [&](unsigned, unsigned) { return c.limit; });
+    const VecField f = estimate_pass(bright, ref, g, &limit, none, GmfParams(), false);
+    bool inside = true, at_limit = true, falls = true;
+    for (unsigned by = 0; by < bh; ++by)
+      for (unsigned bx = 0; bx < bw; ++bx) {
+        const Vec v = vec_at(f, bx, by);
+        inside &= std::abs(v.x) <= 512 && std::abs(v.y) <= 256;
+        if (!c.reach(bx, by)) continue;
+        at_limit &= v == c.limit;
+        falls &= match_sad(bright, ref, g, bx, by, c.beyond.x, c.beyond.y) <
+                 match_sad(bright, ref, g, bx, by, c.limit.x, c.limit.y);
+      }
+    check(falls, std::string("clamp ") + c.name + ": SAD still falls past the range");
+    check(inside && at_limit, std::string("clamp ") + c.name + ": updates stop at " + text(c.limit));
+  }
+
+  // temporal vectors from outside the range
+  const Plane flat = plane_of(width, height, [](int, int) { return 60; });
+  const VecField outside = field_of(bw, bh, [](unsigned bx, unsigned) {
+    return bx % 2 ? Vec{-700, 300} : Vec{600, -300};
+  });
+  const VecField f = estimate_pass(flat, flat, g, &outside, penalties(9, 0, 9, 9, 9), GmfParams(), false);
+  bool ok = true;
+  for (unsigned by = 0; by < bh; ++by)
+    for (unsigned bx = 0; bx < bw; ++bx) ok &= vec_at(f, bx, by) == (bx % 2 ? Vec{-512, 256} : Vec{512, -256});
+  check(ok, "temporal candidates clamped before matching");
+}
+
+static void test_convergence() {
+  const unsigned width = 256, height = 128, bw = 16, bh = 8, size = 320;
+  const std::vector<int> texture = smooth_texture(size, 43);
+  const PassGeometry g = geometry_of(width, height);
+  const MePenalty defaults;
+  for (const Vec motion : {Vec{2, 1}, Vec{-3, 2}, Vec{1, -2}, Vec{0, 0}, Vec{-4, -3}}) {
+    std::vector<Plane> planes;
+    for (int s = 0; s < 8; ++s) planes.push_back(moving_plane(texture, size, width, height, motion.x, motion.y, s));
+    VecField forward, backward;
+    bool have = false;
+    std::string progress;
+    for (int s = 1; s < 8; ++s) {
+      forward = estimate_pass(planes[s - 1], planes[s], g, have ? &forward : nullptr, defaults, GmfParams(), false);
+      backward = estimate_pass(planes[s], planes[s - 1], g, have ? &backward : nullptr, defaults, GmfParams(), true);
+      have = true;
+      unsigned right = 0;
+      for (unsigned by = 1; by + 1 < bh; ++by)
+        for (unsigned bx = 1; bx + 1 < bw; ++bx)
+          right += vec_at(forward, bx, by) == Vec{8 * motion.x, 8 * motion.y} &&
+                   vec_at(backward, bx, by) == Vec{-8 * motion.x, -8 * motion.y};
+      progress += " " + std::to_string(right);
+    }
+    unsigned wrong = 0;
+    for (unsigned by = 1; by + 1 < bh; ++by)
+      for (unsigned bx = 1; bx + 1 < bw; ++bx)
+        wrong += vec_at(forward, bx, by) != Vec{8 * motion.x, 8 * motion.y} ||
+                 vec_at(backward, bx, by) != Vec{-8 * motion.x, -8 * motion.y};
+    check(wrong == 0, "texture moving " + text(motion) + " samples: " + std::to_string(wrong) +
+                          " interior blocks off after 7 pictures");
+    std::printf("INFO interior blocks right per picture, motion %s:%s of %u\n", text(motion).c_str(),
+                progress.c_str(), (bw - 2) * (bh - 2));
+  }
+}
+
+static void test_vec_packing() {
+  const unsigned width = 288, height = 40, bw = 18, bh = 3;
+  Settings s;
+  s.width = width;
+  s.height = height;
+  check(ring_buffer_bytes(s, RingVec) == 768, "V buffer of 288x40 is 768 bytes");
+  s.width = 3840;
+  s.height = 2160;
+  check(ring_buffer_bytes(s, RingVec) == 259200, "V buffer of 3840x2160 is 259200 bytes");
+  s.width = 1920;
+  s.height = 1080;
+  check(ring_buffer_bytes(s, RingVec) == 69632, "V buffer of 1920x1080 is 69632 bytes");
+
+  // hand-packed words in fields of random filler
+  std::mt19937 rng(47);
+  std::uniform_int_distribution<int> vx(-512, 512), vy(-256, 256), err(0, 2040);
+  auto random_field = [&]() {
+    VecField f = field_of(bw, bh, [&](unsigned, unsigned) { return Vec{vx(rng), vy(rng)}; });
+    for (BlockVec& b : f.v) b.err = static_cast<unsigned>(err(rng));
+    return f;
+  };
+  VecField forward = random_field(), backward = random_field();
+  auto set = [](VecField& f, unsigned bx, unsigned by, int x, int y, unsigned e) {
+    BlockVec& b = f.v[by * f.bw + bx];
+    b.x = x;
+    b.y = y;
+    b.err = e;
+  };
+  set(forward, 0, 0, -1, -1, 5);
+  set(forward, 17, 2, 512, -256, 2040);
+  set(backward, 1, 0, -512, 256, 0);
+  set(backward, 0, 2, 3, -2, 1);
+  const std::vector<uint8_t> bytes = pack_vec_buffer(forward, backward, width, height);
+  auto bytes_at = [&](size_t offset) {
+    return std::vector<uint8_t>(bytes.begin() + offset, bytes.begin() + offset + 4);
+  };
+  check(bytes.size() == 768, "packed V buffer size");
+  check(bytes_at(0) == std::vector<uint8_t>{0xFF, 0xFF, 0xBF, 0x00}, "word (-1, -1) error 5 is 0x00BFFFFF");
+  check(bytes_at(2 * 128 + 4 * 17) == std::vector<uint8_t>{0x00, 0x02, 0x18, 0xFF},
+        "word (512, -256) error 2040 is 0xFF180200 at row 2, word 17");
+  check(bytes_at(3 * 128 + 4) == std::vector<uint8_t>{0x00, 0x06, 0x08, 0x00},
+        "backward word (-512, 256) is 0x00080600 after three rows of F");
+  check(bytes_at(5 * 128) == std::vector<uint8_t>{0x03, 0xF0, 0x3F, 0x00},
+        "backward word (3, -2) error 1 is 0x003FF003 at row 2");
+  bool padding = true;
+  for (unsigned row = 0; row < 2 * bh; ++row)
+    for (unsigned b = 4 * bw; b < 128; ++b) padding &= bytes[row * 128 + b] == 0;
+  check(padding, "words past the last block of a row are zero");
+  check(buffer_holds(bytes, forward, backward, width, height), "every word decodes to its block");
+
+  // a width of exactly 256 pixels has no padding
+  const VecField f16 = field_of(16, 1, [](unsigned bx, unsigned) { return Vec{int(bx) - 8, 1}; });
+  const std::vector<uint8_t> exact = pack_vec_buffer(f16, f16, 256, 16);
+  check(exact.size() == 128 && buffer_holds(exact, f16, f16, 256, 16), "256 pixels: 64-byte rows filled");
+
+  bool thrown = false;
+  try {
+    VecField bad = forward;
+    bad.v[3].x = 513;
+    pack_vec_buffer(bad, backward, width, height);
+  } catch (const std::out_of_range&) {
+    thrown = true;
+  }
+  check(thrown, "a vector outside the range is not packed");
+}
+
+static void test_refusal_me() {
+  Settings base;
+  base.width = 256;
+  base.height = 64;
+  base.rings[RingDec] = {0x100000, 0x10000, 4};
+  base.rings[RingProc] = {0x1000000, 0x100000, 4};
+  struct Case {
+    const char* name;
+    std::function<void(Settings&)> change;
+    uint32_t expected;
+  };
+  const Ring vec_ring{0x2000000, 0x1000, 3};
+  const std::vector<Case> cases = {
+      {"estimation off, no V ring", [](Settings&) {}, 0},
+      {"estimation on, no V ring", [](Settings& s) { s.me_enable = true; }, 0x010 | 0x020},
+      {"estimation on, V ring", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; }, 0},
+      {"V count 2", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.rings[RingVec].count = 2; }, 0x010},
+      {"V count 8", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.rings[RingVec].count = 8; }, 0},
+      {"V count 9", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.rings[RingVec].count = 9; }, 0x010},
+      {"V stride zero", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.rings[RingVec].stride = 0; }, 0x020},
+      {"V count 2 with estimation off", [&](Settings& s) { s.rings[RingVec] = vec_ring; s.rings[RingVec].count = 2; }, 0},
+      {"3840x2160, V stride 0x3F000",
+       [&](Settings& s) {
+         s.width = 3840; s.height = 2160; s.me_enable = true;
+         s.rings[RingDec].stride = 0x200000; s.rings[RingProc].stride = 0x1800000;
+         s.rings[RingVec] = {0x40000000, 0x3F000, 3};
+       }, 0x020},
+      {"3840x2160, V stride 0x40000",
+       [&](Settings& s) {
+         s.width = 3840; s.height = 2160; s.me_enable = true;
+         s.rings[RingDec].stride = 0x200000; s.rings[RingProc].stride = 0x1800000;
+         s.rings[RingVec] = {0x40000000, 0x40000, 3};
+       }, 0},
+      {"estimated vectors still refused", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.vec_const = false; }, 0x080 | 0x010 | 0x020},
+      {"estimated vectors, E stride short", [&](Settings& s) {
+         s.me_enable = true; s.rings[RingVec] = vec_ring; s.vec_const = false; s.rings[RingEro] = {0x3000000, 0x1000, 3};
+       }, 0x080 | 0x020},
+      {"estimated vectors with an E ring", [&](Settings& s) {
+         s.me_enable = true; s.rings[RingVec] = vec_ring; s.vec_const = false; s.rings[RingEro] = {0x3000000, 0x2000, 3};
+       }, 0x080},
+      {"E ring unused with constant vectors", [&](Settings& s) { s.rings[RingEro] = {0x3000000, 0x1000, 1}; }, 0},
+      {"interlaced with estimation", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.interlaced = true; }, 0x080 | 0x010 | 0x020},
+  };
+  for (const Case& c : cases) {
+    Settings s = base;
+    c.change(s);
+    const uint32_t got = refuse_cause(s);
+    check(got == c.expected, std::string("refusal ") + c.name + ": got " + std::to_string(got) +
+                                 " expected " + std::to_string(c.expected));
+  }
+
+  // the output delay rule leaves the V minimum at 3
+  Settings delayed = base;
+  delayed.me_enable = true;
+  delayed.rings[RingVec] = vec_ring;
+  delayed.rings[RingDec].count = 6;
+  delayed.rings[RingProc].count = 6;
+  check(refuse_cause(delayed, 2) == 0, "output delay does not grow the V ring");
+}
+
+// Full-resolution picture that decimates exactly to plane
+Source source_of_plane(const Plane& plane, unsigned width, unsigned height) {
+  Source s;
+  s.width = width;
+  s.height = height;
+  for (unsigned line = 0; line < height; ++line)
+    for (unsigned x = 0; x < width; ++x) {
+      s.y.push_back(static_cast<uint16_t>(4 * plane[(line / 2) * (width / 2) + x / 2]));
+      s.c.push_back(static_cast<uint16_t>(512));
+    }
+  return s;
+}
+
+static void test_estimation_model() {
+  const unsigned width = 128, height = 64, bw = 8, bh = 4, size = 256;
+  const std::vector<int> texture = smooth_texture(size, 53);
+  const Vec motion{2, 1};
+  int step = 0;
+  Model model;
+  auto capture = [&]() {
+    const Plane p = moving_plane(texture, size, width, height, motion.x, motion.y, step++);
+    feed(model, beats_of(source_of_plane(p, width, height)));
+  };
+  // the V ring is loaded in both, so ME_ENABLE is the only change
+  Settings plain = small_settings(width, height);
+  plain.rings[RingVec] = {0x2000000, 0x1000, 3};
+  Settings estimating = plain;
+  estimating.me_enable = true;
+  const PassGeometry g = geometry_of(width, height);
+
+  // the Model's passes against direct calls with the inputs the text names
+  auto passes_match = [&](unsigned pic, bool temporal) {
+    const VecField* f = model.forward(pic);
+    const VecField* b = model.backward(pic);
+    if (!f || !b) return false;
+    const Settings& s = model.settings_of(pic);
+    const VecField want_f = estimate_pass(model.decimated(pic - 1), model.decimated(pic), g,
+                                          temporal ? model.forward(pic - 1) : nullptr, s.penalty, GmfParams(), false);
+    const VecField want_b = estimate_pass(model.decimated(pic), model.decimated(pic - 1), g,
+                                          temporal ? model.backward(pic - 1) : nullptr, s.penalty, GmfParams(), true);
+    return same_field(*f, want_f) && same_field(*b, want_b);
+  };
+
+  model.commit(plain);
+  model.set_enable(true);
+  capture();
+  capture();
+  check(!model.forward(1) && !model.backward(1) && model.vec_bytes(1).empty() && model.vec_buffer_index(1) == -1,
+        "no estimation with ME_ENABLE clear");
+
+  // ME_ENABLE set: new sequence
+  check(model.commit(estimating) == 0, "estimation settings accepted");
+  for (int i = 0; i < 6; ++i) capture();
+  check(model.sequences() == 2 && !model.has_predecessor(2), "setting ME_ENABLE starts a new sequence");
+  check(!model.forward(2) && model.vec_buffer_index(2) == -1, "first picture of the sequence not estimated");
+  bool ring_order = true;
+  for (unsigned pic = 3; pic <= 7; ++pic) ring_order &= model.vec_buffer_index(pic) == int((pic - 3) % 3);
+  check(ring_order, "V buffers 0, 1, 2, 0, 1 for pictures 3 to 7");
+  check(passes_match(3, false), "picture 3 estimated without temporal vectors");
+  check(passes_match(7, true), "picture 7 estimated with the fields of picture 6 as temporal");
+  {
+    const VecField* f = model.forward(7);
+    const VecField* b = model.backward(7);
+    unsigned wrong = 0;
+    for (unsigned by = 1; by + 1 < bh; ++by)
+      for (unsigned bx = 1; bx + 1 < bw; ++bx)
+        wrong += vec_at(*f, bx, by) != Vec{16, 8} || vec_at(*b, bx, by) != Vec{-16, -8};
+    check(wrong == 0, "captured texture moving (4, 2) pixels: interior F (16, 8) and B (-16, -8), " +
+                          std::to_string(wrong) + " off");
+    const std::vector<uint8_t> bytes = model.vec_bytes(7);
+    check(bytes.size() == ring_buffer_bytes(estimating, RingVec) && buffer_holds(bytes, *f, *b, width, height),
+          "V buffer of picture 7 decodes to its fields");
+  }
+
+  // penalties only: same sequence, new costs from the picture that applies them
+  Settings costly = estimating;
+  costly.penalty = penalties(40, 200, 3, 0, 255);
+  model.commit(costly);
+  capture();
+  check(model.sequences() == 2 && model.has_predecessor(8) && model.vec_buffer_index(8) == 2,
+        "a penalty change keeps the sequence and the ring order");
+  check(passes_match(8, true), "picture 8 estimated with its own penalties");
+
+
+  // gap: no predecessor, then no temporal vectors
+  model.set_enable(false);
+  model.set_enable(true);
+  capture();
+  capture();
+  check(!model.forward(9) && model.vec_buffer_index(9) == -1, "picture after a gap not estimated");
+  check(model.vec_buffer_index(10) == 0 && passes_match(10, false), "next picture estimated without temporal vectors");
+  {
+    const VecField with_temporal = estimate_pass(model.decimated(9), model.decimated(10), g, model.forward(8),
+                                                 costly.penalty, GmfParams(), false);
+    check(!same_field(with_temporal, *model.forward(10)), "temporal vectors would have changed picture 10");
+  }
+
+  // drop: the next picture has no predecessor
+  {
+    std::vector<Beat> beats = beats_of(source_of_plane(moving_plane(texture, size, width, height, motion.x, motion.y, step++), width, height));
+    model.input_beat(beats[0]);
+    model.input_dropped();
+    for (size_t i = 1; i < beats.size(); ++i) model.input_beat(beats[i]);
+  }
+  capture();
+  capture();
+  check(!model.forward(11) && model.vec_buffer_index(11) == -1 && model.vec_buffer_index(12) == 1,
+        "picture after a drop not estimated, the ring order goes on");
+
+  // ME_ENABLE cleared and set again: two more sequences, ring reloaded
+  model.commit(plain);
+  capture();
+  capture();
+  check(model.sequences() == 3 && !model.has_predecessor(13) && !model.forward(14),
+        "clearing ME_ENABLE starts a new sequence without estimation");
+  model.commit(estimating);
+  capture();
+  capture();
+  capture();
+  check(model.sequences() == 4 && !model.forward(15) && model.vec_buffer_index(16) == 0 &&
+            model.vec_buffer_index(17) == 1,
+        "setting ME_ENABLE again reloads the V ring at buffer 0");
+  check(model.forward(3) && model.backward(3), "fields of early pictures kept");
+
+  // identical commit after a sequence with estimation: nothing changes
+  model.commit(estimating);
+  capture();
+  check(model.sequences() == 4 && model.vec_buffer_index(18) == 2, "re-committing the same set keeps the sequence");
+}
+
+static void test_estimation_speed() {
+  const unsigned width = 1920, height = 1080;
+  std::mt19937 rng(59);
+  const Plane a = noise_plane(width, height, rng), b = noise_plane(width, height, rng);
+  const auto start = std::chrono::steady_clock::now();
+  const VecField f = estimate_pass(a, b, geometry_of(width, height), nullptr, MePenalty(), GmfParams(), false);
+  const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  char name[128];
+  std::snprintf(name, sizeof name, "one pass at 1920x1080, %zu blocks in %.3f s", f.v.size(), seconds);
+  check(f.v.size() == 120 * 68 && seconds < 2.0, name);
+  std::printf("%s %s\n", seconds < 2.0 ? "ok" : "FAILED", name);
+}
+
+// POST-PROCESSING
+namespace {
+
+int middle(int a, int b, int c) {
+  int v[3] = {a, b, c};
+  std::sort(v, v + 3);
+  return v[1];
+}
+
+// Erosion written as two explicit upsampling steps
+struct ErodedReference {
+  std::vector<ErodedRecord> records;
+  unsigned columns = 0, rows = 0;
+};
+
+ErodedReference erode_reference(const VecField& f, const VecField& b, unsigned width, unsigned height,
+                                unsigned occlusion, unsigned divergence) {
+  const int bw = int(f.bw), bh = int(f.bh);
+  auto clamp_block = [&](const VecField& field, int x, int y) {
+    x = x < 0 ? 0 : (x >= bw ? bw - 1 : x);
+    y = y < 0 ? 0 : (y >= bh ? bh - 1 : y);
+    return vec_at(field, unsigned(x), unsigned(y));
+  };
+  // quadrant grids
+  auto quadrants = [&](const VecField& field) {
+    std::vector<Vec> q(static_cast<size_t>(4 * bw * bh));
+    for (int w = 0; w < 2 * bh; ++w)
+      for (int u = 0; u < 2 * bw; ++u) {
+        const int bx = u / 2, by = w / 2;
+        const int nx = u % 2 ? bx + 1 : bx - 1, ny = w % 2 ? by + 1 : by - 1;
+        const Vec own = clamp_block(field, bx, by), h = clamp_block(field, nx, by), v = clamp_block(field, bx, ny);
+        q[static_cast<size_t>(w * 2 * bw + u)] = {middle(own.x, h.x, v.x), middle(own.y, h.y, v.y)};
+      }
+    return q;
+  };
+  const std::vector<Vec> qf = quadrants(f), qb = quadrants(b);
+  ErodedReference out;
+  out.columns = width / 4;
+  out.rows = height / 4;
+  for (int r = 0; r < int(out.rows); ++r)
+    for (int c = 0; c < int(out.columns); ++c) {
+      const int u = c / 2, w = r / 2;
+      const int uh = std::clamp(c % 2 ? u + 1 : u - 1, 0, 2 * bw - 1);
+      const int wv = std::clamp(r % 2 ? w + 1 : w - 1, 0, 2 * bh - 1);
+      auto pick = [&](const std::vector<Vec>& q, int uu, int ww) { return q[static_cast<size_t>(ww * 2 * bw + uu)]; };
+      const Vec fo = pick(qf, u, w), fh = pick(qf, uh, w), fv = pick(qf, u, wv);
+      const Vec bo = pick(qb, u, w), bhz = pick(qb, uh, w), bv = pick(qb, u, wv);
+      ErodedRecord record;
+      record.fwd_x = middle(fo.x, fh.x, fv.x);
+      record.fwd_y = middle(fo.y, fh.y, fv.y);
+      record.bwd_x = middle(bo.x, bhz.x, bv.x);
+      record.bwd_y = middle(bo.y, bhz.y, bv.y);
+      const int d_fb = std::abs(record.fwd_x + record.bwd_x) + std::abs(record.fwd_y + record.bwd_y);
+      auto manhattan = [](const Vec& p, const Vec& q) { return std::abs(p.x - q.x) + std::abs(p.y - q.y); };
+      const int d_s = std::max({manhattan(fo, fh), manhattan(fo, fv), manhattan(bo, bhz), manhattan(bo, bv)});
+      record.consist = static_cast<unsigned>(std::min(63, d_fb + d_s));
+      const unsigned bx = unsigned(c) / 4, by = unsigned(r) / 4;
+      record.err = std::min(255u, std::max(f.v[by * f.bw + bx].err, b.v[by * b.bw + bx].err));
+      const int div = clamp_block(f, int(bx) + 1, int(by)).x - clamp_block(f, int(bx) - 1, int(by)).x +
+                      clamp_block(f, int(bx), int(by) + 1).y - clamp_block(f, int(bx), int(by) - 1).y;
+      record.covered = d_fb > int(occlusion) && div < -int(divergence);
+      record.uncovered = d_fb > int(occlusion) && div > int(divergence);
+      out.records.push_back(record);
+    }
+  return out;
+}
+
+bool same_record(const ErodedRecord& a, const ErodedRecord& b) {
+  return a.fwd_x == b.fwd_x && a.fwd_y == b.fwd_y && a.bwd_x == b.bwd_x && a.bwd_y == b.bwd_y &&
+         a.consist == b.consist && a.err == b.err && a.first == b.first && a.covered == b.covered &&
+         a.uncovered == b.uncovered && a.cut == b.cut;
+}
+
+bool same_eroded(const ErodedField& a, const ErodedField& b) {
+  if (a.columns != b.columns || a.rows != b.rows || a.records.size() != b.records.size()) return false;
+  for (size_t i = 0; i < a.records.size(); ++i)
+    if (!same_record(a.records[i], b.records[i])) return false;
+  return true;
+}
+
+PostControls controls_of(unsigned occlusion, unsigned divergence, unsigned bound = 16, unsigned min_samples = 16) {
+  PostControls c;
+  c.occlusion = occlusion;
+  c.divergence = divergence;
+  c.bound = bound;
+  c.min_samples = min_samples;
+  return c;
+}
+
+VecField with_errors(VecField f, const std::vector<unsigned>& errors) {
+  for (size_t i = 0; i < f.v.size(); ++i) f.v[i].err = errors[i % errors.size()];
+  return f;
+}
+
+}  // namespace
+
+static void test_erosion() {
+  // one moving block at (1, 0) of a 2x2 grid
+  const unsigned width = 32, height = 32;
+  const VecField f = with_errors(field_of(2, 2, [](unsigned bx, unsigned by) { return bx == 1 && by == 0 ? Vec{8, 0} : Vec{0, 0}; }),
+                                 {2, 700, 5, 6});
+  const VecField zero = with_errors(field_of(2, 2, [](unsigned, unsigned) { return Vec{0, 0}; }), {9, 1, 1, 1});
+  const ErodedField e = erode_fields(f, zero, width, height, PostControls());
+  const int by_hand[8][8] = {{0, 0, 0, 0, 8, 8, 8, 8}, {0, 0, 0, 0, 0, 8, 8, 8}, {0, 0, 0, 0, 0, 8, 8, 8},
+                             {0, 0, 0, 0, 0, 0, 0, 8}, {}, {}, {}, {}};
+  bool shape = e.columns == 8 && e.rows == 8;
+  for (unsigned r = 0; shape && r < 8; ++r)
+    for (unsigned c = 0; c < 8; ++c) {
+      const ErodedRecord& record = e.records[r * 8 + c];
+      shape &= record.fwd_x == by_hand[r][c] && record.fwd_y == 0 && record.bwd_x == 0 && record.bwd_y == 0;
+    }
+  check(shape, "erosion of one block: rounded corner by hand");
+  auto at = [&](const ErodedField& field, unsigned c, unsigned r) { return field.records[r * field.columns + c]; };
+  check(at(e, 4, 0).consist == 16 && at(e, 3, 1).consist == 8 && at(e, 5, 0).consist == 8 && at(e, 0, 0).consist == 0,
+        "consistency by hand: 16, 8, 8 and 0");
+  check(at(e, 0, 0).err == 9 && at(e, 4, 0).err == 255 && at(e, 0, 4).err == 5 && at(e, 7, 7).err == 6,
+        "record error is the larger block error, saturated at 255");
+
+  // occlusion flags at the trailing edge, then the leading edge
+  bool uncovered = true, none = true;
+  const ErodedField loose = erode_fields(f, zero, width, height, controls_of(7, 4));
+  const ErodedField strict = erode_fields(f, zero, width, height, controls_of(7, 8));
+  const ErodedField defaults = erode_fields(f, zero, width, height, PostControls());
+  for (size_t i = 0; i < 64; ++i) {
+    uncovered &= loose.records[i].uncovered == (loose.records[i].fwd_x == 8) && !loose.records[i].covered;
+    none &= !strict.records[i].uncovered && !defaults.records[i].uncovered && !strict.records[i].covered;
+  }
+  check(uncovered, "divergence 8 above 4 with d_fb 8 above 7: uncovered where F moves");
+  check(none, "no flag at divergence 8 against 8, nor at d_fb 8 against 8");
+  const VecField left = field_of(2, 2, [](unsigned bx, unsigned by) { return bx == 1 && by == 0 ? Vec{-8, 0} : Vec{0, 0}; });
+  const ErodedField covering = erode_fields(left, zero, width, height, controls_of(7, 4));
+  bool covered = true;
+  for (const ErodedRecord& record : covering.records)
+    covered &= record.covered == (record.fwd_x == -8) && !record.uncovered;
+  check(covered, "divergence -8: covered where F moves");
+
+  // random fields against the two-step reference
+  std::mt19937 rng(61);
+  unsigned mismatches = 0, flagged = 0;
+  for (const auto& size : std::vector<std::pair<unsigned, unsigned>>{{64, 32}, {96, 40}, {48, 8}, {256, 72}}) {
+    const unsigned bw = size.first / 16, bh = (size.second + 15) / 16;
+    for (int trial = 0; trial < 20; ++trial) {
+      const int range = trial % 2 ? 12 : 512;
+      std::uniform_int_distribution<int> vx(-range, range), vy(-std::min(range, 256), std::min(range, 256));
+      std::uniform_int_distribution<unsigned> err(0, 400), small(0, 20);
+      auto random_field = [&]() {
+        VecField v = field_of(bw, bh, [&](unsigned, unsigned) { return Vec{vx(rng), vy(rng)}; });
+        for (BlockVec& block : v.v) block.err = err(rng);
+        return v;
+      };
+      const VecField rf = random_field(), rb = random_field();
+      const PostControls controls = controls_of(small(rng), small(rng));
+      const ErodedField got = erode_fields(rf, rb, size.first, size.second, controls);
+      const ErodedReference want = erode_reference(rf, rb, size.first, size.second, controls.occlusion, controls.divergence);
+      if (got.columns != want.columns || got.rows != want.rows || got.records.size() != want.records.size()) {
+        ++mismatches;
+        continue;
+      }
+      for (size_t i = 0; i < want.records.size(); ++i) {
+        mismatches += !same_record(got.records[i], want.records[i]);
+        flagged += want.records[i].covered + want.records[i].uncovered;
+      }
+    }
+  }
+  check(mismatches == 0 && flagged > 0, "erosion of random fields against the two-step reference, " +
+                                            std::to_string(mismatches) + " records differ, " +
+                                            std::to_string(flagged) + " flagged");
+
+  // picture without a predecessor
+  const ErodedField first = first_field(64, 32);
+  bool firsts = first.columns == 16 && first.rows == 8 && first.records.size() == 128;
+  for (const ErodedRecord& record : first.records)
+    firsts &= record.first && !record.covered && !record.uncovered && !record.cut && record.consist == 0 &&
+              record.err == 0 && record.fwd_x == 0 && record.fwd_y == 0 && record.bwd_x == 0 && record.bwd_y == 0;
+  check(firsts, "first field: zero records with first set");
+}
+
+static void test_eroded_packing() {
+  ErodedField field;
+  field.columns = 16;  // 64x8
+  field.rows = 2;
+  field.records.resize(32);
+  ErodedRecord& record = field.records[1 * 16 + 3];
+  record.fwd_x = -1;
+  record.fwd_y = 2;
+  record.bwd_x = 3;
+  record.bwd_y = -4;
+  record.consist = 63;
+  record.err = 255;
+  record.covered = true;
+  field.records[0].first = true;
+  field.records[31].fwd_x = 512;
+  field.records[31].fwd_y = -256;
+  field.records[31].bwd_x = -512;
+  field.records[31].bwd_y = 256;
+  field.records[31].uncovered = true;
+  field.records[31].cut = true;
+  const std::vector<uint8_t> bytes = pack_eroded(field);
+  auto word_at = [&](size_t record_index) {
+    return std::vector<uint8_t>(bytes.begin() + 8 * record_index, bytes.begin() + 8 * record_index + 8);
+  };
+  check(bytes.size() == 64 * 8 / 2, "E field of 64x8 is 256 bytes");
+  check(word_at(19) == std::vector<uint8_t>{0xFF, 0x17, 0x60, 0x00, 0xFC, 0xC3, 0xFF, 0x4F},
+        "record (3, 1) is 0x4FFFC3FC006017FF at byte 152");
+  check(word_at(0) == std::vector<uint8_t>{0, 0, 0, 0, 0, 0, 0, 0x10}, "first flag is bit 60");
+  // 0x200 | 0x300 << 11 | 0x600 << 21 | 0x100 << 32 | bits 61 and 63
+  check(word_at(31) == std::vector<uint8_t>{0x00, 0x02, 0x18, 0xC0, 0x00, 0x01, 0x00, 0xA0},
+        "record (15, 1) with vectors at the range, uncovered and cut");
+  Settings s;
+  s.width = 3840;
+  s.height = 2160;
+  check(ring_buffer_bytes(s, RingEro) == 3840u * 2160 / 2, "E buffer of 3840x2160 is W*H/2 bytes");
+}
+
+static void test_vector_statistics() {
+  const VecField f = with_errors(field_of(2, 2, [](unsigned bx, unsigned by) {
+    const Vec v[4] = {{8, 0}, {-3, 5}, {0, -7}, {1, 1}};
+    return v[by * 2 + bx];
+  }), {1, 2, 3, 4});
+  const VecField b = with_errors(field_of(2, 2, [](unsigned bx, unsigned by) {
+    const Vec v[4] = {{-8, 0}, {3, -5}, {0, 0}, {5, 5}};
+    return v[by * 2 + bx];
+  }), {10, 20, 30, 40});
+  const VecStats s = vector_stats(f, b, 8);
+  check(s.sum_x == 6 && s.sum_y == -1 && s.sq_x == 4 && s.sq_y == 4 && s.inconsistent == 1 && s.err_sum == 110,
+        "vector statistics by hand");
+  check(vector_stats(f, b, 6).inconsistent == 2 && vector_stats(f, b, 7).inconsistent == 1,
+        "inconsistent count is strictly above OCCLUSION");
+
+  const VecField corner = with_errors(field_of(240, 135, [](unsigned, unsigned) { return Vec{-512, -256}; }), {2040});
+  const VecStats big = vector_stats(corner, corner, 8);
+  check(big.sum_x == -16588800 && big.sum_y == -8294400 && big.sq_x == 530841600u && big.sq_y == 132710400u &&
+            big.inconsistent == 32400 && big.err_sum == 132192000u,
+        "vector statistics of 3840x2160 at the range");
+
+  // sample grid
+  const VecField grid = field_of(16, 8, [](unsigned bx, unsigned by) { return Vec{int(bx), -int(by)}; });
+  const std::vector<GmfSample> samples = sample_vectors(grid, 256, 128);
+  bool ok = samples.size() == 64;
+  for (unsigned l = 0; ok && l < 8; ++l)
+    for (unsigned k = 0; k < 8; ++k) {
+      const GmfSample& g = samples[8 * l + k];
+      ok &= g.x == 32 * int(k) - 104 && g.y == 16 * int(l) - 56 && g.dx == int(2 * k + 1) && g.dy == -int(l);
+    }
+  check(ok, "samples of 256x128: blocks 2k+1 and l by hand");
+  const VecField tiny = field_of(2, 1, [](unsigned bx, unsigned) { return Vec{int(bx) + 1, 0}; });
+  const std::vector<GmfSample> repeated = sample_vectors(tiny, 32, 16);
+  unsigned left = 0;
+  for (const GmfSample& g : repeated) left += g.x == -8 && g.dx == 1;
+  check(repeated.size() == 64 && left == 32, "a 2x1 grid repeats each block 32 times");
+  const VecField full = field_of(240, 135, [](unsigned bx, unsigned by) { return Vec{int(bx) % 512, int(by)}; });
+  const std::vector<GmfSample> uhd = sample_vectors(full, 3840, 2160);
+  const int rows[8] = {8, 25, 42, 59, 75, 92, 109, 126};
+  bool uhd_ok = true;
+  for (unsigned l = 0; l < 8; ++l)
+    for (unsigned k = 0; k < 8; ++k)
+      uhd_ok &= uhd[8 * l + k].dx == int(15 * (2 * k + 1)) && uhd[8 * l + k].dy == rows[l] &&
+                uhd[8 * l + k].y == 16 * rows[l] + 8 - 1080;
+  check(uhd_ok, "samples of 3840x2160: columns 15(2k+1), rows by hand");
+}
+
+static void test_fitter() {
+  // rounding with halves away from zero
+  check(gmf_round(1, 2, 0) == 1 && gmf_round(-1, 2, 0) == -1 && gmf_round(1, 3, 0) == 0 &&
+            gmf_round(2, 3, 0) == 1 && gmf_round(-2, 3, 0) == -1 && gmf_round(0, 5, 4) == 0,
+        "R rounds halves away from zero");
+  check(gmf_round(3, 131072, 16) == 2 && gmf_round(-3, 131072, 16) == -2 && gmf_round(5, 131072, 16) == 3 &&
+            gmf_round(-5, 131072, 16) == -3 && gmf_round(7, 16, 4) == 7 && gmf_round(-15, 32, 4) == -8,
+        "R with fraction bits at halves");
+
+  // an exact linear field: D_x = 3 + x/8, D_y = 5 + y/8
+  const VecField linear = field_of(16, 8, [](unsigned bx, unsigned by) {
+    const int x = 16 * int(bx) + 8 - 128, y = 16 * int(by) + 8 - 64;
+    return Vec{3 + x / 8, 5 + y / 8};
+  });
+  std::vector<GmfSample> samples = sample_vectors(linear, 256, 128);
+  GmfFit fit = fit_global_motion(samples, PostControls());
+  check(fit.params.p1 == 48 && fit.params.p2 == 80 && fit.params.p3 == 8192 && fit.params.p4 == 8192 &&
+            fit.accepted == 64 && !fit.degenerate && !fit.refit_degenerate,
+        "exact linear field: p1 48, p2 80, p3 8192, p4 8192, all 64 kept");
+
+  const GmfFit tight = fit_global_motion(samples, controls_of(8, 4, 0, 64));
+  check(tight.accepted == 64 && !tight.degenerate && !tight.refit_degenerate && tight.params.p3 == 8192,
+        "residuals of zero kept at BOUND 0, 64 samples enough at MIN_SAMPLES 64");
+
+  // outliers dropped by the residual check
+  for (unsigned i : {3u, 17u, 30u, 44u, 58u}) samples[i].dx += 90;
+  const GmfFit robust = fit_global_motion(samples, PostControls());
+  check(robust.params.p1 == 48 && robust.params.p2 == 80 && robust.params.p3 == 8192 && robust.params.p4 == 8192 &&
+            robust.accepted == 59,
+        "five outliers of +90: dropped, refit exact, 59 kept (p1 " + std::to_string(robust.params.p1) +
+            ", accepted " + std::to_string(robust.accepted) + ")");
+
+  // degenerate cases
+  const GmfFit few = fit_global_motion(samples, controls_of(8, 4, 16, 65));
+  check(few.degenerate && few.accepted == 0 && few.params.p1 == 0 && few.params.p3 == 0, "64 samples below MIN_SAMPLES 65: zero");
+  const VecField column = field_of(1, 2, [](unsigned, unsigned by) { return Vec{4, int(by)}; });
+  const GmfFit flat = fit_global_motion(sample_vectors(column, 16, 32), PostControls());
+  check(flat.degenerate && flat.params.p1 == 0 && flat.params.p2 == 0, "one block column: horizontal determinant zero");
+  GmfFit strict = fit_global_motion(samples, controls_of(8, 4, 16, 60));
+  check(!strict.degenerate && strict.refit_degenerate && strict.accepted == 59,
+        "59 kept below MIN_SAMPLES 60: first fit kept");
+  GmfParams first;
+  check(gmf_fit_once(samples, 16, first) && first.p1 == strict.params.p1 && first.p2 == strict.params.p2 &&
+            first.p3 == strict.params.p3 && first.p4 == strict.params.p4 && first.p1 != 48,
+        "refit degenerate returns the first fit");
+
+  // clamp of every parameter
+  std::vector<GmfSample> wild;
+  for (int i = 0; i < 32; ++i) {
+    wild.push_back({-8, -8, 5000, -5000});
+    wild.push_back({8, 8, 5000, -5000});
+  }
+  GmfParams p;
+  check(gmf_fit_once(wild, 16, p) && p.p1 == 32767 && p.p2 == -32768, "offsets clamp to 16 bits");
+  for (auto& g : wild) {
+    g.dx = g.x > 0 ? 512 : -512;
+    g.dy = g.y > 0 ? -256 : 256;
+  }
+  check(gmf_fit_once(wild, 16, p) && p.p3 == 131071 && p.p4 == -131072 && p.p1 == 0 && p.p2 == 0,
+        "slopes clamp to 18 bits");
+
+  // random fields against the double fit
+  std::mt19937 rng(67);
+  unsigned within = 0, exact = 0, decided = 0, total = 0, halves = 0, away = 0;
+  for (int trial = 0; trial < 500; ++trial) {
+    const unsigned w = 16 * (4 + rng() % 237), h = 16 * (2 + rng() % 134);
+    std::uniform_int_distribution<int> vx(-512, 512), vy(-256, 256), noise(-6, 6);
+    const int ox = vx(rng) / 2, oy = vy(rng) / 2;
+    const double sx = (int(rng() % 200) - 100) / 1000.0, sy = (int(rng() % 200) - 100) / 1000.0;
+    const VecField field = field_of(w / 16, (h + 15) / 16, [&](unsigned bx, unsigned by) {
+      const double x = 16.0 * bx + 8 - w / 2.0, y = 16.0 * by + 8 - h / 2.0;
+      return Vec{std::clamp(int(std::lround(ox + sx * x)) + noise(rng), -512, 512),
+                 std::clamp(int(std::lround(oy + sy * y)) + noise(rng), -256, 256)};
+    });
+    const std::vector<GmfSample> s = sample_vectors(field, w, h);
+    GmfParams fixed;
+    const GmfDouble real = gmf_fit_double(s);
+    if (!gmf_fit_once(s, 16, fixed) || real.degenerate) continue;
+    const double values[4] = {real.p1, real.p2, real.p3, real.p4};
+    const int got[4] = {fixed.p1, fixed.p2, fixed.p3, fixed.p4};
+    const double limit[4] = {32767, 32767, 131071, 131071};
+    for (unsigned i = 0; i < 4; ++i) {
+      if (std::fabs(values[i]) > limit[i]) continue;
+      ++total;
+      within += std::fabs(got[i] - values[i]) <= 1.0;
+      const double fraction = std::fabs(values[i]) - std::floor(std::fabs(values[i]));
+      if (std::fabs(fraction - 0.5) > 1e-6) {
+        ++decided;
+        exact += got[i] == static_cast<int>(std::round(values[i]));
+      } else if (std::fabs(fraction - 0.5) < 1e-9) {
+        ++halves;
+        away += std::abs(got[i]) == static_cast<int>(std::ceil(std::fabs(values[i]))) &&
+                (got[i] >= 0) == (values[i] >= 0);
+      }
+    }
+  }
+  check(total > 1000 && within == total, "fit within one LSB of the double fit: " + std::to_string(within) +
+                                             " of " + std::to_string(total));
+  check(decided > 1000 && exact == decided, "fit equal to the rounded double fit away from halves: " +
+                                                std::to_string(exact) + " of " + std::to_string(decided));
+  check(away == halves, "fit at exact halves rounds away from zero: " + std::to_string(away) + " of " +
+                           std::to_string(halves));
+  std::printf("INFO fitted parameters within one LSB of the double fit: %u of %u, equal away from halves: %u of %u, "
+              "halves away from zero: %u of %u\n",
+              within, total, exact, decided, away, halves);
+
+  // whole procedure against a double one, outliers included, skipping
+  // trials with a residual within 1.5 quarter pels of BOUND
+  unsigned compared = 0, agreed = 0;
+  for (int trial = 0; trial < 2000; ++trial) {
+    const unsigned w = 16 * (8 + rng() % 233), h = 16 * (8 + rng() % 128);
+    std::uniform_int_distribution<int> noise(-1, 1), wild(60, 400);
+    const double ox = (rng() % 400) - 200.0, oy = (rng() % 200) - 100.0;
+    const double sx = (int(rng() % 100) - 50) / 1000.0, sy = (int(rng() % 100) - 50) / 1000.0;
+    std::vector<GmfSample> s;
+    for (const GmfSample& g : sample_vectors(field_of(w / 16, (h + 15) / 16, [](unsigned, unsigned) { return Vec{}; }), w, h)) {
+      GmfSample t = g;
+      const int sign = rng() % 2 ? 1 : -1;
+      const bool outlier = rng() % 16 == 0;
+      t.dx = std::clamp(int(std::lround(ox + sx * g.x)) + (outlier ? sign * wild(rng) : noise(rng)), -512, 512);
+      t.dy = std::clamp(int(std::lround(oy + sy * g.y)) + (outlier ? sign * wild(rng) / 2 : noise(rng)), -256, 256);
+      s.push_back(t);
+    }
+    const PostControls controls = controls_of(8, 4, 12 + rng() % 30, 16);
+    const GmfDouble first_real = gmf_fit_double(s);
+    if (first_real.degenerate) continue;
+    std::vector<GmfSample> kept;
+    bool near_bound = false;
+    for (const GmfSample& g : s) {
+      const double residual = std::fabs(g.dx - (first_real.p1 / 16 + first_real.p3 * g.x / 65536)) +
+                              std::fabs(g.dy - (first_real.p2 / 16 + first_real.p4 * g.y / 65536));
+      near_bound |= std::fabs(residual - controls.bound) <= 1.5;
+      if (residual <= controls.bound) kept.push_back(g);
+    }
+    const GmfDouble refit_real = gmf_fit_double(kept);
+    if (near_bound || kept.size() < controls.min_samples || refit_real.degenerate) continue;
+    const GmfFit fixed = fit_global_motion(s, controls);
+    ++compared;
+    agreed += fixed.accepted == kept.size() && !fixed.degenerate && !fixed.refit_degenerate &&
+              std::fabs(fixed.params.p1 - refit_real.p1) <= 1 && std::fabs(fixed.params.p2 - refit_real.p2) <= 1 &&
+              std::fabs(fixed.params.p3 - refit_real.p3) <= 1 && std::fabs(fixed.params.p4 - refit_real.p4) <= 1;
+  }
+  std::printf("INFO fit with refit against a double procedure: %u of %u trials agree\n", agreed, compared);
+  check(compared >= 500 && agreed == compared, "fit, residual check and refit against a double procedure: " +
+                                                  std::to_string(agreed) + " of " + std::to_string(compared));
+}
+
+static void test_post_model() {
+  const unsigned width = 128, height = 64, size = 256;
+  const std::vector<int> texture = smooth_texture(size, 71);
+  int step = 0;
+  Model model;
+  auto capture = [&]() {
+    const Plane p = moving_plane(texture, size, width, height, 2, 1, step++);
+    feed(model, beats_of(source_of_plane(p, width, height)));
+  };
+  Settings plain = small_settings(width, height);
+  plain.rings[RingVec] = {0x2000000, 0x1000, 3};
+  Settings estimating = plain;
+  estimating.me_enable = true;
+  const PostControls controls = controls_of(6, 2, 12, 20);
+  model.set_post_controls(controls);
+
+  model.commit(plain);
+  model.set_enable(true);
+  capture();
+  capture();
+  check(!model.eroded(1) && !model.vec_stats(1) && !model.fit(1), "no post-processing with ME_ENABLE clear");
+
+  model.commit(estimating);
+  for (int i = 0; i < 4; ++i) capture();
+  const ErodedField* first = model.eroded(2);
+  check(first && same_eroded(*first, first_field(width, height)) && model.vec_stats(2) &&
+            model.vec_stats(2)->pic == 2 && model.vec_stats(2)->sum_x == 0 && !model.fit(2) && !model.samples(2),
+        "picture without a predecessor: first records, zero statistics, no fit");
+  bool plumbing = true;
+  for (unsigned pic = 3; pic <= 5; ++pic) {
+    const VecField& f = *model.forward(pic);
+    const VecField& b = *model.backward(pic);
+    const ErodedReference want = erode_reference(f, b, width, height, controls.occlusion, controls.divergence);
+    const ErodedField* got = model.eroded(pic);
+    plumbing &= got && got->records.size() == want.records.size();
+    for (size_t i = 0; plumbing && i < want.records.size(); ++i) plumbing &= same_record(got->records[i], want.records[i]);
+    plumbing &= model.vec_stats(pic)->pic == pic && model.fit(pic)->pic == pic &&
+                model.eroded_bytes(pic).size() == width * height / 2;
+    GmfParams zero_params;
+    plumbing &= model.params_of(pic).p1 == zero_params.p1 && model.params_of(pic).p3 == 0;
+  }
+  check(plumbing, "pictures 3 to 5: E against the reference, statistics and fits numbered, parameters zero");
+
+  // the fit of s feeds the estimation of s+1 once connected
+  model.set_gmf_feedback(true);
+  capture();
+  capture();
+  const GmfFit* fit6 = model.fit(6);
+  // Blocks where the texture enters the picture have no true match, so the
+  // fit is allowed a quarter pel (16 in p1 and p2) of their pull.
+  check(fit6 && !fit6->degenerate && std::abs(fit6->params.p1 - 256) <= 16 &&
+            std::abs(fit6->params.p2 - 128) <= 16,
+        "fit of a texture moving (16, 8) quarter pels: p1 256 and p2 128 within 16, got " +
+            (fit6 ? std::to_string(fit6->params.p1) + ", " + std::to_string(fit6->params.p2) + ", accepted " +
+                        std::to_string(fit6->accepted)
+                  : std::string("none")));
+  const GmfParams& used = model.params_of(7);
+  check(used.p1 == fit6->params.p1 && used.p2 == fit6->params.p2 && used.p3 == fit6->params.p3 &&
+            used.p4 == fit6->params.p4,
+        "estimation of picture 7 takes the fit of picture 6");
+
+  // gap: no fit for the picture after it, the parameters stay
+  model.set_enable(false);
+  model.set_enable(true);
+  capture();
+  capture();
+  check(!model.fit(8) && model.params_of(9).p1 == model.fit(7)->params.p1, "after a gap the last fit stays in use");
+
+  // new sequence clears them
+  Settings moved = estimating;
+  moved.rings[RingVec].base += 0x100000;
+  model.commit(moved);
+  capture();
+  capture();
+  check(model.params_of(11).p1 == 0 && model.params_of(11).p2 == 0, "a new sequence clears the parameters");
+}
+
 // RUN TIME
 static void test_speed() {
   const unsigned width = 3840, height = 64;
@@ -1199,6 +2671,22 @@ int main() {
   group("alpha 64 across breaks", test_alpha64_breaks);
   group("output delay", test_output_delay);
   group("accuracy", test_accuracy);
+  group("estimation refusal rules", test_refusal_me);
+  group("matching", test_matching);
+  group("parametric candidate", test_parametric);
+  group("penalties", test_penalties);
+  group("ties", test_ties);
+  group("candidate positions", test_candidate_positions);
+  group("candidate clamp", test_candidate_clamp);
+  group("convergence", test_convergence);
+  group("vector fields", test_vec_packing);
+  group("estimation in the model", test_estimation_model);
+  group("estimation run time", test_estimation_speed);
+  group("erosion", test_erosion);
+  group("eroded records", test_eroded_packing);
+  group("vector statistics and samples", test_vector_statistics);
+  group("global motion fitter", test_fitter);
+  group("post-processing in the model", test_post_model);
   group("run time", test_speed);
   std::printf("%u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
