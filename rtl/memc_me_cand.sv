@@ -40,7 +40,7 @@ module memc_me_cand
   localparam logic [SlotWidth-1:0] ParamSlot = SlotWidth'(6);
   localparam logic [SlotWidth-1:0] PrevSlot = SlotWidth'(7);
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(8);
-  localparam logic [UpdateWidth-1:0] AheadUpdateOffset = UpdateWidth'(UpdateSetSize / 2);
+  localparam int unsigned ProbeWidth = 8;  // probe lattice of 16 by 16 steps
   localparam logic signed [VecXWidth:0] XMax = (VecXWidth + 1)'(VecXMax);
   localparam logic signed [VecYWidth:0] YMax = (VecYWidth + 1)'(VecYMax);
 
@@ -101,6 +101,20 @@ module memc_me_cand
     return clamp_vec(x, y);
   endfunction
 
+  // Lattice steps of 16 pixels by 8 lines over the vector range, visited in
+  // bit-reversed order so that neighbouring blocks probe far apart.
+  function automatic vec_t add_probe(vec_t base, logic [ProbeWidth-1:0] index);
+    logic signed [VecXWidth:0] x;
+    logic signed [VecYWidth:0] y;
+    logic [3:0] column;
+    logic [3:0] row;
+    column = {index[0], index[1], index[2], index[3]};
+    row    = {index[4], index[5], index[6], index[7]};
+    x      = (VecXWidth + 1)'(base.x) + $signed({($signed({1'b0, column}) - 5'sd8), 6'd0});
+    y      = (VecYWidth + 1)'(base.y) + $signed({($signed({1'b0, row}) - 5'sd8), 5'd0});
+    return clamp_vec(x, y);
+  endfunction
+
   state_e                        state;
   logic                          cmd_fire;
 
@@ -118,7 +132,7 @@ module memc_me_cand
   col_t                          bx;
   row_t                          by;
   logic                          dir_left;
-  logic        [UpdateWidth-1:0] update_index;  // n mod 16
+  logic        [ ProbeWidth-1:0] update_index;  // n mod 256
   logic        [  SlotWidth-1:0] slot;
   logic                          issue_done;
   logic                          row_end;
@@ -302,7 +316,7 @@ module memc_me_cand
         slot_vec  = neigh_q.ahead;
         can_issue = neigh_full && (blocks_open < OpenWidth'(ResultDepth));
       end
-      CandAheadUpd:  slot_vec = add_update(neigh_q.ahead, update_index ^ AheadUpdateOffset);
+      CandAheadUpd:  slot_vec = add_probe(neigh_q.ahead, update_index);
       CandTempCo:    slot_vec = neigh_q.temp_co;
       CandTempAhead: slot_vec = neigh_q.temp_ahead;
       CandTempBelow: slot_vec = neigh_q.temp_below;
@@ -315,7 +329,7 @@ module memc_me_cand
         slot_vec  = prev_known ? prev_vec : win.vec;
         can_issue = prev_known || win_valid;
       end
-      default:       slot_vec = add_update(prev_vec, update_index);
+      default:       slot_vec = add_update(prev_vec, update_index[UpdateWidth-1:0]);
     endcase
   end
 
