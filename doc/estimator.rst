@@ -92,7 +92,7 @@ The shell accepts a command only when all three units are idle. It computes the 
      - 
      - no pass open
 
-The generator derives the scan position, the update index and the parametric vector itself. In the backward pass it negates the parametric vector after rounding and clamping. It clamps every candidate and adds the penalties. The issue order within a block is ahead, ahead update, the three temporal candidates in index order, zero, parametric, previous block and previous block update. A block's result is sent as soon as the SAD of its last candidate has arrived.
+The generator derives the scan position, the update and probe indices and the parametric vector itself. In the backward pass it negates the parametric vector after rounding and clamping. It clamps every candidate and adds the penalties. The issue order within a block is ahead, ahead probe, the three temporal candidates in index order, zero, parametric, previous block and previous block update. A block's result is sent as soon as the SAD of its last candidate has arrived.
 
 ``memc_match``
 ~~~~~~~~~~~~~~

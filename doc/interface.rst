@@ -644,8 +644,323 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - RO
      - 0
      - cycles taken by the last estimation pass that finished, saturating
+   * - 0x0D0
+     - ``VPOST_CTRL``
+     - ``OCCLUSION``
+     - 7:0
+     - RW
+     - 8
+     - forward and backward vectors disagree by more than this many quarter pels in an inconsistent block or occluded record (inert)
+   * - 
+     - 
+     - ``DIVERGENCE``
+     - 15:8
+     - RW
+     - 4
+     - divergence of the forward field beyond which an occluded record is covered or uncovered, quarter pels (inert)
+   * - 0x0D4
+     - ``GMF_CTRL``
+     - ``BOUND``
+     - 9:0
+     - RW
+     - 16
+     - largest residual of a sample kept for the refit, quarter pels (inert)
+   * - 
+     - 
+     - ``MIN_SAMPLES``
+     - 22:16
+     - RW
+     - 16
+     - fewest samples of a fit that is not degenerate (inert)
+   * - 0x0D8
+     - ``GMF_P1``
+     - 
+     - 15:0
+     - RO
+     - 0
+     - fitted p1, quarter pels with 4 fraction bits, two's complement (inert)
+   * - 0x0DC
+     - ``GMF_P2``
+     - 
+     - 15:0
+     - RO
+     - 0
+     - fitted p2, same format (inert)
+   * - 0x0E0
+     - ``GMF_P3``
+     - 
+     - 17:0
+     - RO
+     - 0
+     - fitted p3, quarter pels per pixel with 16 fraction bits, two's complement (inert)
+   * - 0x0E4
+     - ``GMF_P4``
+     - 
+     - 17:0
+     - RO
+     - 0
+     - fitted p4, same format (inert)
+   * - 0x0E8
+     - ``GMF_STATUS``
+     - ``PIC``
+     - 15:0
+     - RO
+     - 0
+     - picture of the last fit loaded (inert)
+   * - 
+     - 
+     - ``ACCEPTED``
+     - 22:16
+     - RO
+     - 0
+     - samples kept for the refit (inert)
+   * - 
+     - 
+     - ``DEGENERATE``
+     - 24
+     - RO
+     - 0
+     - the first fit was degenerate and the parameters are zero (inert)
+   * - 
+     - 
+     - ``REFIT_DEGENERATE``
+     - 25
+     - RO
+     - 0
+     - the refit was degenerate and the first fit was kept (inert)
+   * - 0x0EC
+     - ``VEC_PIC``
+     - 
+     - 15:0
+     - RO
+     - 0
+     - picture of the vector statistics below (inert)
+   * - 0x0F0
+     - ``VEC_SUM_X``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - sum of the horizontal forward block vectors, two's complement (inert)
+   * - 0x0F4
+     - ``VEC_SUM_Y``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - sum of the vertical forward block vectors, two's complement (inert)
+   * - 0x0F8
+     - ``VEC_SQ_X``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - sum of their squares shifted right by 4 (inert)
+   * - 0x0FC
+     - ``VEC_SQ_Y``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - sum of their squares shifted right by 4 (inert)
+   * - 0x100
+     - ``VEC_INCONSISTENT``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - blocks whose forward and backward vectors disagree (inert)
+   * - 0x104
+     - ``VEC_ERR_SUM``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - sum of the forward and backward match errors (inert)
+   * - 0x108
+     - ``VPOST_CYCLES``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - cycles taken by the last post-processing pass, saturating (inert)
+   * - 0x110
+     - ``DEINT_CTRL``
+     - ``DELTA``
+     - 7:0
+     - RW
+     - 16
+     - δ of the de-interlacing mixer, in 12-bit sample steps, 0 acts as 1 (not connected)
+   * - 0x114
+     - ``NR_CTRL``
+     - ``GAIN``
+     - 6:0
+     - RW
+     - 16
+     - noise-filter gain of a still area, 1/64 (not connected)
+   * - 
+     - 
+     - ``SLOPE``
+     - 15:8
+     - RW
+     - 8
+     - rise of the gain per step of the motion detector sum above ``THRESHOLD``, 1/4096 (not connected)
+   * - 
+     - 
+     - ``THRESHOLD``
+     - 29:16
+     - RW
+     - 96
+     - motion detector sum up to which an area is still (not connected)
+   * - 0x120
+     - ``UPC_MEDIAN``
+     - ``THRESHOLD``
+     - 5:0
+     - RW
+     - 4
+     - ``consist`` up to which a block takes no median
+   * - 
+     - 
+     - ``SLOPE``
+     - 14:8
+     - RW
+     - 8
+     - rise of the median weight per step of ``consist`` above ``THRESHOLD``, 1/64
+   * - 0x140
+     - ``CAD_CTRL``
+     - ``FILM_32``
+     - 0
+     - RW
+     - 1
+     - detect 3:2 pull-down (not connected)
+   * - 
+     - 
+     - ``FILM_22``
+     - 1
+     - RW
+     - 1
+     - detect 2:2 pull-down (not connected)
+   * - 
+     - 
+     - ``CUT``
+     - 2
+     - RW
+     - 1
+     - detect scene cuts (not connected)
+   * - 
+     - 
+     - ``LOCK_PERIODS``
+     - 11:8
+     - RW
+     - 3
+     - consistent cadence periods before a lock, 0 acts as 1 (not connected)
+   * - 
+     - 
+     - ``AVG_SHIFT``
+     - 14:12
+     - RW
+     - 3
+     - shift of the running averages, 0 acts as 1 (not connected)
+   * - 0x144
+     - ``CAD_THRESH``
+     - ``SMALL``
+     - 7:0
+     - RW
+     - 4
+     - a measure is small up to this fraction of its average, 1/16 (not connected)
+   * - 
+     - 
+     - ``LARGE``
+     - 15:8
+     - RW
+     - 12
+     - a measure is large from this fraction of its average, 1/16 (not connected)
+   * - 
+     - 
+     - ``FLOOR``
+     - 23:16
+     - RW
+     - 8
+     - average difference per decimated sample below which no class is given, 1/16 (not connected)
+   * - 
+     - 
+     - ``PAIR``
+     - 31:24
+     - RW
+     - 12
+     - ``sad_prev`` is small up to this fraction of the one before, 1/16 (not connected)
+   * - 0x148
+     - ``CUT_THRESH``
+     - ``RATIO``
+     - 7:0
+     - RW
+     - 64
+     - ``sad_prev`` of a cut is at least this multiple of its average, 1/16 (not connected)
+   * - 
+     - 
+     - ``HIST``
+     - 15:8
+     - RW
+     - 32
+     - histogram change of a cut is at least this fraction of the sample count, 1/256, 0 off (not connected)
+   * - 0x14C
+     - ``CAD_STATUS``
+     - ``CADENCE``
+     - 1:0
+     - RO
+     - 0
+     - 0 video, 1 locked to 3:2, 2 locked to 2:2, after the last record (not connected)
+   * - 
+     - 
+     - ``PHASE``
+     - 6:4
+     - RO
+     - 0
+     - phase predicted for the next picture while locked (not connected)
+   * - 
+     - 
+     - ``RUN``
+     - 11:8
+     - RO
+     - 0
+     - longest run of consistent periods among the hypotheses (not connected)
+   * - 
+     - 
+     - ``PIC``
+     - 31:16
+     - RO
+     - 0
+     - picture of the last record (not connected)
+   * - 0x150
+     - ``CAD_LOCK_COUNT``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - cadence locks (not connected)
+   * - 0x154
+     - ``CAD_UNLOCK_COUNT``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - broken locks (not connected)
+   * - 0x158
+     - ``CUT_COUNT``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - scene cuts (not connected)
+   * - 0x15C
+     - ``CUT_PIC``
+     - 
+     - 15:0
+     - RO
+     - 0
+     - picture after the last scene cut (not connected)
 
-Ring *c* is 0 for R (raw), 1 for D (decimated), 2 for V (F and B vectors), 3 for E (eroded) and 4 for P (processed). The counters wrap. Registers from ``SIZE`` to ``RING_COUNT[4]``, ``ME_PENALTY`` and ``ME_PENALTY_PARAM`` are working registers. They read back what was written. The design uses them only through a commit.
+Ring *c* is 0 for R (raw), 1 for D (decimated), 2 for V (F and B vectors), 3 for E (eroded) and 4 for P (processed). The counters wrap. Registers from ``SIZE`` to ``RING_COUNT[4]``, ``ME_PENALTY``, ``ME_PENALTY_PARAM``, ``VPOST_CTRL`` and ``GMF_CTRL`` are working registers. They read back what was written. The design uses them only through a commit.
 
 Settings, commits and refusal
 -----------------------------
@@ -677,11 +992,13 @@ Software writes the working registers and then writes ``CTRL`` with ``COMMIT`` s
    * - 6
      - drop mode is not set in stripe mode
    * - 7
-     - ``INTERLACED`` and ``NR_ENABLE`` are off and ``VEC_CONST`` is set (not in this build)
+     - ``INTERLACED`` and ``NR_ENABLE`` are off (not in this build)
    * - 8
      - ``LEADER`` and ``CHAIN_FIRST`` are set only in stripe mode
+   * - 9
+     - ``VEC_CONST`` is set, or ``ME_ENABLE`` is set
 
-The rings in use and their minimum counts are: D always (4), P always (4 when capture writes P, otherwise 3), R when the processing pass runs (4), V when ``ME_ENABLE`` is set (3), and E when the up-converter takes estimated vectors (3). Capture writes P when the input is progressive and noise reduction is off, which in this build is always. Buffer sizes in bytes, with *W* the width and *H* the frame height, are ``(W/32)*(H/4)*384`` for P and for R with progressive input, ``(W/32)*(H/8)*384`` for R with interlaced input, ``ceil(W/64)*(H/8)*128`` for D, and ``2*ceil(H/16)*ceil(W/256)*64`` for V (see Vector fields). The rule on D uses the same size for fields and frames. Rings may overlap each other in memory, and software must avoid that.
+The rings in use and their minimum counts are: D always (4), P always (4 when capture writes P, otherwise 3), R when the processing pass runs (4), V and E when ``ME_ENABLE`` is set (3 each). Capture writes P when the input is progressive and noise reduction is off, which in this build is always. Buffer sizes in bytes, with *W* the width and *H* the frame height, are ``(W/32)*(H/4)*384`` for P and for R with progressive input, ``(W/32)*(H/8)*384`` for R with interlaced input, ``ceil(W/64)*(H/8)*128`` for D, ``2*ceil(H/16)*ceil(W/256)*64`` for V (see Vector fields), and ``W*H/2`` for E (see Vector post-processing). The rule on D uses the same size for fields and frames. Rings may overlap each other in memory, and software must avoid that.
 
 Sequences
 ~~~~~~~~~
@@ -825,11 +1142,11 @@ Each block evaluates nine candidates. The index gives the order for ties and is 
      - candidate 0 plus ``U[n mod 16]``
      - ``UPDATE``
    * - 8
-     - ahead update
-     - candidate 1 plus ``U[(n + 8) mod 16]``
+     - ahead probe
+     - candidate 1 plus ``L[n mod 256]``
      - ``UPDATE``
 
-clamp(*c*) limits a block column to [0, *BW*-1]. The temporal candidates are zero when *s*-1 has no vectors (it had no predecessor). Every candidate, the sums of the updates included, is clamped to [-512, 512] horizontally and [-256, 256] vertically before it is matched.
+clamp(*c*) limits a block column to [0, *BW*-1]. The temporal candidates are zero when *s*-1 has no vectors (it had no predecessor). Every candidate, the sums of the updates and probes included, is clamped to [-512, 512] horizontally and [-256, 256] vertically before it is matched.
 
 The update set *U* holds quarter-pel, half-pel and whole-pel steps, in quarter pels:
 
@@ -847,6 +1164,8 @@ The update set *U* holds quarter-pel, half-pel and whole-pel steps, in quarter p
    * - 12 to 15
      - (12, 0), (-12, 0), (0, 8), (0, -8)
 
+The probe lattice *L* reaches across the whole vector range, so that a block far from its true vector can land near it and pass it on to its neighbours. With *k* = *n* mod 256 and rev(*b*) the four bits of *b* in reverse order, ``L[k] = (64*(rev(k mod 16) - 8), 32*(rev(k / 16) - 8))`` in quarter pels, a lattice of 16 pixels by 8 lines. The bit reversal makes neighbouring blocks probe far apart. The small steps of *U* then refine the vector to a quarter pel.
+
 The cost of a candidate is its SAD plus the penalty of its type from ``ME_PENALTY`` and ``ME_PENALTY_PARAM``, as committed for picture *s*. The candidate with the lowest cost wins, and of equal costs the lowest index wins. The block's result is the winning vector with the match error ``SAD >> 3`` of the winner, without its penalty.
 
 Parametric candidate
@@ -863,11 +1182,459 @@ Vector fields
 
 A block result is one 32-bit word: the match error in bits 31:21, *v_y* in bits 20:11 and *v_x* in bits 10:0, both two's complement (``block_vec_t``). A field is *BH* rows of *BW* words, word *bx* of a row at byte 4 *bx*, with rows ``VP = ceil(W/256)*64`` bytes apart. Words past *BW* in a row are zero. A V buffer holds F(*s*) from its base and B(*s*) from ``base + BH*VP``. Each row is written as one burst when its last block is estimated.
 
-V buffers are taken in ring order, one for each estimated picture. Picture *s* is estimated once its capture is complete and the estimation of *s*-1 has finished. The passes of *s* hold D(*s*-1), D(*s*) and V(*s*-1) as readers. V(*s*-1) is retired when both passes of *s* have finished, or when its sequence ends. Estimation runs alongside capture and output, and it never delays an output picture, which takes its vectors from ``CONST_VEC`` in this build. A D buffer that estimation still reads is not free for capture, so a slow estimation stalls the input in stall mode and drops pictures in drop mode.
+V buffers are taken in ring order, one for each estimated picture. Picture *s* is estimated once its capture is complete and the estimation of *s*-1 has finished. The passes of *s* hold D(*s*-1), D(*s*) and V(*s*-1) as readers. V(*s*-1) is retired when both passes of *s* have finished, when *s* turns out to have no predecessor (a gap or a drop), or when its sequence ends. Estimation runs alongside capture and output, and it never delays an output picture, which takes its vectors from ``CONST_VEC`` in this build. A D buffer that estimation still reads is not free for capture, so a slow estimation stalls the input in stall mode and drops pictures in drop mode.
 
 ``ME_CYCLES`` counts the cycles from the start of a pass to the acknowledgement of its last row write and is updated when each pass ends.
 
 An AXI error response during estimation is recorded as for every client, the data is used as returned and the pass completes.
+
+Vector post-processing
+----------------------
+
+Every picture *s* with estimated vectors gets an eroded field E(*s*), one 64-bit record per 4 by 4 pixels, which the up-converter reads. The post-processing pass of *s* reads F(*s*) and B(*s*) once, erodes each to one vector per 4x4 pixels, and adds to every record a consistency value, a match error and two occlusion flags. It also collects statistics of the field and the 64 sample vectors of the global motion fitter. A picture without a predecessor gets an E field as well, so the up-converter needs no special case.
+
+Records
+~~~~~~~
+
+A record is one little-endian 64-bit word (``eroded_rec_t``). Vectors are in quarter pels, two's complement, as in the block fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 63
+     - ``cut``
+     - the picture follows a decided scene cut (always 0 in this build)
+   * - 62
+     - ``covered``
+     - background is being covered, see Occlusion
+   * - 61
+     - ``uncovered``
+     - background is being uncovered
+   * - 60
+     - ``first``
+     - the picture has no predecessor
+   * - 59:52
+     - ``err``
+     - match error, saturated
+   * - 51:46
+     - ``consist``
+     - 0 consistent to 63 worst
+   * - 45:42
+     - 
+     - zero
+   * - 41:32
+     - ``bwd.y``
+     - eroded backward vector
+   * - 31:21
+     - ``bwd.x``
+     - 
+   * - 20:11
+     - ``fwd.y``
+     - eroded forward vector
+   * - 10:0
+     - ``fwd.x``
+     - 
+
+E has *H*/4 rows of *W*/4 records. Record (*c*, *r*) covers pixels 4 *c* to 4 *c* + 3 of frame lines 4 *r* to 4 *r* + 3 and is stored at byte ``base + 8*(r*W/4 + c)``. A row is 2 *W* bytes, a multiple of 64, so every row starts on a beat and the field is contiguous, *W* *H*/2 bytes in all. The pass writes it in address order as bursts of 16 beats from the base, the last burst shorter.
+
+Erosion
+~~~~~~~
+
+Erosion follows the block erosion of "Motion-compensated video format conversion IC" (section 2.1), applied twice: a part of a block takes the median of its own vector and the vectors of the horizontal and vertical neighbours nearest to it. The first step goes from 16x16 blocks to 8x8 quadrants, the second from quadrants to 4x4 records. F and B are eroded alike, each on its own.
+
+Medians are taken per component, ``med(a, b, c) = max(min(a, b), min(max(a, b), c))``. *V*(*bx*, *by*) is the vector of the field at block (*bx*, *by*), with *bx* clamped to [0, *BW*-1] and *by* to [0, *BH*-1].
+
+- Quadrant (*u*, *w*), with *u* in 0 to 2 *BW* - 1 and *w* in 0 to 2 *BH* - 1, lies in block (*bx*, *by*) = (*u* >> 1, *w* >> 1) at position (*qx*, *qy*) = (*u* & 1, *w* & 1). Its vector is ``Q(u, w) = med(V(bx, by), V(bx + 2qx - 1, by), V(bx, by + 2qy - 1))``.
+- Record (*c*, *r*) lies in quadrant (*u*, *w*) = (*c* >> 1, *r* >> 1). With *hx* = 2(*c* & 1) - 1 and *hy* = 2(*r* & 1) - 1 it takes ``Qo = Q(u, w)``, ``Qh = Q(u + hx, w)`` and ``Qv = Q(u, w + hy)``, where *u* + *hx* is clamped to [0, 2 *BW* - 1] and *w* + *hy* to [0, 2 *BH* - 1]. The eroded vector is ``med(Qo, Qh, Qv)``.
+
+``fwd`` is the eroded vector of F(*s*) and ``bwd`` that of B(*s*).
+
+Consistency and match error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For true motion the backward vector is the negated forward vector, and the field is smooth. The record measures both, in quarter pels:
+
+- ``d_fb = |fwd.x + bwd.x| + |fwd.y + bwd.y|``;
+- ``d_s = max(|Qo.x - Qh.x| + |Qo.y - Qh.y|, |Qo.x - Qv.x| + |Qo.y - Qv.y|)`` for each field, with the quadrant vectors of the record's own erosion;
+- ``consist = min(63, d_fb + max(d_s(F), d_s(B)))``.
+
+``err = min(255, max(eF, eB))``, where *eF* and *eB* are the match errors of F(*s*) and B(*s*) at block (*c* >> 2, *r* >> 2).
+
+Occlusion
+~~~~~~~~~
+
+A foreground object moving over the background makes the field converge at its leading edge, where the background is being covered, and diverge at its trailing edge, where it is uncovered. There the forward and backward vectors also disagree, because one of the two pictures does not show the area. With (*bx*, *by*) = (*c* >> 2, *r* >> 2) and positions clamped as above, the divergence of the forward block field is
+
+``div = F(bx+1, by).x - F(bx-1, by).x + F(bx, by+1).y - F(bx, by-1).y``
+
+and a record is ``covered`` when ``d_fb > OCCLUSION`` and ``div < -DIVERGENCE``, ``uncovered`` when ``d_fb > OCCLUSION`` and ``div > DIVERGENCE``. ``OCCLUSION`` and ``DIVERGENCE`` are the fields of ``VPOST_CTRL``.
+
+Statistics and samples
+~~~~~~~~~~~~~~~~~~~~~~
+
+The pass sums over the *BW* *BH* blocks of the fields. The sums are exact in their registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Value
+   * - ``VEC_SUM_X``, ``VEC_SUM_Y``
+     - sum of F.x and of F.y, two's complement
+   * - ``VEC_SQ_X``, ``VEC_SQ_Y``
+     - (sum of F.x squared) >> 4 and (sum of F.y squared) >> 4
+   * - ``VEC_INCONSISTENT``
+     - number of blocks with ``|F.x + B.x| + |F.y + B.y| > OCCLUSION``, F and B of the same block
+   * - ``VEC_ERR_SUM``
+     - sum of *eF* + *eB*
+
+Software forms the mean as the sum over *BW* *BH* and the variance from the sum of squares. All of them, ``VEC_PIC`` and ``VPOST_CYCLES`` are updated together when a pass ends.
+
+The 64 samples of the fitter lie on a fixed 8 by 8 grid of blocks. For *k* and *l* in 0 to 7, ``bx_k = ((2k+1)*BW) >> 4`` and ``by_l = ((2l+1)*BH) >> 4``. Sample 8 *l* + *k* is the vector of F(*s*) at block (*bx_k*, *by_l*) with the position of its centre, ``x = 16 bx_k + 8 - W/2`` and ``y = 16 by_l + 8 - H/2``, as the parametric candidate uses. Small pictures repeat blocks in the grid, and the repeated samples count as often as they occur.
+
+Pictures without a predecessor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A picture without a predecessor has no V buffer. Its pass reads nothing and writes every record as zero vectors with ``consist``, ``err``, ``covered`` and ``uncovered`` zero, ``first`` set and ``cut`` as for any picture. Its statistics are zero and it sends no samples, so no fit runs.
+
+Scheduling
+~~~~~~~~~~
+
+The pass of *s* starts when both estimation passes of *s* have finished (at once for a picture without a predecessor) and an E buffer is free. It holds V(*s*) as reader 8 and reads with AXI ID 7 and writes with ID 2. V(*s*) is retired when both estimation passes of *s*\+1 and the post-processing of *s* have finished, when *s*\+1 turns out to have no predecessor and the post-processing of *s* has finished, or when its sequence ends. The estimation of *s*\+1 starts after the fit of *s* has ended, so its parametric candidate always comes from the samples of *s*. E(*s*) is retired with P(*s*-1), when no later output can use the pair. The E ring needs at least 3 buffers of *W* *H*/2 bytes.
+
+The pass must not take more than 0.6 M cycles for 3840x2160. An AXI error response is recorded as for every client, the data is used as returned and the pass completes. The pass is not connected in this build and its registers are inert (they read their reset values).
+
+Global motion fitter
+--------------------
+
+The fitter fits the model of the parametric candidate, ``D_x = p1 + p3 x`` and ``D_y = p2 + p4 y``, to the 64 samples of picture *s* by least squares. It fits once over all samples, drops the samples that lie far from that fit and fits again over the rest. The result feeds the parametric candidate of the next estimation. All arithmetic is on exact integers, and each parameter is rounded once.
+
+Fit
+~~~
+
+A fit over a set of *n* samples with positions (*x_i*, *y_i*) and vectors (*dx_i*, *dy_i*) solves each component on its own. For the horizontal one, with *a_i* = *x_i* and *d_i* = *dx_i*:
+
+- ``S1 = sum a_i``, ``S2 = sum a_i^2``, ``Sd = sum d_i``, ``S12 = sum a_i d_i``;
+- ``det = n*S2 - S1^2``, ``num_slope = n*S12 - S1*Sd``, ``num_offset = S2*Sd - S1*S12``;
+- ``p3 = R(num_slope, det, 16)`` and ``p1 = R(num_offset, det, 4)``.
+
+The vertical component gives ``p4`` and ``p2`` in the same way from *y_i* and *dy_i*. ``R(num, det, f)`` is ``num * 2^f / det`` rounded to the nearest integer with halves away from zero, that is ``sign(num) * floor((floor(|num| * 2^(f+1) / det) + 1) / 2)``, then clamped to the signed range of the parameter (16 bits for p1 and p2, 18 bits for p3 and p4). A fit is degenerate when *n* is less than ``GMF_CTRL.MIN_SAMPLES`` or either determinant is zero.
+
+Procedure
+~~~~~~~~~
+
+1. The first fit runs over all samples of the picture. If it is degenerate, the result is zero, ``GMF_STATUS.DEGENERATE`` is set and the procedure ends.
+2. Every sample is checked against the first fit. With ``P_x = (p1*4096 + p3*x + 32768) >> 16`` and ``P_y = (p2*4096 + p4*y + 32768) >> 16`` (the parametric candidate without its clamp), the residual is ``|dx - P_x| + |dy - P_y|`` quarter pels. A sample is kept when its residual is at most ``GMF_CTRL.BOUND``.
+3. The refit runs over the kept samples. If it is degenerate, the result is the first fit and ``GMF_STATUS.REFIT_DEGENERATE`` is set. Otherwise the result is the refit.
+
+The result replaces the parameters when the fit ends, and ``GMF_P1`` to ``GMF_P4`` and ``GMF_STATUS`` are updated with it. ``GMF_STATUS.ACCEPTED`` is the number of samples kept in step 2, and zero when step 2 did not run. The parameters are zero after reset, at the start of every sequence and after a decided cut. If the parameters are cleared while a fit runs, that fit ends without changing them or the registers.
+
+Agreement with a double-precision fit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``num / det`` is the exact least-squares solution, so a parameter that is not clamped lies within half an LSB of the double-precision least-squares solution over the same samples, scaled by 2^4 or 2^16. A reference in floating point should allow one LSB, because its own rounding can move a value across a half-way point. A double-precision reference that checks residuals against its own unrounded first fit can keep or drop differently only the samples whose residual is within 1.5 quarter pels of ``BOUND``. Its refit agrees to one LSB whenever no sample lies in that band.
+
+Processing pass
+---------------
+
+The processing pass makes the frame P(*s*) of every source picture *s* when the input is interlaced or ``NR_ENABLE`` is set. It reads R(*s*), runs the de-interlacer on fields and then the noise reducer, and writes P(*s*) as tiles of a frame (see Picture buffers). With progressive input and noise reduction off the pass never runs, because capture writes P(*s*) itself.
+
+Vectors
+~~~~~~~
+
+Every 4x4 block of P(*s*), pixels 4 *c* to 4 *c* + 3 of frame lines 4 *r* to 4 *r* + 3, has one vector. It is ``bwd`` of record (*c*, *r*) of E(*s*) when ``VEC_CONST`` is clear and -``CONST_VEC``, clamped to the vector range, when it is set. Every prediction of the block, *F_mc* on its own lines and *M_Y* on the lines *u* and *l* of its missing lines, uses this vector, even where *u* or *l* lies in the block above or below (see Compensated prediction).
+
+Windows
+~~~~~~~
+
+A beat of P(*s*) holds pixels *x0* to *x0* + 3 of frame line *y*, with *x0* a multiple of 4. For an original line, and for every line of a progressive picture, it needs those samples of R(*s*) and *F_mc* of the same pixels. A missing line needs luma columns *x0* - 1 to *x0* + 4 and chroma columns *x0* to *x0* + 3 of the field lines *u* and *l*, *F_mc* on line *y* and *M_Y* on lines *u* and *l*. A woven line needs columns *x0* to *x0* + 3 of line *y* of the partner, and *F_mc* when the noise reducer is on.
+
+Reads and writes
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Read ID
+     - Reader
+     - What is read
+   * - R(*s*)
+     - 8
+     - 9
+     - every sample of the picture or field
+   * - partner R
+     - 9
+     - 10
+     - for a woven field, the missing lines of every block at zero vector
+   * - P(*s*-1)
+     - 10
+     - 11
+     - the tiles that the displaced block reaches, one line more above or below for a field
+   * - E(*s*)
+     - 11
+     - 12
+     - every record once, in address order, as bursts of 16 beats from the base, the last burst shorter
+
+The pass writes P(*s*) with write ID 3, one six-beat write per tile in raster order of tiles, split where it crosses a 4 KB boundary. Tiles of R(*s*), of the partner and of P(*s*-1) may be read more than once, and their reads are in no fixed order. Every sample read is clamped to its picture: columns to [0, *W*-1], chroma indices to [0, *W*/2-1], frame lines of P(*s*-1) to [0, *H*-1] and field lines to [0, *H*/2-1]. The clamp of field lines gives the lines *u* and *l* at the top of a bottom field and at the bottom of a top field (see Intra-field interpolation).
+
+A picture without a predecessor reads neither P(*s*-1) nor E(*s*). Its missing lines use *F_i* alone and the noise reducer passes its samples unchanged. With ``VEC_CONST`` set E(*s*) is not read. The partner is read only for a woven field, and every other missing line is mixed.
+
+Scheduling
+~~~~~~~~~~
+
+The sequencer starts the pass of *s* when all of these hold:
+
+- the capture of *s* is complete;
+- the pass of *s*-1 has finished, unless *s* has no predecessor;
+- the post-processing of *s* has finished, when ``VEC_CONST`` is clear and *s* has a predecessor;
+- the capture of the partner is complete, for a woven field;
+- a P buffer is free.
+
+At the start the sequencer takes the P buffer for writing and holds R(*s*) as reader 9, the partner as reader 10, P(*s*-1) as reader 11 and E(*s*) as reader 12, each only when it is read. When the pass is done it releases them and completes P(*s*) with the number of *s*. R(*s*) is retired when the pass of *s*\+1 has finished, when *s*\+1 turns out to have no predecessor, or when its sequence ends, because the field *s*\+1 may weave with it. P(*s*-1) and E(*s*) are retired as their own sections give. Passes of one sequence run one at a time and in picture order.
+
+The pass must not take more than 2.1 M cycles for 3840x2160 progressive input or 1.1 M cycles for a 1920x1080 frame made from fields, which is four cycles per 4x4 block of a picture and eight per block of a field. An AXI error response is recorded as for every client, the data is used as returned and the pass completes. The pass is not connected in this build.
+
+De-interlacer
+-------------
+
+With interlaced input the processing pass turns every field *s* into a frame P(*s*) of *H* lines. A field of parity *b* holds the frame lines *y* with *y* mod 2 = *b*. These are the original lines, and they are copied into P(*s*) unchanged. Every other line is a missing line, and each of its samples is mixed from an intra-field interpolation *F_i* and the compensated prediction *F_mc* by the mixer of "Motion-compensated video format conversion IC" (section 2.2):
+
+``F_o = p F_i + (1 - p) F_mc``
+
+The gain *p* makes the flicker of the interpolated sample along the motion trajectory equal to that of the original lines next to it, so a good vector gives a small *p* and a wrong one falls back toward *F_i*. With progressive input every line is an original line and P(*s*) is the captured picture, before noise reduction.
+
+All samples are the stored 12-bit samples (10.2). Arithmetic is on integers, ``>>`` is an arithmetic shift, and sign(*d*) is -1, 0 or 1.
+
+Compensated prediction
+~~~~~~~~~~~~~~~~~~~~~~
+
+*F_mc*(*x*, *y*) is the sample of P(*s*-1) found as in Interpolation (Output pictures), with the bilinear arithmetic, chroma positions and clamping given there, at the offset ``(o_x, o_y) = (4*bwd.x, 4*bwd.y)`` in 1/16 pel. *bwd* is the backward vector of record (*x* >> 2, *y* >> 2) of E(*s*) when ``VEC_CONST`` is clear, and -``CONST_VEC``, clamped to the vector range, when it is set. P(*s*-1) is always a frame, so frame line *y* of field *s* needs no parity phase. The noise reducer uses the same prediction.
+
+Where the mixer needs the prediction on an original line *y'* next to a missing sample (*x*, *y*), it takes it at line *y'* with the offset of (*x*, *y*), not of the record that holds line *y'*. This is written *M*(*x*, *y'*) below.
+
+Intra-field interpolation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a missing line *y* the line above is *u* = *y* - 1 and the line below is *l* = *y* + 1. At the top of a bottom field *u* is *y* + 1, and at the bottom of a top field *l* is *y* - 1, so both are original lines. *U* and *L* are the samples of field *s* on lines *u* and *l*, with columns clamped to [0, *W*-1].
+
+Luma follows the edge with the smallest difference among three directions *k* = -1, 0 and 1:
+
+- ``e_k = |U_Y(x+k) - L_Y(x-k)|``;
+- the direction is 0 unless ``min(e_-1, e_1) < e_0``, and then -1 when ``e_-1 <= e_1`` and 1 otherwise;
+- ``F_i = (U_Y(x+k) + L_Y(x-k) + 1) >> 1`` for the chosen *k*.
+
+Chroma is interpolated vertically, ``F_i = (U_C(x) + L_C(x) + 1) >> 1``, so Cb and Cr are never mixed.
+
+Mixer gain
+~~~~~~~~~~
+
+The gain is computed from luma in 1/256, as *P* from 0 to 256:
+
+- ``A = U_Y(x) - M_Y(x, u)`` and ``B = L_Y(x) - M_Y(x, l)``;
+- ``N = |A + B| + δ`` and ``D = 2*|F_i - F_mc| + δ``, with *F_i* and *F_mc* of luma at (*x*, *y*) and δ = max(1, ``DEINT_CTRL.DELTA``);
+- *P* = 256 when *N* >= *D*;
+- otherwise, with *e* the position of the leading one of *D* (*D* is below 2^14, so *e* <= 13) and *i* bits 12:6 of ``D << (13 - e)``, ``P = min(256, (N * REC[i] + 2^(e+1)) >> (e + 2))``.
+
+``REC`` is a constant table of 128 entries, ``REC[i] = round(2^18 / (257 + 2i))``, that is 2^17 over 128 + *i* + 1/2, the middle of the values of the top eight bits of ``D << (13 - e)`` that share index *i*. No entry lies half-way between two integers. The entries run from 1020 down to 513. The table is generated and committed with the RTL, and a model should compute it from this formula.
+
+Mix
+~~~
+
+Luma and chroma of the sample are mixed with the same *P*. With ``d = F_i - F_mc`` of the component,
+
+``F_o = F_mc + sign(d) * ((P*|d| + 128) >> 8)``.
+
+Halves are rounded away from *F_mc*, so a difference that is symmetric about zero gives no bias. *F_o* always lies between *F_i* and *F_mc*, both included, and needs no saturation. *P* = 256 gives *F_i* and *P* = 0 gives *F_mc*, bit for bit.
+
+Pictures without a predecessor and woven fields
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A field without a predecessor has no P(*s*-1). Its missing lines use *P* = 256, that is *F_i* alone.
+
+A field that is woven with its film partner (from the cadence decision, not in this build) takes its missing lines from the partner field, which holds exactly those lines, at zero vector. This is the mixer with *P* = 0 and *F_mc* replaced by the partner's sample at (*x*, *y*). The partner must have the opposite parity. A weave asked for with a partner of the same parity is not done, and the field is mixed as above.
+
+Fields of one parity in a row
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a field is lost or doubled in the input, two consecutive fields have the same parity. The second is processed like every other field. Its missing lines follow from its own parity, and its prediction comes from the frame P(*s*-1), so no parity correction is needed. It is never woven with the field before it. The estimator treats the pair as any same-parity pair (phase 0).
+
+Noise reducer
+-------------
+
+With ``NR_ENABLE`` set, every sample of P(*s*) passes a first-order recursive filter with motion compensation in its loop, as in "Motion-compensated video format conversion IC" (section 2.4). The input *F* is the de-interlaced sample for interlaced input, or the captured sample for progressive input, and *F_mc* is the compensated prediction from P(*s*-1) (see Compensated prediction), which is itself the filtered previous picture. Original lines are filtered like the others. The output is
+
+``F_r = F_mc + sign(d) * ((K*|d| + 32) >> 6)`` with ``d = F - F_mc``,
+
+where the gain *K*, from 0 to 64 in 1/64, is set per pixel by a motion detector. Halves are rounded away from *F_mc*, because a truncating recursion in 10.2 drifts by about 0.3 LSB of 10 bits over a long static run. *F_r* always lies between *F* and *F_mc*, both included, and *K* = 64 gives *F*. Chroma uses the gain of its pixel.
+
+Motion detector
+~~~~~~~~~~~~~~~
+
+The detector looks at the luma difference in a window of three pixels inside the pixel's group of four (pixels 4 *g* to 4 *g* + 3 of a line, with *g* = *x* >> 2). With ``a_j = |F_Y(4g+j) - F_mc,Y(4g+j)|`` and *j* = *x* & 3:
+
+- ``m = a_max(j-1, 0) + 2*a_j + a_min(j+1, 3)``, four times the weighted mean difference, from 0 to 16380;
+- ``K = min(64, GAIN + ((max(0, m - THRESHOLD) * SLOPE) >> 6))``, with the fields of ``NR_CTRL``.
+
+Up to ``THRESHOLD`` the area is taken as still and filtered with *K* = ``GAIN``, which at the reset value of 16 leaves about a seventh of the noise power. Above it the gain rises by ``SLOPE``/64 per step of *m* until the filter passes its input.
+
+A picture without a predecessor uses *K* = 64 everywhere, so it passes its input unchanged and starts the recursion.
+
+``DEINT_CTRL`` and ``NR_CTRL`` are working registers, used through a commit like ``SIZE``. They are not connected in this build, so their offsets are unmapped.
+
+Cadence and scene cuts
+----------------------
+
+The cadence detector decides for every captured picture whether it is part of film carried by 3:2 or 2:2 pull-down, and whether a scene cut lies between it and its predecessor. It runs in the leader, or in a standalone instance, on the statistics record of each picture (see Statistics), which in stripe mode is the sum over the chain. The decisions drive the weave of film fields, the skipping of repeated pictures and the cut rules (see Not in this build). The detector, its registers and its interrupt causes are not connected in this build.
+
+All arithmetic is on unsigned integers without rounding, except the running averages, where ``>>`` is an arithmetic shift.
+
+Measures and averages
+~~~~~~~~~~~~~~~~~~~~~
+
+For the record of picture *n* the detector forms:
+
+- *P* = ``sad_prev`` and *S* = ``sad_same``, and *P'*, the *P* of the last picture before;
+- the sample count *N*, the sum of the 16 bins of ``hist``;
+- the histogram change *H*, the sum over the bins of ``|hist[b] - hist'[b]|``, where ``hist'`` is that of the last picture before, used only when ``prev_valid`` is set.
+
+Whether *n* is a cut (see Scene cuts) is found first. *P* is usable when ``prev_valid`` is set and *n* is not a cut, and *P'* is usable when *P* of the last picture before was usable, no flush came after that picture and ``prev_valid`` of *n* is set. *S* is usable when ``prev_valid`` and ``same_valid`` are set and neither *n* nor the picture before it is a cut, because *S* then compares two shots.
+
+The detector keeps two running averages, *AP* of *P* and *AS* of *S*. Each holds a 32-bit value and a count *w* from 0 to 4 of the measures it has taken, and it is empty while *w* is 0. A record is classified with the averages as they were before it. After that, an average whose measure *m* is usable is updated and *w* is incremented up to 4:
+
+- when *w* is 0 it is loaded with *m*;
+- when *w* is 1 to 3 it becomes ``max(A, m)``;
+- when *w* is 4 it becomes ``A + ((m - A) >> k)`` with ``k = max(1, AVG_SHIFT)``.
+
+Both averages become empty at reset, at a record without a predecessor, at a flush and at a cut. The first four measures are combined by their maximum because in film the first measure may come from two fields of one frame, and an average that starts from it would make the next picture look like a cut.
+
+Classes
+~~~~~~~
+
+A measure *m* with its average *A* is given one of four classes:
+
+- still when *m* is not usable, *A* is empty or ``16*A < FLOOR*N``;
+- small when ``16*m <= SMALL*A``;
+- large when ``16*m >= LARGE*A`` and it is not small;
+- middle otherwise.
+
+*cP* is the class of *P* with *AP*, and *cS* that of *S* with *AS*. The pair class *cQ* compares *P* with *P'* instead of an average:
+
+- still when *P* or *P'* is not usable, *AP* is empty or ``16*AP < FLOOR*N``;
+- small when ``16*P <= PAIR*P'``;
+- large when ``16*P' <= PAIR*P`` and it is not small;
+- middle otherwise.
+
+``SMALL``, ``LARGE``, ``FLOOR`` and ``PAIR`` are the fields of ``CAD_THRESH``. 2:2 fields are told by *cQ*, because the difference between the two fields of a film frame holds the vertical detail of the picture and is seldom small against the average. A scene with too little motion to tell the patterns apart gives still classes only.
+
+Patterns
+~~~~~~~~
+
+A cadence has a period of *T* pictures, and within it a picture has a phase from 0 to *T* - 1. With 3:2 fields, phases 0 and 1 are the two fields of one film frame, and phases 2 to 4 are the three fields of the next, phase 4 repeating phase 2. With 3:2 frames (24 pictures in 60), phases 0 and 1 show one film frame and phases 2 to 4 the next. With 2:2, phases 0 and 1 show one film frame. Every phase not listed as small is expected large.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cadence
+     - Input
+     - *T*
+     - Class
+     - Small at phases
+     - ``weave_prev`` at phases
+     - ``repeat_pic`` at phases
+   * - 3:2
+     - fields
+     - 5
+     - *cS*
+     - 4
+     - 1, 3, 4
+     - 4
+   * - 3:2
+     - frames
+     - 5
+     - *cP*
+     - 1, 3, 4
+     - none
+     - 1, 3, 4
+   * - 2:2
+     - fields
+     - 2
+     - *cQ*
+     - 1
+     - 1
+     - none
+   * - 2:2
+     - frames
+     - 2
+     - *cP*
+     - 1
+     - none
+     - 1
+
+A class contradicts a phase when it is small at a phase expected large, or large or middle at a phase expected small. A still class contradicts nothing. A middle class at a phase expected small ends film because the repeat that should confirm the pictures before it is in doubt. A record *breaks* when it has no predecessor, is a cut, or is a field with the same parity as the field before it.
+
+Hypotheses and lock
+~~~~~~~~~~~~~~~~~~~
+
+The detector numbers the records in *q*, which is 0 for the first record after reset or a flush and for a record without a predecessor, and one more than before for every other record. Every cadence keeps *T* hypotheses *h* from 0 to *T* - 1, and under hypothesis *h* the record *q* has phase ``(q + h) mod T``. Each hypothesis has a run *r* from 0 to 15 and two evidence bits, one for a small class and one for a large class. For each record, with its class for that cadence and its phase under the hypothesis:
+
+1. If the record breaks, the cadence is disabled in ``CAD_CTRL`` (``FILM_32``, ``FILM_22``) or the class contradicts the phase, *r* and both bits are cleared.
+2. Otherwise a small or large class sets its bit. At phase *T* - 1, *r* is incremented, saturating at 15, when both bits are set, and is kept otherwise. Both bits are then cleared.
+
+A run therefore counts the periods in a row that each show the expected small and large classes without a contradiction. Periods with still and middle classes only neither count nor break it.
+
+The detector is either in video or locked to a cadence, with a predicted phase for the next record. A hypothesis qualifies at a record when it is at phase *T* - 1 and its run, after the record, is at least ``max(1, LOCK_PERIODS)``. A locked detector leaves the lock at a flush and at a record that breaks, has that cadence disabled, or has a class that contradicts the predicted phase. A detector locked to 2:2 also leaves it at a record where a 3:2 hypothesis qualifies. Otherwise the record holds the lock at the predicted phase, and the next record is predicted one phase later, modulo *T*.
+
+A detector in video after these steps locks when a hypothesis qualifies, and the next record is predicted at phase 0. If both cadences qualify, 3:2 wins. The record that locks is itself decided as video, and a record that leaves the lock may also lock again. The 3:2 cadence takes precedence because the pairs of fields in 3:2 film also pass the 2:2 test for up to two periods in a row.
+
+Decisions
+~~~~~~~~~
+
+The detector gives one decision (``link_decision_t``) per picture, in picture order, with ``restart``, ``apply`` and ``apply_pic`` zero. A record that holds the lock at a phase expected small confirms the film pictures before it. Records that hold the lock at other phases wait for such a record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Decisions given with the record
+   * - holds the lock at a phase expected small
+     - the waiting pictures and the record's picture as film
+   * - holds the lock at a phase expected large
+     - none, the picture waits
+   * - leaves the lock, or the detector is in video
+     - the waiting pictures as video, then the record's picture as video
+   * - flush
+     - the waiting pictures as video
+
+A film decision has the locked ``cadence`` (``Cad32`` or ``Cad22``), the picture's ``phase``, ``weave_prev`` and ``repeat_pic`` from the table of patterns, and ``cut`` zero. A video decision has ``cadence`` ``CadVideo`` and ``phase``, ``weave_prev`` and ``repeat_pic`` zero, and ``cut`` set when the picture is a cut. A picture that waits is decided as video when the lock ends before it is confirmed.
+
+A film picture at phase *p* is decided with the record of the next phase expected small. With 3:2 fields that is up to four fields later (phase 0 waits for phase 4), and in the other cadences at most one picture later. Video pictures are decided with their own record. Both lie within the delay *L* of Output delay. A lock starts at phase 0 and film is confirmed up to a phase 4 with 3:2 fields, so every woven field is decided together with the field it is woven with.
+
+Scene cuts
+~~~~~~~~~~
+
+Record *n* is a cut when ``CAD_CTRL.CUT`` and ``prev_valid`` are set, *AP* has taken four measures (*w* = 4) and all of the following hold:
+
+- ``16*P >= RATIO*AP``;
+- ``16*P >= FLOOR*N``;
+- ``256*H >= HIST*N``, which always holds with ``HIST`` zero.
+
+``RATIO`` and ``HIST`` are the fields of ``CUT_THRESH``. A cut lies between *n* - 1 and *n*, so the decision of *n* carries it. A cut empties both averages and breaks, which ends a lock and clears every run. No cut can be found in the four pictures after a cut. Cuts in film are common at film-frame boundaries, and the lock is not kept across them because the averages restart and the patterns cannot be checked for the next pictures.
+
+Sequences
+~~~~~~~~~
+
+Reset clears the detector: video, averages empty, runs and evidence bits cleared, nothing waiting. A record without a predecessor decides the waiting pictures as video and clears the detector in the same way before it is classified. A flush does the same without a picture. A flush must follow the last picture of every sequence and every picture after which the input stops or a picture is dropped, as soon as that is known, so that the decisions of the last pictures are not held back.
+
+Status and interrupts
+~~~~~~~~~~~~~~~~~~~~~
+
+``CAD_STATUS`` shows the detector after each record. ``CAD_LOCK_COUNT`` counts locks, ``CAD_UNLOCK_COUNT`` counts locks that end, ``CUT_COUNT`` counts cuts and ``CUT_PIC`` holds the picture of the last cut. The counters wrap and are cleared by reset only. Three interrupt causes of ``IRQ_STATUS`` are set by the detector: ``CAD_LOCK`` after a record that locks, ``CAD_UNLOCK`` after a record or flush that ends a lock, and ``CUT`` after a cut. Their bits are assigned when the detector is connected.
+
+``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` are working registers, used through a commit, and every record is classified with the settings of its picture. They are not connected in this build, so their offsets are unmapped.
 
 Output pictures
 ---------------
@@ -884,16 +1651,18 @@ The phase is α = floor((128 *m_k* + ``RATE.OUT``) / (2 ``RATE.OUT``)), the frac
 
 If P(*a*+1) has no predecessor (it starts a new sequence, or follows a gap), every output picture with that *a* is made at α = 0 from P(*a*), with the output settings of picture *a*. Otherwise output *k* uses the output settings (guards, output format and vector) of picture *a*\+1, or of *a* when α is 0.
 
-Output *k* starts when P(*a*) is complete and, for α > 0, P(*a*+1) is complete or is known to have no predecessor. P(*a*+1) is known to have no predecessor from the moment its start of picture begins a new sequence, or, when P(*a*) is the newest captured picture, from the moment a picture is dropped or ``ENABLE`` is low in a cycle after the capture of P(*a*) started. The outputs with that *a* are then made without waiting for another picture. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
+Output *k* starts when P(*a*) is complete and, for α > 0, P(*a*+1) is complete or is known to have no predecessor. With ``VEC_CONST`` clear and α > 0 it also waits until E(*a*+1) is complete. P(*a*+1) is known to have no predecessor from the moment its start of picture begins a new sequence, or, when P(*a*) is the newest captured picture, from the moment a picture is dropped or ``ENABLE`` is low in a cycle after the capture of P(*a*) started. The outputs with that *a* are then made without waiting for another picture. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
 
 A buffer of P is retired when no later output can use it, that is, once an output with a larger *a* has started or its sequence has ended.
 
 Interpolation
 ~~~~~~~~~~~~~
 
-All arithmetic below is on integers. ``>>`` is an arithmetic shift, which rounds toward minus infinity. The vector is (*D_x*, *D_y*) in quarter pels, ``CONST_VEC`` clamped to [-512, 512] and [-256, 256].
+An output picture is made in blocks of 4 by 4 pixels. Block (*c*, *r*) covers pixels 4 *c* to 4 *c* + 3 of lines 4 *r* to 4 *r* + 3, the area of record (*c*, *r*) of E. Each block has a vector (*D_x*, *D_y*) in quarter pels, a mode (normal, covered or uncovered), a median weight *wm* and a ramp weight *wr*, both from 0 to 64 in 1/64. Block vectors and weights below says where they come from. With ``VEC_CONST`` set every block is normal, *D* is ``CONST_VEC`` clamped to [-512, 512] and [-256, 256], and *wm* is 0.
 
-Offsets in 1/16 pel for the two pictures:
+All arithmetic below is on integers. ``>>`` is an arithmetic shift, which rounds toward minus infinity.
+
+Offsets in 1/16 pel for the two pictures, with the vector of the pixel's block:
 
 - ``op_x = (-(α*D_x) + 8) >> 4`` and ``op_y = (-(α*D_y) + 8) >> 4`` for P(s-1);
 - ``on_x = ((64-α)*D_x + 8) >> 4`` and ``on_y = ((64-α)*D_y + 8) >> 4`` for P(s).
@@ -905,9 +1674,67 @@ For output pixel (*x*, *y*), *W* by *H* as captured, and offset (*o_x*, *o_y*) o
 - Every sample read is clamped to the picture: luma column to [0, *W*-1], chroma index to [0, *W*/2-1], line to [0, *H*-1].
 - Bilinear: ``h0 = s(xi, yi)*(16-fx) + s(xi+1, yi)*fx``, ``h1`` likewise on line ``yi+1``, ``v = h0*(16-fy) + h1*fy``, result ``(v + 128) >> 8``, a 12-bit sample. Chroma uses ``ci``, ``cfx`` and ``fy``.
 
-With *A* the sample from P(s-1) and *B* from P(s), the output sample is ``min(1023, ((64-α)*A + α*B + 128) >> 8)``. At α = 0 this is the captured input, bit for bit.
+*A* is the sample from P(s-1) and *B* the sample from P(s). The co-located samples *N0* and *N1* are the stored samples of P(s-1) and P(s) at the pixel itself, without offset: luma at (*x*, *y*), and for chroma the Cb (even *x*) or Cr (odd *x*) stored at pixel *x* of line *y*. Each component of the output pixel is then found in four steps.
 
-The accuracy targets compare this output with a double-precision evaluation of the same algorithm. That evaluation keeps the 1/16-pel offsets, the sample positions and the clamping above, and computes the bilinear and blend steps without rounding.
+1. Compensated sum, in 1/64 of a stored step: ``T0 = wp*A + wn*B``, with (*wp*, *wn*) = (64-α, α) for a normal block, (64, 0) for a covered block and (0, 64) for an uncovered block.
+2. Median, with ``M = med(2A, 2B, N0 + N1)`` in halves of a stored step and med as in Erosion: ``T1 = (64-wm)*T0 + wm*32*M``.
+3. Ramp toward the nearer picture, with *Nn* = *N0* for α below 32 and *N1* otherwise: ``T2 = (64-wr)*T1 + wr*4096*Nn``.
+4. Output: ``min(1023, (T2 + 2^19) >> 20)``.
+
+Every term is non-negative and ``T2`` is below 2^31. Where *wm* and *wr* are zero the output is ``min(1023, (T0 + 128) >> 8)``, and *N0* and *N1* are not read. At α = 0 every block is normal with zero offsets and *wm* = *wr* = 0, so the output is the captured input, bit for bit, whatever the records and the ramp. For a field of one vector *m* (``fwd`` = *m*, ``bwd`` = -*m*, ``consist`` 0, no flag) the output equals that of ``CONST_VEC`` = *m*, which is P(s-1) and P(s) shifted along *m* and averaged.
+
+The accuracy targets compare this output with a double-precision evaluation of the same algorithm. That evaluation keeps the block vectors, modes and weights, the 1/16-pel offsets, the sample positions and the clamping above, and computes the bilinear, blend, median and ramp steps without rounding. *A* and *B* lie within half a stored step of their unrounded values, and the later steps are weighted averages and a median of such values, so outside saturation the output lies within 0.625 of a 10-bit step of the double-precision result.
+
+Block vectors and weights
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``VEC_CONST`` clear and α above 0, output *k* between P(*s*-1) and P(*s*) takes its block vectors from E(*s*), record (*c*, *r*) for block (*c*, *r*). With ``VEC_CONST`` set, or at α = 0, E is not read. The flags ``first`` and ``cut`` and the match error ``err`` are not used.
+
+Both vectors of the record are clamped to [-512, 512] and [-256, 256]: *F* = ``fwd`` clamped, and *Bv* = -``bwd`` clamped, negated before the clamp. The mode of the block and its vector *D* are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Mode
+     - *D*
+   * - ``covered`` set
+     - covered, P(s-1) alone
+     - *F*
+   * - ``uncovered`` set, ``covered`` clear
+     - uncovered, P(s) alone
+     - *Bv*
+   * - neither flag, α below 32
+     - normal
+     - *F*
+   * - neither flag, α from 32
+     - normal
+     - *Bv*
+
+A normal block takes the field of the nearer picture. The output block samples the vector field at its own position, but ``fwd`` describes the motion that starts at that position in *s*-1 and ``bwd`` the motion that ends there in *s*. At the edge of a moving object the vector is thus taken α times the motion away from where it belongs in F, and 1-α times the motion in B. The nearer field keeps that error below half the motion per picture. Where the field is consistent, *F* and *Bv* agree and the choice changes nothing.
+
+An occluded block takes the one picture that shows its area, along the vector of the field whose grid is that picture. A covered area is seen in *s*-1 only. On the grid of *s*-1 the forward field follows the background there, while ``bwd`` at the same position in *s* belongs to the object that covers it. An uncovered area is seen in *s* only, where B follows the background and ``fwd`` at that position belongs to the object that has left.
+
+The median weight follows "Motion-compensated video format conversion IC" (section 2.3), whose up-converter passes the median of the two compensated samples and the non-compensated average. For a good vector *A* and *B* agree and the median is their value, while for a wrong one the average of the two pictures at the pixel is likely to be passed. The output moves toward that median as the block's consistency value rises:
+
+``wm = min(64, max(0, consist - THRESHOLD) * SLOPE)``
+
+for a normal block at α above 0, with the fields of ``UPC_MEDIAN``, and *wm* = 0 otherwise. ``SLOPE`` = 0 turns the median off. Covered and uncovered blocks take no median, because their two compensated samples disagree by nature.
+
+The ramp weight *wr* moves the whole picture toward the nearer source picture at zero vector, so *wr* = 64 repeats P(*s*-1) for α below 32 and P(*s*) otherwise, as Scene cuts requires. It is set by the scene-cut decision, which is not in this build, so *wr* is 0. At α = 0 it is ignored.
+
+``UPC_MEDIAN`` is a working register, used through a commit like ``SIZE``. It is an output setting and is taken with the vector, from the settings of picture *a*\+1 (or *a* when α is 0).
+
+Vector and co-located reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The vector reader reads E(*s*) once, in address order from its base, in bursts of up to 16 beats with AXI ID 2. A beat holds the eight records of one 32 by 4 tile. Landing space is reserved for every burst, and at most 32 beats are in flight or landed. The next burst is asked for when 16 beats are free, so the records run up to 256 blocks ahead of the caches' prefetch.
+
+A block reads *N0* and *N1* when its *wm* or *wr* is above 0. Blocks and tiles are both four lines high and aligned, so block (*c*, *r*) lies in tile (*c* >> 3, *r*) of each picture. The co-located reader reads, in block order, every tile that holds at least one such block, once for each picture: a six-beat read of P(*s*-1) followed by one of P(*s*), both with AXI ID 3. It holds up to 32 tiles of both pictures, each reserved before its first read, and frees a tile when the blend has taken the last block that needs it. The reader has its own storage and never takes a way of the tile caches.
+
+A block whose tile has not arrived waits, and once it has arrived the block takes four cycles as any other. The reader works ahead of the blend in the same order and every read has its landing space, so the oldest tile always arrives and a row where every block needs its tiles cannot deadlock. Such a row reads 12 beats for every eight blocks on top of the caches, 0.375 beats per cycle at four cycles per block, and the output can slow down while it lasts.
+
+An AXI error response on ID 2 or 3 is recorded as for every client and the data is used as returned. Any record content gives a clamped vector and fetches clamped to the picture, so the picture completes.
 
 Output stream
 ~~~~~~~~~~~~~

@@ -343,7 +343,7 @@ package memc_pkg;
     CandZero = 4'd5,
     CandParam = 4'd6,      // global motion model
     CandPrevUpd = 4'd7,    // previous block plus update
-    CandAheadUpd = 4'd8    // ahead block plus update
+    CandAheadUpd = 4'd8    // ahead block plus lattice probe
   } cand_e;
 
   typedef struct packed {
@@ -456,7 +456,7 @@ package memc_pkg;
     logic [AddrWidth-1:0] temporal_base;   // V(s-1) buffer
     logic [AddrWidth-1:0] vec_base;        // V(s) buffer
     me_penalty_t          penalty;
-    gmf_params_t          params;          // forward model, negated inside for B
+    gmf_params_t          params;          // forward model, also for B
   } me_cmd_t;
 
   typedef struct packed {
@@ -530,12 +530,46 @@ package memc_pkg;
     logic                  vec_const;
     vec_t                  const_vec;
     logic [AddrWidth-1:0]  ero_base;    // E(s) when vectors are estimated
+    logic [ConsistWidth-1:0] median_threshold;  // UPC_MEDIAN
+    logic [AlphaWidth-1:0]   median_slope;
+    logic [AlphaWidth-1:0]   ramp;              // toward the nearer picture, 0 off
   } up_cmd_t;
 
   typedef struct packed {
     logic [PicWidth-1:0] out_pic;
     logic                axi_err;
   } up_done_t;
+
+  // Records of E give one block control word per 4x4 block.
+  localparam int unsigned RecordsPerBeat = DataWidth / $bits(eroded_rec_t);  // 8
+  localparam int unsigned UpTileWidth = $clog2(TileCols * (MemcCfg.MaxHeight / MemcCfg.TileHeight) + 1);
+
+  typedef enum logic [1:0] {
+    UpNormal = 2'd0,
+    UpCovered = 2'd1,    // P(s-1) alone
+    UpUncovered = 2'd2   // P(s) alone
+  } up_mode_e;
+
+  typedef struct packed {
+    up_mode_e              mode;
+    logic [AlphaWidth-1:0] median;      // 0 to 64
+    logic                  coloc;       // co-located tiles read for this block
+    logic                  coloc_last;  // last such block of its tile
+  } up_ctrl_t;
+
+  typedef struct packed {
+    up_ctrl_t ctrl;
+    vec_t     vec;  // clamped
+  } up_block_t;
+
+  // Per-pixel weights of the blend, all in 1/64.
+  typedef struct packed {
+    logic [AlphaWidth-1:0] prev;    // P(s-1) compensated
+    logic [AlphaWidth-1:0] next;    // P(s) compensated
+    logic [AlphaWidth-1:0] median;
+    logic [AlphaWidth-1:0] ramp;
+    logic                  near_next;  // ramp toward P(s)
+  } up_weights_t;
 
   // TILE CACHE
   // Position of a 4x4 block after displacement, in 1/16 pel.
@@ -574,6 +608,47 @@ package memc_pkg;
     logic      last_row;  // row 3 of the last block of a block row
   } raster_in_t;
 
+  // CADENCE
+  localparam int unsigned CadRatioWidth = 8;  // CAD_THRESH and CUT_THRESH fields
+  localparam int unsigned CadRunWidth = 4;  // periods in a row, saturating
+  localparam int unsigned CadShiftWidth = 3;
+  localparam int unsigned CadPhaseWidth = 3;
+  localparam int unsigned CadCountWidth = 32;
+
+  // Committed with the picture and carried in its record.
+  typedef struct packed {
+    logic                     film_32;       // CAD_CTRL
+    logic                     film_22;
+    logic                     cut_enable;
+    logic [CadRunWidth-1:0]   lock_periods;  // 0 acts as 1
+    logic [CadShiftWidth-1:0] avg_shift;     // 0 acts as 1
+    logic [CadRatioWidth-1:0] small_ratio;   // CAD_THRESH, 1/16
+    logic [CadRatioWidth-1:0] large_ratio;   // 1/16
+    logic [CadRatioWidth-1:0] floor_level;   // 1/16 per decimated sample
+    logic [CadRatioWidth-1:0] pair_ratio;    // 1/16 of sad_prev before
+    logic [CadRatioWidth-1:0] cut_ratio;     // CUT_THRESH, 1/16
+    logic [CadRatioWidth-1:0] cut_hist;      // 1/256 of the sample count
+  } cad_cfg_t;
+
+  typedef struct packed {
+    logic       flush;       // the sequence has no further picture, other fields unused
+    logic       interlaced;
+    logic       bottom;
+    cad_cfg_t   cfg;
+    pic_stats_t stats;       // chain sum in stripe mode
+  } cad_in_t;
+
+  typedef struct packed {
+    logic [1:0]               cadence;       // cadence_e
+    logic [CadPhaseWidth-1:0] phase;         // predicted for the next picture
+    logic [CadRunWidth-1:0]   run;
+    logic [PicWidth-1:0]      pic;
+    logic [CadCountWidth-1:0] lock_count;
+    logic [CadCountWidth-1:0] unlock_count;
+    logic [CadCountWidth-1:0] cut_count;
+    logic [PicWidth-1:0]      cut_pic;
+  } cad_status_t;
+
   // STRIPE LINK
   typedef struct packed {
     pic_stats_t stats;
@@ -596,5 +671,156 @@ package memc_pkg;
     logic [PicWidth-1:0] apply_pic;   // settings apply at this source picture
     logic                apply;
   } link_decision_t;
+
+  // PROCESSING
+  localparam int unsigned DeintDeltaWidth = 8;  // DEINT_CTRL.DELTA
+  localparam int unsigned DeintGainWidth = 9;  // 0 to 256 in 1/256
+  localparam int unsigned DeintRecipEntries = 128;
+  localparam int unsigned DeintRecipWidth = 10;
+  localparam int unsigned DeintLineLuma = BeatPixels + 2;  // one column either side
+  localparam int unsigned NrGainWidth = 7;  // 0 to 64 in 1/64
+  localparam int unsigned NrSlopeWidth = 8;
+  localparam int unsigned NrThresholdWidth = 14;
+
+  typedef struct packed {
+    store_t c;
+    store_t y;
+  } proc_pixel_t;
+
+  typedef proc_pixel_t [BeatPixels-1:0] proc_data_t;  // pixel 0 in bits 23:0
+
+  typedef struct packed {
+    store_t [DeintLineLuma-1:0] luma;    // columns x0-1 to x0+4
+    store_t [BeatPixels-1:0]    chroma;  // columns x0 to x0+3
+  } deint_line_t;
+
+  // Original and woven lines travel in upper and leave unchanged.
+  typedef struct packed {
+    deint_line_t             upper;
+    deint_line_t             lower;
+    store_t [BeatPixels-1:0] pred_upper;  // luma prediction on line u
+    store_t [BeatPixels-1:0] pred_lower;  // luma prediction on line l
+    proc_data_t              pred;        // prediction of the beat's own line
+    logic                    original;
+    logic                    weave;
+    logic                    first;       // no predecessor
+    logic                    last;
+  } deint_in_t;
+
+  typedef struct packed {
+    proc_data_t data;
+    proc_data_t pred;
+    logic       first;  // no predecessor, or noise reduction off
+    logic       last;
+  } nr_in_t;
+
+  typedef struct packed {
+    proc_data_t data;
+    logic       last;
+  } proc_beat_t;
+
+  typedef struct packed {
+    logic [DeintDeltaWidth-1:0] delta;
+  } deint_cfg_t;
+
+  typedef struct packed {
+    logic [NrThresholdWidth-1:0] threshold;
+    logic [NrSlopeWidth-1:0]     slope;
+    logic [NrGainWidth-1:0]      gain;
+  } nr_cfg_t;
+
+  // PROCESSING PASS
+  // One command per picture that is de-interlaced or filtered. The vector of
+  // a block is bwd of E(s), or -const_vec when vec_const is set.
+  typedef struct packed {
+    logic [PicWidth-1:0]  pic;
+    logic [XWidth-1:0]    width;         // pixels
+    logic [YWidth-1:0]    height;        // frame lines
+    logic                 interlaced;    // R(s) is a field
+    logic                 bottom;        // parity of the field
+    logic                 first;         // no predecessor, P(s-1) and E(s) unread
+    logic                 weave;         // missing lines from the partner field
+    logic                 nr_enable;
+    logic                 vec_const;
+    vec_t                 const_vec;
+    deint_cfg_t           deint;
+    nr_cfg_t              nr;
+    logic [AddrWidth-1:0] cur_base;      // R(s)
+    logic [AddrWidth-1:0] partner_base;  // R of the partner, opposite parity
+    logic [AddrWidth-1:0] prev_base;     // P(s-1)
+    logic [AddrWidth-1:0] ero_base;      // E(s)
+    logic [AddrWidth-1:0] out_base;      // P(s)
+  } proc_cmd_t;
+
+  typedef struct packed {
+    logic [PicWidth-1:0] pic;
+    logic                axi_err;  // any read or write of the pass
+    logic [31:0]         cycles;   // command accepted to done, saturating
+  } proc_done_t;
+
+  // POST-PROCESSING
+  localparam int unsigned GmfSamples = 64;
+  localparam int unsigned GmfSampleCountWidth = $clog2(GmfSamples + 1);
+  localparam int unsigned GmfPosXWidth = 12;  // pixels from the centre
+  localparam int unsigned GmfPosYWidth = 13;  // frame lines from the centre
+  localparam int unsigned GmfBoundWidth = 10;  // quarter pels
+  localparam int unsigned VpostBoundWidth = 8;  // quarter pels
+  localparam int unsigned VpostStatWidth = 32;
+
+  typedef struct packed {
+    logic [PicWidth-1:0]        pic;
+    logic [XWidth-1:0]          width;
+    logic [YWidth-1:0]          height;      // frame lines
+    logic                       first;       // no predecessor, nothing read
+    logic                       cut;
+    logic [VpostBoundWidth-1:0] occlusion;   // VPOST_CTRL
+    logic [VpostBoundWidth-1:0] divergence;
+    logic [AddrWidth-1:0]       vec_base;    // V(s), F then B
+    logic [AddrWidth-1:0]       ero_base;    // E(s)
+  } vpost_cmd_t;
+
+  typedef struct packed {
+    logic [PicWidth-1:0]              pic;
+    logic signed [VpostStatWidth-1:0] sum_x;
+    logic signed [VpostStatWidth-1:0] sum_y;
+    logic [VpostStatWidth-1:0]        sq_x;          // sum of squares >> 4
+    logic [VpostStatWidth-1:0]        sq_y;
+    logic [VpostStatWidth-1:0]        inconsistent;  // blocks
+    logic [VpostStatWidth-1:0]        err_sum;
+  } vpost_stats_t;
+
+  typedef struct packed {
+    logic         axi_err;
+    logic [31:0]  cycles;   // saturating
+    vpost_stats_t stats;
+  } vpost_done_t;
+
+  // Block words of rows by-1, by and by+1 at index 0 to 2, edges clamped.
+  typedef struct packed {
+    block_vec_t [2:0] bwd;
+    block_vec_t [2:0] fwd;
+  } vpost_column_t;
+
+  typedef struct packed {
+    vec_t                           vec;
+    logic signed [GmfPosXWidth-1:0] x;
+    logic signed [GmfPosYWidth-1:0] y;
+    logic                           last;
+  } gmf_sample_t;
+
+  typedef struct packed {
+    logic [PicWidth-1:0]            pic;
+    logic [GmfBoundWidth-1:0]       bound;        // GMF_CTRL
+    logic [GmfSampleCountWidth-1:0] min_samples;
+  } gmf_cmd_t;
+
+  typedef struct packed {
+    logic [PicWidth-1:0]            pic;
+    gmf_params_t                    params;
+    logic                           degenerate;        // params are zero
+    logic                           refit_degenerate;  // first fit kept
+    logic [GmfSampleCountWidth-1:0] accepted;
+    logic                           loaded;            // no clear during the fit
+  } gmf_done_t;
 
 endpackage

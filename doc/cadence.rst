@@ -1,0 +1,135 @@
+Cadence detector
+================
+
+``memc_cadence`` decides for every captured picture whether it belongs to film carried by 3:2 or 2:2 pull-down and whether a scene cut lies before it. It reads one statistics record per picture and writes one ``link_decision_t`` per picture, both in picture order. The rules it implements are those of the interface specification (Cadence and scene cuts), and its types are in ``memc_pkg`` under ``CADENCE``. The unit is not connected in this build.
+
+The detector runs once per picture, so it is a small sequential datapath and not a pipeline. A record is taken in, its histogram is summed over 16 cycles, the seven threshold products are formed in one stage and compared in the next, and the decision logic updates the detector in one more cycle. The decisions that the record releases then leave one per cycle.
+
+.. code-block:: text
+
+   capture --own stats--> memc_stats_link --chain sum--> cad_in_t --> memc_cadence --> link_decision_t
+                                                            ^                |
+   sequencer: context of picture n (format, parity, settings), flush        +--> status, lock/unlock/cut pulses
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Description
+   * - ``clk``
+     - 1
+     - in
+     - 320 MHz clock
+   * - ``rst_n``
+     - 1
+     - in
+     - asynchronous reset, active low
+   * - ``in_valid``
+     - 1
+     - in
+     - a record or a flush is offered
+   * - ``in_ready``
+     - 1
+     - out
+     - the unit is idle and takes the record, registered
+   * - ``in_rec``
+     - 527
+     - in
+     - ``cad_in_t``: ``flush``, ``interlaced``, ``bottom``, the settings ``cad_cfg_t`` of the picture and its ``pic_stats_t``
+   * - ``out_valid``
+     - 1
+     - out
+     - a decision is offered
+   * - ``out_ready``
+     - 1
+     - in
+     - the decision is taken
+   * - ``out_dec``
+     - 42
+     - out
+     - ``link_decision_t``, held while ``out_ready`` is low
+   * - ``status``
+     - 137
+     - out
+     - ``cad_status_t``: the fields of ``CAD_STATUS`` and the four counters
+   * - ``lock_pulse``
+     - 1
+     - out
+     - one cycle after a record that locks
+   * - ``unlock_pulse``
+     - 1
+     - out
+     - one cycle after a record or flush that ends a lock
+   * - ``cut_pulse``
+     - 1
+     - out
+     - one cycle after a record that is a cut
+
+Both streams are valid/ready and move on a rising edge where both are high. ``in_t``, ``out_t`` and ``status_t`` are type parameters with the ``memc_pkg`` types as defaults.
+
+Timing
+------
+
+A record taken on edge *e* has its first decision offered from edge *e* + 19, and with ``out_ready`` high the decisions transfer on edges *e* + 20 onward, one per edge. ``in_ready`` rises again after the last transfer, or on edge *e* + 19 when the record releases no decision. A flush taken on edge *e* offers its first decision from edge *e* + 2. A record releases at most five decisions, so the unit is busy for at most 25 cycles per picture, well below the 64 cycles of the smallest field. The sequencer must still honour ``in_ready``, because a flush can follow a record at once.
+
+Every stage holds at most one product or one compare of 40 bits, and the decision cycle holds the class logic, the hypothesis update and the running averages (a shift and one 33-bit add). ``make timing-unit UNIT=memc_cadence`` synthesizes the unit to 10,691 cells with 1,746 registers and leaves 412 ps of slack at the slow corner after load repair. The worst path is the product of ``CUT_THRESH.RATIO`` and *AP* into its register.
+
+State
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Contents
+   * - detector
+     - ``mode`` (``cadence_e``), predicted phase, record position modulo 5 and modulo 2, previous parity, previous cut
+   * - averages
+     - *AP* and *AS* of 32 bits, each with a count of 0 to 4
+   * - picture before
+     - 16 histogram bins, ``sad_prev`` and whether it was usable
+   * - hypotheses
+     - five 3:2 and two 2:2 runs of 4 bits, each with two evidence bits
+   * - waiting pictures
+     - count of 0 to 4, first picture and its phase
+
+The waiting pictures are always consecutive, and a release is always one run of consecutive pictures that are all film or all video. With a record that leaves a lock the run ends with the record's own picture, which carries the cut flag. The unit therefore keeps only the first picture, the count and the first phase, and counts through the run as it sends.
+
+Connecting the unit
+-------------------
+
+The detector belongs to the leader, or to a standalone instance, and its output goes to every instance through the decision link. The following must be added by the units that own them.
+
+Sequencer:
+
+- Feed one ``cad_in_t`` per captured picture in picture order. ``stats`` is the record that ``memc_stats_link`` sends on ``link_stats_o`` for that picture, which is the chain sum in the leader and the own record standalone. ``interlaced``, ``bottom`` and ``cfg`` come from the picture's context. The link has no ready, so the record must be queued until ``in_ready``.
+- Send a flush after the last picture of a sequence and as soon as the newest picture is known to have no successor in its sequence (a new sequence, a dropped picture, ``ENABLE`` low), before draining. Otherwise up to four decisions wait for pictures that never come, and the drain waits for them.
+- Schedule the processing and estimation of picture *n* only after its decision, and start output *k* only when the decision of every picture it uses has arrived. Decisions lag their pictures by at most four fields or one frame, within the output delay *L*.
+- In film mode, make the frame of a film frame from the field with ``weave_prev`` set and its predecessor, start no pass for a picture with ``repeat_pic`` set, and run the time base on the film timeline. A film field with ``weave_prev`` clear waits for its partner, which always follows in the same run of decisions.
+- On ``cut``, apply the Scene cuts rule of the output, clear the fitted model and the temporal candidates, restart the noise recursion and set ``cut`` in the eroded records of the picture.
+
+Registers:
+
+- Add ``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` as working registers, committed with the other settings and carried per picture into ``cad_cfg_t``. Their reset values are those of the register map.
+- Map ``CAD_STATUS`` and the four counters from ``status``.
+- Add the three interrupt causes ``CAD_LOCK``, ``CAD_UNLOCK`` and ``CUT`` to ``IRQ_STATUS`` and ``IRQ_ENABLE`` from the three pulses, and give them bit positions in the register map.
+
+Top level:
+
+- Send every decision on ``link_decision_o`` when leader, with ``out_ready`` high or through a small queue, and take decisions from ``link_decision_i`` in the other instances. A standalone instance loops the decision back inside.
+- Add ``rtl/memc_cadence.sv`` to ``rtl/memc.f``.
+
+Limits
+------
+
+- An edit that lands on a field with ``weave_prev`` and keeps the repeated fields in phase is woven across the two shots unless it is found as a cut, because the repeat that confirms the period is then still small. Edits that move the cadence phase are caught at the next phase expected small.
+- No cut is found in the four pictures after a cut or after the start of a sequence, while *AP* warms up. Two shots with close histograms are not cut while ``HIST`` is nonzero.
+- A still scene, or one with too little motion against ``FLOOR``, gives no evidence, so film is neither found nor left there.
+- 2:2 fields are found only where the difference between the two fields of a frame is clearly below the difference across frames, by the ``PAIR`` fraction. Pictures with strong vertical detail and slow motion stay video.
+- Up to two periods of 3:2 fields also pass the 2:2 test. With ``LOCK_PERIODS`` below 3 the detector can lock to 2:2 on 3:2 film for a few pictures before 3:2 takes over.
+- The unit has no testbench under ``dv/`` yet, and the model of the transaction-level testbench does not hold the detector.
