@@ -1,0 +1,8 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+export DESIGN_NAME = memc_cadence
+export DESIGN_NICKNAME = memc_cadence
+
+# The detector is not in the shipped file list yet, so the unit names its own
+# sources.
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,rtl/memc_pkg.sv rtl/memc_cadence.sv)
