@@ -9,6 +9,7 @@ rtl/memc_seq_context.sv
 rtl/memc_seq_arbiter.sv
 rtl/memc_seq_capture.sv
 rtl/memc_seq_output.sv
+rtl/memc_seq_estimate.sv
 rtl/memc_seq.sv
 rtl/memc_in_protocol.sv
 rtl/memc_in_decimate.sv
@@ -31,5 +32,20 @@ rtl/memc_upconv_blocks.sv
 rtl/memc_upconv_bilinear.sv
 rtl/memc_upconv_blend.sv
 rtl/memc_out_raster.sv
+rtl/memc_upconv_vecread.sv
+rtl/memc_upconv_records.sv
+rtl/memc_upconv_coloc.sv
 rtl/memc_upconv.sv
+rtl/memc_match_sad.sv
+rtl/memc_match_window.sv
+rtl/memc_match_grid.sv
+rtl/memc_match_fetch.sv
+rtl/memc_match.sv
+rtl/memc_me_cand_param.sv
+rtl/memc_me_cand_select.sv
+rtl/memc_me_cand.sv
+rtl/memc_vec_mem_fetch.sv
+rtl/memc_vec_mem_write.sv
+rtl/memc_vec_mem.sv
+rtl/memc_me.sv
 rtl/memc_top.sv

@@ -38,6 +38,9 @@ module memc_regs
     input  logic                       in_busy,
     input  logic                       out_busy,
     input  logic                       draining,
+    input  logic                       me_busy,
+    input  logic                       me_done_valid,
+    input  logic      [          31:0] me_done_cycles,
 
     // events of other units
     input cap_err_t                    cap_err_pulse,
@@ -76,6 +79,9 @@ module memc_regs
   localparam logic [WordWidth-1:0] AddrSeqPos = 10'h02B;
   localparam logic [WordWidth-1:0] AddrSadPrev = 10'h02C;
   localparam logic [WordWidth-1:0] AddrSadSame = 10'h02D;
+  localparam logic [WordWidth-1:0] AddrMePenalty = 10'h030;
+  localparam logic [WordWidth-1:0] AddrMePenaltyParam = 10'h031;
+  localparam logic [WordWidth-1:0] AddrMeCycles = 10'h032;
 
   localparam logic [31:0] IdValue = 32'h4D45_4D43;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -138,7 +144,8 @@ module memc_regs
   always_comb begin
     mapped = 1'b0;
     if (aligned) begin
-      mapped = word <= AddrLink || ring_hit || (word >= AddrInCount && word <= AddrSadSame);
+      mapped = word <= AddrLink || ring_hit || (word >= AddrInCount && word <= AddrSadSame)
+               || (word >= AddrMePenalty && word <= AddrMeCycles);
     end
   end
 
@@ -166,6 +173,12 @@ module memc_regs
   logic                                    out_interlaced_q;
   logic                                    out_first_bottom_q;
   logic                                    vec_const_q;
+  logic                                    me_enable_q;
+  logic [    PenaltyWidth-1:0]             penalty_spatial_q;
+  logic [    PenaltyWidth-1:0]             penalty_temporal_q;
+  logic [    PenaltyWidth-1:0]             penalty_update_q;
+  logic [    PenaltyWidth-1:0]             penalty_zero_q;
+  logic [    PenaltyWidth-1:0]             penalty_param_q;
   logic [       RateWidth-1:0]             rate_in_q;
   logic [       RateWidth-1:0]             rate_out_q;
   logic [                 7:0]             guard_left_q;
@@ -186,12 +199,15 @@ module memc_regs
   logic [                31:0]             guard_word;
   logic [                31:0]             vec_word;
   logic [                31:0]             link_word;
+  logic [                31:0]             penalty_word;
+  logic [                31:0]             penalty_param_word;
   // Read table padded to every value of the 3-bit class index.
   logic [RingTableClasses-1:0][ 3:0][31:0] ring_word;
 
   assign size_word = {3'b000, height_q, 3'b000, width_q};
   assign format_word = {
-    23'd0,
+    22'd0,
+    me_enable_q,
     vec_const_q,
     2'b00,
     out_first_bottom_q,
@@ -205,6 +221,8 @@ module memc_regs
   assign guard_word = {8'd0, guard_right_q, 8'd0, guard_left_q};
   assign vec_word = {6'd0, vec_y_q, 5'd0, vec_x_q};
   assign link_word = {29'd0, leader_q, chain_first_q, stripe_mode_q};
+  assign penalty_word = {penalty_zero_q, penalty_update_q, penalty_temporal_q, penalty_spatial_q};
+  assign penalty_param_word = {24'd0, penalty_param_q};
 
   always_comb begin
     ring_word = '0;
@@ -231,6 +249,8 @@ module memc_regs
         AddrGuard: current_word = guard_word;
         AddrConstVec: current_word = vec_word;
         AddrLink: current_word = link_word;
+        AddrMePenalty: current_word = penalty_word;
+        AddrMePenaltyParam: current_word = penalty_param_word;
         default: current_word = '0;
       endcase
     end
@@ -249,6 +269,12 @@ module memc_regs
       out_interlaced_q   <= 1'b0;
       out_first_bottom_q <= 1'b0;
       vec_const_q        <= 1'b1;
+      me_enable_q        <= 1'b0;
+      penalty_spatial_q  <= 8'd0;
+      penalty_temporal_q <= 8'd8;
+      penalty_update_q   <= 8'd32;
+      penalty_zero_q     <= 8'd16;
+      penalty_param_q    <= 8'd8;
       rate_in_q          <= 16'd60;
       rate_out_q         <= 16'd120;
       guard_left_q       <= '0;
@@ -286,6 +312,7 @@ module memc_regs
           out_interlaced_q   <= write_word[4];
           out_first_bottom_q <= write_word[5];
           vec_const_q        <= write_word[8];
+          me_enable_q        <= write_word[9];
         end
         word == AddrRate: begin
           rate_in_q  <= write_word[15:0];
@@ -304,6 +331,15 @@ module memc_regs
           chain_first_q <= write_word[1];
           leader_q      <= write_word[2];
         end
+        word == AddrMePenalty: begin
+          penalty_spatial_q  <= write_word[7:0];
+          penalty_temporal_q <= write_word[15:8];
+          penalty_update_q   <= write_word[23:16];
+          penalty_zero_q     <= write_word[31:24];
+        end
+        word == AddrMePenaltyParam: begin
+          penalty_param_q <= write_word[7:0];
+        end
         default: ;
       endcase
     end
@@ -321,24 +357,30 @@ module memc_regs
   assign commit_write = write && word == AddrCtrl && apb_pstrb[0] && apb_pwdata[1];
 
   always_comb begin
-    working                  = '0;
-    working.width            = XWidth'(width_q);
-    working.height           = height_q;
-    working.interlaced       = interlaced_q;
-    working.drop_mode        = drop_mode_q;
-    working.nr_enable        = nr_enable_q;
-    working.rate_in          = rate_in_q;
-    working.rate_out         = rate_out_q;
-    working.out_interlaced   = out_interlaced_q;
-    working.out_first_bottom = out_first_bottom_q;
-    working.guard_left       = guard_left_q;
-    working.guard_right      = guard_right_q;
-    working.vec_const        = vec_const_q;
-    working.const_vec.x      = vec_x_q;
-    working.const_vec.y      = vec_y_q;
-    working.stripe_mode      = stripe_mode_q;
-    working.chain_first      = chain_first_q;
-    working.leader           = leader_q;
+    working                     = '0;
+    working.width               = XWidth'(width_q);
+    working.height              = height_q;
+    working.interlaced          = interlaced_q;
+    working.drop_mode           = drop_mode_q;
+    working.nr_enable           = nr_enable_q;
+    working.rate_in             = rate_in_q;
+    working.rate_out            = rate_out_q;
+    working.out_interlaced      = out_interlaced_q;
+    working.out_first_bottom    = out_first_bottom_q;
+    working.guard_left          = guard_left_q;
+    working.guard_right         = guard_right_q;
+    working.vec_const           = vec_const_q;
+    working.const_vec.x         = vec_x_q;
+    working.const_vec.y         = vec_y_q;
+    working.stripe_mode         = stripe_mode_q;
+    working.chain_first         = chain_first_q;
+    working.leader              = leader_q;
+    working.me_enable           = me_enable_q;
+    working.me_penalty.spatial  = penalty_spatial_q;
+    working.me_penalty.temporal = penalty_temporal_q;
+    working.me_penalty.update   = penalty_update_q;
+    working.me_penalty.zero     = penalty_zero_q;
+    working.me_penalty.param    = penalty_param_q;
     for (int c = 0; c < NumBufClasses; c++) begin
       working.rings[c].base   = {ring_base_hi_q[c], ring_base_lo_q[c], 12'h000};
       working.rings[c].stride = {ring_stride_q[c], 12'h000};
@@ -365,6 +407,7 @@ module memc_regs
       .drop_mode  (drop_mode_q),
       .nr_enable  (nr_enable_q),
       .vec_const  (vec_const_q),
+      .me_enable  (me_enable_q),
       .rate_in    (rate_in_q),
       .rate_out   (rate_out_q),
       .guard_left (guard_left_q),
@@ -491,6 +534,7 @@ module memc_regs
   logic [AlphaWidth-1:0] seq_alpha_q;
   logic [  SadWidth-1:0] sad_prev_q;
   logic [  SadWidth-1:0] sad_same_q;
+  logic [          31:0] me_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -501,6 +545,7 @@ module memc_regs
       seq_alpha_q  <= '0;
       sad_prev_q   <= '0;
       sad_same_q   <= '0;
+      me_cycles_q  <= '0;
     end else begin
       if (in_done_valid) begin
         in_count_q <= in_count_q + 1'b1;
@@ -511,6 +556,7 @@ module memc_regs
       if (out_sent_valid) out_count_q <= out_count_q + 1'b1;
       if (drop_valid) drop_count_q <= drop_count_q + 1'b1;
       if (out_start_valid) seq_alpha_q <= out_start_alpha;
+      if (me_done_valid) me_cycles_q <= me_done_cycles;
     end
   end
 
@@ -549,7 +595,8 @@ module memc_regs
         AddrId: read_word = IdValue;
         AddrVersion: read_word = VersionValue;
         AddrCtrl: read_word = {30'd0, commit_busy, enable_q};
-        AddrStatus: read_word = {27'd0, draining, out_busy, in_busy, configured_q, pend_valid_q};
+        AddrStatus:
+        read_word = {26'd0, me_busy, draining, out_busy, in_busy, configured_q, pend_valid_q};
         AddrIrqStatus: read_word = 32'(irq_status_q);
         AddrIrqEnable: read_word = 32'(irq_enable_q);
         AddrErrStatus: read_word = 32'(err_status_q);
@@ -567,6 +614,9 @@ module memc_regs
         AddrSeqPos: read_word = {9'd0, seq_alpha_q, seq_pic_q};
         AddrSadPrev: read_word = sad_prev_q;
         AddrSadSame: read_word = sad_same_q;
+        AddrMePenalty: read_word = penalty_word;
+        AddrMePenaltyParam: read_word = penalty_param_word;
+        AddrMeCycles: read_word = me_cycles_q;
         default: read_word = '0;
       endcase
     end

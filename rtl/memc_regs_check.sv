@@ -14,6 +14,7 @@ module memc_regs_check
     input  logic                                       drop_mode,
     input  logic                                       nr_enable,
     input  logic                                       vec_const,
+    input  logic                                       me_enable,
     input  logic [     RateWidth-1:0]                  rate_in,
     input  logic [     RateWidth-1:0]                  rate_out,
     input  logic [               7:0]                  guard_left,
@@ -45,19 +46,19 @@ module memc_regs_check
 
   // RINGS IN USE
   logic                          processing;
-  logic                          estimating;
+  logic                          estimated_vectors;
   logic [NumBufClasses-1:0]      in_use;
   logic [NumBufClasses-1:0][3:0] min_count;
 
   assign processing = interlaced || nr_enable;
-  assign estimating = !vec_const;
+  assign estimated_vectors = !vec_const;
 
   always_comb begin
     in_use             = '0;
     in_use[BufRaw]     = processing;
     in_use[BufDec]     = 1'b1;
-    in_use[BufVec]     = estimating;
-    in_use[BufEro]     = estimating;
+    in_use[BufVec]     = me_enable;
+    in_use[BufEro]     = estimated_vectors;
     in_use[BufProc]    = 1'b1;
     min_count          = '0;
     min_count[BufRaw]  = 4'd4;
@@ -76,6 +77,10 @@ module memc_regs_check
   logic [TileProductWidth-1:0] tiles_frame;
   logic [TileProductWidth-1:0] tiles_field;
   logic [TileProductWidth-1:0] tiles_dec;
+  logic [9:0] block_rows;
+  logic [5:0] vec_row_beats;
+  logic [TileProductWidth-1:0] vec_rows;
+  logic [2*SizeFieldWidth-1:0] pixels;
 
   assign columns_left = {2'b00, width} - {7'd0, guard_left} - {7'd0, guard_right};
   assign tile_cols = width[12:5];
@@ -83,6 +88,10 @@ module memc_regs_check
   assign tiles_frame = TileProductWidth'(tile_cols) * TileProductWidth'(height[12:2]);
   assign tiles_field = TileProductWidth'(tile_cols) * TileProductWidth'(height[12:3]);
   assign tiles_dec = TileProductWidth'(dec_cols) * TileProductWidth'(height[12:3]);
+  assign block_rows = 10'(({1'b0, height} + 14'd15) >> 4);
+  assign vec_row_beats = 6'(({1'b0, width} + 14'd255) >> 8);
+  assign vec_rows = TileProductWidth'(block_rows) * TileProductWidth'(vec_row_beats);
+  assign pixels = (2 * SizeFieldWidth)'(width) * (2 * SizeFieldWidth)'(height);
 
   always_comb begin
     for (int c = 0; c < NumBufClasses; c++) begin
@@ -114,12 +123,16 @@ module memc_regs_check
   logic [TileProductWidth-1:0] tiles_frame_q;
   logic [TileProductWidth-1:0] tiles_field_q;
   logic [TileProductWidth-1:0] tiles_dec_q;
+  logic [TileProductWidth-1:0] vec_rows_q;
+  logic [2*SizeFieldWidth-1:0] pixels_q;
   logic                        field_q;
 
   always_ff @(posedge clk) begin
     tiles_frame_q <= tiles_frame;
     tiles_field_q <= tiles_field;
     tiles_dec_q   <= tiles_dec;
+    vec_rows_q    <= vec_rows;
+    pixels_q      <= pixels;
     field_q       <= interlaced;
   end
 
@@ -129,7 +142,8 @@ module memc_regs_check
   logic [NumBufClasses-1:0][ByteWidth-1:0] buf_size;
   logic [NumBufClasses-1:0][ByteWidth-1:0] buf_size_q;
 
-  // A tile is 384 bytes, a decimated tile 128 bytes.
+  // A tile is 384 bytes, a decimated tile 128 bytes, a V buffer holds two
+  // fields of 64-byte rows, and E holds 8 bytes per 4x4 pixels.
   assign size_frame = (ByteWidth'(tiles_frame_q) << 8) + (ByteWidth'(tiles_frame_q) << 7);
   assign size_field = (ByteWidth'(tiles_field_q) << 8) + (ByteWidth'(tiles_field_q) << 7);
 
@@ -137,6 +151,8 @@ module memc_regs_check
     buf_size          = '0;
     buf_size[BufRaw]  = field_q ? size_field : size_frame;
     buf_size[BufDec]  = ByteWidth'(tiles_dec_q) << 7;
+    buf_size[BufVec]  = ByteWidth'(vec_rows_q) << 7;
+    buf_size[BufEro]  = ByteWidth'(pixels_q >> 1);
     buf_size[BufProc] = size_frame;
   end
 
@@ -145,13 +161,11 @@ module memc_regs_check
   end
 
   // DECISION
-  // Sizes are known only for D, P and R, so V and E get the count rule alone.
   logic [NumBufClasses-1:0] stride_short;
 
   always_comb begin
     for (int c = 0; c < NumBufClasses; c++) begin
-      stride_short[c] = in_use[c] && c != int'(BufVec) && c != int'(BufEro)
-                        && {ring_stride[c], 12'h000} < buf_size_q[c];
+      stride_short[c] = in_use[c] && {ring_stride[c], 12'h000} < buf_size_q[c];
     end
   end
 

@@ -26,6 +26,7 @@ module memc_seq
     output logic                       in_busy,
     output logic                       out_busy,
     output logic                       draining,
+    output logic                       me_busy,
 
     // buffer manager
     output logic                         fbm_req_valid,
@@ -53,7 +54,13 @@ module memc_seq
     output up_cmd_t  up_cmd,
     input  logic     up_done_valid,
     input  up_done_t up_done,
-    input  logic     up_sent_valid
+    input  logic     up_sent_valid,
+
+    // estimator
+    output logic    me_cmd_valid,
+    input  logic    me_cmd_ready,
+    output me_cmd_t me_cmd,
+    input  logic    me_done_valid
 );
 
   localparam int unsigned Slots = Cfg.RingMax;
@@ -85,6 +92,21 @@ module memc_seq
     logic succ_nopred;
     out_set_t set;
   } ctx_t;
+
+  // Estimation of one captured picture s, queued when its capture is done.
+  typedef struct packed {
+    pic_t                    pic;
+    logic [RingIdxWidth-1:0] cur_idx;      // D(s)
+    logic [AddrWidth-1:0]    cur_addr;
+    logic                    cur_bottom;
+    logic [RingIdxWidth-1:0] prev_idx;     // D(s-1)
+    logic [AddrWidth-1:0]    prev_addr;
+    logic                    prev_bottom;
+    logic [XWidth-1:0]       width;
+    logic [YWidth-1:0]       height;
+    logic                    interlaced;
+    me_penalty_t             penalty;
+  } est_job_t;
 
   // CONTEXT TABLE
   logic ctx_new_valid;
@@ -127,11 +149,13 @@ module memc_seq
   // ARBITER
   logic     release_request;
   logic     output_request;
+  logic     estimate_request;
   logic     drain_request;
   logic     sop_request;
   logic     release_grant;
   logic     done_grant;
   logic     output_grant;
+  logic     estimate_grant;
   logic     drain_grant;
   logic     sop_grant;
   logic     capture_active;
@@ -144,49 +168,65 @@ module memc_seq
   logic     output_op_need;
   fbm_req_t output_op_req;
   logic     output_op_done;
+  logic     estimate_active;
+  logic     estimate_op_step;
+  logic     estimate_op_need;
+  fbm_req_t estimate_op_req;
+  logic     estimate_op_done;
   logic     freed;
 
   memc_seq_arbiter u_arbiter (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .release_request(release_request),
-      .done_request   (cap_done_valid),
-      .output_request (output_request),
-      .drain_request  (drain_request),
-      .sop_request    (sop_request),
-      .release_grant  (release_grant),
-      .done_grant     (done_grant),
-      .output_grant   (output_grant),
-      .drain_grant    (drain_grant),
-      .sop_grant      (sop_grant),
-      .capture_active (capture_active),
-      .capture_op_step(capture_op_step),
-      .capture_op_need(capture_op_need),
-      .capture_op_req (capture_op_req),
-      .capture_op_done(capture_op_done),
-      .output_active  (output_active),
-      .output_op_step (output_op_step),
-      .output_op_need (output_op_need),
-      .output_op_req  (output_op_req),
-      .output_op_done (output_op_done),
-      .freed          (freed),
-      .fbm_req_valid  (fbm_req_valid),
-      .fbm_req_ready  (fbm_req_ready),
-      .fbm_req        (fbm_req),
-      .fbm_rsp_valid  (fbm_rsp_valid)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .release_request (release_request),
+      .done_request    (cap_done_valid),
+      .output_request  (output_request),
+      .estimate_request(estimate_request),
+      .drain_request   (drain_request),
+      .sop_request     (sop_request),
+      .release_grant   (release_grant),
+      .done_grant      (done_grant),
+      .output_grant    (output_grant),
+      .estimate_grant  (estimate_grant),
+      .drain_grant     (drain_grant),
+      .sop_grant       (sop_grant),
+      .capture_active  (capture_active),
+      .capture_op_step (capture_op_step),
+      .capture_op_need (capture_op_need),
+      .capture_op_req  (capture_op_req),
+      .capture_op_done (capture_op_done),
+      .output_active   (output_active),
+      .output_op_step  (output_op_step),
+      .output_op_need  (output_op_need),
+      .output_op_req   (output_op_req),
+      .output_op_done  (output_op_done),
+      .estimate_active (estimate_active),
+      .estimate_op_step(estimate_op_step),
+      .estimate_op_need(estimate_op_need),
+      .estimate_op_req (estimate_op_req),
+      .estimate_op_done(estimate_op_done),
+      .freed           (freed),
+      .fbm_req_valid   (fbm_req_valid),
+      .fbm_req_ready   (fbm_req_ready),
+      .fbm_req         (fbm_req),
+      .fbm_rsp_valid   (fbm_rsp_valid)
   );
 
   // CAPTURE SIDE
-  logic                    ret_valid;
-  logic [RingIdxWidth-1:0] ret_idx;
-  logic                    ret_drop;
-  logic                    output_quiet;
-  logic [       Slots-1:0] held;
+  logic                        ret_valid;
+  logic     [RingIdxWidth-1:0] ret_idx;
+  logic                        ret_drop;
+  logic                        output_quiet;
+  logic     [       Slots-1:0] held;
+  logic                        est_push_valid;
+  est_job_t                    est_push;
+  logic                        est_quiet;
 
   memc_seq_capture #(
       .GenWidth (GenWidth),
       .out_set_t(out_set_t),
-      .ctx_t    (ctx_t)
+      .ctx_t    (ctx_t),
+      .est_job_t(est_job_t)
   ) u_capture (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -223,6 +263,9 @@ module memc_seq
       .ret_idx         (ret_idx),
       .ret_drop        (ret_drop),
       .output_quiet    (output_quiet),
+      .est_push_valid  (est_push_valid),
+      .est_push        (est_push),
+      .est_quiet       (est_quiet),
       .fbm_rsp         (fbm_rsp),
       .fbm_class_idle  (fbm_class_idle),
       .capture_en      (capture_en),
@@ -276,6 +319,32 @@ module memc_seq
       .up_cmd         (up_cmd),
       .up_done_valid  (up_done_valid),
       .up_sent_valid  (up_sent_valid)
+  );
+
+  // ESTIMATION SIDE
+  memc_seq_estimate #(
+      .Cfg      (Cfg),
+      .est_job_t(est_job_t)
+  ) u_estimate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (est_push_valid),
+      .push_job     (est_push),
+      .draining     (draining),
+      .quiet        (est_quiet),
+      .request      (estimate_request),
+      .grant        (estimate_grant),
+      .active       (estimate_active),
+      .op_step      (estimate_op_step),
+      .op_need      (estimate_op_need),
+      .op_req       (estimate_op_req),
+      .op_done      (estimate_op_done),
+      .fbm_rsp      (fbm_rsp),
+      .me_busy      (me_busy),
+      .me_cmd_valid (me_cmd_valid),
+      .me_cmd_ready (me_cmd_ready),
+      .me_cmd       (me_cmd),
+      .me_done_valid(me_done_valid)
   );
 
   // STATISTICS

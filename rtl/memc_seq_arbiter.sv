@@ -9,11 +9,13 @@ module memc_seq_arbiter
     input  logic release_request,
     input  logic done_request,
     input  logic output_request,
+    input  logic estimate_request,
     input  logic drain_request,
     input  logic sop_request,
     output logic release_grant,
     output logic done_grant,
     output logic output_grant,
+    output logic estimate_grant,
     output logic drain_grant,
     output logic sop_grant,
 
@@ -31,6 +33,13 @@ module memc_seq_arbiter
     input  fbm_req_t output_op_req,
     output logic     output_op_done,
 
+    // estimation side steps
+    input  logic     estimate_active,
+    input  logic     estimate_op_step,
+    input  logic     estimate_op_need,
+    input  fbm_req_t estimate_op_req,
+    output logic     estimate_op_done,
+
     output logic freed,  // a release or retire was answered
 
     // buffer manager
@@ -41,16 +50,23 @@ module memc_seq_arbiter
 );
 
   // TASK SELECTION
+  // Estimation tasks come after the output ones, because an output picture
+  // must never wait for estimation. They are at most two per picture and the
+  // output side leaves a gap after every task, so neither side starves.
   logic idle;
+  logic before_estimate;
+  logic before_drain;
 
-  assign idle = !capture_active && !output_active;
-  assign release_grant = idle && release_request;
-  assign done_grant = idle && !release_request && done_request;
-  assign output_grant = idle && !release_request && !done_request && output_request;
-  assign drain_grant   = idle && !release_request && !done_request && !output_request
-                         && drain_request;
-  assign sop_grant     = idle && !release_request && !done_request && !output_request
-                         && !drain_request && sop_request;
+  assign idle            = !capture_active && !output_active && !estimate_active;
+  assign before_estimate = release_request || done_request || output_request;
+  assign before_drain    = before_estimate || estimate_request;
+
+  assign release_grant   = idle && release_request;
+  assign done_grant      = idle && !release_request && done_request;
+  assign output_grant    = idle && !release_request && !done_request && output_request;
+  assign estimate_grant  = idle && !before_estimate && estimate_request;
+  assign drain_grant     = idle && !before_drain && drain_request;
+  assign sop_grant       = idle && !before_drain && !drain_request && sop_request;
 
   // BUFFER REQUEST
   logic op_wait_q;
@@ -58,14 +74,26 @@ module memc_seq_arbiter
   logic op_need;
   logic op_done;
 
-  assign op_step         = capture_op_step || output_op_step;
-  assign op_need         = capture_op_step ? capture_op_need : output_op_need;
-  assign fbm_req         = capture_op_step ? capture_op_req : output_op_req;
-  assign fbm_req_valid   = op_step && op_need && !op_wait_q;
-  assign op_done         = op_wait_q && fbm_rsp_valid;
-  assign capture_op_done = op_done && capture_op_step;
-  assign output_op_done  = op_done && output_op_step;
-  assign freed           = op_done && (fbm_req.op == FbmRelease || fbm_req.op == FbmRetire);
+  always_comb begin
+    if (capture_op_step) begin
+      op_need = capture_op_need;
+      fbm_req = capture_op_req;
+    end else if (output_op_step) begin
+      op_need = output_op_need;
+      fbm_req = output_op_req;
+    end else begin
+      op_need = estimate_op_need;
+      fbm_req = estimate_op_req;
+    end
+  end
+
+  assign op_step          = capture_op_step || output_op_step || estimate_op_step;
+  assign fbm_req_valid    = op_step && op_need && !op_wait_q;
+  assign op_done          = op_wait_q && fbm_rsp_valid;
+  assign capture_op_done  = op_done && capture_op_step;
+  assign output_op_done   = op_done && output_op_step;
+  assign estimate_op_done = op_done && estimate_op_step;
+  assign freed            = op_done && (fbm_req.op == FbmRelease || fbm_req.op == FbmRetire);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,7 +121,15 @@ module memc_seq_arbiter
   assert property (@(posedge clk) disable iff (!rst_n) op_wait_q |-> op_step && $stable(fbm_req));
 
   one_task_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(capture_active && output_active));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {capture_active, output_active, estimate_active}
+  ));
+
+  estimate_starts_a :
+  assert property (@(posedge clk) disable iff (!rst_n) estimate_grant |=> estimate_active);
+
+  estimate_step_in_task_a :
+  assert property (@(posedge clk) disable iff (!rst_n) estimate_op_step |-> estimate_active);
 
   capture_starts_a :
   assert property (@(posedge clk) disable iff (!rst_n)

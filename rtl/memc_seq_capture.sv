@@ -4,7 +4,8 @@ module memc_seq_capture
 #(
     parameter int unsigned GenWidth = 8,
     parameter type out_set_t = logic,
-    parameter type ctx_t = logic
+    parameter type ctx_t = logic,
+    parameter type est_job_t = logic
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,6 +51,11 @@ module memc_seq_capture
     output logic                    ret_drop,
     input  logic                    output_quiet,
 
+    // estimation side
+    output logic     est_push_valid,
+    output est_job_t est_push,
+    input  logic     est_quiet,
+
     // buffer manager
     input fbm_rsp_t                     fbm_rsp,
     input logic     [NumBufClasses-1:0] fbm_class_idle,
@@ -75,18 +81,25 @@ module memc_seq_capture
   typedef logic [PicWidth-1:0] pic_t;
 
   typedef struct packed {
-    logic valid;
-    logic drop;
-    pic_t pic;
-    idx_t p_idx;
-    idx_t d_idx;
-    logic prev_held;
-    logic prev_defer;    // D(n-1) still being written when n started
-    idx_t prev_idx;
-    logic same_held;
-    logic same_valid;
-    idx_t same_idx;
-    logic retire_own_d;
+    logic              valid;
+    logic              drop;
+    pic_t              pic;
+    idx_t              p_idx;
+    idx_t              d_idx;
+    logic              prev_held;
+    logic              prev_defer;    // D(n-1) still being written when n started
+    idx_t              prev_idx;
+    logic              same_held;
+    logic              same_valid;
+    idx_t              same_idx;
+    logic              retire_own_d;
+    logic              estimate;      // has a predecessor and ME_ENABLE
+    logic              bottom;
+    logic              prev_bottom;
+    logic [XWidth-1:0] width;
+    logic [YWidth-1:0] height;
+    logic              interlaced;
+    me_penalty_t       penalty;
   } cap_slot_t;
 
   typedef struct packed {
@@ -95,12 +108,15 @@ module memc_seq_capture
     pic_t  pic;
     idx_t  idx;
     addr_t addr;
+    logic  bottom;
   } dec_entry_t;
 
   typedef enum logic [4:0] {
     CapIdle,
     CapDoneP,
     CapDoneD,
+    CapDoneMeCur,
+    CapDoneMePrev,
     CapDoneRelPrev,
     CapDoneRelSame,
     CapDoneRetSame,
@@ -130,7 +146,7 @@ module memc_seq_capture
   function automatic logic new_sequence(input settings_t next, input settings_t current);
     return next.width != current.width || next.height != current.height
         || next.interlaced != current.interlaced || next.nr_enable != current.nr_enable
-        || next.rings != current.rings;
+        || next.me_enable != current.me_enable || next.rings != current.rings;
   endfunction
 
   function automatic out_set_t out_settings(input settings_t set);
@@ -162,7 +178,10 @@ module memc_seq_capture
   cap_slot_t                   slot1_q;
   cap_slot_t                   slot_build_q;  // built once the statistics holds are known
   dec_entry_t                  dec1_q;  // D of the last captured picture
+  // Estimation takes the parity of D(n-1) only.
+  /* verilator lint_off UNUSEDSIGNAL */
   dec_entry_t                  dec2_q;  // D of the one before it
+  /* verilator lint_on UNUSEDSIGNAL */
   settings_t                   cur_set_q;
   settings_t                   use_set_q;
   logic                        use_apply_q;
@@ -183,6 +202,8 @@ module memc_seq_capture
   logic       [ClassWidth-1:0] ring_cls_q;
   logic                        cap_cmd_valid_q;
   cap_cmd_t                    cap_cmd_q;
+  addr_t                       est_cur_addr_q;
+  addr_t                       est_prev_addr_q;
 
   // RING LOAD
   // The ring table is padded to a power of two so that every value of
@@ -215,6 +236,20 @@ module memc_seq_capture
         op_req.cls = BufDec;
         op_req.idx = slot0_q.d_idx;
         op_req.pic = slot0_q.pic;
+      end
+      CapDoneMeCur: begin
+        op_need       = slot0_q.estimate;
+        op_req.op     = FbmAcquireRead;
+        op_req.cls    = BufDec;
+        op_req.idx    = slot0_q.d_idx;
+        op_req.reader = ReaderMeCur;
+      end
+      CapDoneMePrev: begin
+        op_need       = slot0_q.estimate;
+        op_req.op     = FbmAcquireRead;
+        op_req.cls    = BufDec;
+        op_req.idx    = slot0_q.prev_idx;
+        op_req.reader = ReaderMePrev;
       end
       CapDoneRelPrev: begin
         op_need       = slot0_q.prev_held;
@@ -319,8 +354,9 @@ module memc_seq_capture
   assign op_exit = op_step && (!op_need || op_done);
 
   // TASKS
-  // A drain waits for the output side to go quiet as well.
-  assign drain_request = draining_q && !slot0_q.valid && output_quiet && !cap_cmd_valid_q;
+  // A drain waits for the output and estimation sides to go quiet as well.
+  assign drain_request = draining_q && !slot0_q.valid && output_quiet && est_quiet
+                         && !cap_cmd_valid_q;
   assign sop_request   = sop_valid && !draining_q && !cap_cmd_valid_q && !slot1_q.valid
                          && retry_armed_q;
   assign active = state_q != CapIdle;
@@ -380,18 +416,45 @@ module memc_seq_capture
     new_slot.same_valid   = has_pred_q && dec2_q.valid;
     new_slot.same_idx     = dec2_q.idx;
     new_slot.retire_own_d = 1'b0;
+    new_slot.estimate     = use_set_q.me_enable && has_pred_q;
+    new_slot.bottom       = use_set_q.interlaced && sop.bottom;
+    new_slot.prev_bottom  = dec1_q.bottom;
+    new_slot.width        = use_set_q.width;
+    new_slot.height       = use_set_q.height;
+    new_slot.interlaced   = use_set_q.interlaced;
+    new_slot.penalty      = use_set_q.me_penalty;
     if (new_slot.drop) begin
       new_slot.prev_defer = 1'b0;
       new_slot.same_held  = 1'b0;
       new_slot.same_valid = 1'b0;
+      new_slot.estimate   = 1'b0;
     end
 
-    new_dec       = '0;
-    new_dec.valid = 1'b1;
-    new_dec.pic   = next_pic_q;
-    new_dec.idx   = d_idx_q;
-    new_dec.addr  = d_addr_q;
+    new_dec        = '0;
+    new_dec.valid  = 1'b1;
+    new_dec.pic    = next_pic_q;
+    new_dec.idx    = d_idx_q;
+    new_dec.addr   = d_addr_q;
+    new_dec.bottom = use_set_q.interlaced && sop.bottom;
   end
+
+  // ESTIMATION JOB
+  always_comb begin
+    est_push             = '0;
+    est_push.pic         = slot0_q.pic;
+    est_push.cur_idx     = slot0_q.d_idx;
+    est_push.cur_addr    = est_cur_addr_q;
+    est_push.cur_bottom  = slot0_q.bottom;
+    est_push.prev_idx    = slot0_q.prev_idx;
+    est_push.prev_addr   = est_prev_addr_q;
+    est_push.prev_bottom = slot0_q.prev_bottom;
+    est_push.width       = slot0_q.width;
+    est_push.height      = slot0_q.height;
+    est_push.interlaced  = slot0_q.interlaced;
+    est_push.penalty     = slot0_q.penalty;
+  end
+
+  assign est_push_valid = state_q == CapDoneEnd && slot0_q.estimate;
 
   // CHAIN BREAK
   // Mark the newest captured picture as soon as the next one is bound to have
@@ -444,6 +507,8 @@ module memc_seq_capture
       ring_cls_q      <= '0;
       cap_cmd_valid_q <= 1'b0;
       cap_cmd_q       <= '0;
+      est_cur_addr_q  <= '0;
+      est_prev_addr_q <= '0;
     end else begin
       // a buffer may have become free
       if (freed) retry_armed_q <= 1'b1;
@@ -461,12 +526,24 @@ module memc_seq_capture
         end
 
         // CAPTURE DONE
-        CapDoneP: if (op_exit) state_q <= CapDoneD;
-        CapDoneD: if (op_exit) state_q <= CapDoneRelPrev;
+        CapDoneP:       if (op_exit) state_q <= CapDoneD;
+        CapDoneD:       if (op_exit) state_q <= CapDoneMeCur;
+        CapDoneMeCur: begin
+          if (op_exit) begin
+            est_cur_addr_q <= fbm_rsp.addr;
+            state_q        <= CapDoneMePrev;
+          end
+        end
+        CapDoneMePrev: begin
+          if (op_exit) begin
+            est_prev_addr_q <= fbm_rsp.addr;
+            state_q         <= CapDoneRelPrev;
+          end
+        end
         CapDoneRelPrev: if (op_exit) state_q <= CapDoneRelSame;
         CapDoneRelSame: if (op_exit) state_q <= CapDoneRetSame;
         CapDoneRetSame: if (op_exit) state_q <= CapDoneRetOwn;
-        CapDoneRetOwn: if (op_exit) state_q <= CapDoneDefer;
+        CapDoneRetOwn:  if (op_exit) state_q <= CapDoneDefer;
         CapDoneDefer: begin
           if (op_exit) begin
             if (op_need) begin
@@ -678,6 +755,12 @@ module memc_seq_capture
   deferred_hold_target_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == CapDoneDefer && op_need |-> slot1_q.prev_idx == slot0_q.d_idx);
+
+  // The estimation readers are taken while the statistics still hold D(n-1),
+  // so a retire of D(n-1) by a chain break cannot free it first.
+  estimate_prev_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapDoneMePrev && op_need |-> slot0_q.prev_held && !slot0_q.drop);
 
   same_complete_a :
   assert property (@(posedge clk) disable iff (!rst_n)

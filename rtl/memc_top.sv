@@ -1,4 +1,4 @@
-// Converter top level: capture, buffers, AXI master, up-converter and registers.
+// Converter top level: capture, buffers, AXI master, estimator, up-converter and registers.
 module memc_top
   import memc_pkg::*;
 #(
@@ -86,7 +86,9 @@ module memc_top
 );
 
   // AXI MASTER
-  localparam logic [NumRdClients-1:0] RdUsed = (1 << RdUpPrev) | (1 << RdUpNext) | (1 << RdCapStats);
+  localparam logic [NumRdClients-1:0] RdUsed =
+      (1 << RdUpPrev) | (1 << RdUpNext) | (1 << RdCapStats) | (1 << RdMeWindow) | (1 << RdMeVec);
+  localparam logic [NumWrClients-1:0] WrUsed = (1 << WrCapture) | (1 << WrMeVec);
 
   axi_rd_req_t                     axi_rd_req;
   axi_rd_rsp_t                     axi_rd_rsp;
@@ -127,6 +129,7 @@ module memc_top
   logic                            in_busy;
   logic                            out_busy;
   logic                            draining;
+  logic                            me_busy;
 
   logic                            fbm_req_valid;
   logic                            fbm_req_ready;
@@ -155,6 +158,12 @@ module memc_top
   up_done_t                        up_done;
   logic                            up_sent_valid;
   logic                            upconv_busy;
+
+  logic                            me_cmd_valid;
+  logic                            me_cmd_ready;
+  me_cmd_t                         me_cmd;
+  logic                            me_done_valid;
+  me_done_t                        me_done;
 
   logic                            link_err_pulse;
   pic_stats_t                      link_stats_in;
@@ -193,6 +202,9 @@ module memc_top
       .in_busy         (in_busy),
       .out_busy        (out_busy),
       .draining        (draining),
+      .me_busy         (me_busy),
+      .me_done_valid   (me_done_valid),
+      .me_done_cycles  (me_done.cycles),
       .cap_err_pulse   (cap_err_pulse),
       .axi_rd_err_pulse(rd_err_pulse),
       .axi_wr_err_pulse(wr_err_pulse),
@@ -222,6 +234,7 @@ module memc_top
       .in_busy         (in_busy),
       .out_busy        (out_busy),
       .draining        (draining),
+      .me_busy         (me_busy),
       .fbm_req_valid   (fbm_req_valid),
       .fbm_req_ready   (fbm_req_ready),
       .fbm_req         (fbm_req),
@@ -243,7 +256,11 @@ module memc_top
       .up_cmd          (up_cmd),
       .up_done_valid   (up_done_valid),
       .up_done         (up_done),
-      .up_sent_valid   (up_sent_valid)
+      .up_sent_valid   (up_sent_valid),
+      .me_cmd_valid    (me_cmd_valid),
+      .me_cmd_ready    (me_cmd_ready),
+      .me_cmd          (me_cmd),
+      .me_done_valid   (me_done_valid)
   );
 
   // BUFFER MANAGER
@@ -331,17 +348,47 @@ module memc_top
       .busy          (upconv_busy)
   );
 
-  // Clients of the estimation, post-processing and processing passes are
-  // not in this build.
+  // ESTIMATOR
+  memc_me #(
+      .Cfg(Cfg)
+  ) u_me (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_valid        (me_cmd_valid),
+      .cmd_ready        (me_cmd_ready),
+      .cmd              (me_cmd),
+      .done_valid       (me_done_valid),
+      .done             (me_done),
+      .win_rd_valid     (rd_valid[RdMeWindow]),
+      .win_rd_ready     (rd_ready[RdMeWindow]),
+      .win_rd_cmd       (rd_cmd[RdMeWindow]),
+      .win_rdata_valid  (rd_rdata_valid[RdMeWindow]),
+      .win_rdata        (rd_rdata),
+      .vec_rd_valid     (rd_valid[RdMeVec]),
+      .vec_rd_ready     (rd_ready[RdMeVec]),
+      .vec_rd_cmd       (rd_cmd[RdMeVec]),
+      .vec_rdata_valid  (rd_rdata_valid[RdMeVec]),
+      .vec_rdata        (rd_rdata),
+      .vec_wr_valid     (wr_valid[int'(WrMeVec)]),
+      .vec_wr_ready     (wr_ready[int'(WrMeVec)]),
+      .vec_wr_cmd       (wr_cmd[int'(WrMeVec)]),
+      .vec_wdata_valid  (wdata_valid[int'(WrMeVec)]),
+      .vec_wdata_ready  (wdata_ready[int'(WrMeVec)]),
+      .vec_wdata        (wdata[int'(WrMeVec)]),
+      .vec_wr_done_valid(wr_done_valid[int'(WrMeVec)]),
+      .vec_wr_done_err  (wr_done_err[int'(WrMeVec)])
+  );
+
+  // Clients of the post-processing and processing passes are not in this build.
   for (genvar client = 0; client < NumRdClients; client++) begin : g_rd_idle
-    if (client != RdUpPrev && client != RdUpNext && client != RdCapStats) begin : g_tie
+    if (!RdUsed[client]) begin : g_tie
       assign rd_valid[client] = 1'b0;
       assign rd_cmd[client]   = '0;
     end
   end
 
   for (genvar client = 0; client < NumWrClients; client++) begin : g_wr_idle
-    if (client != WrCapture) begin : g_tie
+    if (!WrUsed[client]) begin : g_tie
       assign wr_valid[client]    = 1'b0;
       assign wr_cmd[client]      = '0;
       assign wdata_valid[client] = 1'b0;
@@ -428,19 +475,21 @@ module memc_top
   assign link_decision_valid_o = 1'b0;
   assign link_decision_o       = '0;
 
-  // Ready and response bits of the clients that are not in this build
+  // Ready and response bits of the clients that are not in this build. The
+  // estimator's error flag repeats what the AXI master reports per client.
   logic unused_inputs;
   assign unused_inputs = ^{
     link_decision_valid_i,
     link_decision_i,
     capture_busy,
     upconv_busy,
+    me_done.axi_err,
     rd_ready & ~RdUsed,
     rd_rdata_valid & ~RdUsed,
-    wr_ready[NumWrClients-1:1],
-    wdata_ready[NumWrClients-1:1],
-    wr_done_valid[NumWrClients-1:1],
-    wr_done_err[NumWrClients-1:1]
+    wr_ready & ~WrUsed,
+    wdata_ready & ~WrUsed,
+    wr_done_valid & ~WrUsed,
+    wr_done_err & ~WrUsed
   };
 
   // CHECKS
