@@ -1,6 +1,7 @@
 # Unit testbenches of the buffer manager, the reference tile cache, the
-# capture unit and the match engine, run in the simulator and in Verilator.
-# Included by dv/dv.mk.
+# capture unit, the match engine, the estimation pass, the global motion
+# fitter, the de-interlacer and the noise reducer, run in the simulator and
+# in Verilator. Included by dv/dv.mk.
 
 ifndef SIM_SV
 include tools/tools.mk
@@ -40,12 +41,16 @@ unit_match_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_match*.sv)) $(UN
 unit_match_TB := dv/unit/match/tb_memc_match.sv
 unit_match_DUT := memc_match
 
+unit_gmf_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_gmf*.sv)) $(UNIT_MACRO_MODELS)
+unit_gmf_TB := dv/unit/gmf/tb_memc_gmf.sv
+unit_gmf_DUT := memc_gmf
 
 # Summary METRIC lines, echoed to the console. The logs keep every line.
 unit_fbm_SUMMARY := requests
 unit_cache_SUMMARY := waits after warm-up|windows per cycle
 unit_capture_SUMMARY := stalls inside pictures|beats per cycle
 unit_match_SUMMARY := latency|bubbles|candidates per cycle|cycles per block
+unit_gmf_SUMMARY := fits|cycles from the last sample
 
 # TESTS
 # name: unit, top module, seeds, plusargs
@@ -61,9 +66,10 @@ unit-capture-late-links_ARGS := +late_links +mode=frames
 unit-match_SPEC := match tb_memc_match 1 2 3 4 5 6
 unit-match-long_SPEC := match tb_memc_match 7
 unit-match-long_ARGS := +long
+unit-gmf_SPEC := gmf tb_memc_gmf 1 2 3 4
 
 UNIT_SIM_TESTS := unit-fbm unit-fbm-lenient unit-cache unit-cache-small unit-cache-nostall \
-  unit-capture unit-capture-late-links unit-match unit-match-long
+  unit-capture unit-capture-late-links unit-match unit-match-long unit-gmf
 UNIT_VL_TESTS := $(addsuffix -vl,$(UNIT_SIM_TESTS))
 UNIT_TESTS := $(UNIT_SIM_TESTS) $(UNIT_VL_TESTS)
 
@@ -150,6 +156,7 @@ $(eval $(call unit_binary,tb_memc_tile_cache,unit_cache))
 $(eval $(call unit_binary,tb_memc_tile_cache_small,unit_cache))
 $(eval $(call unit_binary,tb_memc_in_writer,unit_capture))
 $(eval $(call unit_binary,tb_memc_match,unit_match))
+$(eval $(call unit_binary,tb_memc_gmf,unit_gmf))
 
 # SUITE
 unit-build: $(addprefix build-,$(UNIT_TESTS))
@@ -161,3 +168,6 @@ unit-test:
 	  echo "FAIL: unit-test"; exit 1; \
 	fi
 
+# Fragments of units whose testbenches keep their own file lists
+include dv/unit/me/me.mk
+include dv/unit/proc/proc.mk

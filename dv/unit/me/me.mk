@@ -1,0 +1,31 @@
+# DESIGN FILES
+# The DPI sources go with the testbench, because the simulator and Verilator
+# both compile C++ given on their command lines.
+unit_me_DPI := dv/unit/me/tb_memc_me_dpi.cpp dv/model/memc_model_me.cpp
+unit_me_RTL := $(UNIT_COMMON_RTL) \
+  $(sort $(wildcard rtl/memc_me*.sv rtl/memc_match*.sv rtl/memc_vec_mem*.sv)) $(UNIT_MACRO_MODELS)
+unit_me_TB := dv/unit/me/tb_memc_me.sv $(unit_me_DPI)
+unit_me_DUT := memc_me
+unit_me_SUMMARY := cycles per block|passes|parametric results|error beats
+
+# TESTS
+unit-me_SPEC := me tb_memc_me 1 2 3 4
+unit-me-long_SPEC := me tb_memc_me 5
+unit-me-long_ARGS := +long
+
+UNIT_ME_TESTS := unit-me unit-me-long
+UNIT_ME_ALL := $(UNIT_ME_TESTS) $(addsuffix -vl,$(UNIT_ME_TESTS))
+
+# unit_tests and unit_binary are the templates of dv/unit/unit.mk, which
+# includes this file after defining them.
+$(foreach test,$(UNIT_ME_TESTS),$(eval $(call unit_tests,$(test))))
+$(eval $(call unit_binary,tb_memc_me,unit_me))
+$(UNIT_BUILD)/vl/tb_memc_me/Vtb_memc_me: dv/model/memc_model.h
+
+UNIT_SIM_TESTS += $(UNIT_ME_TESTS)
+UNIT_VL_TESTS += $(addsuffix -vl,$(UNIT_ME_TESTS))
+UNIT_TESTS += $(UNIT_ME_ALL)
+
+.PHONY: $(UNIT_ME_ALL) $(addprefix build-,$(UNIT_ME_ALL))
+
+unit-build: $(addprefix build-,$(UNIT_ME_ALL))
