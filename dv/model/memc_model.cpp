@@ -112,6 +112,8 @@ Settings register_view(const Settings& in) {
   s.penalty.update &= 0xFF;
   s.penalty.zero &= 0xFF;
   s.penalty.param &= 0xFF;
+  s.median_threshold &= 0x3F;
+  s.median_slope &= 0x7F;
   for (auto& ring : s.rings) {
     ring.base &= 0xFFFFFFF000ull;
     ring.stride &= 0xFFFFF000u;
@@ -157,8 +159,10 @@ uint32_t refuse_cause(const Settings& in, unsigned output_delay) {
   const bool writes_proc = !s.interlaced && !s.nr_enable;
   unsigned minimum[5] = {0, 4 + output_delay, 0, 0, (writes_proc ? 4u : 3u) + output_delay};
   if (!writes_proc) minimum[RingRaw] = 4 + output_delay;
-  if (s.me_enable) minimum[RingVec] = 3;
-  if (!s.vec_const) minimum[RingEro] = 3;
+  if (s.me_enable) {
+    minimum[RingVec] = 3;
+    minimum[RingEro] = 3;
+  }
   for (unsigned ring = 0; ring < 5; ++ring) {
     if (minimum[ring] == 0) continue;
     const Ring& r = s.rings[ring];
@@ -167,8 +171,9 @@ uint32_t refuse_cause(const Settings& in, unsigned output_delay) {
   }
 
   if (s.drop_mode && s.stripe_mode) cause |= RefuseDropStripe;
-  if (s.interlaced || s.nr_enable || !s.vec_const) cause |= RefuseNotInBuild;
+  if (s.interlaced || s.nr_enable) cause |= RefuseNotInBuild;
   if ((s.leader || s.chain_first) && !s.stripe_mode) cause |= RefuseLinkBits;
+  if (!s.vec_const && !s.me_enable) cause |= RefuseVecSource;
   return cause;
 }
 
@@ -678,14 +683,36 @@ bool Model::delay_met(size_t later) const {
   return complete(later + output_delay_);
 }
 
+namespace {
+
+// Outputs at alpha 0 and with VEC_CONST set keep the constant-vector path
+bool estimated_vectors(const Settings& s, bool single) { return !single && !s.vec_const; }
+
+}  // namespace
+
+BlockField Model::blocks_of(const OutRecord& record) const {
+  const Settings& s = record.out_settings;
+  const Frame& prev = frames_.at(record.a);
+  if (!estimated_vectors(s, record.single))
+    return constant_blocks(prev.width, prev.height, record.alpha, record.dx, record.dy);
+  const ErodedField* field = eroded(static_cast<unsigned>(record.a + 1));
+  if (!field)
+    throw std::logic_error("make_output: no E field of picture " + std::to_string(record.a + 1));
+  return estimated_blocks(*field, record.alpha, s.median_threshold, s.median_slope);
+}
+
 OutPicture Model::make_output(const OutRecord& record) const {
   const Frame& prev = frames_.at(record.a);
   const Frame* next = record.single ? nullptr : &frames_.at(record.a + 1);
   const Settings& s = record.out_settings;
 
   std::vector<int> luma, chroma;
-  render_output<int>(prev, next, record.alpha, record.dx, record.dy, s.guard_left, s.guard_right,
-                     s.out_interlaced, record.bottom, luma, chroma);
+  if (estimated_vectors(s, record.single))
+    render_blocks<int>(prev, *next, record.alpha, blocks_of(record), s.guard_left, s.guard_right,
+                       s.out_interlaced, record.bottom, luma, chroma);
+  else
+    render_output<int>(prev, next, record.alpha, record.dx, record.dy, s.guard_left,
+                       s.guard_right, s.out_interlaced, record.bottom, luma, chroma);
 
   OutPicture out;
   out.k = record.k;
@@ -698,6 +725,7 @@ OutPicture Model::make_output(const OutRecord& record) const {
   out.single = record.single;
   out.vec_x = record.dx;
   out.vec_y = record.dy;
+  out.estimated = estimated_vectors(s, record.single);
   out.guard_left = s.guard_left;
   out.guard_right = s.guard_right;
   out.frame_width = prev.width;
@@ -749,10 +777,24 @@ OutDouble Model::output_double(unsigned k, bool exact_positions) const {
   out.interlaced = s.out_interlaced;
   out.width = prev->second.width - s.guard_left - s.guard_right;
   out.lines = s.out_interlaced ? prev->second.height / 2 : prev->second.height;
-  render_output<double>(prev->second, record.single ? nullptr : &next->second, record.alpha,
-                        record.dx, record.dy, s.guard_left, s.guard_right, s.out_interlaced,
-                        record.bottom, out.y, out.c, exact_positions);
+  if (estimated_vectors(s, record.single))
+    render_blocks<double>(prev->second, next->second, record.alpha, blocks_of(record),
+                          s.guard_left, s.guard_right, s.out_interlaced, record.bottom, out.y,
+                          out.c, exact_positions);
+  else
+    render_output<double>(prev->second, record.single ? nullptr : &next->second, record.alpha,
+                          record.dx, record.dy, s.guard_left, s.guard_right, s.out_interlaced,
+                          record.bottom, out.y, out.c, exact_positions);
   return out;
+}
+
+std::optional<BlockField> Model::output_blocks(unsigned k) const {
+  if (k >= records_.size()) throw std::out_of_range("output_blocks: output not made yet");
+  const OutRecord& record = records_[k];
+  if (record.single) return std::nullopt;
+  if (frames_.find(record.a) == frames_.end())
+    throw std::out_of_range("output_blocks: source picture no longer held");
+  return blocks_of(record);
 }
 
 // Keep what queued and future outputs read, and the last retain_ pictures
@@ -764,7 +806,7 @@ void Model::evict() {
   const size_t frame_limit = std::min(needed, window);
   while (!frames_.empty() && frames_.begin()->first < frame_limit) frames_.erase(frames_.begin());
   while (!decs_.empty() && decs_.begin()->first < window) decs_.erase(decs_.begin());
-  while (!eroded_.empty() && eroded_.begin()->first < window) eroded_.erase(eroded_.begin());
+  while (!eroded_.empty() && eroded_.begin()->first < frame_limit) eroded_.erase(eroded_.begin());
 }
 
 // ACCESS

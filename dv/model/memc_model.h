@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <optional>
 #include <type_traits>
 #include <vector>
 
@@ -50,6 +51,7 @@ struct Settings {
   bool stripe_mode = false, chain_first = false, leader = false;
   bool me_enable = false;
   MePenalty penalty;
+  unsigned median_threshold = 4, median_slope = 8;  // UPC_MEDIAN
   Ring rings[5];
 };
 
@@ -64,6 +66,7 @@ enum RefuseBit : uint32_t {
   RefuseDropStripe = 1u << 6,
   RefuseNotInBuild = 1u << 7,
   RefuseLinkBits = 1u << 8,
+  RefuseVecSource = 1u << 9,
 };
 
 uint32_t refuse_cause(const Settings&);
@@ -118,6 +121,7 @@ struct OutPicture {
   std::vector<Beat> beats;
   bool single = true;  // only P(a) used
   int vec_x = 0, vec_y = 0;  // clamped vector, quarter pels
+  bool estimated = false;    // block vectors from E(a+1), vec_x and vec_y unused
   unsigned guard_left = 0, guard_right = 0;
   unsigned frame_width = 0, frame_height = 0;
 };
@@ -134,6 +138,26 @@ template <typename T>
 struct Offsets {
   T op_x, op_y, on_x, on_y;
 };
+
+// UP-CONVERTER BLOCKS
+enum class BlockMode : uint8_t { Normal, Covered, Uncovered };
+
+// One 4x4 block of an output picture
+struct BlockControl {
+  int dx = 0, dy = 0;  // clamped, quarter pels
+  BlockMode mode = BlockMode::Normal;
+  unsigned median = 0, ramp = 0;  // wm and wr, 1/64
+};
+
+// Block (c, r) at index r*columns + c
+struct BlockField {
+  unsigned columns = 0, rows = 0;
+  std::vector<BlockControl> blocks;
+};
+
+inline int median3(int a, int b, int c) {
+  return std::max(std::min(a, b), std::min(std::max(a, b), c));
+}
 
 // KERNELS
 // T = int gives the bit-exact arithmetic, T = double the same algorithm
@@ -214,6 +238,35 @@ struct Kernels {
       return std::min<T>(1023, ((64 - w) * a + w * b + 128) >> 8);
     else
       return std::min<T>(T(1023), ((64 - w) * a + w * b) / T(256));
+  }
+
+  template <typename U>
+  static U median(U a, U b, U c) {
+    return std::max(std::min(a, b), std::min(std::max(a, b), c));
+  }
+
+  // Output sample of a block from the compensated samples a (P(s-1)) and b
+  // (P(s)) and the stored co-located samples n0 and n1
+  static T compose(T a, T b, T n0, T n1, unsigned alpha, const BlockControl& block) {
+    using Wide = std::conditional_t<exact, int64_t, T>;
+    Wide prev_weight = 64 - static_cast<int>(alpha), next_weight = static_cast<int>(alpha);
+    if (block.mode == BlockMode::Covered) {
+      prev_weight = 64;
+      next_weight = 0;
+    } else if (block.mode == BlockMode::Uncovered) {
+      prev_weight = 0;
+      next_weight = 64;
+    }
+    const Wide wm = static_cast<Wide>(block.median), wr = static_cast<Wide>(block.ramp);
+    const Wide sum = prev_weight * a + next_weight * b;
+    const Wide middle = median(2 * Wide(a), 2 * Wide(b), Wide(n0) + Wide(n1));
+    const Wide toward_median = (64 - wm) * sum + wm * 32 * middle;
+    const Wide nearer = alpha < 32 ? n0 : n1;
+    const Wide ramped = (64 - wr) * toward_median + wr * 4096 * nearer;
+    if constexpr (exact)
+      return static_cast<T>(std::min<Wide>(1023, (ramped + (Wide{1} << 19)) >> 20));
+    else
+      return std::min<T>(T(1023), ramped / T(1 << 20));
   }
 };
 
@@ -328,6 +381,36 @@ extern template void render_output<double>(const Frame&, const Frame*, unsigned,
                                            unsigned, unsigned, bool, bool, std::vector<double>&,
                                            std::vector<double>&, bool);
 
+// UP-CONVERTER ON BLOCK VECTORS
+// wm of a normal block at alpha above 0, UPC_MEDIAN fields as committed
+unsigned median_weight(unsigned consist, unsigned threshold, unsigned slope);
+
+// Block of output alpha from its record of E(s). ramp is wr, zero until the
+// scene-cut decision drives it, and is ignored at alpha 0.
+BlockControl block_control(const ErodedRecord&, unsigned alpha, unsigned threshold, unsigned slope,
+                           unsigned ramp = 0);
+BlockField estimated_blocks(const ErodedField&, unsigned alpha, unsigned threshold, unsigned slope,
+                            unsigned ramp = 0);
+
+// Every block normal at CONST_VEC (clamped here), no median
+BlockField constant_blocks(unsigned width, unsigned height, unsigned alpha, int dx, int dy,
+                           unsigned ramp = 0);
+
+// Render the sent pixels of one output picture between prev and next with
+// a control per 4x4 block, as render_output lays them out. At alpha 0 only
+// prev is used.
+template <typename T>
+void render_blocks(const Frame& prev, const Frame& next, unsigned alpha, const BlockField&,
+                   unsigned guard_left, unsigned guard_right, bool interlaced, bool bottom,
+                   std::vector<T>& out_y, std::vector<T>& out_c, bool exact_positions = false);
+
+extern template void render_blocks<int>(const Frame&, const Frame&, unsigned, const BlockField&,
+                                        unsigned, unsigned, bool, bool, std::vector<int>&,
+                                        std::vector<int>&, bool);
+extern template void render_blocks<double>(const Frame&, const Frame&, unsigned,
+                                           const BlockField&, unsigned, unsigned, bool, bool,
+                                           std::vector<double>&, std::vector<double>&, bool);
+
 // MODEL
 class Model {
  public:
@@ -367,9 +450,9 @@ class Model {
   // Post-processing and fitter of a picture with ME_ENABLE, null otherwise. A
   // picture without a predecessor gets first records and zero statistics. The
   // units are not connected in this build, so by default the fitted parameters
-  // do not reach the estimation. E fields are kept like decimated planes, the
-  // rest for every picture. The controls apply to pictures captured after the
-  // call.
+  // do not reach the estimation. E fields are kept like decimated planes and
+  // as long as an output may read them, the rest for every picture. The
+  // controls apply to pictures captured after the call.
   const ErodedField* eroded(unsigned pic) const;
   std::vector<uint8_t> eroded_bytes(unsigned pic) const;  // empty when not held
   const VecStats* vec_stats(unsigned pic) const;
@@ -380,8 +463,11 @@ class Model {
 
   // Double build of output k, over the same pixels as its beats. By default
   // the positions are those of the fixed-point build and only the
-  // interpolation and blend are unrounded.
+  // interpolation, blend, median and ramp are unrounded.
   OutDouble output_double(unsigned k, bool exact_positions = false) const;
+
+  // Block controls of output k, null when it uses P(a) alone
+  std::optional<BlockField> output_blocks(unsigned k) const;
 
   // Extra state for the harness
   bool pending() const { return has_pending_; }
@@ -450,6 +536,7 @@ class Model {
   void finish_picture();
   void advance_outputs();
   OutPicture make_output(const OutRecord&) const;
+  BlockField blocks_of(const OutRecord&) const;
   void evict();
   bool settings_known(size_t pic) const { return pic < pictures_.size(); }
   bool complete(size_t pic) const { return pic < pictures_.size() && pictures_[pic].complete; }

@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
+#include <optional>
 #include <random>
 #include <stdexcept>
 #include <string>
@@ -108,40 +109,42 @@ std::vector<OutPicture> drain(Model& model) {
   return outs;
 }
 
-// Independent evaluation of one output sample from the specification
+// Independent evaluation of one compensated sample from the specification
+long reference_compensated(const Frame& f, long o_x, long o_y, int x, int line, bool chroma) {
+  const long width = f.width, height = f.height;
+  long position, count;
+  if (chroma) {
+    position = 16 * (x / 2) + floor_div(o_x, 2);
+    count = width / 2;
+  } else {
+    position = 16 * x + o_x;
+    count = width;
+  }
+  const long row = 16 * line + o_y;
+  const long xi = floor_div(position, 16), fx = position - 16 * xi;
+  const long yi = floor_div(row, 16), fy = row - 16 * yi;
+  auto at = [&](long i, long l) -> long {
+    i = i < 0 ? 0 : (i >= count ? count - 1 : i);
+    l = l < 0 ? 0 : (l >= height ? height - 1 : l);
+    if (chroma) return f.c[l * width + 2 * i + (x & 1)];
+    return f.y[l * width + i];
+  };
+  long total = 0;
+  total += at(xi, yi) * (16 - fx) * (16 - fy);
+  total += at(xi + 1, yi) * fx * (16 - fy);
+  total += at(xi, yi + 1) * (16 - fx) * fy;
+  total += at(xi + 1, yi + 1) * fx * fy;
+  return floor_div(total + 128, 256);
+}
+
+// Output sample with a constant vector
 int reference_sample(const Frame* prev, const Frame* next, unsigned alpha, int dx, int dy, int x,
                      int line, bool chroma) {
-  auto sample = [&](const Frame* f, long o_x, long o_y) -> long {
-    const long width = f->width, height = f->height;
-    long position, count;
-    if (chroma) {
-      position = 16 * (x / 2) + floor_div(o_x, 2);
-      count = width / 2;
-    } else {
-      position = 16 * x + o_x;
-      count = width;
-    }
-    const long row = 16 * line + o_y;
-    const long xi = floor_div(position, 16), fx = position - 16 * xi;
-    const long yi = floor_div(row, 16), fy = row - 16 * yi;
-    auto at = [&](long i, long l) -> long {
-      i = i < 0 ? 0 : (i >= count ? count - 1 : i);
-      l = l < 0 ? 0 : (l >= height ? height - 1 : l);
-      if (chroma) return f->c[l * width + 2 * i + (x & 1)];
-      return f->y[l * width + i];
-    };
-    long total = 0;
-    total += at(xi, yi) * (16 - fx) * (16 - fy);
-    total += at(xi + 1, yi) * fx * (16 - fy);
-    total += at(xi, yi + 1) * (16 - fx) * fy;
-    total += at(xi + 1, yi + 1) * fx * fy;
-    return floor_div(total + 128, 256);
-  };
   const long a = static_cast<long>(alpha);
   const long op_x = round_half_up(-a * dx, 16), op_y = round_half_up(-a * dy, 16);
   const long on_x = round_half_up((64 - a) * dx, 16), on_y = round_half_up((64 - a) * dy, 16);
-  const long value_a = sample(prev, op_x, op_y);
-  const long value_b = next ? sample(next, on_x, on_y) : value_a;
+  const long value_a = reference_compensated(*prev, op_x, op_y, x, line, chroma);
+  const long value_b = next ? reference_compensated(*next, on_x, on_y, x, line, chroma) : value_a;
   const long mixed = floor_div((64 - a) * value_a + a * value_b + 128, 256);
   return static_cast<int>(mixed > 1023 ? 1023 : mixed);
 }
@@ -227,7 +230,7 @@ static void test_refusal() {
       {"drop alone", [](Settings& s) { s.drop_mode = true; }, 0},
       {"interlaced", [](Settings& s) { s.interlaced = true; }, 0x080 | 0x010 | 0x020},
       {"noise reduction", [](Settings& s) { s.nr_enable = true; }, 0x080 | 0x010 | 0x020},
-      {"estimated vectors", [](Settings& s) { s.vec_const = false; }, 0x080 | 0x010 | 0x020},
+      {"estimated vectors without estimation", [](Settings& s) { s.vec_const = false; }, 0x200},
       {"leader alone", [](Settings& s) { s.leader = true; }, 0x100},
       {"chain first alone", [](Settings& s) { s.chain_first = true; }, 0x100},
       {"link bits in stripe mode", [](Settings& s) { s.stripe_mode = true; s.leader = true; s.chain_first = true; }, 0},
@@ -1940,12 +1943,14 @@ static void test_refusal_me() {
   base.height = 64;
   base.rings[RingDec] = {0x100000, 0x10000, 4};
   base.rings[RingProc] = {0x1000000, 0x100000, 4};
+  base.rings[RingEro] = {0x3000000, 0x2000, 3};
   struct Case {
     const char* name;
     std::function<void(Settings&)> change;
     uint32_t expected;
   };
   const Ring vec_ring{0x2000000, 0x1000, 3};
+  const Ring large_ero{0x50000000, 0x3F5000, 3};
   const std::vector<Case> cases = {
       {"estimation off, no V ring", [](Settings&) {}, 0},
       {"estimation on, no V ring", [](Settings& s) { s.me_enable = true; }, 0x010 | 0x020},
@@ -1960,21 +1965,26 @@ static void test_refusal_me() {
          s.width = 3840; s.height = 2160; s.me_enable = true;
          s.rings[RingDec].stride = 0x200000; s.rings[RingProc].stride = 0x1800000;
          s.rings[RingVec] = {0x40000000, 0x3F000, 3};
+         s.rings[RingEro] = large_ero;
        }, 0x020},
       {"3840x2160, V stride 0x40000",
        [&](Settings& s) {
          s.width = 3840; s.height = 2160; s.me_enable = true;
          s.rings[RingDec].stride = 0x200000; s.rings[RingProc].stride = 0x1800000;
          s.rings[RingVec] = {0x40000000, 0x40000, 3};
+         s.rings[RingEro] = large_ero;
        }, 0},
-      {"estimated vectors still refused", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.vec_const = false; }, 0x080 | 0x010 | 0x020},
-      {"estimated vectors, E stride short", [&](Settings& s) {
-         s.me_enable = true; s.rings[RingVec] = vec_ring; s.vec_const = false; s.rings[RingEro] = {0x3000000, 0x1000, 3};
-       }, 0x080 | 0x020},
-      {"estimated vectors with an E ring", [&](Settings& s) {
-         s.me_enable = true; s.rings[RingVec] = vec_ring; s.vec_const = false; s.rings[RingEro] = {0x3000000, 0x2000, 3};
-       }, 0x080},
-      {"E ring unused with constant vectors", [&](Settings& s) { s.rings[RingEro] = {0x3000000, 0x1000, 1}; }, 0},
+      {"estimated vectors with estimation", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.vec_const = false; }, 0},
+      {"estimated vectors without estimation", [&](Settings& s) { s.rings[RingVec] = vec_ring; s.vec_const = false; }, 0x200},
+      {"estimation on, E stride short", [&](Settings& s) {
+         s.me_enable = true; s.rings[RingVec] = vec_ring; s.rings[RingEro] = {0x3000000, 0x1000, 3};
+       }, 0x020},
+      {"estimation on, E count 2", [&](Settings& s) {
+         s.me_enable = true; s.rings[RingVec] = vec_ring; s.rings[RingEro].count = 2;
+       }, 0x010},
+      {"estimation on, no E ring", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.rings[RingEro] = {}; }, 0x010 | 0x020},
+      {"E ring unused with estimation off", [&](Settings& s) { s.rings[RingEro] = {0x3000000, 0x1000, 1}; }, 0},
+      {"estimated vectors, interlaced and no V ring", [&](Settings& s) { s.vec_const = false; s.interlaced = true; }, 0x080 | 0x200 | 0x010 | 0x020},
       {"interlaced with estimation", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.interlaced = true; }, 0x080 | 0x010 | 0x020},
   };
   for (const Case& c : cases) {
@@ -2020,6 +2030,7 @@ static void test_estimation_model() {
   // the V ring is loaded in both, so ME_ENABLE is the only change
   Settings plain = small_settings(width, height);
   plain.rings[RingVec] = {0x2000000, 0x1000, 3};
+  plain.rings[RingEro] = {0x3000000, 0x1000, 3};
   Settings estimating = plain;
   estimating.me_enable = true;
   const PassGeometry g = geometry_of(width, height);
@@ -2556,6 +2567,7 @@ static void test_post_model() {
   };
   Settings plain = small_settings(width, height);
   plain.rings[RingVec] = {0x2000000, 0x1000, 3};
+  plain.rings[RingEro] = {0x3000000, 0x1000, 3};
   Settings estimating = plain;
   estimating.me_enable = true;
   const PostControls controls = controls_of(6, 2, 12, 20);
@@ -2657,6 +2669,643 @@ static void test_speed() {
   std::printf("%s %s\n", seconds < 1.0 ? "ok" : "FAILED", name);
 }
 
+// UP-CONVERTER ON ESTIMATED VECTORS
+namespace {
+
+Frame frame_of(const Source& s) {
+  Frame f;
+  f.width = s.width;
+  f.height = s.height;
+  for (size_t i = 0; i < s.y.size(); ++i) {
+    f.y.push_back(static_cast<uint16_t>(s.y[i] << 2));
+    f.c.push_back(static_cast<uint16_t>(s.c[i] << 2));
+  }
+  return f;
+}
+
+enum RefMode { RefNormal, RefCovered, RefUncovered };
+
+struct RefBlock {
+  long dx = 0, dy = 0;
+  RefMode mode = RefNormal;
+  long median = 0, ramp = 0;
+};
+
+long limit(long value, long bound) { return value < -bound ? -bound : (value > bound ? bound : value); }
+
+// Mode, vector and weights of a block from the tables of the specification
+RefBlock reference_block(const ErodedRecord& r, unsigned alpha, unsigned threshold, unsigned slope,
+                         unsigned ramp) {
+  RefBlock b;
+  if (alpha == 0) return b;
+  const long fx = limit(r.fwd_x, 512), fy = limit(r.fwd_y, 256);
+  const long bx = limit(-static_cast<long>(r.bwd_x), 512), by = limit(-static_cast<long>(r.bwd_y), 256);
+  b.ramp = ramp;
+  if (r.covered) {
+    b.mode = RefCovered;
+    b.dx = fx;
+    b.dy = fy;
+    return b;
+  }
+  if (r.uncovered) {
+    b.mode = RefUncovered;
+    b.dx = bx;
+    b.dy = by;
+    return b;
+  }
+  b.dx = alpha < 32 ? fx : bx;
+  b.dy = alpha < 32 ? fy : by;
+  long excess = static_cast<long>(r.consist) - static_cast<long>(threshold);
+  if (excess < 0) excess = 0;
+  b.median = excess * static_cast<long>(slope) > 64 ? 64 : excess * static_cast<long>(slope);
+  return b;
+}
+
+// The four steps, median by sorting
+long reference_steps(long a, long b, long n0, long n1, unsigned alpha, const RefBlock& block) {
+  long wp = 64 - static_cast<long>(alpha), wn = alpha;
+  if (block.mode == RefCovered) {
+    wp = 64;
+    wn = 0;
+  } else if (block.mode == RefUncovered) {
+    wp = 0;
+    wn = 64;
+  }
+  const long t0 = wp * a + wn * b;
+  long three[3] = {2 * a, 2 * b, n0 + n1};
+  std::sort(three, three + 3);
+  const long t1 = (64 - block.median) * t0 + block.median * 32 * three[1];
+  const long nearer = alpha < 32 ? n0 : n1;
+  const long t2 = (64 - block.ramp) * t1 + block.ramp * 4096 * nearer;
+  const long out = floor_div(t2 + (1L << 19), 1L << 20);
+  return out > 1023 ? 1023 : out;
+}
+
+long reference_block_sample(const Frame& prev, const Frame& next, unsigned alpha,
+                            const RefBlock& block, int x, int line, bool chroma) {
+  const long a = static_cast<long>(alpha);
+  const long op_x = round_half_up(-a * block.dx, 16), op_y = round_half_up(-a * block.dy, 16);
+  const long on_x = round_half_up((64 - a) * block.dx, 16), on_y = round_half_up((64 - a) * block.dy, 16);
+  const long value_a = reference_compensated(prev, op_x, op_y, x, line, chroma);
+  const long value_b = reference_compensated(next, on_x, on_y, x, line, chroma);
+  const size_t at = static_cast<size_t>(line) * prev.width + x;
+  const long n0 = chroma ? prev.c[at] : prev.y[at];
+  const long n1 = chroma ? next.c[at] : next.y[at];
+  return reference_steps(value_a, value_b, n0, n1, alpha, block);
+}
+
+ErodedRecord record_of(int fx, int fy, int bx, int by, unsigned consist = 0, bool covered = false,
+                       bool uncovered = false) {
+  ErodedRecord r;
+  r.fwd_x = fx;
+  r.fwd_y = fy;
+  r.bwd_x = bx;
+  r.bwd_y = by;
+  r.consist = consist;
+  r.covered = covered;
+  r.uncovered = uncovered;
+  return r;
+}
+
+ErodedField uniform_field(unsigned width, unsigned height, const ErodedRecord& record) {
+  ErodedField f;
+  f.columns = width / 4;
+  f.rows = height / 4;
+  f.records.assign(static_cast<size_t>(f.columns) * f.rows, record);
+  return f;
+}
+
+// Any content the record fields can hold, extremes more often
+ErodedField random_field(unsigned width, unsigned height, std::mt19937& rng) {
+  ErodedField f;
+  f.columns = width / 4;
+  f.rows = height / 4;
+  auto pick = [&](int low, int high) {
+    switch (rng() % 6) {
+      case 0:
+        return low;
+      case 1:
+        return high;
+      case 2:
+        return static_cast<int>(rng() % 9) - 4;
+      default:
+        return low + static_cast<int>(rng() % static_cast<unsigned>(high - low + 1));
+    }
+  };
+  for (size_t i = 0; i < static_cast<size_t>(f.columns) * f.rows; ++i) {
+    ErodedRecord r = record_of(pick(-1024, 1023), pick(-512, 511), pick(-1024, 1023), pick(-512, 511),
+                               rng() % 64, rng() % 5 == 0, rng() % 5 == 0);
+    r.first = rng() % 2;
+    r.cut = rng() % 2;
+    r.err = rng() % 256;
+    f.records.push_back(r);
+  }
+  return f;
+}
+
+// Every sent pixel of render_blocks against the reference
+bool blocks_match_reference(const Frame& prev, const Frame& next, unsigned alpha,
+                            const ErodedField& field, unsigned threshold, unsigned slope,
+                            unsigned ramp, unsigned guard_left, unsigned guard_right,
+                            bool interlaced, bool bottom) {
+  std::vector<int> luma, chroma;
+  render_blocks<int>(prev, next, alpha, estimated_blocks(field, alpha, threshold, slope, ramp),
+                     guard_left, guard_right, interlaced, bottom, luma, chroma);
+  const unsigned columns = prev.width - guard_left - guard_right;
+  size_t out = 0;
+  for (unsigned line = 0; line < prev.height; ++line) {
+    if (interlaced && (line & 1) != static_cast<unsigned>(bottom)) continue;
+    for (unsigned i = 0; i < columns; ++i, ++out) {
+      const unsigned x = guard_left + i;
+      const RefBlock block = reference_block(field.records[(line / 4) * field.columns + x / 4],
+                                             alpha, threshold, slope, ramp);
+      if (luma.at(out) != reference_block_sample(prev, next, alpha, block, x, line, false) ||
+          chroma.at(out) != reference_block_sample(prev, next, alpha, block, x, line, true))
+        return false;
+    }
+  }
+  return out == luma.size();
+}
+
+Settings upc_settings(unsigned width, unsigned height) {
+  Settings s = small_settings(width, height);
+  s.me_enable = true;
+  s.vec_const = false;
+  s.rings[RingVec] = {0x2000000, 0x1000, 3};
+  s.rings[RingEro] = {0x3000000, 0x1000, 3};
+  return s;
+}
+
+}  // namespace
+
+static void test_block_controls() {
+  struct Case {
+    const char* name;
+    ErodedRecord record;
+    unsigned alpha;
+    BlockMode mode;
+    int dx, dy;
+    unsigned median;
+  };
+  const std::vector<Case> cases = {
+      {"normal, alpha 20 takes fwd", record_of(10, -6, -12, 7, 4), 20, BlockMode::Normal, 10, -6, 0},
+      {"normal, alpha 31 takes fwd", record_of(10, -6, -12, 7, 5), 31, BlockMode::Normal, 10, -6, 8},
+      {"normal, alpha 32 takes -bwd", record_of(10, -6, -12, 7, 10), 32, BlockMode::Normal, 12, -7, 48},
+      {"normal, alpha 63 takes -bwd", record_of(10, -6, -12, 7, 63), 63, BlockMode::Normal, 12, -7, 64},
+      {"alpha 0 ignores the record", record_of(10, -6, -12, 7, 63, true), 0, BlockMode::Normal, 0, 0, 0},
+      {"covered takes fwd, no median", record_of(40, 8, -3, 2, 63, true), 50, BlockMode::Covered, 40, 8, 0},
+      {"uncovered takes -bwd, no median", record_of(40, 8, -3, 2, 63, false, true), 10, BlockMode::Uncovered, 3, -2, 0},
+      {"both flags are covered", record_of(40, 8, -3, 2, 63, true, true), 40, BlockMode::Covered, 40, 8, 0},
+      {"fwd clamped at the top", record_of(1023, 511, -1024, -512), 5, BlockMode::Normal, 512, 256, 0},
+      {"-bwd clamped at the top", record_of(1023, 511, -1024, -512), 40, BlockMode::Normal, 512, 256, 0},
+      {"fwd clamped at the bottom", record_of(-1024, -512, 1023, 511), 5, BlockMode::Normal, -512, -256, 0},
+      {"-bwd clamped at the bottom", record_of(-1024, -512, 1023, 511), 40, BlockMode::Normal, -512, -256, 0},
+      {"range edges kept", record_of(-512, 256, 512, -256), 40, BlockMode::Normal, -512, 256, 0},
+  };
+  for (const Case& c : cases) {
+    const BlockControl b = block_control(c.record, c.alpha, 4, 8, 0);
+    check(b.mode == c.mode && b.dx == c.dx && b.dy == c.dy && b.median == c.median && b.ramp == 0,
+          std::string("block control: ") + c.name);
+  }
+
+  // wm = min(64, max(0, consist - THRESHOLD) * SLOPE), hand values
+  const unsigned weights[][4] = {{4, 4, 8, 0},   {5, 4, 8, 8},     {10, 4, 8, 48},  {12, 4, 8, 64},
+                                 {63, 4, 8, 64}, {63, 0, 1, 63},   {63, 0, 0, 0},   {0, 0, 127, 0},
+                                 {1, 0, 127, 64}, {63, 63, 127, 0}, {20, 10, 3, 30}, {0, 4, 8, 0}};
+  bool weights_ok = true;
+  for (const auto& w : weights) weights_ok &= median_weight(w[0], w[1], w[2]) == w[3];
+  check(weights_ok, "median weight from consist and UPC_MEDIAN, hand values");
+
+  // the ramp input is passed to every mode and dropped at alpha 0
+  const ErodedRecord normal = record_of(1, 1, -1, -1), covered = record_of(1, 1, -1, -1, 0, true);
+  check(block_control(normal, 17, 4, 8, 40).ramp == 40 && block_control(covered, 17, 4, 8, 64).ramp == 64 &&
+            block_control(normal, 0, 4, 8, 64).ramp == 0,
+        "ramp weight of a block");
+
+  const BlockField constant = constant_blocks(64, 16, 9, 700, -300, 0);
+  check(constant.columns == 16 && constant.rows == 4 && constant.blocks.size() == 64 &&
+            constant.blocks[5].dx == 512 && constant.blocks[5].dy == -256 &&
+            constant.blocks[5].mode == BlockMode::Normal && constant.blocks[5].median == 0,
+        "constant blocks clamp CONST_VEC");
+}
+
+static void test_median_of_three() {
+  // against the middle of the sorted three, every order of every pattern
+  bool ok = true;
+  const int values[] = {-7, 0, 3, 3, 4095};
+  for (int a : values)
+    for (int b : values)
+      for (int c : values) {
+        int sorted[3] = {a, b, c};
+        std::sort(sorted, sorted + 3);
+        ok &= median3(a, b, c) == sorted[1];
+        ok &= Kernels<int>::median(a, b, c) == sorted[1];
+        ok &= Kernels<double>::median(double(a), double(b), double(c)) == double(sorted[1]);
+      }
+  std::mt19937 rng(41);
+  for (int i = 0; i < 10000; ++i) {
+    const int a = static_cast<int>(rng() % 8192), b = static_cast<int>(rng() % 8192),
+              c = static_cast<int>(rng() % 8192);
+    int sorted[3] = {a, b, c};
+    std::sort(sorted, sorted + 3);
+    ok &= median3(a, b, c) == sorted[1] && Kernels<int>::median(a, b, c) == sorted[1];
+  }
+  check(ok, "median of three is the middle value");
+}
+
+static void test_compose() {
+  auto block = [](BlockMode mode, unsigned median, unsigned ramp) {
+    BlockControl b;
+    b.mode = mode;
+    b.median = median;
+    b.ramp = ramp;
+    return b;
+  };
+  const BlockMode normal = BlockMode::Normal;
+
+  // hand-computed outputs, 12-bit inputs, 10-bit results
+  struct Case {
+    const char* name;
+    int a, b, n0, n1;
+    unsigned alpha;
+    BlockControl block;
+    int exact;
+    double real;
+  };
+  const std::vector<Case> cases = {
+      {"weight 0 is the average", 400, 800, 100, 300, 32, block(normal, 0, 0), 150, 150.0},
+      {"full weight is the median, here N0+N1", 400, 800, 100, 300, 32, block(normal, 64, 0), 100, 100.0},
+      {"half weight", 400, 800, 100, 300, 32, block(normal, 32, 0), 125, 125.0},
+      {"median of 2A, 2B and N0+N1 between them", 1000, 200, 500, 520, 16, block(normal, 64, 0), 128, 127.5},
+      {"median is 2B", 100, 300, 1000, 1000, 16, block(normal, 64, 0), 75, 75.0},
+      {"alpha 16, weight 0", 1000, 200, 500, 520, 16, block(normal, 0, 0), 200, 200.0},
+      {"covered is A alone", 400, 800, 0, 4092, 40, block(BlockMode::Covered, 0, 0), 100, 100.0},
+      {"uncovered is B alone", 400, 800, 4092, 0, 40, block(BlockMode::Uncovered, 0, 0), 200, 200.0},
+      {"ramp 64 below alpha 32 is N0", 400, 800, 500, 520, 31, block(normal, 64, 64), 125, 125.0},
+      {"ramp 64 from alpha 32 is N1", 400, 800, 500, 520, 32, block(normal, 64, 64), 130, 130.0},
+      {"ramp 64 on a covered block", 400, 800, 500, 520, 50, block(BlockMode::Covered, 0, 64), 130, 130.0},
+      {"ramp 0 changes nothing, half rounded up", 400, 800, 500, 520, 40, block(normal, 0, 0), 163, 162.5},
+      {"ramp 32 toward N1", 400, 800, 500, 520, 40, block(normal, 0, 32), 146, 146.25},
+      {"all weights at the top", 4092, 4092, 4092, 4092, 63, block(normal, 64, 64), 1023, 1023.0},
+      {"zero", 0, 0, 0, 0, 5, block(normal, 64, 32), 0, 0.0},
+  };
+  for (const Case& c : cases) {
+    const int exact = Kernels<int>::compose(c.a, c.b, c.n0, c.n1, c.alpha, c.block);
+    const double real = Kernels<double>::compose(c.a, c.b, c.n0, c.n1, c.alpha, c.block);
+    check(exact == c.exact && std::fabs(real - c.real) < 1e-9,
+          std::string("compose: ") + c.name + ", got " + std::to_string(exact) + " and " +
+              std::to_string(real));
+  }
+
+  // the double build keeps the fractions of its inputs through every step
+  struct RealCase {
+    const char* name;
+    double a, b;
+    int n0, n1;
+    unsigned alpha;
+    BlockControl block;
+    double real;
+  };
+  const std::vector<RealCase> real_cases = {
+      {"blend of fractional samples", 100.25, 300.5, 0, 0, 16, block(normal, 0, 0), 37.578125},
+      {"median of fractional samples", 100.25, 300.5, 0, 0, 16, block(normal, 64, 0), 25.0625},
+      {"ramp over a fractional blend", 100.25, 300.5, 400, 800, 40, block(normal, 0, 16), 92.263671875},
+  };
+  for (const RealCase& c : real_cases) {
+    const double real = Kernels<double>::compose(c.a, c.b, c.n0, c.n1, c.alpha, c.block);
+    check(std::fabs(real - c.real) < 1e-9, std::string("double compose: ") + c.name + ", got " + std::to_string(real));
+  }
+
+  // without weights, compose is the blend of the constant-vector path
+  std::mt19937 rng(43);
+  bool same = true;
+  for (int i = 0; i < 20000; ++i) {
+    const int a = static_cast<int>(rng() % 4093), b = static_cast<int>(rng() % 4093);
+    const unsigned alpha = rng() % 64;
+    same &= Kernels<int>::compose(a, b, 0, 0, alpha, block(normal, 0, 0)) == Model::blend<int>(a, b, alpha);
+  }
+  check(same, "compose with no weights equals the blend");
+
+  // against the sorted reference over random inputs and weights
+  bool random_ok = true;
+  for (int i = 0; i < 50000; ++i) {
+    const int a = static_cast<int>(rng() % 4093), b = static_cast<int>(rng() % 4093);
+    const int n0 = 4 * static_cast<int>(rng() % 1024), n1 = 4 * static_cast<int>(rng() % 1024);
+    const unsigned alpha = rng() % 64;
+    BlockControl bc = block(static_cast<BlockMode>(rng() % 3), rng() % 65, rng() % 65);
+    RefBlock rb;
+    rb.mode = static_cast<RefMode>(static_cast<int>(bc.mode));
+    rb.median = bc.median;
+    rb.ramp = bc.ramp;
+    random_ok &= Kernels<int>::compose(a, b, n0, n1, alpha, bc) == reference_steps(a, b, n0, n1, alpha, rb);
+  }
+  check(random_ok, "compose against the four steps over random inputs");
+}
+
+static void test_exact_field() {
+  std::mt19937 rng(47);
+  const unsigned width = 96, height = 32;
+  const Frame prev = frame_of(random_source(width, height, rng));
+  const Frame next = frame_of(random_source(width, height, rng));
+  const int vectors[][2] = {{0, 0}, {37, -21}, {-5, 3}, {1, 1}, {-512, 256}, {512, -256}, {130, -66}};
+  for (const auto& v : vectors) {
+    bool exact = true, real = true;
+    for (unsigned alpha = 1; alpha < 64; ++alpha) {
+      const unsigned guard_left = 4 * (alpha % 3), guard_right = 4 * (alpha % 2);
+      const bool interlaced = alpha % 4 == 1, bottom = alpha % 8 == 1;
+      // consist up to THRESHOLD takes no median
+      const ErodedField field =
+          uniform_field(width, height, record_of(v[0], v[1], -v[0], -v[1], alpha % 5));
+      const BlockField blocks = estimated_blocks(field, alpha, 4, 8);
+      std::vector<int> luma, chroma, luma_const, chroma_const;
+      render_blocks<int>(prev, next, alpha, blocks, guard_left, guard_right, interlaced, bottom, luma, chroma);
+      render_output<int>(prev, &next, alpha, v[0], v[1], guard_left, guard_right, interlaced, bottom,
+                         luma_const, chroma_const);
+      exact &= luma == luma_const && chroma == chroma_const;
+
+      std::vector<double> real_y, real_c, const_y, const_c;
+      render_blocks<double>(prev, next, alpha, blocks, guard_left, guard_right, interlaced, bottom, real_y, real_c);
+      render_output<double>(prev, &next, alpha, v[0], v[1], guard_left, guard_right, interlaced, bottom,
+                            const_y, const_c);
+      real &= real_y.size() == const_y.size() && real_c.size() == const_c.size();
+      for (size_t i = 0; real && i < real_y.size(); ++i)
+        real &= std::fabs(real_y[i] - const_y[i]) < 1e-9 && std::fabs(real_c[i] - const_c[i]) < 1e-9;
+    }
+    const std::string name = "(" + std::to_string(v[0]) + ", " + std::to_string(v[1]) + ")";
+    check(exact, "field of one vector " + name + " equals CONST_VEC at every alpha");
+    check(real, "double build of one vector " + name + " equals the constant-vector double build");
+  }
+}
+
+static void test_alpha0_blocks() {
+  std::mt19937 rng(53);
+  const unsigned width = 64, height = 16;
+  const Source source = random_source(width, height, rng);
+  const Frame prev = frame_of(source), next = frame_of(random_source(width, height, rng));
+  const ErodedField field = random_field(width, height, rng);
+  std::vector<int> luma, chroma;
+  render_blocks<int>(prev, next, 0, estimated_blocks(field, 0, 0, 127, 64), 0, 0, false, false, luma, chroma);
+  bool same = luma.size() == source.y.size();
+  for (size_t i = 0; same && i < luma.size(); ++i) same &= luma[i] == source.y[i] && chroma[i] == source.c[i];
+  check(same, "alpha 0 is the source whatever the records, median and ramp");
+
+  // the blocks themselves do not matter either
+  BlockField wild = estimated_blocks(field, 17, 0, 127, 64);
+  render_blocks<int>(prev, next, 0, wild, 0, 0, false, false, luma, chroma);
+  same = true;
+  for (size_t i = 0; i < luma.size(); ++i) same &= luma[i] == source.y[i] && chroma[i] == source.c[i];
+  check(same, "alpha 0 ignores the block controls");
+}
+
+static void test_occluded_blocks() {
+  std::mt19937 rng(59);
+  const unsigned width = 64, height = 16;
+  const Frame prev = frame_of(random_source(width, height, rng));
+  const Frame next = frame_of(random_source(width, height, rng));
+
+  // a row of normal, covered and uncovered blocks with different vectors
+  ErodedField field = uniform_field(width, height, record_of(8, 4, -8, -4, 0));
+  field.records[1 * 16 + 3] = record_of(37, -21, 90, 13, 63, true);
+  field.records[1 * 16 + 4] = record_of(-70, 9, 25, -11, 63, false, true);
+  field.records[2 * 16 + 9] = record_of(512, 256, -512, -256, 10, true, true);
+  field.records[2 * 16 + 10] = record_of(-3, 2, 301, -77, 10, false, true);
+  for (unsigned alpha : {1u, 20u, 31u, 32u, 45u, 63u}) {
+    std::vector<int> luma, chroma;
+    render_blocks<int>(prev, next, alpha, estimated_blocks(field, alpha, 4, 8), 0, 0, false, false, luma, chroma);
+    const long a = alpha;
+    bool covered = true, uncovered = true;
+    auto block_pixels = [&](unsigned c, unsigned r, bool from_prev, int dx, int dy) {
+      bool ok = true;
+      for (unsigned line = 4 * r; line < 4 * r + 4; ++line)
+        for (unsigned x = 4 * c; x < 4 * c + 4; ++x) {
+          for (bool is_chroma : {false, true}) {
+            // the sample of one picture alone, from its own offset
+            const long sample = from_prev
+                ? reference_compensated(prev, round_half_up(-a * dx, 16), round_half_up(-a * dy, 16), x, line, is_chroma)
+                : reference_compensated(next, round_half_up((64 - a) * dx, 16), round_half_up((64 - a) * dy, 16), x,
+                                        line, is_chroma);
+            const int got = (is_chroma ? chroma : luma)[line * width + x];
+            ok &= got == floor_div(64 * sample + 128, 256);
+          }
+        }
+      return ok;
+    };
+    covered &= block_pixels(3, 1, true, 37, -21) && block_pixels(9, 2, true, 512, 256);
+    uncovered &= block_pixels(4, 1, false, -25, 11) && block_pixels(10, 2, false, -301, 77);
+    check(covered, "covered blocks are the P(s-1) sample along fwd, alpha " + std::to_string(alpha));
+    check(uncovered, "uncovered blocks are the P(s) sample along -bwd, alpha " + std::to_string(alpha));
+    check(blocks_match_reference(prev, next, alpha, field, 4, 8, 0, 0, 0, false, false),
+          "mixed blocks against the reference, alpha " + std::to_string(alpha));
+  }
+}
+
+static void test_random_fields() {
+  std::mt19937 rng(61);
+  const unsigned width = 64, height = 32;
+  bool ok = true;
+  unsigned runs = 0;
+  for (unsigned alpha = 0; alpha < 64; ++alpha) {
+    const Frame prev = frame_of(random_source(width, height, rng));
+    const Frame next = frame_of(random_source(width, height, rng));
+    const ErodedField field = random_field(width, height, rng);
+    const unsigned threshold = rng() % 64, slope = rng() % 128;
+    const unsigned ramp = alpha % 3 == 0 ? 0 : rng() % 65;
+    const unsigned guard_left = 4 * (rng() % 3), guard_right = 4 * (rng() % 3);
+    const bool interlaced = rng() % 3 == 0, bottom = rng() % 2;
+    ok &= blocks_match_reference(prev, next, alpha, field, threshold, slope, ramp, guard_left, guard_right,
+                                 interlaced, bottom);
+    ++runs;
+  }
+  check(ok && runs == 64, "random records, UPC_MEDIAN and ramps at every alpha against the reference");
+}
+
+static void test_edge_vectors() {
+  std::mt19937 rng(67);
+  const unsigned width = 64, height = 16;
+  const Frame prev = frame_of(random_source(width, height, rng));
+  const Frame next = frame_of(random_source(width, height, rng));
+
+  // raw fields at their extremes, far past every edge of a small picture
+  const ErodedRecord corners[] = {record_of(1023, 511, -1024, -512), record_of(-1024, -512, 1023, 511),
+                                  record_of(1023, -512, 1023, -512), record_of(-1024, 511, -1024, 511)};
+  for (const ErodedRecord& record : corners) {
+    const ErodedField field = uniform_field(width, height, record);
+    for (unsigned alpha : {1u, 16u, 31u, 32u, 48u, 63u}) {
+      std::vector<int> luma, chroma, luma_const, chroma_const;
+      render_blocks<int>(prev, next, alpha, estimated_blocks(field, alpha, 4, 8), 0, 0, false, false, luma, chroma);
+      const int dx = static_cast<int>(alpha < 32 ? limit(record.fwd_x, 512) : limit(-record.bwd_x, 512));
+      const int dy = static_cast<int>(alpha < 32 ? limit(record.fwd_y, 256) : limit(-record.bwd_y, 256));
+      render_output<int>(prev, &next, alpha, dx, dy, 0, 0, false, false, luma_const, chroma_const);
+      const std::string name = "record (" + std::to_string(record.fwd_x) + ", " + std::to_string(record.fwd_y) +
+                               ", " + std::to_string(record.bwd_x) + ", " + std::to_string(record.bwd_y) +
+                               ") at alpha " + std::to_string(alpha);
+      check(luma == luma_const && chroma == chroma_const, "clamped vectors equal CONST_VEC " + name);
+      check(blocks_match_reference(prev, next, alpha, field, 4, 8, 0, 0, 0, false, false),
+            "vectors past the edges against the reference, " + name);
+    }
+  }
+}
+
+// Fixed point against the double build, on noise and on a texture
+static void test_upc_accuracy() {
+  std::mt19937 rng(71);
+  const unsigned width = 128, height = 32;
+  const Texture texture(73);
+  double worst = 0;
+  size_t within = 0, within_exact = 0, total = 0, total_texture = 0;
+  for (unsigned run = 0; run < 24; ++run) {
+    const bool textured = run % 2;
+    const Frame prev = textured ? frame_of(texture_source(texture, width, height, 0, 0))
+                                : frame_of(random_source(width, height, rng));
+    const Frame next = textured ? frame_of(texture_source(texture, width, height, 3.25, -1.5))
+                                : frame_of(random_source(width, height, rng));
+    const ErodedField field = random_field(width, height, rng);
+    const unsigned alpha = 1 + rng() % 63, threshold = rng() % 16, slope = rng() % 32, ramp = rng() % 3 ? 0 : rng() % 65;
+    const BlockField blocks = estimated_blocks(field, alpha, threshold, slope, ramp);
+    std::vector<int> luma, chroma;
+    std::vector<double> real_y, real_c, exact_y, exact_c;
+    render_blocks<int>(prev, next, alpha, blocks, 0, 0, false, false, luma, chroma);
+    render_blocks<double>(prev, next, alpha, blocks, 0, 0, false, false, real_y, real_c);
+    render_blocks<double>(prev, next, alpha, blocks, 0, 0, false, false, exact_y, exact_c, true);
+    for (size_t i = 0; i < luma.size(); ++i) {
+      const double dy = std::fabs(luma[i] - real_y[i]), dc = std::fabs(chroma[i] - real_c[i]);
+      worst = std::max({worst, dy, dc});
+      within += (dy <= 1.0) + (dc <= 1.0);
+      total += 2;
+      if (textured) {
+        within_exact += (std::fabs(luma[i] - exact_y[i]) <= 1.0) + (std::fabs(chroma[i] - exact_c[i]) <= 1.0);
+        total_texture += 2;
+      }
+    }
+  }
+  const double share = total ? 100.0 * within / total : 0;
+  char name[160];
+  std::snprintf(name, sizeof name, "estimated vectors, fixed within 1 LSB of double: %.3f%% of %zu", share, total);
+  check(total > 0 && share >= 99.5, name);
+  std::printf("%s %s\n", share >= 99.5 ? "ok" : "FAILED", name);
+  std::snprintf(name, sizeof name, "estimated vectors, largest difference to double %.4f, bound 0.625", worst);
+  check(total > 0 && worst <= 0.625 + 1e-9, name);
+  std::printf("%s %s\n", worst <= 0.625 + 1e-9 ? "ok" : "FAILED", name);
+  std::printf("INFO estimated vectors on a texture, within 1 LSB of unrounded positions: %.3f%%\n",
+              total_texture ? 100.0 * within_exact / total_texture : 0.0);
+}
+
+// The model with VEC_CONST clear: outputs, settings of a+1, double build
+static void test_upc_model() {
+  const unsigned width = 128, height = 64;
+  const Texture texture(79);
+  std::mt19937 rng(83);
+  Settings settings = upc_settings(width, height);
+  settings.rate_in = 3;
+  settings.rate_out = 10;
+  settings.median_threshold = 1;
+  settings.median_slope = 16;
+  settings.guard_left = 4;
+  check(refuse_cause(settings) == 0, "estimated vectors accepted with ME_ENABLE and an E ring");
+  Settings no_estimation = settings;
+  no_estimation.me_enable = false;
+  check(refuse_cause(no_estimation) == RefuseVecSource, "VEC_CONST clear without ME_ENABLE refused by rule 9");
+
+  Model model;
+  model.set_post_controls(controls_of(2, 1));
+  check(model.commit(settings) == 0, "model takes the estimated-vector settings");
+  model.set_enable(true);
+  std::vector<Source> sources;
+  for (unsigned pic = 0; pic < 6; ++pic) {
+    if (pic == 4) {
+      // output settings only, so no new sequence
+      settings.median_threshold = 0;
+      settings.median_slope = 64;
+      settings.guard_left = 0;
+      settings.out_interlaced = true;
+      check(model.commit(settings) == 0, "UPC_MEDIAN change accepted");
+    }
+    // a noise picture in the middle makes the field inconsistent
+    sources.push_back(pic == 4 ? random_source(width, height, rng)
+                               : texture_source(texture, width, height, 2.5 * pic, -1.25 * pic));
+    feed(model, beats_of(sources.back()));
+  }
+  const std::vector<OutPicture> outs = drain(model);
+  check(model.sequences() == 1, "UPC_MEDIAN is no sequence setting");
+  check(outs.size() == 17, "seventeen outputs from six pictures at 3 to 10, got " + std::to_string(outs.size()));
+
+  unsigned estimated = 0, sources_seen = 0, settled_by_next = 0, weighted = 0;
+  unsigned modes[3] = {};
+  bool pixels = true, flags = true, alpha0 = true, doubles = true, blocks_ok = true;
+  for (const OutPicture& out : outs) {
+    const Settings& s = model.settings_of(out.single ? out.a : out.a + 1);
+    flags &= out.estimated == (out.alpha != 0) && out.guard_left == s.guard_left && out.interlaced == s.out_interlaced;
+    const std::optional<BlockField> blocks = model.output_blocks(out.k);
+    const unsigned per_line = out.width / 4;
+    if (out.alpha == 0) {
+      blocks_ok &= !blocks.has_value();
+      for (unsigned line = 0; line < out.lines; ++line)
+        for (unsigned x = 0; x < out.width; ++x) {
+          const unsigned frame_line = out.interlaced ? 2 * line + out.bottom : line;
+          const Beat& beat = out.beats[line * per_line + x / 4];
+          const size_t at = static_cast<size_t>(frame_line) * width + out.guard_left + x;
+          alpha0 &= beat.y[x % 4] == sources[out.a].y[at] && beat.c[x % 4] == sources[out.a].c[at];
+        }
+      ++sources_seen;
+      continue;
+    }
+    ++estimated;
+    const ErodedField* field = model.eroded(out.a + 1);
+    if (!field) {
+      pixels = false;
+      continue;
+    }
+    const Frame& prev = model.stored(out.a);
+    const Frame& next = model.stored(out.a + 1);
+    blocks_ok &= blocks.has_value() && blocks->blocks.size() == field->records.size();
+    bool differs_from_own = false;
+    for (unsigned line = 0; line < out.lines; ++line) {
+      const unsigned frame_line = out.interlaced ? 2 * line + out.bottom : line;
+      for (unsigned x = 0; x < out.width; ++x) {
+        const unsigned column = out.guard_left + x;
+        const ErodedRecord& record = field->records[(frame_line / 4) * field->columns + column / 4];
+        const RefBlock block = reference_block(record, out.alpha, s.median_threshold, s.median_slope, 0);
+        const RefBlock own = reference_block(record, out.alpha, model.settings_of(out.a).median_threshold,
+                                             model.settings_of(out.a).median_slope, 0);
+        const Beat& beat = out.beats[line * per_line + x / 4];
+        const long luma = reference_block_sample(prev, next, out.alpha, block, column, frame_line, false);
+        const long chroma = reference_block_sample(prev, next, out.alpha, block, column, frame_line, true);
+        pixels &= beat.y[x % 4] == luma && beat.c[x % 4] == chroma;
+        differs_from_own |= own.median != block.median &&
+                            reference_block_sample(prev, next, out.alpha, own, column, frame_line, false) != luma;
+        if (x % 4 == 0 && line % 4 == 0) {
+          ++modes[block.mode];
+          weighted += block.median > 0;
+        }
+      }
+    }
+    settled_by_next += differs_from_own;
+
+    const OutDouble real = model.output_double(out.k);
+    bool near = real.y.size() == out.beats.size() * 4;
+    for (size_t i = 0; near && i < real.y.size(); ++i)
+      near &= std::fabs(out.beats[i / 4].y[i % 4] - real.y[i]) <= 0.625 + 1e-9 &&
+              std::fabs(out.beats[i / 4].c[i % 4] - real.c[i]) <= 0.625 + 1e-9;
+    doubles &= near;
+  }
+  check(flags, "outputs flagged estimated at alpha above 0, output settings of a+1");
+  check(alpha0 && sources_seen > 0, "alpha 0 outputs are the source picture");
+  check(pixels && estimated > 0, "estimated-vector outputs against the reference, " + std::to_string(estimated) + " pictures");
+  check(blocks_ok, "output_blocks null at alpha 0 and one control per record otherwise");
+  check(doubles, "double build of the model within 0.625 of the outputs");
+  check(settled_by_next > 0, "UPC_MEDIAN of picture a+1 decides, seen on " + std::to_string(settled_by_next) + " outputs");
+  check(weighted > 0, "the model run has blocks with a median weight");
+  std::printf("INFO model run with estimated vectors: %u normal, %u covered, %u uncovered block samples, %u with a median\n",
+              modes[0], modes[1], modes[2], weighted);
+
+  // register widths
+  Settings wide = settings;
+  wide.median_threshold = 0x7F;
+  wide.median_slope = 0x1FF;
+  const Settings view = register_view(wide);
+  check(view.median_threshold == 0x3F && view.median_slope == 0x7F, "UPC_MEDIAN fields cut to 6 and 7 bits");
+}
+
 int main() {
   group("refusal rules", test_refusal);
   group("statistics link", test_stats_link);
@@ -2687,6 +3336,16 @@ int main() {
   group("vector statistics and samples", test_vector_statistics);
   group("global motion fitter", test_fitter);
   group("post-processing in the model", test_post_model);
+  group("block vectors and weights", test_block_controls);
+  group("median of three", test_median_of_three);
+  group("median and ramp steps", test_compose);
+  group("field of one vector", test_exact_field);
+  group("alpha 0 with records", test_alpha0_blocks);
+  group("covered and uncovered blocks", test_occluded_blocks);
+  group("random records", test_random_fields);
+  group("vectors past the edges", test_edge_vectors);
+  group("estimated-vector accuracy", test_upc_accuracy);
+  group("estimated vectors in the model", test_upc_model);
   group("run time", test_speed);
   std::printf("%u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
