@@ -15,7 +15,7 @@ OPEN_PROGRAMS := verilator slang python3 make g++
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
-.PHONY: mutants formal synth synth-unit timing-unit pnr tools-check clean
+.PHONY: mutants mutant-proofs formal synth synth-unit timing-unit pnr tools-check clean
 
 # check NAME,LOG,COMMAND
 define check
@@ -80,6 +80,10 @@ elab-design:
 # MUTANTS
 mutants:
 	@if scripts/mutants/run $(MUTANT_TABLE); then echo "PASS: mutants"; else echo "FAIL: mutants"; exit 1; fi
+
+# Not in CI: the equivalence proofs of surviving mutants take about ten minutes.
+mutant-proofs:
+	@if scripts/mutants/prove $(MUTANT_TABLE); then echo "PASS: mutant-proofs"; else echo "FAIL: mutant-proofs"; exit 1; fi
 
 # FORMAL
 # Not in CI yet. The buffer manager's ownership proof, unbounded, at reduced size.
