@@ -132,4 +132,4 @@ Limits
 - A still scene, or one with too little motion against ``FLOOR``, gives no evidence, so film is neither found nor left there.
 - 2:2 fields are found only where the difference between the two fields of a frame is clearly below the difference across frames, by the ``PAIR`` fraction. Pictures with strong vertical detail and slow motion stay video.
 - Up to two periods of 3:2 fields also pass the 2:2 test. With ``LOCK_PERIODS`` below 3 the detector can lock to 2:2 on 3:2 film for a few pictures before 3:2 takes over.
-- The unit has no testbench under ``dv/`` yet, and the model of the transaction-level testbench does not hold the detector.
+- The unit testbench (``unit-cadence``) checks the detector against its own reading of this document. The transaction model of the top-level tests does not hold the detector yet.

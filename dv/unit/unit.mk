@@ -1,7 +1,8 @@
 # Unit testbenches of the buffer manager, the reference tile cache, the
 # capture unit, the match engine, the estimation pass, the global motion
-# fitter, the vector post-processor, the de-interlacer and the noise reducer,
-# run in the simulator and in Verilator. Included by dv/dv.mk.
+# fitter, the vector post-processor, the de-interlacer, the noise reducer and
+# the cadence detector, run in the simulator and in Verilator. Included by
+# dv/dv.mk.
 
 ifndef SIM_SV
 include tools/tools.mk
@@ -172,3 +173,4 @@ unit-test:
 include dv/unit/me/me.mk
 include dv/unit/proc/proc.mk
 include dv/unit/vpost/vpost.mk
+include dv/unit/cadence/cadence.mk

@@ -1,0 +1,40 @@
+# DESIGN FILES
+unit_cadence_RTL := $(UNIT_COMMON_RTL) rtl/memc_cadence.sv
+unit_cadence_TB := dv/unit/cadence/tb_memc_cadence.sv
+unit_cadence_DUT := memc_cadence
+unit_cadence_SUMMARY := decisions|locks|cuts|lag|pulse delay|false repeats
+
+# TESTS
+unit-cadence_SPEC := cadence tb_memc_cadence 1 2 3 4 5 6
+unit-cadence-long_SPEC := cadence tb_memc_cadence 7 8
+unit-cadence-long_ARGS := +long
+unit-cadence-flush-timing_SPEC := cadence tb_memc_cadence 1 2
+unit-cadence-flush-timing_ARGS := +strict_flush
+
+unit-cadence-wrong-cadence_SPEC := cadence tb_memc_cadence 1 2
+unit-cadence-wrong-cadence_ARGS := +strict_truth
+
+# A flush offers its first decision on edge e + 1, and the unit's document
+# (Timing) gives e + 2. The other tests accept either edge.
+UNIT_KNOWN_ISSUES += unit-cadence-flush-timing unit-cadence-flush-timing-vl
+# With FILM_32 clear and AVG_SHIFT 0, 24-in-60 frames lock to 2:2 and keep
+# the lock through still classes, so new frames are flagged as repeats. The
+# rules allow it, and the other tests count such repeats without failing.
+UNIT_KNOWN_ISSUES += unit-cadence-wrong-cadence unit-cadence-wrong-cadence-vl
+
+UNIT_CADENCE_TESTS := unit-cadence unit-cadence-long unit-cadence-flush-timing unit-cadence-wrong-cadence
+UNIT_CADENCE_ALL := $(UNIT_CADENCE_TESTS) $(addsuffix -vl,$(UNIT_CADENCE_TESTS))
+
+# unit_tests and unit_binary are the templates of dv/unit/unit.mk, which
+# includes this file after defining them.
+$(foreach test,$(UNIT_CADENCE_TESTS),$(eval $(call unit_tests,$(test))))
+$(eval $(call unit_binary,tb_memc_cadence,unit_cadence))
+
+# The Verilator build of this testbench takes about 15 minutes on one core,
+# so make test runs the simulator only and the -vl twins run by name.
+UNIT_SIM_TESTS += $(UNIT_CADENCE_TESTS)
+UNIT_TESTS += $(UNIT_CADENCE_TESTS)
+
+.PHONY: $(UNIT_CADENCE_ALL) $(addprefix build-,$(UNIT_CADENCE_ALL))
+
+unit-build: $(addprefix build-,$(UNIT_CADENCE_TESTS))
