@@ -1175,7 +1175,7 @@ The global motion model has four parameters: *p1* and *p2* in quarter pels with 
 
 ``P_x = (p1*4096 + p3*xc + 32768) >> 16`` and ``P_y = (p2*4096 + p4*yc + 32768) >> 16``,
 
-each clamped to the vector range. The backward pass uses (-*P_x*, -*P_y*) of the same block position. The parameters are zero after reset and at the start of every sequence, and stay zero in this build, because the global motion fitter is not in it.
+each clamped to the vector range. The backward pass uses (-*P_x*, -*P_y*) of the same block position. The parameters are zero after reset and at the start of every sequence. Otherwise they are those of the last fit of the global motion fitter (see Global motion fitter).
 
 Vector fields
 ~~~~~~~~~~~~~

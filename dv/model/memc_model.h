@@ -585,12 +585,12 @@ class Model {
   std::map<size_t, VecField> forward_, backward_;
   std::map<size_t, unsigned> vec_index_;
   unsigned vec_taken_ = 0;  // V buffers given since the ring load
-  GmfParams params_;        // stays zero without set_gmf_feedback
+  GmfParams params_;        // zero at a new sequence, then the last fit
   std::map<size_t, GmfParams> params_used_;
 
   // POST-PROCESSING
   PostControls post_controls_;
-  bool gmf_feedback_ = false;
+  bool gmf_feedback_ = true;
   std::map<size_t, ErodedField> eroded_;
   std::map<size_t, VecStats> vec_stats_;
   std::map<size_t, std::vector<GmfSample>> samples_;

@@ -2023,6 +2023,7 @@ static void test_estimation_model() {
   const Vec motion{2, 1};
   int step = 0;
   Model model;
+  model.set_gmf_feedback(false);  // zero parameters, so passes can be rebuilt alone
   auto capture = [&]() {
     const Plane p = moving_plane(texture, size, width, height, motion.x, motion.y, step++);
     feed(model, beats_of(source_of_plane(p, width, height)));
@@ -2561,6 +2562,7 @@ static void test_post_model() {
   const std::vector<int> texture = smooth_texture(size, 71);
   int step = 0;
   Model model;
+  model.set_gmf_feedback(false);  // zero parameters, so passes can be rebuilt alone
   auto capture = [&]() {
     const Plane p = moving_plane(texture, size, width, height, 2, 1, step++);
     feed(model, beats_of(source_of_plane(p, width, height)));
