@@ -68,6 +68,7 @@ bool reg::mapped(uint32_t address) {
   if (address <= kLink) return address % 4 == 0;
   if (address >= kRingBase && address < kRingBase + 5 * 16) return address % 4 == 0;
   if (address >= kInCount && address <= kLastSadSame) return address % 4 == 0;
+  if (address >= kMePenalty && address <= kMeCycles) return address % 4 == 0;
   return false;
 }
 
@@ -85,6 +86,12 @@ uint64_t d_size(unsigned width, unsigned height) {
   return uint64_t((width + 63) / 64) * (height / 8) * 128;
 }
 
+uint64_t v_size(unsigned width, unsigned height) {
+  return 2ull * ((height + 15) / 16) * vec_pitch(width);
+}
+
+unsigned vec_pitch(unsigned width) { return (width + 255) / 256 * 64; }
+
 memc::Settings settings(unsigned width, unsigned height, unsigned rate_in, unsigned rate_out,
                         uint64_t base) {
   auto round_page = [](uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); };
@@ -100,6 +107,73 @@ memc::Settings settings(unsigned width, unsigned height, unsigned rate_in, unsig
   s.rings[4].stride = round_page(p_size(width, height));
   s.rings[4].count = 4;
   return s;
+}
+
+// Eight V buffers, so a run of up to eight estimated pictures reuses none
+memc::Settings me_settings(unsigned width, unsigned height, unsigned rate_in, unsigned rate_out,
+                           uint64_t base) {
+  auto round_page = [](uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); };
+  memc::Settings s = settings(width, height, rate_in, rate_out, base);
+  s.me_enable = true;
+  s.rings[memc::RingVec].base = base + 0x20000000;
+  s.rings[memc::RingVec].stride = round_page(v_size(width, height));
+  s.rings[memc::RingVec].count = 8;
+  s.rings[memc::RingEro].base = base + 0x30000000;
+  s.rings[memc::RingEro].stride = round_page(uint64_t(width) * height / 2);
+  s.rings[memc::RingEro].count = 4;
+  return s;
+}
+
+memc::BlockVec unpack_vec(uint32_t word) {
+  memc::BlockVec vec;
+  vec.x = int32_t(word << 21) >> 21;
+  vec.y = int32_t(word << 11) >> 22;
+  vec.err = word >> 21;
+  return vec;
+}
+
+memc::VecField read_field(const Dram& dram, uint64_t buffer, unsigned width, unsigned height,
+                          bool backward) {
+  memc::VecField field;
+  field.bw = width / 16;
+  field.bh = (height + 15) / 16;
+  const unsigned pitch = vec_pitch(width);
+  uint64_t start = buffer + (backward ? uint64_t(field.bh) * pitch : 0);
+  for (unsigned by = 0; by < field.bh; ++by) {
+    for (unsigned bx = 0; bx < field.bw; ++bx) {
+      std::vector<uint8_t> bytes = dram.read_bytes(start + uint64_t(by) * pitch + 4 * bx, 4);
+      field.v.push_back(unpack_vec(uint32_t(bytes[0]) | uint32_t(bytes[1]) << 8 |
+                                   uint32_t(bytes[2]) << 16 | uint32_t(bytes[3]) << 24));
+    }
+  }
+  return field;
+}
+
+// Planar Y, Cb, Cr of little-endian 16-bit words, as dv/scripts/textures.py writes them
+Image load_yuv(const std::string& path, unsigned width, unsigned height) {
+  FILE* file = fopen(path.c_str(), "rb");
+  check(file != nullptr, "cannot open %s", path.c_str());
+  std::vector<uint16_t> words(size_t(width) * height * 2);
+  size_t count = fread(words.data(), 2, words.size(), file);
+  bool extra = fgetc(file) != EOF;
+  fclose(file);
+  check(count == words.size() && !extra, "%s holds %zu words and %s, expected %zu for %ux%u",
+        path.c_str(), count, extra ? "more" : "no more", words.size(), width, height);
+  Image image;
+  image.width = width;
+  image.height = height;
+  image.y.assign(words.begin(), words.begin() + long(width) * height);
+  image.c.resize(size_t(width) * height);
+  const size_t plane = size_t(width / 2) * height;
+  for (unsigned row = 0; row < height; ++row) {
+    for (unsigned x = 0; x < width; ++x) {
+      size_t at = size_t(width) * height + (x & 1) * plane + size_t(row) * (width / 2) + x / 2;
+      image.c[size_t(row) * width + x] = words[at];
+    }
+  }
+  for (uint16_t sample : words)
+    check(sample < 1024, "%s: sample 0x%x is wider than ten bits", path.c_str(), sample);
+  return image;
 }
 
 Image noise_image(unsigned width, unsigned height, Rng& rng) {
@@ -153,6 +227,34 @@ Instance::Instance(Bench& bench, int number, const Ports& ports, uint64_t seed)
     accepted_beats.push_back(beat);
     model_beat(beat);
   };
+  dram.read_issued = [this](unsigned id, uint64_t, unsigned, uint64_t cycle) {
+    if ((id == 5 || id == 6) && !pass_first_read_) pass_first_read_ = cycle;
+  };
+  dram.write_done = [this](unsigned id, uint64_t address, unsigned beats, uint8_t, uint64_t cycle) {
+    if (id != 1) return;
+    auto end = field_ends_.lower_bound(address);
+    if (end == field_ends_.end() || end->first >= address + 64ull * beats) return;
+    MePass pass;
+    pass.slot = end->second.first;
+    pass.backward = end->second.second;
+    pass.first_read = pass_first_read_;
+    pass.end = cycle;
+    me_passes.push_back(pass);
+    pass_first_read_ = 0;
+    me_cycles_due_ = cycle + 8;
+  };
+}
+
+// The last beat of every field of the V ring marks the end of a pass.
+void Instance::track_passes(const memc::Settings& s) {
+  const memc::Ring& ring = s.rings[memc::RingVec];
+  const uint64_t field = uint64_t((s.height + 15) / 16) * vec_pitch(s.width);
+  field_ends_.clear();
+  for (unsigned slot = 0; slot < ring.count; ++slot) {
+    uint64_t buffer = ring.base + uint64_t(slot) * ring.stride;
+    field_ends_[buffer + field - 64] = {slot, false};
+    field_ends_[buffer + 2 * field - 64] = {slot, true};
+  }
 }
 
 void Instance::reset_state() {
@@ -161,6 +263,11 @@ void Instance::reset_state() {
   source.reset();
   sink.reset();
   model.reset(new memc::Model);
+  model->set_retain(retain);
+  penalty_written_ = memc::MePenalty();
+  me_passes.clear();
+  field_ends_.clear();
+  pass_first_read_ = me_cycles_due_ = 0;
   events_.clear();
   outputs.clear();
   accepted_beats.clear();
@@ -289,12 +396,25 @@ void Instance::write_settings(const memc::Settings& s) {
   write(reg::kSize, (s.width & 0x1FFF) | (s.height & 0x1FFF) << 16);
   write(reg::kFormat, uint32_t(s.interlaced) | uint32_t(s.drop_mode) << 1 |
                           uint32_t(s.nr_enable) << 2 | uint32_t(s.out_interlaced) << 4 |
-                          uint32_t(s.out_first_bottom) << 5 | uint32_t(s.vec_const) << 8);
+                          uint32_t(s.out_first_bottom) << 5 | uint32_t(s.vec_const) << 8 |
+                          (s.me_enable ? reg::kFormatMeEnable : 0));
   write(reg::kRate, (s.rate_in & 0xFFFF) | (s.rate_out & 0xFFFF) << 16);
   write(reg::kGuard, (s.guard_left & 0xFF) | (s.guard_right & 0xFF) << 16);
   write(reg::kConstVec, (uint32_t(s.vec_x) & 0x7FF) | (uint32_t(s.vec_y) & 0x3FF) << 16);
   write(reg::kLink, uint32_t(s.stripe_mode) | uint32_t(s.chain_first) << 1 |
                         uint32_t(s.leader) << 2);
+
+  // Penalties are written with estimation on or when they change, so a run without
+  // estimation makes the same accesses it always has
+  const memc::MePenalty& penalty = s.penalty;
+  const memc::MePenalty& old = penalty_written_;
+  if (s.me_enable || penalty.spatial != old.spatial || penalty.temporal != old.temporal ||
+      penalty.update != old.update || penalty.zero != old.zero || penalty.param != old.param) {
+    write(reg::kMePenalty, (penalty.spatial & 0xFF) | (penalty.temporal & 0xFF) << 8 |
+                               (penalty.update & 0xFF) << 16 | (penalty.zero & 0xFFu) << 24);
+    write(reg::kMePenaltyParam, penalty.param & 0xFF);
+    penalty_written_ = penalty;
+  }
   for (unsigned cls = 0; cls < 5; ++cls) {
     const memc::Ring& ring = s.rings[cls];
     write(reg::ring(cls, 0), uint32_t(ring.base) & 0xFFFFF000u);
@@ -351,8 +471,14 @@ void Instance::finish_input() {
 
 void Instance::wait_outputs(unsigned quiet) {
   bench_.run_until([this] { return sink.all_seen(); }, "every expected output beat");
+  wait_estimation();
   bench_.run(quiet);
   bench_.run_until([this] { return dram.idle(); }, "AXI idle");
+}
+
+// The watchdog stays armed, so a pass that stops moving fails here.
+void Instance::wait_estimation() {
+  while (read(reg::kStatus) & reg::kStatusMeBusy) bench_.run(64);
 }
 
 // END OF TEST CHECKS
@@ -411,6 +537,78 @@ void Instance::check_counters(uint32_t err_mask) {
   }
 }
 
+// Every estimated picture whose V buffer no later picture has taken, against the model
+unsigned Instance::check_vectors() {
+  struct Placed {
+    unsigned pic, slot;
+    uint64_t address, size;
+    unsigned width, height;
+  };
+  std::vector<Placed> placed;
+  const unsigned captured = model->captured();
+  for (unsigned pic = 0; pic < captured; ++pic) {
+    const memc::Settings& s = model->settings_of(pic);
+    int slot = model->vec_buffer_index(pic);
+    bool estimated = s.me_enable && model->has_predecessor(pic);
+    check((slot >= 0) == estimated, "model gives picture %u V buffer %d, but it %s estimated",
+          pic, slot, estimated ? "is" : "is not");
+    if (slot < 0) continue;
+    const memc::Ring& ring = s.rings[memc::RingVec];
+    check(unsigned(slot) < ring.count, "model gives picture %u V buffer %d of %u", pic, slot,
+          ring.count);
+    placed.push_back({pic, unsigned(slot), ring.base + uint64_t(slot) * ring.stride,
+                      v_size(s.width, s.height), s.width, s.height});
+  }
+  if (placed.empty()) return 0;
+
+  unsigned checked = 0;
+  for (size_t i = 0; i < placed.size(); ++i) {
+    const Placed& at = placed[i];
+    bool reused = false;
+    for (size_t later = i + 1; later < placed.size(); ++later)
+      if (placed[later].address < at.address + at.size &&
+          at.address < placed[later].address + placed[later].size)
+        reused = true;
+    if (reused) continue;
+
+    std::vector<uint8_t> expected = model->vec_bytes(at.pic);
+    check(expected.size() == at.size, "model V bytes of picture %u: %zu, buffer size %llu", at.pic,
+          expected.size(), (unsigned long long)at.size);
+    std::vector<uint8_t> seen = dram.read_bytes(at.address, at.size);
+    if (seen != expected) {
+      size_t byte = 0;
+      while (seen[byte] == expected[byte]) ++byte;
+      const unsigned pitch = vec_pitch(at.width), rows = (at.height + 15) / 16;
+      size_t word = byte / 4 * 4;
+      unsigned row = unsigned(word / pitch), bx = unsigned(word % pitch / 4);
+      bool backward = row >= rows;
+      auto value = [&](const std::vector<uint8_t>& bytes) {
+        return unpack_vec(uint32_t(bytes[word]) | uint32_t(bytes[word + 1]) << 8 |
+                          uint32_t(bytes[word + 2]) << 16 | uint32_t(bytes[word + 3]) << 24);
+      };
+      memc::BlockVec want = value(expected), got = value(seen);
+      unsigned mismatches = 0;
+      for (size_t w = 0; w < at.size; w += 4)
+        mismatches += !std::equal(seen.begin() + long(w), seen.begin() + long(w) + 4,
+                                  expected.begin() + long(w));
+      fail("picture %u (%ux%u) V buffer %u: %s block (%u, %u) is (%d, %d) error %u, model "
+           "(%d, %d) error %u; %u of %llu words differ",
+           at.pic, at.width, at.height, at.slot, backward ? "B" : "F", bx,
+           backward ? row - rows : row, got.x, got.y, got.err, want.x, want.y, want.err,
+           mismatches, (unsigned long long)(at.size / 4));
+    }
+    ++checked;
+  }
+
+  // The counter holds the last pass that finished
+  uint32_t cycles = read(reg::kMeCycles);
+  check(cycles != 0, "ME_CYCLES reads 0 after %zu estimated pictures", placed.size());
+  if (!me_passes.empty() && me_passes.back().read)
+    check(cycles == me_passes.back().cycles,
+          "ME_CYCLES reads %u at the end, %u after the last pass", cycles, me_passes.back().cycles);
+  return checked;
+}
+
 unsigned record_pic(const std::vector<uint8_t>& record) {
   unsigned pic = 0;
   for (unsigned bit = 0; bit < 16; ++bit) {
@@ -445,6 +643,15 @@ void Instance::check_irq_steady() {
 void Instance::drive(uint64_t cycle, bool) {
   if (drop_tracking && source.next_is_sop()) query_drops();
   source.hold_sop = commit_hold_ || drop_query_;
+  if (me_cycles_due_ && cycle >= me_cycles_due_) {
+    me_cycles_due_ = 0;
+    size_t pass = me_passes.size() - 1;
+    apb.push({false, reg::kMeCycles, 0, 0xF, [this, pass](uint32_t data, bool error) {
+                check(!error, "APB error reading ME_CYCLES");
+                me_passes.at(pass).cycles = data;
+                me_passes.at(pass).read = true;
+              }});
+  }
   if (poll_irq && apb.idle() && cycle % 512 == 0) {
     apb.push({false, reg::kIrqStatus, 0, 0xF, [this](uint32_t data, bool) {
                 irq_checks_.push_back({bench_.cycle(), data, irq_enable});
@@ -614,6 +821,13 @@ Bench::~Bench() {
   TbTop* top = static_cast<TbTop*>(top_);
   top->final();
   delete top;
+}
+
+std::string Bench::option(const char* name, const std::string& fallback) const {
+  std::string key = std::string(name) + "=";
+  const char* match = context_->commandArgsPlusMatch(key.c_str());
+  if (!match || !*match) return fallback;
+  return std::string(match).substr(key.size() + 1);
 }
 
 bool Bench::chain() const {

@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -48,10 +49,14 @@ constexpr uint32_t kFormat = 0x028, kRate = 0x02C, kGuard = 0x030, kConstVec = 0
 constexpr uint32_t kLink = 0x038, kRingBase = 0x040, kInCount = 0x0A0;
 constexpr uint32_t kOutCount = 0x0A4, kDropCount = 0x0A8, kSeqPos = 0x0AC;
 constexpr uint32_t kLastSadPrev = 0x0B0, kLastSadSame = 0x0B4;
+constexpr uint32_t kMePenalty = 0x0C0, kMePenaltyParam = 0x0C4, kMeCycles = 0x0C8;
 
 constexpr uint32_t kCtrlEnable = 1u << 0, kCtrlCommit = 1u << 1;
 constexpr uint32_t kStatusPending = 1u << 0, kStatusConfigured = 1u << 1;
 constexpr uint32_t kStatusInBusy = 1u << 2, kStatusOutBusy = 1u << 3, kStatusDraining = 1u << 4;
+constexpr uint32_t kStatusMeBusy = 1u << 5;
+constexpr uint32_t kFormatMeEnable = 1u << 9;
+constexpr uint32_t kMePenaltyReset = 0x10200800, kMePenaltyParamReset = 0x08;
 constexpr uint32_t kIrqInDone = 1u << 0, kIrqOutDone = 1u << 1, kIrqApplied = 1u << 2;
 constexpr uint32_t kIrqRefused = 1u << 3, kIrqError = 1u << 4;
 constexpr uint32_t kErrShortLine = 1u << 0, kErrLongLine = 1u << 1, kErrEarlySop = 1u << 2;
@@ -136,6 +141,12 @@ class Dram {
   uint64_t first_read_cycle = 0;
   uint64_t interleaved_beats = 0;  // R beats sent while a burst of another ID was unfinished
   uint64_t last_write_cycle = 0;   // last AW or W handshake
+  uint64_t read_bursts_by_id[16] = {}, write_bursts_by_id[16] = {};
+
+  // Called at the edge of each AR handshake and each B handshake
+  std::function<void(unsigned id, uint64_t address, unsigned beats, uint64_t cycle)> read_issued;
+  std::function<void(unsigned id, uint64_t address, unsigned beats, uint8_t resp, uint64_t cycle)>
+      write_done;
 
  private:
   struct ReadBurst {
@@ -151,6 +162,8 @@ class Dram {
     unsigned id;
     uint8_t resp;
     uint64_t ready_cycle;
+    uint64_t address;
+    unsigned beats;
   };
 
   void check_address(const char* channel, unsigned id, uint64_t address, unsigned len,
@@ -314,8 +327,22 @@ class Instance {
   void send_beats(const std::vector<memc::Beat>& beats) { source.push(beats); }
   void finish_input();
   void wait_outputs(unsigned quiet = 1000);
+  void wait_estimation();
   void check_counters(uint32_t err_mask = 0);
+  unsigned check_vectors();
   void check_irq_steady();
+
+  // Estimation passes, seen from the acknowledgement of the last row of each field
+  struct MePass {
+    unsigned slot = 0;  // V buffer
+    bool backward = false;
+    uint64_t first_read = 0, end = 0;  // first read of ID 5 or 6 after the previous end, 0 if none
+    uint32_t cycles = 0;               // ME_CYCLES read after the end
+    bool read = false;
+  };
+  void track_passes(const memc::Settings& settings);
+  std::vector<MePass> me_passes;
+  unsigned retain = 6;  // pictures the model keeps, set before bench.reset()
 
   bool drop_tracking = false;  // read DROP_COUNT before every start of picture
   bool poll_irq = true;        // read IRQ_STATUS now and then and check irq against it
@@ -362,6 +389,10 @@ class Instance {
   };
   std::deque<IrqCheck> irq_checks_;
   bool irq_now_ = false;
+  memc::MePenalty penalty_written_;
+  std::map<uint64_t, std::pair<unsigned, bool>> field_ends_;  // last beat address, slot, backward
+  uint64_t pass_first_read_ = 0;
+  uint64_t me_cycles_due_ = 0;
 };
 
 unsigned record_pic(const std::vector<uint8_t>& record);
@@ -388,6 +419,7 @@ class Bench {
   std::function<void(int instance, const std::vector<uint8_t>& stats)> link_seen;
 
   bool chain() const;
+  std::string option(const char* name, const std::string& fallback) const;  // +name=value
 
  private:
   void eval_half(bool clock);
@@ -408,6 +440,14 @@ memc::Settings settings(unsigned width, unsigned height, unsigned rate_in, unsig
                         uint64_t base = 0x100000000ull);
 uint64_t p_size(unsigned width, unsigned height);
 uint64_t d_size(unsigned width, unsigned height);
+uint64_t v_size(unsigned width, unsigned height);
+unsigned vec_pitch(unsigned width);  // bytes from one row of a field to the next
+memc::Settings me_settings(unsigned width, unsigned height, unsigned rate_in, unsigned rate_out,
+                           uint64_t base = 0x100000000ull);
+memc::VecField read_field(const Dram& dram, uint64_t buffer, unsigned width, unsigned height,
+                          bool backward);
+memc::BlockVec unpack_vec(uint32_t word);
+Image load_yuv(const std::string& path, unsigned width, unsigned height);
 Image noise_image(unsigned width, unsigned height, Rng& rng);
 Image texture_image(unsigned width, unsigned height, int shift_x, int shift_y, uint64_t seed);
 void check_bits(const memc::Beat& seen, const memc::Beat& expected, const char* what);

@@ -257,6 +257,8 @@ void Dram::update(uint64_t cycle) {
     if (outstanding > max_outstanding) max_outstanding = outstanding;
     if (!read_bursts) first_read_cycle = cycle;
     ++read_bursts;
+    ++read_bursts_by_id[ar_id_];
+    if (read_issued) read_issued(ar_id_, ar_address_, ar_len_ + 1, cycle);
     int spread = int(config.latency_jitter);
     int latency = std::max(1, int(config.latency_mean) + rng_.range(-spread, spread));
     reads_[ar_id_].push_back({ar_id_, ar_len_, 0, ar_address_, cycle + unsigned(latency)});
@@ -270,7 +272,8 @@ void Dram::update(uint64_t cycle) {
     if (w_last_) {
       if (burst.resp) write_error_ids |= 1u << burst.id;
       unsigned delay = config.write_latency + rng_.below(config.write_latency + 1);
-      responses_[burst.id].push_back({burst.id, burst.resp, cycle + delay});
+      responses_[burst.id].push_back(
+          {burst.id, burst.resp, cycle + delay, burst.address, burst.len + 1});
       writes_.pop_front();
     } else {
       ++burst.beat;
@@ -280,10 +283,13 @@ void Dram::update(uint64_t cycle) {
   // An AW accepted at this edge counts for W beats from the next edge on.
   if (aw_fire_) {
     ++write_bursts;
+    ++write_bursts_by_id[aw_id_];
     writes_.push_back({aw_id_, aw_len_, 0, aw_address_, response(aw_address_, aw_len_ + 1, false)});
   }
 
   if (b_fire_) {
+    const WriteResp& done = responses_[b_id_].front();
+    if (write_done) write_done(done.id, done.address, done.beats, done.resp, cycle);
     responses_[b_id_].pop_front();
     b_id_ = -1;
   }

@@ -45,11 +45,14 @@ inline void bring_up(Instance& dut) {
 }
 
 // Send pictures, then wait for every output the model expects and check the registers.
-inline void drain_and_check(Instance& dut, uint32_t err_mask = 0) {
+// Returns the number of V buffers compared with the model.
+inline unsigned drain_and_check(Instance& dut, uint32_t err_mask = 0) {
   dut.finish_input();
   dut.wait_outputs();
   dut.check_counters(err_mask);
+  unsigned vectors = dut.check_vectors();
   dut.check_irq_steady();
+  return vectors;
 }
 
 // Byte that the harness leaves in buffer space before the design writes it

@@ -176,7 +176,7 @@ MEMC_TEST(refusals, 828) {
     check(cause != 0, "broken setting %zu was not refused by refuse_cause()", i);
     seen_bits |= cause;
   }
-  check(seen_bits == 0x1FF, "refusal bits 0x%x seen, every one of 0x1ff expected", seen_bits);
+  check(seen_bits == 0x3FF, "refusal bits 0x%x seen, every one of 0x3ff expected", seen_bits);
   uint32_t status = dut.read(reg::kStatus);
   check(!(status & (reg::kStatusPending | reg::kStatusConfigured)),
         "STATUS 0x%x after refused commits only", status);

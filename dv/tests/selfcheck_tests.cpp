@@ -261,9 +261,63 @@ void violations(Rng& rng) {
   note("every broken AXI rule was caught");
 }
 
+// V buffer layout: words packed here from the specification, the model's packing and the
+// harness's decoding must agree.
+void vector_layout(Rng& rng) {
+  const unsigned sizes[][2] = {{64, 16}, {288, 72}, {3840, 64}, {512, 40}};
+  for (const auto& size : sizes) {
+    const unsigned width = size[0], height = size[1];
+    memc::VecField fields[2];
+    for (memc::VecField& field : fields) {
+      field.bw = width / 16;
+      field.bh = (height + 15) / 16;
+      for (unsigned n = 0; n < field.bw * field.bh; ++n)
+        field.v.push_back({rng.range(-512, 512), rng.range(-256, 256), rng.below(2048)});
+    }
+    std::vector<uint8_t> bytes = memc::pack_vec_buffer(fields[0], fields[1], width, height);
+    check(bytes.size() == v_size(width, height), "%ux%u: model packs %zu bytes, V size %llu",
+          width, height, bytes.size(), (unsigned long long)v_size(width, height));
+
+    const unsigned pitch = vec_pitch(width), rows = fields[0].bh;
+    for (unsigned row = 0; row < 2 * rows; ++row) {
+      const memc::VecField& field = fields[row / rows];
+      for (unsigned word = 0; word < pitch / 4; ++word) {
+        uint32_t expected = 0;
+        if (word < field.bw) {
+          const memc::BlockVec& vec = field.v[(row % rows) * field.bw + word];
+          expected = vec.err << 21 | (uint32_t(vec.y) & 0x3FF) << 11 | (uint32_t(vec.x) & 0x7FF);
+        }
+        size_t at = size_t(row) * pitch + 4 * word;
+        uint32_t packed = uint32_t(bytes[at]) | uint32_t(bytes[at + 1]) << 8 |
+                          uint32_t(bytes[at + 2]) << 16 | uint32_t(bytes[at + 3]) << 24;
+        check(packed == expected, "%ux%u row %u word %u: model packs 0x%08x, expected 0x%08x",
+              width, height, row, word, packed, expected);
+      }
+    }
+
+    Dram dram(rng);
+    const uint64_t base = 0x123450000ull;
+    for (size_t i = 0; i < bytes.size(); ++i) dram.write_byte(base + i, bytes[i]);
+    for (bool backward : {false, true}) {
+      memc::VecField seen = read_field(dram, base, width, height, backward);
+      const memc::VecField& sent = fields[backward];
+      check(seen.bw == sent.bw && seen.bh == sent.bh && seen.v.size() == sent.v.size(),
+            "%ux%u: decoded field has the wrong shape", width, height);
+      for (size_t n = 0; n < sent.v.size(); ++n)
+        check(seen.v[n].x == sent.v[n].x && seen.v[n].y == sent.v[n].y &&
+                  seen.v[n].err == sent.v[n].err,
+              "%ux%u %s block %zu decoded as (%d, %d) error %u, packed (%d, %d) error %u", width,
+              height, backward ? "B" : "F", n, seen.v[n].x, seen.v[n].y, seen.v[n].err,
+              sent.v[n].x, sent.v[n].y, sent.v[n].err);
+    }
+  }
+  note("V buffer layout of model and harness agree with the specification");
+}
+
 }  // namespace
 
 MEMC_TEST(harness_selfcheck, 909) {
   loopback(bench.rng);
   violations(bench.rng);
+  vector_layout(bench.rng);
 }
