@@ -97,6 +97,78 @@ and load, as the flow adds them at placement). Only data pins are timed.
      - -614
      - 704
      - ``u_cache.u_reach/u_look_fifo`` read pointer -> ``u_cache.u_tags/rank_q``
+   * - ``memc_match``
+     - full
+     - 75,733
+     - 14,558
+     - 324
+     - 1,137
+     - 1,137
+     - ``rd_ready`` -> ``u_fetch/u_desc_fifo`` store
+   * - ``memc_me_cand``
+     - full
+     - 5,179
+     - 1,091
+     - 605
+     - 834
+     - 834
+     - ``res`` -> ``u_select/bank``
+   * - ``memc_vec_mem``
+     - full
+     - 12,139
+     - 3,096
+     - 120
+     - 395
+     - 395
+     - ``wr_ready`` -> ``u_write/cmd_addr``
+   * - ``memc_vpost``
+     - full
+     - 33,936
+     - 8,577
+     - 43
+     - 256
+     - 392
+     - ``rd_ready`` -> ``u_fetch/bwd_addr``
+   * - ``memc_gmf``
+     - full
+     - 19,535
+     - 4,814
+     - -3
+     - 235
+     - 277
+     - ``sum_dx`` -> ``sum_dx``
+   * - ``memc_deint``
+     - full
+     - 18,757
+     - 6,173
+     - 990
+     - 951
+     - 951
+     - ``in_beat`` -> ``edge_1``
+   * - ``memc_nr``
+     - full
+     - 7,172
+     - 2,083
+     - 84
+     - 243
+     - 266
+     - ``cfg`` -> ``raw_gain_4``
+   * - ``memc_proc``
+     - 16 sets in each cache
+     - 184,284
+     - 42,762
+     - 28
+     - 591
+     - 758
+     - ``u_reach/u_look_fifo`` read pointer -> ``u_tags/rank_q``
+   * - ``memc_cadence``
+     - full
+     - 10,691
+     - 1,746
+     - 9
+     - 412
+     - 412
+     - ``avg_prev`` -> ``jump_prev``
    * - ``memc_top``
      - full
      - 482,021
@@ -113,6 +185,8 @@ counts are those of the first run. In ``memc_top`` and ``memc_upconv`` the
 synthesis estimate is negative only at the boundary of the kept tag module
 (``look_two_rows``), where the estimate splits the budget between the modules.
 The flat netlist meets the clock on that path after load repair.
+
+The estimator, post-processing, processing and cadence rows were timed after those units were written. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, like the tile cache row, because the full-size caches take the unit past 500,000 cells.
 
 The synthesizer gives spare time back as area, so an estimate of a few ps
 means the clock is met and not that the unit is marginal. The netlist slack is

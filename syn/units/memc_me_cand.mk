@@ -3,7 +3,6 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 export DESIGN_NAME = memc_me_cand
 export DESIGN_NICKNAME = memc_me_cand
 
-# The generator builds from its own files, so it can be timed before the
-# estimator joins the design's file list.
+# The unit names its own sources so that it can be timed alone.
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/rtl/,memc_pkg.sv memc_fifo.sv memc_ram_1r1w.sv \
   memc_me_cand_param.sv memc_me_cand_select.sv memc_me_cand.sv)
