@@ -186,7 +186,7 @@ synthesis estimate is negative only at the boundary of the kept tag module
 (``look_two_rows``), where the estimate splits the budget between the modules.
 The flat netlist meets the clock on that path after load repair.
 
-The estimator, post-processing, processing and cadence rows were timed after those units were written. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, like the tile cache row, because the full-size caches take the unit past 500,000 cells.
+The estimator, post-processing, processing and cadence rows were timed after those units were written. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is. Its caches have not been timed at 128 sets.
 
 The synthesizer gives spare time back as area, so an estimate of a few ps
 means the clock is met and not that the unit is marginal. The netlist slack is
