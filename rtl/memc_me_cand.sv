@@ -40,7 +40,7 @@ module memc_me_cand
   localparam logic [SlotWidth-1:0] ParamSlot = SlotWidth'(6);
   localparam logic [SlotWidth-1:0] PrevSlot = SlotWidth'(7);
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(8);
-  localparam int unsigned ProbeWidth = 8;  // probe lattice of 16 by 16 steps
+  localparam int unsigned ProbeWidth = 9;  // probe lattice of 16 by 16 steps, both signs
   localparam logic signed [VecXWidth:0] XMax = (VecXWidth + 1)'(VecXMax);
   localparam logic signed [VecYWidth:0] YMax = (VecYWidth + 1)'(VecYMax);
 
@@ -102,17 +102,22 @@ module memc_me_cand
   endfunction
 
   // Lattice steps of 16 pixels by 8 lines over the vector range, visited in
-  // bit-reversed order so that neighbouring blocks probe far apart.
+  // bit-reversed order so that neighbouring blocks probe far apart. The second
+  // sweep negates the steps, so that both ends of the range are reached.
   function automatic vec_t add_probe(vec_t base, logic [ProbeWidth-1:0] index);
-    logic signed [VecXWidth:0] x;
-    logic signed [VecYWidth:0] y;
+    logic signed [VecXWidth:0] step_x;
+    logic signed [VecYWidth:0] step_y;
     logic [3:0] column;
     logic [3:0] row;
     column = {index[0], index[1], index[2], index[3]};
     row    = {index[4], index[5], index[6], index[7]};
-    x      = (VecXWidth + 1)'(base.x) + $signed({($signed({1'b0, column}) - 5'sd8), 6'd0});
-    y      = (VecYWidth + 1)'(base.y) + $signed({($signed({1'b0, row}) - 5'sd8), 5'd0});
-    return clamp_vec(x, y);
+    step_x = (VecXWidth + 1)'($signed({($signed({1'b0, column}) - 5'sd8), 6'd0}));
+    step_y = (VecYWidth + 1)'($signed({($signed({1'b0, row}) - 5'sd8), 5'd0}));
+    if (index[8]) begin
+      step_x = -step_x;
+      step_y = -step_y;
+    end
+    return clamp_vec((VecXWidth + 1)'(base.x) + step_x, (VecYWidth + 1)'(base.y) + step_y);
   endfunction
 
   state_e                        state;
@@ -132,7 +137,7 @@ module memc_me_cand
   col_t                          bx;
   row_t                          by;
   logic                          dir_left;
-  logic        [ ProbeWidth-1:0] update_index;  // n mod 256
+  logic        [ ProbeWidth-1:0] update_index;  // n mod 512
   logic        [  SlotWidth-1:0] slot;
   logic                          issue_done;
   logic                          row_end;

@@ -38,13 +38,15 @@ struct Vector {
 };
 
 // Ahead update: a lattice of 16 pixels by 8 lines over the vector range,
-// entry k taking column and row from the bit-reversed nibbles of k.
+// entry k taking column and row from the bit-reversed nibbles of k, negated
+// for k from 256 on.
 Vector probe_step(unsigned k) {
   auto reversed = [](unsigned v) {
     return ((v & 1u) << 3) | ((v & 2u) << 1) | ((v & 4u) >> 1) | ((v & 8u) >> 3);
   };
-  return {(static_cast<int>(reversed(k & 15u)) - 8) * 64,
-          (static_cast<int>(reversed((k >> 4) & 15u)) - 8) * 32};
+  const int sign = (k & 256u) ? -1 : 1;
+  return {sign * (static_cast<int>(reversed(k & 15u)) - 8) * 64,
+          sign * (static_cast<int>(reversed((k >> 4) & 15u)) - 8) * 32};
 }
 
 Vector clamped(int x, int y) {
@@ -183,7 +185,7 @@ VecField estimate_pass(const std::vector<uint8_t>& grid, const std::vector<uint8
     candidates[CandParametric] = model;
     const int* step = Updates[n % 16];
     candidates[CandPreviousUpdate] = {previous.x + step[0], previous.y + step[1]};
-    const Vector probe = probe_step(n % 256);
+    const Vector probe = probe_step(n % 512);
     candidates[CandAheadUpdate] = {candidates[CandAhead].x + probe.x,
                                    candidates[CandAhead].y + probe.y};
 

@@ -1744,8 +1744,9 @@ static void test_candidate_positions() {
       if (with_update) {
         // probe lattice: nibbles of n mod 256 reversed, 64 by 32 quarter pels
         static const int reversed[16] = {0, 8, 4, 12, 2, 10, 6, 14, 1, 9, 5, 13, 3, 11, 7, 15};
-        v.x = std::clamp(v.x + (reversed[n % 16] - 8) * 64, -512, 512);
-        v.y = std::clamp(v.y + (reversed[(n / 16) % 16] - 8) * 32, -256, 256);
+        const int sign = (n / 256) % 2 ? -1 : 1;
+        v.x = std::clamp(v.x + sign * (reversed[n % 16] - 8) * 64, -512, 512);
+        v.y = std::clamp(v.y + sign * (reversed[(n / 16) % 16] - 8) * 32, -256, 256);
       }
       chained[by * bw + bx] = v;
     }
