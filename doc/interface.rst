@@ -95,11 +95,11 @@ At most 64 read bursts are outstanding. Of these, 24 are kept for the output-pat
      - read
      - yes
    * - 2
-     - up-converter, eroded vectors (not in this build)
+     - up-converter, eroded vectors
      - read
      - yes
    * - 3
-     - up-converter, co-located tiles (not in this build)
+     - up-converter, co-located tiles
      - read
      - yes
    * - 4
@@ -114,8 +114,12 @@ At most 64 read bursts are outstanding. Of these, 24 are kept for the output-pat
      - estimation, temporal vector rows of V(s-1)
      - read
      - no
-   * - 7 to 11
-     - post-processing and processing (not in this build)
+   * - 7
+     - vector post-processing, F and B of V(s)
+     - read
+     - no
+   * - 8 to 11
+     - processing (not in this build)
      - read
      - no
    * - 0
@@ -126,8 +130,12 @@ At most 64 read bursts are outstanding. Of these, 24 are kept for the output-pat
      - estimation, vector rows of F and B
      - write
      - 
-   * - 2 to 3
-     - post-processing and processing (not in this build)
+   * - 2
+     - vector post-processing, records of E
+     - write
+     - 
+   * - 3
+     - processing (not in this build)
      - write
      - 
 
@@ -454,7 +462,7 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - 8
      - RW
      - 1
-     - vectors from ``CONST_VEC``; 0 selects estimated vectors (not in this build)
+     - vectors from ``CONST_VEC``; 0 selects estimated vectors
    * - 
      - 
      - ``ME_ENABLE``
@@ -650,140 +658,140 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - 7:0
      - RW
      - 8
-     - forward and backward vectors disagree by more than this many quarter pels in an inconsistent block or occluded record (inert)
+     - forward and backward vectors disagree by more than this many quarter pels in an inconsistent block or occluded record
    * - 
      - 
      - ``DIVERGENCE``
      - 15:8
      - RW
      - 4
-     - divergence of the forward field beyond which an occluded record is covered or uncovered, quarter pels (inert)
+     - divergence of the forward field beyond which an occluded record is covered or uncovered, quarter pels
    * - 0x0D4
      - ``GMF_CTRL``
      - ``BOUND``
      - 9:0
      - RW
      - 16
-     - largest residual of a sample kept for the refit, quarter pels (inert)
+     - largest residual of a sample kept for the refit, quarter pels
    * - 
      - 
      - ``MIN_SAMPLES``
      - 22:16
      - RW
      - 16
-     - fewest samples of a fit that is not degenerate (inert)
+     - fewest samples of a fit that is not degenerate
    * - 0x0D8
      - ``GMF_P1``
      - 
      - 15:0
      - RO
      - 0
-     - fitted p1, quarter pels with 4 fraction bits, two's complement (inert)
+     - fitted p1, quarter pels with 4 fraction bits, two's complement
    * - 0x0DC
      - ``GMF_P2``
      - 
      - 15:0
      - RO
      - 0
-     - fitted p2, same format (inert)
+     - fitted p2, same format
    * - 0x0E0
      - ``GMF_P3``
      - 
      - 17:0
      - RO
      - 0
-     - fitted p3, quarter pels per pixel with 16 fraction bits, two's complement (inert)
+     - fitted p3, quarter pels per pixel with 16 fraction bits, two's complement
    * - 0x0E4
      - ``GMF_P4``
      - 
      - 17:0
      - RO
      - 0
-     - fitted p4, same format (inert)
+     - fitted p4, same format
    * - 0x0E8
      - ``GMF_STATUS``
      - ``PIC``
      - 15:0
      - RO
      - 0
-     - picture of the last fit loaded (inert)
+     - picture of the last fit loaded
    * - 
      - 
      - ``ACCEPTED``
      - 22:16
      - RO
      - 0
-     - samples kept for the refit (inert)
+     - samples kept for the refit
    * - 
      - 
      - ``DEGENERATE``
      - 24
      - RO
      - 0
-     - the first fit was degenerate and the parameters are zero (inert)
+     - the first fit was degenerate and the parameters are zero
    * - 
      - 
      - ``REFIT_DEGENERATE``
      - 25
      - RO
      - 0
-     - the refit was degenerate and the first fit was kept (inert)
+     - the refit was degenerate and the first fit was kept
    * - 0x0EC
      - ``VEC_PIC``
      - 
      - 15:0
      - RO
      - 0
-     - picture of the vector statistics below (inert)
+     - picture of the vector statistics below
    * - 0x0F0
      - ``VEC_SUM_X``
      - 
      - 31:0
      - RO
      - 0
-     - sum of the horizontal forward block vectors, two's complement (inert)
+     - sum of the horizontal forward block vectors, two's complement
    * - 0x0F4
      - ``VEC_SUM_Y``
      - 
      - 31:0
      - RO
      - 0
-     - sum of the vertical forward block vectors, two's complement (inert)
+     - sum of the vertical forward block vectors, two's complement
    * - 0x0F8
      - ``VEC_SQ_X``
      - 
      - 31:0
      - RO
      - 0
-     - sum of their squares shifted right by 4 (inert)
+     - sum of their squares shifted right by 4
    * - 0x0FC
      - ``VEC_SQ_Y``
      - 
      - 31:0
      - RO
      - 0
-     - sum of their squares shifted right by 4 (inert)
+     - sum of their squares shifted right by 4
    * - 0x100
      - ``VEC_INCONSISTENT``
      - 
      - 31:0
      - RO
      - 0
-     - blocks whose forward and backward vectors disagree (inert)
+     - blocks whose forward and backward vectors disagree
    * - 0x104
      - ``VEC_ERR_SUM``
      - 
      - 31:0
      - RO
      - 0
-     - sum of the forward and backward match errors (inert)
+     - sum of the forward and backward match errors
    * - 0x108
      - ``VPOST_CYCLES``
      - 
      - 31:0
      - RO
      - 0
-     - cycles taken by the last post-processing pass, saturating (inert)
+     - cycles taken by the last post-processing pass, saturating
    * - 0x110
      - ``DEINT_CTRL``
      - ``DELTA``
@@ -1143,7 +1151,7 @@ Each block evaluates nine candidates. The index gives the order for ties and is 
      - ``UPDATE``
    * - 8
      - ahead probe
-     - candidate 1 plus ``L[n mod 256]``
+     - candidate 1 plus ``L[n mod 512]``
      - ``UPDATE``
 
 clamp(*c*) limits a block column to [0, *BW*-1]. The temporal candidates are zero when *s*-1 has no vectors (it had no predecessor). Every candidate, the sums of the updates and probes included, is clamped to [-512, 512] horizontally and [-256, 256] vertically before it is matched.
@@ -1164,7 +1172,7 @@ The update set *U* holds quarter-pel, half-pel and whole-pel steps, in quarter p
    * - 12 to 15
      - (12, 0), (-12, 0), (0, 8), (0, -8)
 
-The probe lattice *L* reaches across the whole vector range, so that a block far from its true vector can land near it and pass it on to its neighbours. With *k* = *n* mod 256 and rev(*b*) the four bits of *b* in reverse order, ``L[k] = (64*(rev(k mod 16) - 8), 32*(rev(k / 16) - 8))`` in quarter pels, a lattice of 16 pixels by 8 lines. The bit reversal makes neighbouring blocks probe far apart. The small steps of *U* then refine the vector to a quarter pel.
+The probe lattice *L* reaches across the whole vector range, so that a block far from its true vector can land near it and pass it on to its neighbours. With *k* = *n* mod 256 and rev(*b*) the four bits of *b* in reverse order, ``L[k] = (64*(rev(k mod 16) - 8), 32*(rev(k / 16) - 8))`` in quarter pels, a lattice of 16 pixels by 8 lines, and ``L[k + 256] = -L[k]``, so that both ends of the range are reached. The bit reversal makes neighbouring blocks probe far apart. The small steps of *U* then refine the vector to a quarter pel.
 
 The cost of a candidate is its SAD plus the penalty of its type from ``ME_PENALTY`` and ``ME_PENALTY_PARAM``, as committed for picture *s*. The candidate with the lowest cost wins, and of equal costs the lowest index wins. The block's result is the winning vector with the match error ``SAD >> 3`` of the winner, without its penalty.
 
@@ -1182,7 +1190,7 @@ Vector fields
 
 A block result is one 32-bit word: the match error in bits 31:21, *v_y* in bits 20:11 and *v_x* in bits 10:0, both two's complement (``block_vec_t``). A field is *BH* rows of *BW* words, word *bx* of a row at byte 4 *bx*, with rows ``VP = ceil(W/256)*64`` bytes apart. Words past *BW* in a row are zero. A V buffer holds F(*s*) from its base and B(*s*) from ``base + BH*VP``. Each row is written as one burst when its last block is estimated.
 
-V buffers are taken in ring order, one for each estimated picture. Picture *s* is estimated once its capture is complete and the estimation of *s*-1 has finished. The passes of *s* hold D(*s*-1), D(*s*) and V(*s*-1) as readers. V(*s*-1) is retired when both passes of *s* have finished, when *s* turns out to have no predecessor (a gap or a drop), or when its sequence ends. Estimation runs alongside capture and output, and it never delays an output picture, which takes its vectors from ``CONST_VEC`` in this build. A D buffer that estimation still reads is not free for capture, so a slow estimation stalls the input in stall mode and drops pictures in drop mode.
+V buffers are taken in ring order, one for each estimated picture. Picture *s* is estimated once its capture is complete, the estimation of *s*-1 has finished and the fit of *s*-1 has ended. The passes of *s* hold D(*s*-1), D(*s*) and V(*s*-1) as readers. V(*s*-1) is retired when both passes of *s* and the post-processing of *s*-1 have finished, when *s* turns out to have no predecessor (a gap or a drop) and the post-processing of *s*-1 has finished, or when its sequence ends. With ``VEC_CONST`` set, estimation and post-processing never delay an output picture. With it clear, an output waits for its E field (see Time base and phase). A D buffer that estimation still reads is not free for capture, so a slow estimation stalls the input in stall mode and drops pictures in drop mode.
 
 ``ME_CYCLES`` counts the cycles from the start of a pass to the acknowledgement of its last row write and is updated when each pass ends.
 
@@ -1305,7 +1313,7 @@ Scheduling
 
 The pass of *s* starts when both estimation passes of *s* have finished (at once for a picture without a predecessor) and an E buffer is free. It holds V(*s*) as reader 8 and reads with AXI ID 7 and writes with ID 2. V(*s*) is retired when both estimation passes of *s*\+1 and the post-processing of *s* have finished, when *s*\+1 turns out to have no predecessor and the post-processing of *s* has finished, or when its sequence ends. The estimation of *s*\+1 starts after the fit of *s* has ended, so its parametric candidate always comes from the samples of *s*. E(*s*) is retired with P(*s*-1), when no later output can use the pair. The E ring needs at least 3 buffers of *W* *H*/2 bytes.
 
-The pass must not take more than 0.6 M cycles for 3840x2160. An AXI error response is recorded as for every client, the data is used as returned and the pass completes. The pass is not connected in this build and its registers are inert (they read their reset values).
+The pass must not take more than 0.6 M cycles for 3840x2160. An AXI error response is recorded as for every client, the data is used as returned and the pass completes.
 
 Global motion fitter
 --------------------
@@ -1777,7 +1785,7 @@ Where two events meet
 Not in this build
 -----------------
 
-The decision link, interlaced input, the processing pass, vector post-processing and the eroded vector field, the global motion fitter, the co-located reader, cadence and scene-cut detection. Their registers and rules above are refused or inert as stated. The rules below are settled now so that the model and the tests can be written ahead of the units.
+The decision link, interlaced input, the processing pass with the de-interlacer and the noise reducer, and cadence and scene-cut detection. Their registers and rules above are refused or unmapped as stated. The rules below are settled now so that the model and the tests can be written ahead of the units.
 
 Output delay
 ~~~~~~~~~~~~
