@@ -48,4 +48,11 @@ rtl/memc_vec_mem_fetch.sv
 rtl/memc_vec_mem_write.sv
 rtl/memc_vec_mem.sv
 rtl/memc_me.sv
+rtl/memc_vpost_fetch.sv
+rtl/memc_vpost_erode.sv
+rtl/memc_vpost_write.sv
+rtl/memc_vpost.sv
+rtl/memc_gmf_resid.sv
+rtl/memc_gmf_div.sv
+rtl/memc_gmf.sv
 rtl/memc_top.sv

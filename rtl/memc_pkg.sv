@@ -823,4 +823,15 @@ package memc_pkg;
     logic                           loaded;            // no clear during the fit
   } gmf_done_t;
 
+  // SEQUENCER
+  // Post-processing and up-conversion settings, committed with settings_t.
+  typedef struct packed {
+    logic [VpostBoundWidth-1:0]     occlusion;         // VPOST_CTRL
+    logic [VpostBoundWidth-1:0]     divergence;
+    logic [GmfBoundWidth-1:0]       gmf_bound;         // GMF_CTRL
+    logic [GmfSampleCountWidth-1:0] gmf_min_samples;
+    logic [ConsistWidth-1:0]        median_threshold;  // UPC_MEDIAN
+    logic [AlphaWidth-1:0]          median_slope;
+  } post_set_t;
+
 endpackage

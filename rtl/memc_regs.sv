@@ -22,25 +22,30 @@ module memc_regs
     output logic                        irq,
 
     // sequencer
-    output logic                       ctrl_enable,
-    output logic                       pend_valid,
-    output settings_t                  pend_set,
-    output logic      [  GenWidth-1:0] pend_gen,
-    input  logic                       apply_valid,
-    input  logic      [  GenWidth-1:0] apply_gen,
-    input  logic                       in_done_valid,
-    input  logic      [  PicWidth-1:0] in_done_pic,
-    input  logic      [  SadWidth-1:0] in_done_sad_prev,
-    input  logic      [  SadWidth-1:0] in_done_sad_same,
-    input  logic                       drop_valid,
-    input  logic                       out_start_valid,
-    input  logic      [AlphaWidth-1:0] out_start_alpha,
-    input  logic                       in_busy,
-    input  logic                       out_busy,
-    input  logic                       draining,
-    input  logic                       me_busy,
-    input  logic                       me_done_valid,
-    input  logic      [          31:0] me_done_cycles,
+    output logic                         ctrl_enable,
+    output logic                         pend_valid,
+    output settings_t                    pend_set,
+    output post_set_t                    pend_post,
+    output logic        [  GenWidth-1:0] pend_gen,
+    input  logic                         apply_valid,
+    input  logic        [  GenWidth-1:0] apply_gen,
+    input  logic                         in_done_valid,
+    input  logic        [  PicWidth-1:0] in_done_pic,
+    input  logic        [  SadWidth-1:0] in_done_sad_prev,
+    input  logic        [  SadWidth-1:0] in_done_sad_same,
+    input  logic                         drop_valid,
+    input  logic                         out_start_valid,
+    input  logic        [AlphaWidth-1:0] out_start_alpha,
+    input  logic                         in_busy,
+    input  logic                         out_busy,
+    input  logic                         draining,
+    input  logic                         me_busy,
+    input  logic                         me_done_valid,
+    input  logic        [          31:0] me_done_cycles,
+    input  logic                         vpost_done_valid,
+    input  vpost_done_t                  vpost_done,
+    input  logic                         gmf_done_valid,
+    input  gmf_done_t                    gmf_done,
 
     // events of other units
     input cap_err_t                    cap_err_pulse,
@@ -50,7 +55,7 @@ module memc_regs
     input logic                        out_sent_valid
 );
 
-  localparam int unsigned NumRules = 9;
+  localparam int unsigned NumRules = 10;
   localparam int unsigned WordWidth = 10;  // word address
   localparam int unsigned IrqBits = 5;
   localparam int unsigned ErrBits = 8;
@@ -82,6 +87,22 @@ module memc_regs
   localparam logic [WordWidth-1:0] AddrMePenalty = 10'h030;
   localparam logic [WordWidth-1:0] AddrMePenaltyParam = 10'h031;
   localparam logic [WordWidth-1:0] AddrMeCycles = 10'h032;
+  localparam logic [WordWidth-1:0] AddrVpostCtrl = 10'h034;
+  localparam logic [WordWidth-1:0] AddrGmfCtrl = 10'h035;
+  localparam logic [WordWidth-1:0] AddrGmfP1 = 10'h036;
+  localparam logic [WordWidth-1:0] AddrGmfP2 = 10'h037;
+  localparam logic [WordWidth-1:0] AddrGmfP3 = 10'h038;
+  localparam logic [WordWidth-1:0] AddrGmfP4 = 10'h039;
+  localparam logic [WordWidth-1:0] AddrGmfStatus = 10'h03A;
+  localparam logic [WordWidth-1:0] AddrVecPic = 10'h03B;
+  localparam logic [WordWidth-1:0] AddrVecSumX = 10'h03C;
+  localparam logic [WordWidth-1:0] AddrVecSumY = 10'h03D;
+  localparam logic [WordWidth-1:0] AddrVecSqX = 10'h03E;
+  localparam logic [WordWidth-1:0] AddrVecSqY = 10'h03F;
+  localparam logic [WordWidth-1:0] AddrVecInconsistent = 10'h040;
+  localparam logic [WordWidth-1:0] AddrVecErrSum = 10'h041;
+  localparam logic [WordWidth-1:0] AddrVpostCycles = 10'h042;
+  localparam logic [WordWidth-1:0] AddrUpcMedian = 10'h048;
 
   localparam logic [31:0] IdValue = 32'h4D45_4D43;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -145,7 +166,8 @@ module memc_regs
     mapped = 1'b0;
     if (aligned) begin
       mapped = word <= AddrLink || ring_hit || (word >= AddrInCount && word <= AddrSadSame)
-               || (word >= AddrMePenalty && word <= AddrMeCycles);
+               || (word >= AddrMePenalty && word <= AddrMeCycles)
+               || (word >= AddrVpostCtrl && word <= AddrVpostCycles) || word == AddrUpcMedian;
     end
   end
 
@@ -164,45 +186,54 @@ module memc_regs
   endfunction
 
   // WORKING REGISTERS
-  logic                                    enable_q;
-  logic [                12:0]             width_q;
-  logic [                12:0]             height_q;
-  logic                                    interlaced_q;
-  logic                                    drop_mode_q;
-  logic                                    nr_enable_q;
-  logic                                    out_interlaced_q;
-  logic                                    out_first_bottom_q;
-  logic                                    vec_const_q;
-  logic                                    me_enable_q;
-  logic [    PenaltyWidth-1:0]             penalty_spatial_q;
-  logic [    PenaltyWidth-1:0]             penalty_temporal_q;
-  logic [    PenaltyWidth-1:0]             penalty_update_q;
-  logic [    PenaltyWidth-1:0]             penalty_zero_q;
-  logic [    PenaltyWidth-1:0]             penalty_param_q;
-  logic [       RateWidth-1:0]             rate_in_q;
-  logic [       RateWidth-1:0]             rate_out_q;
-  logic [                 7:0]             guard_left_q;
-  logic [                 7:0]             guard_right_q;
-  logic [       VecXWidth-1:0]             vec_x_q;
-  logic [       VecYWidth-1:0]             vec_y_q;
-  logic                                    stripe_mode_q;
-  logic                                    chain_first_q;
-  logic                                    leader_q;
-  logic [   NumBufClasses-1:0][19:0]       ring_base_lo_q;
-  logic [   NumBufClasses-1:0][ 7:0]       ring_base_hi_q;
-  logic [   NumBufClasses-1:0][19:0]       ring_stride_q;
-  logic [   NumBufClasses-1:0][ 3:0]       ring_count_q;
+  logic                                       enable_q;
+  logic [                   12:0]             width_q;
+  logic [                   12:0]             height_q;
+  logic                                       interlaced_q;
+  logic                                       drop_mode_q;
+  logic                                       nr_enable_q;
+  logic                                       out_interlaced_q;
+  logic                                       out_first_bottom_q;
+  logic                                       vec_const_q;
+  logic                                       me_enable_q;
+  logic [       PenaltyWidth-1:0]             penalty_spatial_q;
+  logic [       PenaltyWidth-1:0]             penalty_temporal_q;
+  logic [       PenaltyWidth-1:0]             penalty_update_q;
+  logic [       PenaltyWidth-1:0]             penalty_zero_q;
+  logic [       PenaltyWidth-1:0]             penalty_param_q;
+  logic [    VpostBoundWidth-1:0]             occlusion_q;
+  logic [    VpostBoundWidth-1:0]             divergence_q;
+  logic [      GmfBoundWidth-1:0]             gmf_bound_q;
+  logic [GmfSampleCountWidth-1:0]             gmf_min_samples_q;
+  logic [       ConsistWidth-1:0]             median_threshold_q;
+  logic [         AlphaWidth-1:0]             median_slope_q;
+  logic [          RateWidth-1:0]             rate_in_q;
+  logic [          RateWidth-1:0]             rate_out_q;
+  logic [                    7:0]             guard_left_q;
+  logic [                    7:0]             guard_right_q;
+  logic [          VecXWidth-1:0]             vec_x_q;
+  logic [          VecYWidth-1:0]             vec_y_q;
+  logic                                       stripe_mode_q;
+  logic                                       chain_first_q;
+  logic                                       leader_q;
+  logic [      NumBufClasses-1:0][19:0]       ring_base_lo_q;
+  logic [      NumBufClasses-1:0][ 7:0]       ring_base_hi_q;
+  logic [      NumBufClasses-1:0][19:0]       ring_stride_q;
+  logic [      NumBufClasses-1:0][ 3:0]       ring_count_q;
 
-  logic [                31:0]             size_word;
-  logic [                31:0]             format_word;
-  logic [                31:0]             rate_word;
-  logic [                31:0]             guard_word;
-  logic [                31:0]             vec_word;
-  logic [                31:0]             link_word;
-  logic [                31:0]             penalty_word;
-  logic [                31:0]             penalty_param_word;
+  logic [                   31:0]             size_word;
+  logic [                   31:0]             format_word;
+  logic [                   31:0]             rate_word;
+  logic [                   31:0]             guard_word;
+  logic [                   31:0]             vec_word;
+  logic [                   31:0]             link_word;
+  logic [                   31:0]             penalty_word;
+  logic [                   31:0]             penalty_param_word;
+  logic [                   31:0]             vpost_ctrl_word;
+  logic [                   31:0]             gmf_ctrl_word;
+  logic [                   31:0]             median_word;
   // Read table padded to every value of the 3-bit class index.
-  logic [RingTableClasses-1:0][ 3:0][31:0] ring_word;
+  logic [   RingTableClasses-1:0][ 3:0][31:0] ring_word;
 
   assign size_word = {3'b000, height_q, 3'b000, width_q};
   assign format_word = {
@@ -223,6 +254,9 @@ module memc_regs
   assign link_word = {29'd0, leader_q, chain_first_q, stripe_mode_q};
   assign penalty_word = {penalty_zero_q, penalty_update_q, penalty_temporal_q, penalty_spatial_q};
   assign penalty_param_word = {24'd0, penalty_param_q};
+  assign vpost_ctrl_word = {16'd0, divergence_q, occlusion_q};
+  assign gmf_ctrl_word = {9'd0, gmf_min_samples_q, 6'd0, gmf_bound_q};
+  assign median_word = {17'd0, median_slope_q, 2'b00, median_threshold_q};
 
   always_comb begin
     ring_word = '0;
@@ -251,6 +285,9 @@ module memc_regs
         AddrLink: current_word = link_word;
         AddrMePenalty: current_word = penalty_word;
         AddrMePenaltyParam: current_word = penalty_param_word;
+        AddrVpostCtrl: current_word = vpost_ctrl_word;
+        AddrGmfCtrl: current_word = gmf_ctrl_word;
+        AddrUpcMedian: current_word = median_word;
         default: current_word = '0;
       endcase
     end
@@ -275,6 +312,12 @@ module memc_regs
       penalty_update_q   <= 8'd32;
       penalty_zero_q     <= 8'd16;
       penalty_param_q    <= 8'd8;
+      occlusion_q        <= 8'd8;
+      divergence_q       <= 8'd4;
+      gmf_bound_q        <= 10'd16;
+      gmf_min_samples_q  <= 7'd16;
+      median_threshold_q <= 6'd4;
+      median_slope_q     <= 7'd8;
       rate_in_q          <= 16'd60;
       rate_out_q         <= 16'd120;
       guard_left_q       <= '0;
@@ -340,6 +383,18 @@ module memc_regs
         word == AddrMePenaltyParam: begin
           penalty_param_q <= write_word[7:0];
         end
+        word == AddrVpostCtrl: begin
+          occlusion_q  <= write_word[7:0];
+          divergence_q <= write_word[15:8];
+        end
+        word == AddrGmfCtrl: begin
+          gmf_bound_q       <= write_word[9:0];
+          gmf_min_samples_q <= write_word[22:16];
+        end
+        word == AddrUpcMedian: begin
+          median_threshold_q <= write_word[5:0];
+          median_slope_q     <= write_word[14:8];
+        end
         default: ;
       endcase
     end
@@ -353,34 +408,42 @@ module memc_regs
   logic                     check_q;
   logic      [NumRules-1:0] check_cause;
   settings_t                working;
+  post_set_t                working_post;
 
   assign commit_write = write && word == AddrCtrl && apb_pstrb[0] && apb_pwdata[1];
 
   always_comb begin
-    working                     = '0;
-    working.width               = XWidth'(width_q);
-    working.height              = height_q;
-    working.interlaced          = interlaced_q;
-    working.drop_mode           = drop_mode_q;
-    working.nr_enable           = nr_enable_q;
-    working.rate_in             = rate_in_q;
-    working.rate_out            = rate_out_q;
-    working.out_interlaced      = out_interlaced_q;
-    working.out_first_bottom    = out_first_bottom_q;
-    working.guard_left          = guard_left_q;
-    working.guard_right         = guard_right_q;
-    working.vec_const           = vec_const_q;
-    working.const_vec.x         = vec_x_q;
-    working.const_vec.y         = vec_y_q;
-    working.stripe_mode         = stripe_mode_q;
-    working.chain_first         = chain_first_q;
-    working.leader              = leader_q;
-    working.me_enable           = me_enable_q;
-    working.me_penalty.spatial  = penalty_spatial_q;
-    working.me_penalty.temporal = penalty_temporal_q;
-    working.me_penalty.update   = penalty_update_q;
-    working.me_penalty.zero     = penalty_zero_q;
-    working.me_penalty.param    = penalty_param_q;
+    working                       = '0;
+    working.width                 = XWidth'(width_q);
+    working.height                = height_q;
+    working.interlaced            = interlaced_q;
+    working.drop_mode             = drop_mode_q;
+    working.nr_enable             = nr_enable_q;
+    working.rate_in               = rate_in_q;
+    working.rate_out              = rate_out_q;
+    working.out_interlaced        = out_interlaced_q;
+    working.out_first_bottom      = out_first_bottom_q;
+    working.guard_left            = guard_left_q;
+    working.guard_right           = guard_right_q;
+    working.vec_const             = vec_const_q;
+    working.const_vec.x           = vec_x_q;
+    working.const_vec.y           = vec_y_q;
+    working.stripe_mode           = stripe_mode_q;
+    working.chain_first           = chain_first_q;
+    working.leader                = leader_q;
+    working.me_enable             = me_enable_q;
+    working.me_penalty.spatial    = penalty_spatial_q;
+    working.me_penalty.temporal   = penalty_temporal_q;
+    working.me_penalty.update     = penalty_update_q;
+    working.me_penalty.zero       = penalty_zero_q;
+    working.me_penalty.param      = penalty_param_q;
+    working_post                  = '0;
+    working_post.occlusion        = occlusion_q;
+    working_post.divergence       = divergence_q;
+    working_post.gmf_bound        = gmf_bound_q;
+    working_post.gmf_min_samples  = gmf_min_samples_q;
+    working_post.median_threshold = median_threshold_q;
+    working_post.median_slope     = median_slope_q;
     for (int c = 0; c < NumBufClasses; c++) begin
       working.rings[c].base   = {ring_base_hi_q[c], ring_base_lo_q[c], 12'h000};
       working.rings[c].stride = {ring_stride_q[c], 12'h000};
@@ -427,6 +490,7 @@ module memc_regs
   logic                     configured_q;
   logic      [GenWidth-1:0] pend_gen_q;
   settings_t                pend_set_q;
+  post_set_t                pend_post_q;
   logic      [NumRules-1:0] refuse_cause_q;
 
   assign accept_commit = check_q && check_cause == '0;
@@ -451,11 +515,15 @@ module memc_regs
   end
 
   always_ff @(posedge clk) begin
-    if (accept_commit) pend_set_q <= working;
+    if (accept_commit) begin
+      pend_set_q  <= working;
+      pend_post_q <= working_post;
+    end
   end
 
   assign pend_valid = pend_valid_q;
   assign pend_set   = pend_set_q;
+  assign pend_post  = pend_post_q;
   assign pend_gen   = pend_gen_q;
 
   // INTERRUPTS AND ERRORS
@@ -560,6 +628,25 @@ module memc_regs
     end
   end
 
+  // POST-PROCESSING RESULTS
+  // A fit cut short by a clear leaves the fitter's registers as they were.
+  vpost_done_t vpost_q;
+  gmf_done_t   gmf_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vpost_q <= '0;
+      gmf_q   <= '0;
+    end else begin
+      if (vpost_done_valid) vpost_q <= vpost_done;
+      if (gmf_done_valid && gmf_done.loaded) gmf_q <= gmf_done;
+    end
+  end
+
+  // The AXI error flag repeats the per-client report, and only loaded fits are kept.
+  logic unused_post;
+  assign unused_post = ^{vpost_q.axi_err, gmf_q.loaded};
+
   // READ
   // The address is decoded in the setup cycle and the data is taken from the
   // registers in the access cycle, so a read sees every earlier write.
@@ -617,6 +704,25 @@ module memc_regs
         AddrMePenalty: read_word = penalty_word;
         AddrMePenaltyParam: read_word = penalty_param_word;
         AddrMeCycles: read_word = me_cycles_q;
+        AddrVpostCtrl: read_word = vpost_ctrl_word;
+        AddrGmfCtrl: read_word = gmf_ctrl_word;
+        AddrGmfP1: read_word = {16'd0, gmf_q.params.p1};
+        AddrGmfP2: read_word = {16'd0, gmf_q.params.p2};
+        AddrGmfP3: read_word = {14'd0, gmf_q.params.p3};
+        AddrGmfP4: read_word = {14'd0, gmf_q.params.p4};
+        AddrGmfStatus:
+        read_word = {
+          6'd0, gmf_q.refit_degenerate, gmf_q.degenerate, 1'b0, gmf_q.accepted, gmf_q.pic
+        };
+        AddrVecPic: read_word = {16'd0, vpost_q.stats.pic};
+        AddrVecSumX: read_word = vpost_q.stats.sum_x;
+        AddrVecSumY: read_word = vpost_q.stats.sum_y;
+        AddrVecSqX: read_word = vpost_q.stats.sq_x;
+        AddrVecSqY: read_word = vpost_q.stats.sq_y;
+        AddrVecInconsistent: read_word = vpost_q.stats.inconsistent;
+        AddrVecErrSum: read_word = vpost_q.stats.err_sum;
+        AddrVpostCycles: read_word = vpost_q.cycles;
+        AddrUpcMedian: read_word = median_word;
         default: read_word = '0;
       endcase
     end

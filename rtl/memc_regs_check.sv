@@ -3,7 +3,7 @@ module memc_regs_check
   import memc_pkg::*;
 #(
     parameter memc_cfg_t Cfg = MemcCfg,
-    parameter int unsigned NumRules = 9,
+    parameter int unsigned NumRules = 10,
     localparam int unsigned SizeFieldWidth = 13,
     localparam int unsigned StridePages = 20
 ) (
@@ -39,6 +39,7 @@ module memc_regs_check
   localparam int unsigned RuleDrop = 6;
   localparam int unsigned RuleFeature = 7;
   localparam int unsigned RuleLink = 8;
+  localparam int unsigned RuleVecSource = 9;
 
   localparam int unsigned MinWidth = 2 * Cfg.TileWidth;
   localparam int unsigned MinHeight = 2 * Cfg.TileHeight;
@@ -46,19 +47,17 @@ module memc_regs_check
 
   // RINGS IN USE
   logic                          processing;
-  logic                          estimated_vectors;
   logic [NumBufClasses-1:0]      in_use;
   logic [NumBufClasses-1:0][3:0] min_count;
 
   assign processing = interlaced || nr_enable;
-  assign estimated_vectors = !vec_const;
 
   always_comb begin
     in_use             = '0;
     in_use[BufRaw]     = processing;
     in_use[BufDec]     = 1'b1;
     in_use[BufVec]     = me_enable;
-    in_use[BufEro]     = estimated_vectors;
+    in_use[BufEro]     = me_enable;
     in_use[BufProc]    = 1'b1;
     min_count          = '0;
     min_count[BufRaw]  = 4'd4;
@@ -114,8 +113,9 @@ module memc_regs_check
                               || 32'(columns_left) < MinColumns;
     simple_cause[RuleCount] = count_bad != '0;
     simple_cause[RuleDrop] = drop_mode && stripe_mode;
-    simple_cause[RuleFeature] = interlaced || nr_enable || !vec_const;
+    simple_cause[RuleFeature] = interlaced || nr_enable;
     simple_cause[RuleLink] = (leader || chain_first) && !stripe_mode;
+    simple_cause[RuleVecSource] = !vec_const && !me_enable;
   end
 
   // Buffer sizes trail the working registers by two cycles. APB writes are at

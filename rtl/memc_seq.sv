@@ -13,6 +13,7 @@ module memc_seq
     input  logic                       ctrl_enable,
     input  logic                       pend_valid,
     input  settings_t                  pend_set,
+    input  post_set_t                  pend_post,
     input  logic      [  GenWidth-1:0] pend_gen,
     output logic                       apply_valid,
     output logic      [  GenWidth-1:0] apply_gen,
@@ -60,7 +61,19 @@ module memc_seq
     output logic    me_cmd_valid,
     input  logic    me_cmd_ready,
     output me_cmd_t me_cmd,
-    input  logic    me_done_valid
+    input  logic    me_done_valid,
+
+    // post-processing and fitter
+    output logic        vpost_cmd_valid,
+    input  logic        vpost_cmd_ready,
+    output vpost_cmd_t  vpost_cmd,
+    input  logic        vpost_done_valid,
+    output logic        gmf_clear,
+    output logic        gmf_cmd_valid,
+    input  logic        gmf_cmd_ready,
+    output gmf_cmd_t    gmf_cmd,
+    input  logic        gmf_done_valid,
+    input  gmf_params_t gmf_params
 );
 
   localparam int unsigned Slots = Cfg.RingMax;
@@ -69,16 +82,18 @@ module memc_seq
 
   // Settings an output picture takes from its source picture.
   typedef struct packed {
-    logic [XWidth-1:0]     width;
-    logic [YWidth-1:0]     height;
-    logic [RateWidth-1:0]  rate_in;
-    logic [RateWidth-1:0]  rate_out;
-    logic                  out_interlaced;
-    logic                  out_first_bottom;
-    logic [GuardWidth-1:0] guard_left;
-    logic [GuardWidth-1:0] guard_right;
-    logic                  vec_const;
-    vec_t                  const_vec;         // clamped
+    logic [XWidth-1:0]       width;
+    logic [YWidth-1:0]       height;
+    logic [RateWidth-1:0]    rate_in;
+    logic [RateWidth-1:0]    rate_out;
+    logic                    out_interlaced;
+    logic                    out_first_bottom;
+    logic [GuardWidth-1:0]   guard_left;
+    logic [GuardWidth-1:0]   guard_right;
+    logic                    vec_const;
+    vec_t                    const_vec;         // clamped
+    logic [ConsistWidth-1:0] median_threshold;
+    logic [AlphaWidth-1:0]   median_slope;
   } out_set_t;
 
   typedef struct packed {
@@ -90,22 +105,32 @@ module memc_seq
     logic complete;
     logic succ_known;  // next picture started, or known to have no predecessor
     logic succ_nopred;
+    logic ero_valid;  // E complete
+    logic [RingIdxWidth-1:0] ero_idx;
+    logic [AddrWidth-1:0] ero_addr;
     out_set_t set;
   } ctx_t;
 
-  // Estimation of one captured picture s, queued when its capture is done.
+  // Estimation and post-processing of one captured picture s, queued when
+  // its capture is done.
   typedef struct packed {
-    pic_t                    pic;
-    logic [RingIdxWidth-1:0] cur_idx;      // D(s)
-    logic [AddrWidth-1:0]    cur_addr;
-    logic                    cur_bottom;
-    logic [RingIdxWidth-1:0] prev_idx;     // D(s-1)
-    logic [AddrWidth-1:0]    prev_addr;
-    logic                    prev_bottom;
-    logic [XWidth-1:0]       width;
-    logic [YWidth-1:0]       height;
-    logic                    interlaced;
-    me_penalty_t             penalty;
+    pic_t pic;
+    logic estimate;  // has a predecessor
+
+    logic [RingIdxWidth-1:0]        cur_idx;          // D(s)
+    logic [AddrWidth-1:0]           cur_addr;
+    logic                           cur_bottom;
+    logic [RingIdxWidth-1:0]        prev_idx;         // D(s-1)
+    logic [AddrWidth-1:0]           prev_addr;
+    logic                           prev_bottom;
+    logic [XWidth-1:0]              width;
+    logic [YWidth-1:0]              height;
+    logic                           interlaced;
+    me_penalty_t                    penalty;
+    logic [VpostBoundWidth-1:0]     occlusion;
+    logic [VpostBoundWidth-1:0]     divergence;
+    logic [GmfBoundWidth-1:0]       gmf_bound;
+    logic [GmfSampleCountWidth-1:0] gmf_min_samples;
   } est_job_t;
 
   // CONTEXT TABLE
@@ -118,6 +143,10 @@ module memc_seq
   pic_t ctx_complete_pic;
   logic ctx_retire_valid;
   pic_t ctx_retire_pic;
+  logic ctx_ero_valid;
+  pic_t ctx_ero_pic;
+  logic [RingIdxWidth-1:0] ctx_ero_idx;
+  logic [AddrWidth-1:0] ctx_ero_addr;
   pic_t ctx_look_pic;
   logic ctx_look_hit;
   ctx_t ctx_look;
@@ -139,6 +168,10 @@ module memc_seq
       .complete_pic  (ctx_complete_pic),
       .retire_valid  (ctx_retire_valid),
       .retire_pic    (ctx_retire_pic),
+      .ero_valid     (ctx_ero_valid),
+      .ero_pic       (ctx_ero_pic),
+      .ero_idx       (ctx_ero_idx),
+      .ero_addr      (ctx_ero_addr),
       .look_pic      (ctx_look_pic),
       .look_hit      (ctx_look_hit),
       .look_ctx      (ctx_look),
@@ -221,6 +254,8 @@ module memc_seq
   logic                        est_push_valid;
   est_job_t                    est_push;
   logic                        est_quiet;
+  logic                        est_room;
+  logic                        sequence_start;
 
   memc_seq_capture #(
       .GenWidth (GenWidth),
@@ -233,6 +268,7 @@ module memc_seq
       .ctrl_enable     (ctrl_enable),
       .pend_valid      (pend_valid),
       .pend_set        (pend_set),
+      .pend_post       (pend_post),
       .pend_gen        (pend_gen),
       .apply_valid     (apply_valid),
       .apply_gen       (apply_gen),
@@ -266,6 +302,8 @@ module memc_seq
       .est_push_valid  (est_push_valid),
       .est_push        (est_push),
       .est_quiet       (est_quiet),
+      .est_room        (est_room),
+      .sequence_start  (sequence_start),
       .fbm_rsp         (fbm_rsp),
       .fbm_class_idle  (fbm_class_idle),
       .capture_en      (capture_en),
@@ -326,26 +364,49 @@ module memc_seq
       .Cfg      (Cfg),
       .est_job_t(est_job_t)
   ) u_estimate (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (est_push_valid),
-      .push_job     (est_push),
-      .draining     (draining),
-      .quiet        (est_quiet),
-      .request      (estimate_request),
-      .grant        (estimate_grant),
-      .active       (estimate_active),
-      .op_step      (estimate_op_step),
-      .op_need      (estimate_op_need),
-      .op_req       (estimate_op_req),
-      .op_done      (estimate_op_done),
-      .fbm_rsp      (fbm_rsp),
-      .me_busy      (me_busy),
-      .me_cmd_valid (me_cmd_valid),
-      .me_cmd_ready (me_cmd_ready),
-      .me_cmd       (me_cmd),
-      .me_done_valid(me_done_valid)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push_valid      (est_push_valid),
+      .push_job        (est_push),
+      .push_room       (est_room),
+      .draining        (draining),
+      .sequence_start  (sequence_start),
+      .quiet           (est_quiet),
+      .output_quiet    (output_quiet),
+      .p_retire_valid  (ctx_retire_valid),
+      .p_retire_pic    (ctx_retire_pic),
+      .ero_valid       (ctx_ero_valid),
+      .ero_pic         (ctx_ero_pic),
+      .ero_idx         (ctx_ero_idx),
+      .ero_addr        (ctx_ero_addr),
+      .request         (estimate_request),
+      .grant           (estimate_grant),
+      .active          (estimate_active),
+      .op_step         (estimate_op_step),
+      .op_need         (estimate_op_need),
+      .op_req          (estimate_op_req),
+      .op_done         (estimate_op_done),
+      .fbm_rsp         (fbm_rsp),
+      .freed           (freed),
+      .me_busy         (me_busy),
+      .me_cmd_valid    (me_cmd_valid),
+      .me_cmd_ready    (me_cmd_ready),
+      .me_cmd          (me_cmd),
+      .me_done_valid   (me_done_valid),
+      .vpost_cmd_valid (vpost_cmd_valid),
+      .vpost_cmd_ready (vpost_cmd_ready),
+      .vpost_cmd       (vpost_cmd),
+      .vpost_done_valid(vpost_done_valid),
+      .gmf_cmd_valid   (gmf_cmd_valid),
+      .gmf_cmd_ready   (gmf_cmd_ready),
+      .gmf_cmd         (gmf_cmd),
+      .gmf_done_valid  (gmf_done_valid),
+      .gmf_params      (gmf_params)
   );
+
+  // The fitter starts every sequence from zero parameters. Its reset covers
+  // the time after rst_n.
+  assign gmf_clear = sequence_start;
 
   // STATISTICS
   assign in_done_sad_prev = cap_done.stats.sad_prev;

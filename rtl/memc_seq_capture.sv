@@ -14,6 +14,7 @@ module memc_seq_capture
     input  logic                     ctrl_enable,
     input  logic                     pend_valid,
     input  settings_t                pend_set,
+    input  post_set_t                pend_post,
     input  logic      [GenWidth-1:0] pend_gen,
     output logic                     apply_valid,
     output logic      [GenWidth-1:0] apply_gen,
@@ -22,6 +23,7 @@ module memc_seq_capture
     output logic                     drop_valid,
     output logic                     in_busy,
     output logic                     draining,
+    output logic                     sequence_start, // new rings loaded
 
     // context table
     output logic                new_valid,
@@ -55,6 +57,7 @@ module memc_seq_capture
     output logic     est_push_valid,
     output est_job_t est_push,
     input  logic     est_quiet,
+    input  logic     est_room,
 
     // buffer manager
     input fbm_rsp_t                     fbm_rsp,
@@ -93,6 +96,7 @@ module memc_seq_capture
     logic              same_valid;
     idx_t              same_idx;
     logic              retire_own_d;
+    logic              post;          // ME_ENABLE, so E is made
     logic              estimate;      // has a predecessor and ME_ENABLE
     logic              bottom;
     logic              prev_bottom;
@@ -100,6 +104,7 @@ module memc_seq_capture
     logic [YWidth-1:0] height;
     logic              interlaced;
     me_penalty_t       penalty;
+    post_set_t         post_set;
   } cap_slot_t;
 
   typedef struct packed {
@@ -149,8 +154,10 @@ module memc_seq_capture
         || next.me_enable != current.me_enable || next.rings != current.rings;
   endfunction
 
-  function automatic out_set_t out_settings(input settings_t set);
+  function automatic out_set_t out_settings(input settings_t set, input post_set_t post);
     out_set_t result;
+    result.median_threshold = post.median_threshold;
+    result.median_slope = post.median_slope;
     result.width = set.width;
     result.height = set.height;
     result.rate_in = set.rate_in;
@@ -184,6 +191,8 @@ module memc_seq_capture
   /* verilator lint_on UNUSEDSIGNAL */
   settings_t                   cur_set_q;
   settings_t                   use_set_q;
+  post_set_t                   cur_post_q;
+  post_set_t                   use_post_q;
   logic                        use_apply_q;
   logic       [  GenWidth-1:0] use_gen_q;
   logic                        applied_any_q;
@@ -358,18 +367,20 @@ module memc_seq_capture
   assign drain_request = draining_q && !slot0_q.valid && output_quiet && est_quiet
                          && !cap_cmd_valid_q;
   assign sop_request   = sop_valid && !draining_q && !cap_cmd_valid_q && !slot1_q.valid
-                         && retry_armed_q;
+                         && retry_armed_q && est_room;
   assign active = state_q != CapIdle;
 
   // NEW CONTEXT
   logic       start_sequence;
   settings_t  sop_set;
+  post_set_t  sop_post;
   cap_cmd_t   new_cmd;
   cap_slot_t  new_slot;
   dec_entry_t new_dec;
 
   assign start_sequence = pend_valid && (!applied_any_q || new_sequence(pend_set, cur_set_q));
   assign sop_set = pend_valid ? pend_set : cur_set_q;
+  assign sop_post = pend_valid ? pend_post : cur_post_q;
 
   always_comb begin
     new_ctx             = '0;
@@ -378,7 +389,7 @@ module memc_seq_capture
     new_ctx.p_idx       = p_idx_q;
     new_ctx.p_addr      = p_addr_q;
     new_ctx.has_pred    = has_pred_q;
-    new_ctx.set         = out_settings(use_set_q);
+    new_ctx.set         = out_settings(use_set_q, use_post_q);
 
     new_cmd             = '0;
     new_cmd.pic         = next_pic_q;
@@ -416,6 +427,7 @@ module memc_seq_capture
     new_slot.same_valid   = has_pred_q && dec2_q.valid;
     new_slot.same_idx     = dec2_q.idx;
     new_slot.retire_own_d = 1'b0;
+    new_slot.post         = use_set_q.me_enable;
     new_slot.estimate     = use_set_q.me_enable && has_pred_q;
     new_slot.bottom       = use_set_q.interlaced && sop.bottom;
     new_slot.prev_bottom  = dec1_q.bottom;
@@ -423,10 +435,12 @@ module memc_seq_capture
     new_slot.height       = use_set_q.height;
     new_slot.interlaced   = use_set_q.interlaced;
     new_slot.penalty      = use_set_q.me_penalty;
+    new_slot.post_set     = use_post_q;
     if (new_slot.drop) begin
       new_slot.prev_defer = 1'b0;
       new_slot.same_held  = 1'b0;
       new_slot.same_valid = 1'b0;
+      new_slot.post       = 1'b0;
       new_slot.estimate   = 1'b0;
     end
 
@@ -440,21 +454,26 @@ module memc_seq_capture
 
   // ESTIMATION JOB
   always_comb begin
-    est_push             = '0;
-    est_push.pic         = slot0_q.pic;
-    est_push.cur_idx     = slot0_q.d_idx;
-    est_push.cur_addr    = est_cur_addr_q;
-    est_push.cur_bottom  = slot0_q.bottom;
-    est_push.prev_idx    = slot0_q.prev_idx;
-    est_push.prev_addr   = est_prev_addr_q;
-    est_push.prev_bottom = slot0_q.prev_bottom;
-    est_push.width       = slot0_q.width;
-    est_push.height      = slot0_q.height;
-    est_push.interlaced  = slot0_q.interlaced;
-    est_push.penalty     = slot0_q.penalty;
+    est_push                 = '0;
+    est_push.pic             = slot0_q.pic;
+    est_push.cur_idx         = slot0_q.d_idx;
+    est_push.cur_addr        = est_cur_addr_q;
+    est_push.cur_bottom      = slot0_q.bottom;
+    est_push.prev_idx        = slot0_q.prev_idx;
+    est_push.prev_addr       = est_prev_addr_q;
+    est_push.prev_bottom     = slot0_q.prev_bottom;
+    est_push.width           = slot0_q.width;
+    est_push.height          = slot0_q.height;
+    est_push.interlaced      = slot0_q.interlaced;
+    est_push.penalty         = slot0_q.penalty;
+    est_push.estimate        = slot0_q.estimate;
+    est_push.occlusion       = slot0_q.post_set.occlusion;
+    est_push.divergence      = slot0_q.post_set.divergence;
+    est_push.gmf_bound       = slot0_q.post_set.gmf_bound;
+    est_push.gmf_min_samples = slot0_q.post_set.gmf_min_samples;
   end
 
-  assign est_push_valid = state_q == CapDoneEnd && slot0_q.estimate;
+  assign est_push_valid = state_q == CapDoneEnd && slot0_q.post;
 
   // CHAIN BREAK
   // Mark the newest captured picture as soon as the next one is bound to have
@@ -489,6 +508,8 @@ module memc_seq_capture
       dec2_q          <= '0;
       cur_set_q       <= '0;
       use_set_q       <= '0;
+      cur_post_q      <= '0;
+      use_post_q      <= '0;
       use_apply_q     <= 1'b0;
       use_gen_q       <= '0;
       applied_any_q   <= 1'b0;
@@ -581,6 +602,7 @@ module memc_seq_capture
         CapDrainIdle: begin
           if (fbm_class_idle == '1) begin
             use_set_q  <= pend_set;
+            use_post_q <= pend_post;
             use_gen_q  <= pend_gen;
             ring_cls_q <= '0;
             state_q    <= CapDrainLoad;
@@ -594,6 +616,7 @@ module memc_seq_capture
         end
         CapDrainEnd: begin
           cur_set_q     <= use_set_q;
+          cur_post_q    <= use_post_q;
           applied_any_q <= 1'b1;
           draining_q    <= 1'b0;
           state_q       <= CapIdle;
@@ -606,6 +629,7 @@ module memc_seq_capture
             state_q    <= CapIdle;
           end else begin
             use_set_q   <= sop_set;
+            use_post_q  <= sop_post;
             use_apply_q <= pend_valid;
             use_gen_q   <= pend_gen;
             has_pred_q  <= chain_live_q;
@@ -660,6 +684,7 @@ module memc_seq_capture
           chain_live_q <= 1'b0;
           if (use_apply_q) begin
             cur_set_q     <= use_set_q;
+            cur_post_q    <= use_post_q;
             applied_any_q <= 1'b1;
           end
           state_q <= CapIdle;
@@ -688,6 +713,7 @@ module memc_seq_capture
           next_pic_q   <= next_pic_q + 1'b1;
           if (use_apply_q) begin
             cur_set_q     <= use_set_q;
+            cur_post_q    <= use_post_q;
             applied_any_q <= 1'b1;
           end
           state_q <= CapIdle;
@@ -712,6 +738,7 @@ module memc_seq_capture
   assign drop_valid = state_q == CapSopDrop;
   assign in_busy = (slot0_q.valid && !slot0_q.drop) || (slot1_q.valid && !slot1_q.drop);
   assign draining = draining_q;
+  assign sequence_start = state_q == CapDrainEnd;
 
   // The returned picture number adds nothing here.
   logic unused_rsp;

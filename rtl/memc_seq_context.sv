@@ -17,6 +17,12 @@ module memc_seq_context
     input logic                complete_valid,  // capture of complete_pic done
     input logic [PicWidth-1:0] complete_pic,
 
+    // estimation side
+    input logic                    ero_valid,  // E(ero_pic) complete
+    input logic [    PicWidth-1:0] ero_pic,
+    input logic [RingIdxWidth-1:0] ero_idx,
+    input logic [   AddrWidth-1:0] ero_addr,
+
     // output side
     input  logic                retire_valid,
     input  logic [PicWidth-1:0] retire_pic,
@@ -46,6 +52,10 @@ module memc_seq_context
   ctx_t succ_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic succ_hit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t ero_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ero_hit;
 
   assign next_pic = look_pic + 1'b1;
   assign look_ctx = ctx_q[slot_of(look_pic)];
@@ -54,6 +64,8 @@ module memc_seq_context
   assign next_hit = next_ctx.valid && next_ctx.pic == next_pic;
   assign succ_ctx = ctx_q[slot_of(succ_pic)];
   assign succ_hit = succ_ctx.valid && succ_ctx.pic == succ_pic;
+  assign ero_ctx  = ctx_q[slot_of(ero_pic)];
+  assign ero_hit  = ero_ctx.valid && ero_ctx.pic == ero_pic;
 
   // UPDATE
   // A new context and its predecessor's successor flags are written in the
@@ -65,6 +77,12 @@ module memc_seq_context
       if (complete_valid) ctx_q[slot_of(complete_pic)].complete <= 1'b1;
       if (retire_valid) ctx_q[slot_of(retire_pic)].valid <= 1'b0;
       if (new_valid) ctx_q[slot_of(new_ctx.pic)] <= new_ctx;
+      // The context of a picture whose P is already retired takes no E.
+      if (ero_valid && ero_hit && !(retire_valid && slot_of(retire_pic) == slot_of(ero_pic))) begin
+        ctx_q[slot_of(ero_pic)].ero_valid <= 1'b1;
+        ctx_q[slot_of(ero_pic)].ero_idx   <= ero_idx;
+        ctx_q[slot_of(ero_pic)].ero_addr  <= ero_addr;
+      end
       if (succ_valid && succ_hit) begin
         ctx_q[slot_of(succ_pic)].succ_known  <= 1'b1;
         ctx_q[slot_of(succ_pic)].succ_nopred <= succ_nopred;

@@ -1,4 +1,4 @@
-// Estimation side of the sequencer: picture queue, V buffers and the two passes of each picture.
+// Estimation side of the sequencer: picture queue, V and E buffers, estimation and post-processing.
 module memc_seq_estimate
   import memc_pkg::*;
 #(
@@ -9,10 +9,21 @@ module memc_seq_estimate
     input logic rst_n,
 
     // capture side
-    input  logic     push_valid,  // capture of a picture with a predecessor done
+    input  logic     push_valid,      // capture of a picture with ME_ENABLE done
     input  est_job_t push_job,
+    output logic     push_room,       // room for every capture that may still push
     input  logic     draining,
-    output logic     quiet,       // nothing queued, running or held
+    input  logic     sequence_start,
+    output logic     quiet,           // nothing queued, running or held
+
+    // output side
+    input  logic                    output_quiet,
+    input  logic                    p_retire_valid,  // P(p_retire_pic) retired
+    input  logic [    PicWidth-1:0] p_retire_pic,
+    output logic                    ero_valid,       // E(ero_pic) complete
+    output logic [    PicWidth-1:0] ero_pic,
+    output logic [RingIdxWidth-1:0] ero_idx,
+    output logic [   AddrWidth-1:0] ero_addr,
 
     // arbiter
     output logic     request,
@@ -23,6 +34,7 @@ module memc_seq_estimate
     output fbm_req_t op_req,
     input  logic     op_done,
     input  fbm_rsp_t fbm_rsp,
+    input  logic     freed,
 
     // registers
     output logic me_busy,
@@ -31,17 +43,30 @@ module memc_seq_estimate
     output logic    me_cmd_valid,
     input  logic    me_cmd_ready,
     output me_cmd_t me_cmd,
-    input  logic    me_done_valid
+    input  logic    me_done_valid,
+
+    // post-processing and fitter
+    output logic        vpost_cmd_valid,
+    input  logic        vpost_cmd_ready,
+    output vpost_cmd_t  vpost_cmd,
+    input  logic        vpost_done_valid,
+    output logic        gmf_cmd_valid,
+    input  logic        gmf_cmd_ready,
+    output gmf_cmd_t    gmf_cmd,
+    input  logic        gmf_done_valid,
+    input  gmf_params_t gmf_params
 );
 
-  localparam int unsigned QueueDepth = Cfg.RingMax;
+  localparam int unsigned Slots = Cfg.RingMax;
+  localparam int unsigned QueueDepth = 2 * Cfg.RingMax;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned CapturesInFlight = 2;
 
   typedef logic [RingIdxWidth-1:0] idx_t;
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [PicWidth-1:0] pic_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     EstIdle,
     EstRetStale,
     EstAcqVec,
@@ -52,16 +77,29 @@ module memc_seq_estimate
     EstRelPrev,
     EstRelVec,
     EstRetVec,
+    PostAcqEro,
+    PostAcqVec,
+    PostRun,
+    PostComplete,
+    PostRelVec,
     EstEnd,
-    EstDrainRet
+    EstDrainRet,
+    EroRetire
   } est_state_e;
 
+  typedef struct packed {
+    logic valid;
+    logic spent;  // no output reads it
+    pic_t pic;
+  } ero_entry_t;
+
   // PICTURE QUEUE
-  // Every queued picture holds its own D(s) as ReaderMeCur, so the queue
-  // never holds more pictures than the D ring has buffers.
+  // Every queued picture with a predecessor holds its own D(s) as
+  // ReaderMeCur. Pictures without one hold nothing, so the capture side
+  // starts a picture only while the queue has room for it.
   logic                           job_valid;
   logic                           job_pop;
-  logic                           push_ready;
+  logic                           queue_ready;
   est_job_t                       job;
   logic     [QueueCountWidth-1:0] job_count;
 
@@ -72,7 +110,7 @@ module memc_seq_estimate
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (push_valid),
-      .in_ready (push_ready),
+      .in_ready (queue_ready),
       .in_data  (push_job),
       .out_valid(job_valid),
       .out_ready(job_pop),
@@ -80,24 +118,74 @@ module memc_seq_estimate
       .count    (job_count)
   );
 
+  assign push_room = 32'(job_count) + CapturesInFlight <= QueueDepth;
+
   // STATE
-  est_state_e       state_q;
-  logic             vec_valid_q;  // V of the last estimated picture, complete
-  pic_t             vec_pic_q;
-  idx_t             vec_idx_q;
-  addr_t            vec_addr_q;
-  logic             temporal_q;  // that V is V(s-1) and held as ReaderMeVec
-  idx_t             out_idx_q;  // V(s)
-  addr_t            out_addr_q;
-  logic             fwd_sent_q;
-  logic             bwd_sent_q;
-  logic       [1:0] dones_q;
+  est_state_e state_q;
+  est_state_e resume_q;  // state left for an E retire
+  logic vec_valid_q;  // V of the last estimated picture, complete
+  pic_t vec_pic_q;
+  idx_t vec_idx_q;
+  addr_t vec_addr_q;
+  logic temporal_q;  // that V is V(s-1) and held as ReaderMeVec
+  idx_t out_idx_q;  // V(s)
+  addr_t out_addr_q;
+  logic fwd_sent_q;
+  logic bwd_sent_q;
+  logic [1:0] dones_q;
+  logic post_phase_q;  // estimation of the head picture done
+  logic post_armed_q;  // an E buffer may be free
+  idx_t ero_idx_q;  // E(s)
+  addr_t ero_addr_q;
+  logic vpost_sent_q;
+  logic gmf_sent_q;
+  logic vpost_seen_q;
+  logic gmf_seen_q;
+  logic [QueueCountWidth-1:0] est_wait_q;  // queued pictures still to be estimated
+  ero_entry_t ero_q[Slots];  // complete E buffers by index
+  idx_t ero_pick_q;
+  logic p_gone_valid_q;  // newest retired P of this sequence
+  pic_t p_gone_q;
 
   // V(s-1) exists only when s-1 was estimated. Any older V has no successor
   // left to read it and is retired before V(s) is taken.
-  logic             temporal_hit;
+  logic temporal_hit;
 
-  assign temporal_hit = vec_valid_q && vec_pic_q == job.pic - 1'b1;
+  assign temporal_hit = job.estimate && vec_valid_q && vec_pic_q == job.pic - 1'b1;
+
+  // E RETIRE
+  // E(s) goes with P(s-1). At the end of a sequence every E buffer goes
+  // once the output side has nothing left to start.
+  logic [Slots-1:0] ero_due;
+  logic             ero_any;
+  idx_t             ero_pick;
+  logic             ero_drain;
+
+  assign ero_drain = draining && output_quiet && !job_valid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic not_after(input pic_t pic, input pic_t limit);
+    pic_t distance;
+    distance = limit - pic;
+    return !distance[PicWidth-1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      ero_due[i] = ero_q[i].valid && (ero_q[i].spent || ero_drain ||
+                                      (p_gone_valid_q && not_after(ero_q[i].pic - 1'b1, p_gone_q)));
+    end
+  end
+
+  always_comb begin
+    ero_pick = '0;
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (ero_due[i]) ero_pick = idx_t'(i);
+    end
+  end
+
+  assign ero_any = ero_due != '0;
 
   // BUFFER REQUESTS
   logic op_exit;
@@ -154,10 +242,40 @@ module memc_seq_estimate
         op_req.op  = FbmRetire;
         op_req.idx = vec_idx_q;
       end
+      PostAcqEro: begin
+        op_need    = 1'b1;
+        op_req.op  = FbmAcquireWrite;
+        op_req.cls = BufEro;
+      end
+      PostAcqVec: begin
+        op_need       = job.estimate;
+        op_req.op     = FbmAcquireRead;
+        op_req.idx    = out_idx_q;
+        op_req.reader = ReaderVpost;
+      end
+      PostComplete: begin
+        op_need    = 1'b1;
+        op_req.op  = FbmComplete;
+        op_req.cls = BufEro;
+        op_req.idx = ero_idx_q;
+        op_req.pic = job.pic;
+      end
+      PostRelVec: begin
+        op_need       = job.estimate;
+        op_req.op     = FbmRelease;
+        op_req.idx    = out_idx_q;
+        op_req.reader = ReaderVpost;
+      end
       EstDrainRet: begin
         op_need    = 1'b1;
         op_req.op  = FbmRetire;
         op_req.idx = vec_idx_q;
+      end
+      EroRetire: begin
+        op_need    = 1'b1;
+        op_req.op  = FbmRetire;
+        op_req.cls = BufEro;
+        op_req.idx = ero_pick_q;
       end
       default: op_step = 1'b0;
     endcase
@@ -167,42 +285,99 @@ module memc_seq_estimate
 
   // TASKS
   // The passes run outside any task, so capture and output keep the buffer
-  // manager while the estimator works.
-  assign request = (state_q == EstIdle && (job_valid || (draining && vec_valid_q)))
-                   || (state_q == EstPass && dones_q == 2'd2);
-  assign active = state_q != EstIdle && state_q != EstPass;
+  // manager while the estimator and the post-processing work. An E retire
+  // may cut in while a pass runs.
+  logic waiting;
+  logic ero_cut;
+  logic job_request;
+  logic post_finished;
+
+  // A retire cuts in only once the commands of the pass have been taken.
+  assign waiting = state_q inside {EstIdle, EstPass, PostRun};
+  assign ero_cut       = ero_any && (state_q == EstIdle || (state_q == EstPass && bwd_sent_q)
+                         || (state_q == PostRun && vpost_sent_q && gmf_sent_q));
+  assign post_finished = vpost_seen_q && (!job.estimate || gmf_seen_q);
+  assign job_request   = (state_q == EstIdle && job_valid && (!post_phase_q || post_armed_q))
+                         || (state_q == EstIdle && !job_valid && draining && vec_valid_q)
+                         || (state_q == EstPass && dones_q == 2'd2)
+                         || (state_q == PostRun && post_finished);
+  assign request = ero_cut || job_request;
+  assign active = !waiting;
   assign job_pop = state_q == EstEnd;
 
   // CONTROLLER
-  logic cmd_accept;
+  logic me_accept;
+  logic vpost_accept;
+  logic gmf_accept;
+  logic est_finish;
 
-  assign cmd_accept = me_cmd_valid && me_cmd_ready;
+  assign me_accept    = me_cmd_valid && me_cmd_ready;
+  assign vpost_accept = vpost_cmd_valid && vpost_cmd_ready;
+  assign gmf_accept   = gmf_cmd_valid && gmf_cmd_ready;
+  assign est_finish   = state_q == EstRetVec && op_exit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= EstIdle;
-      vec_valid_q <= 1'b0;
-      vec_pic_q   <= '0;
-      vec_idx_q   <= '0;
-      vec_addr_q  <= '0;
-      temporal_q  <= 1'b0;
-      out_idx_q   <= '0;
-      out_addr_q  <= '0;
-      fwd_sent_q  <= 1'b0;
-      bwd_sent_q  <= 1'b0;
-      dones_q     <= '0;
+      state_q      <= EstIdle;
+      resume_q     <= EstIdle;
+      vec_valid_q  <= 1'b0;
+      vec_pic_q    <= '0;
+      vec_idx_q    <= '0;
+      vec_addr_q   <= '0;
+      temporal_q   <= 1'b0;
+      out_idx_q    <= '0;
+      out_addr_q   <= '0;
+      fwd_sent_q   <= 1'b0;
+      bwd_sent_q   <= 1'b0;
+      dones_q      <= '0;
+      post_phase_q <= 1'b0;
+      post_armed_q <= 1'b0;
+      ero_idx_q    <= '0;
+      ero_addr_q   <= '0;
+      vpost_sent_q <= 1'b0;
+      gmf_sent_q   <= 1'b0;
+      vpost_seen_q <= 1'b0;
+      gmf_seen_q   <= 1'b0;
+      est_wait_q   <= '0;
+      for (int i = 0; i < Slots; i++) ero_q[i] <= '0;
+      ero_pick_q     <= '0;
+      p_gone_valid_q <= 1'b0;
+      p_gone_q       <= '0;
     end else begin
+      est_wait_q <= est_wait_q + QueueCountWidth'(push_valid && push_job.estimate)
+                    - QueueCountWidth'(est_finish);
+      if (freed) post_armed_q <= 1'b1;
+      if (p_retire_valid) begin
+        p_gone_valid_q <= 1'b1;
+        p_gone_q       <= p_retire_pic;
+      end
+      if (sequence_start) p_gone_valid_q <= 1'b0;
+
       unique case (state_q)
         EstIdle: begin
-          if (grant) state_q <= job_valid ? EstRetStale : EstDrainRet;
+          if (grant) begin
+            if (ero_cut) begin
+              ero_pick_q <= ero_pick;
+              resume_q   <= EstIdle;
+              state_q    <= EroRetire;
+            end else if (!job_valid) begin
+              state_q <= EstDrainRet;
+            end else if (post_phase_q) begin
+              state_q <= PostAcqEro;
+            end else begin
+              state_q <= EstRetStale;
+            end
+          end
         end
 
-        // PASS START
+        // ESTIMATION START
         EstRetStale: begin
           if (op_exit) begin
             if (op_need) vec_valid_q <= 1'b0;
-            temporal_q <= temporal_hit;
-            state_q    <= EstAcqVec;
+            temporal_q   <= temporal_hit;
+            post_phase_q <= !job.estimate;
+            post_armed_q <= 1'b1;
+            state_q      <= job.estimate ? EstAcqVec : PostAcqEro;
           end
         end
         EstAcqVec: if (op_exit) state_q <= EstAcqOut;
@@ -219,30 +394,95 @@ module memc_seq_estimate
 
         // FORWARD THEN BACKWARD
         EstPass: begin
-          if (cmd_accept) begin
+          if (me_accept) begin
             if (fwd_sent_q) bwd_sent_q <= 1'b1;
             else fwd_sent_q <= 1'b1;
           end
           if (me_done_valid) dones_q <= dones_q + 1'b1;
-          if (grant) state_q <= EstComplete;
+          if (grant) begin
+            if (ero_cut) begin
+              ero_pick_q <= ero_pick;
+              resume_q   <= EstPass;
+              state_q    <= EroRetire;
+            end else begin
+              state_q <= EstComplete;
+            end
+          end
         end
 
-        // PASS END
+        // ESTIMATION END
         EstComplete: if (op_exit) state_q <= EstRelCur;
         EstRelCur:   if (op_exit) state_q <= EstRelPrev;
         EstRelPrev:  if (op_exit) state_q <= EstRelVec;
         EstRelVec:   if (op_exit) state_q <= EstRetVec;
-        EstRetVec:   if (op_exit) state_q <= EstEnd;
-        EstEnd: begin
-          vec_valid_q <= 1'b1;
-          vec_pic_q   <= job.pic;
-          vec_idx_q   <= out_idx_q;
-          vec_addr_q  <= out_addr_q;
-          temporal_q  <= 1'b0;
-          state_q     <= EstIdle;
+        EstRetVec: begin
+          if (op_exit) begin
+            temporal_q   <= 1'b0;
+            post_phase_q <= 1'b1;
+            state_q      <= PostAcqEro;
+          end
         end
 
-        // SEQUENCE END
+        // POST-PROCESSING START
+        // Without a free E buffer the task ends and is asked for again once
+        // a buffer has been released or retired.
+        PostAcqEro: begin
+          if (op_exit) begin
+            ero_idx_q    <= fbm_rsp.idx;
+            ero_addr_q   <= fbm_rsp.addr;
+            post_armed_q <= fbm_rsp.ok;
+            state_q      <= fbm_rsp.ok ? PostAcqVec : EstIdle;
+          end
+        end
+        PostAcqVec: begin
+          if (op_exit) begin
+            vpost_sent_q <= 1'b0;
+            gmf_sent_q   <= !job.estimate;
+            vpost_seen_q <= 1'b0;
+            gmf_seen_q   <= 1'b0;
+            state_q      <= PostRun;
+          end
+        end
+        PostRun: begin
+          if (vpost_accept) vpost_sent_q <= 1'b1;
+          if (gmf_accept) gmf_sent_q <= 1'b1;
+          if (vpost_done_valid) vpost_seen_q <= 1'b1;
+          if (gmf_done_valid) gmf_seen_q <= 1'b1;
+          if (grant) begin
+            if (ero_cut) begin
+              ero_pick_q <= ero_pick;
+              resume_q   <= PostRun;
+              state_q    <= EroRetire;
+            end else begin
+              state_q <= PostComplete;
+            end
+          end
+        end
+
+        // POST-PROCESSING END
+        PostComplete: if (op_exit) state_q <= PostRelVec;
+        PostRelVec:   if (op_exit) state_q <= EstEnd;
+        EstEnd: begin
+          if (job.estimate) begin
+            vec_valid_q <= 1'b1;
+            vec_pic_q   <= job.pic;
+            vec_idx_q   <= out_idx_q;
+            vec_addr_q  <= out_addr_q;
+          end
+          ero_q[ero_idx_q].valid <= 1'b1;
+          ero_q[ero_idx_q].spent <= !job.estimate;
+          ero_q[ero_idx_q].pic   <= job.pic;
+          post_phase_q           <= 1'b0;
+          state_q                <= EstIdle;
+        end
+
+        // RETIRES
+        EroRetire: begin
+          if (op_exit) begin
+            ero_q[ero_pick_q].valid <= 1'b0;
+            state_q                 <= resume_q;
+          end
+        end
         EstDrainRet: begin
           if (op_exit) begin
             vec_valid_q <= 1'b0;
@@ -251,10 +491,17 @@ module memc_seq_estimate
         end
         default: state_q <= EstIdle;
       endcase
+
+      // Completions that arrive while an E retire cuts in.
+      if (state_q == EroRetire) begin
+        if (vpost_done_valid) vpost_seen_q <= 1'b1;
+        if (gmf_done_valid) gmf_seen_q <= 1'b1;
+        if (me_done_valid) dones_q <= dones_q + 1'b1;
+      end
     end
   end
 
-  // PASS COMMAND
+  // ESTIMATION COMMAND
   always_comb begin
     me_cmd                = '0;
     me_cmd.backward       = fwd_sent_q;
@@ -269,25 +516,61 @@ module memc_seq_estimate
     me_cmd.temporal_base  = temporal_q ? vec_addr_q : '0;
     me_cmd.vec_base       = out_addr_q;
     me_cmd.penalty        = job.penalty;
-    me_cmd.params         = '0;
+    me_cmd.params         = gmf_params;
   end
 
   assign me_cmd_valid = state_q == EstPass && !bwd_sent_q;
+
+  // POST-PROCESSING AND FIT COMMANDS
+  always_comb begin
+    vpost_cmd            = '0;
+    vpost_cmd.pic        = job.pic;
+    vpost_cmd.width      = job.width;
+    vpost_cmd.height     = job.height;
+    vpost_cmd.first      = !job.estimate;
+    vpost_cmd.cut        = 1'b0;
+    vpost_cmd.occlusion  = job.occlusion;
+    vpost_cmd.divergence = job.divergence;
+    vpost_cmd.vec_base   = job.estimate ? out_addr_q : '0;
+    vpost_cmd.ero_base   = ero_addr_q;
+
+    gmf_cmd              = '0;
+    gmf_cmd.pic          = job.pic;
+    gmf_cmd.bound        = job.gmf_bound;
+    gmf_cmd.min_samples  = job.gmf_min_samples;
+  end
+
+  assign vpost_cmd_valid = state_q == PostRun && !vpost_sent_q;
+  assign gmf_cmd_valid = state_q == PostRun && !gmf_sent_q;
+
+  // CONTEXT
+  assign ero_valid = state_q == PostComplete && op_exit;
+  assign ero_pic = job.pic;
+  assign ero_idx = ero_idx_q;
+  assign ero_addr = ero_addr_q;
 
   // PORTS
   // The picture number of a response adds nothing here.
   logic unused_rsp;
   assign unused_rsp = ^fbm_rsp.pic;
 
-  assign quiet = state_q == EstIdle && !job_valid && !vec_valid_q;
-  assign me_busy = job_valid;
+  logic ero_held;
+  always_comb begin
+    ero_held = 1'b0;
+    for (int i = 0; i < Slots; i++) ero_held |= ero_q[i].valid;
+  end
+
+  assign quiet   = state_q == EstIdle && !job_valid && !vec_valid_q && !ero_held;
+  assign me_busy = est_wait_q != '0;
 
   // CHECKS
+  // Only the E buffer of a new pass may be refused.
   fbm_ok_a :
-  assert property (@(posedge clk) disable iff (!rst_n) op_done |-> fbm_rsp.ok);
+  assert property (@(posedge clk) disable iff (!rst_n) op_done && state_q != PostAcqEro
+      |-> fbm_rsp.ok);
 
   queue_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> queue_ready);
 
   queue_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(job_count) <= QueueDepth);
@@ -298,13 +581,36 @@ module memc_seq_estimate
       me_cmd
   ));
 
+  vpost_cmd_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vpost_cmd_valid && !vpost_cmd_ready |=> vpost_cmd_valid && $stable(
+      vpost_cmd
+  ));
+
+  gmf_cmd_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmf_cmd_valid && !gmf_cmd_ready |=> gmf_cmd_valid && $stable(
+      gmf_cmd
+  ));
+
   done_in_pass_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      me_done_valid |-> state_q == EstPass && dones_q < {1'b0, fwd_sent_q} + {1'b0, bwd_sent_q});
+      me_done_valid |-> (state_q == EstPass || (state_q == EroRetire && resume_q == EstPass))
+      && dones_q < {1'b0, fwd_sent_q} + {1'b0, bwd_sent_q});
+
+  vpost_done_in_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vpost_done_valid |-> vpost_sent_q && !vpost_seen_q
+      && (state_q == PostRun || (state_q == EroRetire && resume_q == PostRun)));
+
+  gmf_done_in_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmf_done_valid |-> job.estimate && gmf_sent_q && !gmf_seen_q
+      && (state_q == PostRun || (state_q == EroRetire && resume_q == PostRun)));
 
   pass_has_job_a :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q != EstIdle
-      && state_q != EstDrainRet |-> job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !(state_q inside {EstIdle, EstDrainRet,
+      EroRetire}) |-> job_valid);
 
   drain_without_job_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -313,6 +619,12 @@ module memc_seq_estimate
   temporal_is_predecessor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == EstPass && temporal_q |-> vec_valid_q && vec_pic_q == job.pic - 1'b1);
+
+  ero_slot_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == EstEnd |-> !ero_q[ero_idx_q].valid);
+
+  fit_only_with_vectors_a :
+  assert property (@(posedge clk) disable iff (!rst_n) gmf_cmd_valid |-> job.estimate);
 
   grant_when_requested_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> request);

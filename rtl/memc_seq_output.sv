@@ -68,6 +68,8 @@ module memc_seq_output
     idx_t prev_idx;
     logic has_next;
     idx_t next_idx;
+    logic has_vec;
+    idx_t vec_idx;
   } hold_t;
 
   typedef struct packed {
@@ -77,16 +79,21 @@ module memc_seq_output
     addr_t                 prev_addr;
     idx_t                  next_idx;
     addr_t                 next_addr;
+    logic                  use_ero;    // estimated vectors from E(a+1)
+    idx_t                  ero_idx;
+    addr_t                 ero_addr;
     logic [AlphaWidth-1:0] alpha;
     out_set_t              set;
   } out_cand_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     OutIdle,
     OutRelPrev,
     OutRelNext,
+    OutRelVec,
     OutPrev,
     OutNext,
+    OutVec,
     OutRetire,
     OutEnd
   } out_state_e;
@@ -98,6 +105,7 @@ module memc_seq_output
   idx_t                          ret_idx_q;
   ref_t                          ref_prev_q     [     Slots];
   ref_t                          ref_next_q     [     Slots];
+  ref_t                          ref_vec_q      [     Slots];
   hold_t                         hold_q         [MaxOutputs];
   logic       [HoldPtrWidth-1:0] hold_head_q;
   logic       [HoldPtrWidth-1:0] hold_tail_q;
@@ -140,6 +148,7 @@ module memc_seq_output
   // P(a) as soon as its chain breaks, before P(a+1) is offered.
   // A phase of 64 is made at alpha 0 from P(a+1) alone and waits for it even
   // after a chain break. It retires P(a), so it must not need the context of P(a).
+  // Estimated vectors also wait for E(a+1).
   localparam logic [AlphaWidth-1:0] PhaseNext = AlphaWidth'(64);
 
   logic      next_ready;
@@ -169,12 +178,16 @@ module memc_seq_output
       end else if (look_hit && look_ctx.complete) begin
         if (phase == '0 || (look_ctx.succ_known && look_ctx.succ_nopred)) begin
           plan_ok = 1'b1;
-        end else if (look_ctx.succ_known && next_ready) begin
+        end else if (look_ctx.succ_known && next_ready
+                     && (next_ctx.set.vec_const || next_ctx.ero_valid)) begin
           plan_ok        = 1'b1;
           plan.alpha     = phase;
           plan.set       = next_ctx.set;
           plan.next_idx  = next_ctx.p_idx;
           plan.next_addr = next_ctx.p_addr;
+          plan.use_ero   = !next_ctx.set.vec_const;
+          plan.ero_idx   = next_ctx.ero_idx;
+          plan.ero_addr  = next_ctx.ero_addr;
         end
       end
     end
@@ -201,6 +214,13 @@ module memc_seq_output
         op_req.idx    = hold_head.next_idx;
         op_req.reader = ReaderUpNext;
       end
+      OutRelVec: begin
+        op_need       = hold_head.has_vec && ref_vec_q[hold_head.vec_idx] == RefWidth'(1);
+        op_req.op     = FbmRelease;
+        op_req.cls    = BufEro;
+        op_req.idx    = hold_head.vec_idx;
+        op_req.reader = ReaderUpVec;
+      end
       OutPrev: begin
         op_need       = ref_prev_q[cand_q.prev_idx] == '0;
         op_req.op     = FbmAcquireRead;
@@ -212,6 +232,13 @@ module memc_seq_output
         op_req.op     = FbmAcquireRead;
         op_req.idx    = cand_q.next_idx;
         op_req.reader = ReaderUpNext;
+      end
+      OutVec: begin
+        op_need       = cand_q.use_ero && ref_vec_q[cand_q.ero_idx] == '0;
+        op_req.op     = FbmAcquireRead;
+        op_req.cls    = BufEro;
+        op_req.idx    = cand_q.ero_idx;
+        op_req.reader = ReaderUpVec;
       end
       OutRetire: begin
         op_need    = ret_valid_q && ret_pic_q != cand_q.a;
@@ -237,6 +264,7 @@ module memc_seq_output
       for (int s = 0; s < Slots; s++) begin
         ref_prev_q[s] <= '0;
         ref_next_q[s] <= '0;
+        ref_vec_q[s]  <= '0;
       end
       for (int h = 0; h < MaxOutputs; h++) hold_q[h] <= '0;
       ret_valid_q    <= 1'b0;
@@ -260,7 +288,7 @@ module memc_seq_output
       end
       unsent_q <= unsent_q + UnsentWidth'(state_q == OutEnd) - UnsentWidth'(up_sent_valid);
       rel_pending_q <= rel_pending_q + RefWidth'(up_done_valid)
-                       - RefWidth'(state_q == OutRelNext && op_exit);
+                       - RefWidth'(state_q == OutRelVec && op_exit);
       if (ret_drop) ret_valid_q <= 1'b0;
 
       unique case (state_q)
@@ -271,11 +299,15 @@ module memc_seq_output
 
         // RELEASE AFTER AN OUTPUT IS DONE
         OutRelPrev: if (op_exit) state_q <= OutRelNext;
-        OutRelNext: begin
+        OutRelNext: if (op_exit) state_q <= OutRelVec;
+        OutRelVec: begin
           if (op_exit) begin
             ref_prev_q[hold_head.prev_idx] <= ref_prev_q[hold_head.prev_idx] - 1'b1;
             if (hold_head.has_next) begin
               ref_next_q[hold_head.next_idx] <= ref_next_q[hold_head.next_idx] - 1'b1;
+            end
+            if (hold_head.has_vec) begin
+              ref_vec_q[hold_head.vec_idx] <= ref_vec_q[hold_head.vec_idx] - 1'b1;
             end
             hold_head_q  <= hold_head_q + 1'b1;
             hold_count_q <= hold_count_q - 1'b1;
@@ -285,7 +317,8 @@ module memc_seq_output
 
         // OUTPUT START
         OutPrev:   if (op_exit) state_q <= OutNext;
-        OutNext:   if (op_exit) state_q <= OutRetire;
+        OutNext:   if (op_exit) state_q <= OutVec;
+        OutVec:    if (op_exit) state_q <= OutRetire;
         OutRetire: if (op_exit) state_q <= OutEnd;
         OutEnd: begin
           up_cmd_valid_q               <= 1'b1;
@@ -301,15 +334,23 @@ module memc_seq_output
           up_cmd_q.bottom              <= cand_q.set.out_first_bottom ^ out_k_q[0];
           up_cmd_q.vec_const           <= cand_q.set.vec_const;
           up_cmd_q.const_vec           <= cand_q.set.const_vec;
-          up_cmd_q.ero_base            <= '0;
+          up_cmd_q.ero_base            <= cand_q.use_ero ? cand_q.ero_addr : '0;
+          up_cmd_q.median_threshold    <= cand_q.set.median_threshold;
+          up_cmd_q.median_slope        <= cand_q.set.median_slope;
+          up_cmd_q.ramp                <= '0;
           hold_q[hold_tail_q].prev_idx <= cand_q.prev_idx;
           hold_q[hold_tail_q].has_next <= cand_q.alpha != '0;
           hold_q[hold_tail_q].next_idx <= cand_q.next_idx;
+          hold_q[hold_tail_q].has_vec  <= cand_q.use_ero;
+          hold_q[hold_tail_q].vec_idx  <= cand_q.ero_idx;
           hold_tail_q                  <= hold_tail_q + 1'b1;
           hold_count_q                 <= hold_count_q + 1'b1;
           ref_prev_q[cand_q.prev_idx]  <= ref_prev_q[cand_q.prev_idx] + 1'b1;
           if (cand_q.alpha != '0) begin
             ref_next_q[cand_q.next_idx] <= ref_next_q[cand_q.next_idx] + 1'b1;
+          end
+          if (cand_q.use_ero) begin
+            ref_vec_q[cand_q.ero_idx] <= ref_vec_q[cand_q.ero_idx] + 1'b1;
           end
           ret_valid_q  <= 1'b1;
           ret_pic_q    <= cand_q.a;
@@ -368,12 +409,22 @@ module memc_seq_output
 
   release_held_prev_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == OutRelNext && op_exit |-> ref_prev_q[hold_head.prev_idx] != '0);
+      state_q == OutRelVec && op_exit |-> ref_prev_q[hold_head.prev_idx] != '0);
 
   release_held_next_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == OutRelNext && op_exit && hold_head.has_next
+      state_q == OutRelVec && op_exit && hold_head.has_next
       |-> ref_next_q[hold_head.next_idx] != '0);
+
+  release_held_vec_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == OutRelVec && op_exit && hold_head.has_vec
+      |-> ref_vec_q[hold_head.vec_idx] != '0);
+
+  // Estimated vectors are read only between two pictures, from a complete E.
+  vectors_with_phase_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_ok && plan.use_ero |-> plan.alpha != '0 && next_ctx.ero_valid);
 
   done_matches_output_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,4 +1,4 @@
-// Converter top level: capture, buffers, AXI master, estimator, up-converter and registers.
+// Converter top level: capture, buffers, AXI master, estimator, post-processing, up-converter and registers.
 module memc_top
   import memc_pkg::*;
 #(
@@ -87,8 +87,10 @@ module memc_top
 
   // AXI MASTER
   localparam logic [NumRdClients-1:0] RdUsed =
-      (1 << RdUpPrev) | (1 << RdUpNext) | (1 << RdCapStats) | (1 << RdMeWindow) | (1 << RdMeVec);
-  localparam logic [NumWrClients-1:0] WrUsed = (1 << WrCapture) | (1 << WrMeVec);
+      (1 << RdUpPrev) | (1 << RdUpNext) | (1 << RdUpVec) | (1 << RdUpColoc) | (1 << RdCapStats)
+      | (1 << RdMeWindow) | (1 << RdMeVec) | (1 << RdVpost);
+  localparam logic [NumWrClients-1:0] WrUsed = (1 << WrCapture) | (1 << WrMeVec) | (1 << WrVpost);
+  localparam int unsigned UpReadClients = 4;
 
   axi_rd_req_t                     axi_rd_req;
   axi_rd_rsp_t                     axi_rd_rsp;
@@ -116,6 +118,7 @@ module memc_top
   logic                            ctrl_enable;
   logic                            pend_valid;
   settings_t                       pend_set;
+  post_set_t                       pend_post;
   logic        [              7:0] pend_gen;
   logic                            apply_valid;
   logic        [              7:0] apply_gen;
@@ -165,6 +168,24 @@ module memc_top
   logic                            me_done_valid;
   me_done_t                        me_done;
 
+  logic                            vpost_cmd_valid;
+  logic                            vpost_cmd_ready;
+  vpost_cmd_t                      vpost_cmd;
+  logic                            vpost_done_valid;
+  vpost_done_t                     vpost_done;
+  logic                            vpost_idle;
+  logic                            sample_valid;
+  logic                            sample_ready;
+  gmf_sample_t                     sample;
+  logic                            gmf_clear;
+  logic                            gmf_cmd_valid;
+  logic                            gmf_cmd_ready;
+  gmf_cmd_t                        gmf_cmd;
+  logic                            gmf_done_valid;
+  gmf_done_t                       gmf_done;
+  gmf_params_t                     gmf_params;
+  logic                            gmf_idle;
+
   logic                            link_err_pulse;
   pic_stats_t                      link_stats_in;
   pic_stats_t                      link_stats_out;
@@ -189,6 +210,7 @@ module memc_top
       .ctrl_enable     (ctrl_enable),
       .pend_valid      (pend_valid),
       .pend_set        (pend_set),
+      .pend_post       (pend_post),
       .pend_gen        (pend_gen),
       .apply_valid     (apply_valid),
       .apply_gen       (apply_gen),
@@ -205,6 +227,10 @@ module memc_top
       .me_busy         (me_busy),
       .me_done_valid   (me_done_valid),
       .me_done_cycles  (me_done.cycles),
+      .vpost_done_valid(vpost_done_valid),
+      .vpost_done      (vpost_done),
+      .gmf_done_valid  (gmf_done_valid),
+      .gmf_done        (gmf_done),
       .cap_err_pulse   (cap_err_pulse),
       .axi_rd_err_pulse(rd_err_pulse),
       .axi_wr_err_pulse(wr_err_pulse),
@@ -221,6 +247,7 @@ module memc_top
       .ctrl_enable     (ctrl_enable),
       .pend_valid      (pend_valid),
       .pend_set        (pend_set),
+      .pend_post       (pend_post),
       .pend_gen        (pend_gen),
       .apply_valid     (apply_valid),
       .apply_gen       (apply_gen),
@@ -260,7 +287,17 @@ module memc_top
       .me_cmd_valid    (me_cmd_valid),
       .me_cmd_ready    (me_cmd_ready),
       .me_cmd          (me_cmd),
-      .me_done_valid   (me_done_valid)
+      .me_done_valid   (me_done_valid),
+      .vpost_cmd_valid (vpost_cmd_valid),
+      .vpost_cmd_ready (vpost_cmd_ready),
+      .vpost_cmd       (vpost_cmd),
+      .vpost_done_valid(vpost_done_valid),
+      .gmf_clear       (gmf_clear),
+      .gmf_cmd_valid   (gmf_cmd_valid),
+      .gmf_cmd_ready   (gmf_cmd_ready),
+      .gmf_cmd         (gmf_cmd),
+      .gmf_done_valid  (gmf_done_valid),
+      .gmf_params      (gmf_params)
   );
 
   // BUFFER MANAGER
@@ -325,7 +362,8 @@ module memc_top
 
   // UP-CONVERTER
   memc_upconv #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .ReadClients(UpReadClients)
   ) u_upconv (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -335,10 +373,10 @@ module memc_top
       .done_valid    (up_done_valid),
       .done          (up_done),
       .sent_valid    (up_sent_valid),
-      .rd_valid      (rd_valid[RdUpNext:RdUpPrev]),
-      .rd_ready      (rd_ready[RdUpNext:RdUpPrev]),
-      .rd_cmd        (rd_cmd[RdUpPrev:RdUpNext]),
-      .rd_rdata_valid(rd_rdata_valid[RdUpNext:RdUpPrev]),
+      .rd_valid      (rd_valid[RdUpColoc:RdUpPrev]),
+      .rd_ready      (rd_ready[RdUpColoc:RdUpPrev]),
+      .rd_cmd        (rd_cmd[RdUpPrev:RdUpColoc]),
+      .rd_rdata_valid(rd_rdata_valid[RdUpColoc:RdUpPrev]),
       .rd_rdata      (rd_rdata),
       .m_vid_tvalid  (m_vid_tvalid),
       .m_vid_tready  (m_vid_tready),
@@ -379,7 +417,51 @@ module memc_top
       .vec_wr_done_err  (wr_done_err[int'(WrMeVec)])
   );
 
-  // Clients of the post-processing and processing passes are not in this build.
+  // POST-PROCESSING
+  memc_vpost u_vpost (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmd_valid    (vpost_cmd_valid),
+      .cmd_ready    (vpost_cmd_ready),
+      .cmd          (vpost_cmd),
+      .done_valid   (vpost_done_valid),
+      .done         (vpost_done),
+      .rd_valid     (rd_valid[RdVpost]),
+      .rd_ready     (rd_ready[RdVpost]),
+      .rd_cmd       (rd_cmd[RdVpost]),
+      .rdata_valid  (rd_rdata_valid[RdVpost]),
+      .rdata        (rd_rdata),
+      .wr_valid     (wr_valid[int'(WrVpost)]),
+      .wr_ready     (wr_ready[int'(WrVpost)]),
+      .wr_cmd       (wr_cmd[int'(WrVpost)]),
+      .wdata_valid  (wdata_valid[int'(WrVpost)]),
+      .wdata_ready  (wdata_ready[int'(WrVpost)]),
+      .wdata        (wdata[int'(WrVpost)]),
+      .wr_done_valid(wr_done_valid[int'(WrVpost)]),
+      .wr_done_err  (wr_done_err[int'(WrVpost)]),
+      .sample_valid (sample_valid),
+      .sample_ready (sample_ready),
+      .sample       (sample),
+      .idle         (vpost_idle)
+  );
+
+  memc_gmf u_gmf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (gmf_clear),
+      .cmd_valid   (gmf_cmd_valid),
+      .cmd_ready   (gmf_cmd_ready),
+      .cmd         (gmf_cmd),
+      .sample_valid(sample_valid),
+      .sample_ready(sample_ready),
+      .sample      (sample),
+      .done_valid  (gmf_done_valid),
+      .done        (gmf_done),
+      .params      (gmf_params),
+      .idle        (gmf_idle)
+  );
+
+  // Clients of the processing pass are not in this build.
   for (genvar client = 0; client < NumRdClients; client++) begin : g_rd_idle
     if (!RdUsed[client]) begin : g_tie
       assign rd_valid[client] = 1'b0;
@@ -476,13 +558,15 @@ module memc_top
   assign link_decision_o       = '0;
 
   // Ready and response bits of the clients that are not in this build. The
-  // estimator's error flag repeats what the AXI master reports per client.
+  // error flags of the passes repeat what the AXI master reports per client.
   logic unused_inputs;
   assign unused_inputs = ^{
     link_decision_valid_i,
     link_decision_i,
     capture_busy,
     upconv_busy,
+    vpost_idle,
+    gmf_idle,
     me_done.axi_err,
     rd_ready & ~RdUsed,
     rd_rdata_valid & ~RdUsed,

@@ -32,12 +32,31 @@
 #define MEMC_ME_PENALTY             0x0C0u
 #define MEMC_ME_PENALTY_PARAM       0x0C4u
 #define MEMC_ME_CYCLES              0x0C8u
+#define MEMC_VPOST_CTRL             0x0D0u
+#define MEMC_GMF_CTRL               0x0D4u
+#define MEMC_GMF_P1                 0x0D8u
+#define MEMC_GMF_P2                 0x0DCu
+#define MEMC_GMF_P3                 0x0E0u
+#define MEMC_GMF_P4                 0x0E4u
+#define MEMC_GMF_STATUS             0x0E8u
+#define MEMC_VEC_PIC                0x0ECu
+#define MEMC_VEC_SUM_X              0x0F0u
+#define MEMC_VEC_SUM_Y              0x0F4u
+#define MEMC_VEC_SQ_X               0x0F8u
+#define MEMC_VEC_SQ_Y               0x0FCu
+#define MEMC_VEC_INCONSISTENT       0x100u
+#define MEMC_VEC_ERR_SUM            0x104u
+#define MEMC_VPOST_CYCLES           0x108u
+#define MEMC_UPC_MEDIAN             0x120u
 
 /* RESET VALUES */
 #define MEMC_ID_VALUE               0x4D454D43u
 #define MEMC_VERSION_VALUE          0x00010000u
 #define MEMC_ME_PENALTY_RESET       0x10200800u
 #define MEMC_ME_PENALTY_PARAM_RESET 0x00000008u
+#define MEMC_VPOST_CTRL_RESET       0x00000408u
+#define MEMC_GMF_CTRL_RESET         0x00100010u
+#define MEMC_UPC_MEDIAN_RESET       0x00000804u
 
 /* RING CLASSES */
 #define MEMC_RING_R                 0u
@@ -114,6 +133,7 @@
 #define MEMC_REFUSE_DROP_STRIPE     0x00000040u
 #define MEMC_REFUSE_FEATURE         0x00000080u
 #define MEMC_REFUSE_LINK            0x00000100u
+#define MEMC_REFUSE_VEC_SOURCE      0x00000200u
 #define MEMC_REFUSE_CAUSE_MASK      0x0000FFFFu
 
 /* SIZE */
@@ -188,6 +208,41 @@
 #define MEMC_ME_PENALTY_ZERO_MASK         0xFF000000u
 #define MEMC_ME_PENALTY_PARAM_PARAM_SHIFT 0u
 #define MEMC_ME_PENALTY_PARAM_PARAM_MASK  0x000000FFu
+
+/* VPOST_CTRL, quarter pels */
+#define MEMC_VPOST_CTRL_OCCLUSION_SHIFT   0u
+#define MEMC_VPOST_CTRL_OCCLUSION_MASK    0x000000FFu
+#define MEMC_VPOST_CTRL_DIVERGENCE_SHIFT  8u
+#define MEMC_VPOST_CTRL_DIVERGENCE_MASK   0x0000FF00u
+
+/* GMF_CTRL */
+#define MEMC_GMF_CTRL_BOUND_SHIFT         0u
+#define MEMC_GMF_CTRL_BOUND_MASK          0x000003FFu
+#define MEMC_GMF_CTRL_MIN_SAMPLES_SHIFT   16u
+#define MEMC_GMF_CTRL_MIN_SAMPLES_MASK    0x007F0000u
+
+/* GMF_P1 to GMF_P4, two's complement */
+#define MEMC_GMF_P12_MASK                 0x0000FFFFu  /* quarter pels, 4 fraction bits */
+#define MEMC_GMF_P34_MASK                 0x0003FFFFu  /* quarter pels per pixel, 16 fraction bits */
+
+/* GMF_STATUS */
+#define MEMC_GMF_STATUS_PIC_SHIFT              0u
+#define MEMC_GMF_STATUS_PIC_MASK               0x0000FFFFu
+#define MEMC_GMF_STATUS_ACCEPTED_SHIFT         16u
+#define MEMC_GMF_STATUS_ACCEPTED_MASK          0x007F0000u
+#define MEMC_GMF_STATUS_DEGENERATE_SHIFT       24u
+#define MEMC_GMF_STATUS_DEGENERATE_MASK        0x01000000u
+#define MEMC_GMF_STATUS_REFIT_DEGENERATE_SHIFT 25u
+#define MEMC_GMF_STATUS_REFIT_DEGENERATE_MASK  0x02000000u
+
+/* VEC_PIC */
+#define MEMC_VEC_PIC_MASK                 0x0000FFFFu
+
+/* UPC_MEDIAN */
+#define MEMC_UPC_MEDIAN_THRESHOLD_SHIFT   0u
+#define MEMC_UPC_MEDIAN_THRESHOLD_MASK    0x0000003Fu
+#define MEMC_UPC_MEDIAN_SLOPE_SHIFT       8u
+#define MEMC_UPC_MEDIAN_SLOPE_MASK        0x00007F00u
 
 /* FIELD ACCESS */
 #define MEMC_FIELD_GET(reg, name) (((reg) & name##_MASK) >> name##_SHIFT)
