@@ -12,13 +12,11 @@ DV_TIMEOUT ?= 900
 DV_TESTS := throughput me_throughput me_pan smoke alpha0_exact rates alpha64 vector interlaced_out \
   guards wide errors axi_errors refusals drop_mode drop_recover stall_mode commits reset link \
   capture_dram irq commit_drain enable_gap stats_regs reset_mid me_static me_edge me_random \
-  me_axi_err me_reset
+  me_axi_err me_reset post_fields pan_zoom upc_vectors upc_accuracy coloc
 DV_CHAIN_TESTS := link
-# me_pan: the specified search misses the vector target at several velocities, in the model
-# and the design alike.
-# me_edge, me_random, me_reset, me_throughput: F and B differ from the model from the second
-# or third estimated picture of a sequence on, after the fitter was added to the build.
-DV_KNOWN_ISSUES ?= me_pan me_edge me_random me_reset me_throughput
+# me_pan and pan_zoom: the specified search misses the vector target at some velocities, in
+# the model and the design alike, which stay bit-exact.
+DV_KNOWN_ISSUES ?= me_pan pan_zoom
 TEST ?=
 
 -include $(DV_MODEL_DIR)/model.mk

@@ -69,6 +69,8 @@ bool reg::mapped(uint32_t address) {
   if (address >= kRingBase && address < kRingBase + 5 * 16) return address % 4 == 0;
   if (address >= kInCount && address <= kLastSadSame) return address % 4 == 0;
   if (address >= kMePenalty && address <= kMeCycles) return address % 4 == 0;
+  if (address >= kVpostCtrl && address <= kVpostCycles) return address % 4 == 0;
+  if (address == kUpcMedian) return true;
   return false;
 }
 
@@ -231,6 +233,7 @@ Instance::Instance(Bench& bench, int number, const Ports& ports, uint64_t seed)
     if ((id == 5 || id == 6) && !pass_first_read_) pass_first_read_ = cycle;
   };
   dram.write_done = [this](unsigned id, uint64_t address, unsigned beats, uint8_t, uint64_t cycle) {
+    if (on_write_ack) on_write_ack(id, address, beats, cycle);
     if (id != 1) return;
     auto end = field_ends_.lower_bound(address);
     if (end == field_ends_.end() || end->first >= address + 64ull * beats) return;
@@ -265,6 +268,7 @@ void Instance::reset_state() {
   model.reset(new memc::Model);
   model->set_retain(retain);
   penalty_written_ = memc::MePenalty();
+  median_written_ = reg::kUpcMedianReset;
   me_passes.clear();
   field_ends_.clear();
   pass_first_read_ = me_cycles_due_ = 0;
@@ -414,6 +418,13 @@ void Instance::write_settings(const memc::Settings& s) {
                                (penalty.update & 0xFF) << 16 | (penalty.zero & 0xFFu) << 24);
     write(reg::kMePenaltyParam, penalty.param & 0xFF);
     penalty_written_ = penalty;
+  }
+
+  // UPC_MEDIAN likewise, with estimated vectors or when it changes
+  unsigned median = (s.median_threshold & 0x3F) | (s.median_slope & 0x7F) << 8;
+  if (!s.vec_const || median != median_written_) {
+    write(reg::kUpcMedian, median);
+    median_written_ = median;
   }
   for (unsigned cls = 0; cls < 5; ++cls) {
     const memc::Ring& ring = s.rings[cls];

@@ -50,12 +50,18 @@ constexpr uint32_t kLink = 0x038, kRingBase = 0x040, kInCount = 0x0A0;
 constexpr uint32_t kOutCount = 0x0A4, kDropCount = 0x0A8, kSeqPos = 0x0AC;
 constexpr uint32_t kLastSadPrev = 0x0B0, kLastSadSame = 0x0B4;
 constexpr uint32_t kMePenalty = 0x0C0, kMePenaltyParam = 0x0C4, kMeCycles = 0x0C8;
+constexpr uint32_t kVpostCtrl = 0x0D0, kGmfCtrl = 0x0D4, kGmfP1 = 0x0D8, kGmfP2 = 0x0DC;
+constexpr uint32_t kGmfP3 = 0x0E0, kGmfP4 = 0x0E4, kGmfStatus = 0x0E8, kVecPic = 0x0EC;
+constexpr uint32_t kVecSumX = 0x0F0, kVecSumY = 0x0F4, kVecSqX = 0x0F8, kVecSqY = 0x0FC;
+constexpr uint32_t kVecInconsistent = 0x100, kVecErrSum = 0x104, kVpostCycles = 0x108;
+constexpr uint32_t kUpcMedian = 0x120;
 
 constexpr uint32_t kCtrlEnable = 1u << 0, kCtrlCommit = 1u << 1;
 constexpr uint32_t kStatusPending = 1u << 0, kStatusConfigured = 1u << 1;
 constexpr uint32_t kStatusInBusy = 1u << 2, kStatusOutBusy = 1u << 3, kStatusDraining = 1u << 4;
 constexpr uint32_t kStatusMeBusy = 1u << 5;
 constexpr uint32_t kFormatMeEnable = 1u << 9;
+constexpr uint32_t kUpcMedianReset = 0x0804, kVpostCtrlReset = 0x0408, kGmfCtrlReset = 0x100010;
 constexpr uint32_t kMePenaltyReset = 0x10200800, kMePenaltyParamReset = 0x08;
 constexpr uint32_t kIrqInDone = 1u << 0, kIrqOutDone = 1u << 1, kIrqApplied = 1u << 2;
 constexpr uint32_t kIrqRefused = 1u << 3, kIrqError = 1u << 4;
@@ -142,6 +148,7 @@ class Dram {
   uint64_t interleaved_beats = 0;  // R beats sent while a burst of another ID was unfinished
   uint64_t last_write_cycle = 0;   // last AW or W handshake
   uint64_t read_bursts_by_id[16] = {}, write_bursts_by_id[16] = {};
+  uint64_t read_beats_by_id[16] = {};  // asked for on AR
 
   // Called at the edge of each AR handshake and each B handshake
   std::function<void(unsigned id, uint64_t address, unsigned beats, uint64_t cycle)> read_issued;
@@ -350,6 +357,7 @@ class Instance {
   bool irq() const { return irq_now_; }  // level sampled in the last cycle
   std::function<void(uint64_t cycle)> on_cycle;  // after every edge, once the harness has updated
   std::function<void(uint32_t address, uint32_t data, uint64_t edge)> on_write;  // by write()
+  std::function<void(unsigned id, uint64_t address, unsigned beats, uint64_t cycle)> on_write_ack;
   std::vector<memc::OutPicture> outputs;  // every expected picture, in order
   std::vector<memc::Beat> accepted_beats;
   uint64_t first_input_cycle = 0;
@@ -390,6 +398,7 @@ class Instance {
   std::deque<IrqCheck> irq_checks_;
   bool irq_now_ = false;
   memc::MePenalty penalty_written_;
+  unsigned median_written_ = reg::kUpcMedianReset;
   std::map<uint64_t, std::pair<unsigned, bool>> field_ends_;  // last beat address, slot, backward
   uint64_t pass_first_read_ = 0;
   uint64_t me_cycles_due_ = 0;

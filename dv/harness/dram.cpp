@@ -258,6 +258,7 @@ void Dram::update(uint64_t cycle) {
     if (!read_bursts) first_read_cycle = cycle;
     ++read_bursts;
     ++read_bursts_by_id[ar_id_];
+    read_beats_by_id[ar_id_] += ar_len_ + 1;
     if (read_issued) read_issued(ar_id_, ar_address_, ar_len_ + 1, cycle);
     int spread = int(config.latency_jitter);
     int latency = std::max(1, int(config.latency_mean) + rng_.range(-spread, spread));
