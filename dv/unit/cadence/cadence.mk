@@ -2,7 +2,7 @@
 unit_cadence_RTL := $(UNIT_COMMON_RTL) rtl/memc_cadence.sv
 unit_cadence_TB := dv/unit/cadence/tb_memc_cadence.sv
 unit_cadence_DUT := memc_cadence
-unit_cadence_SUMMARY := decisions|locks|cuts|lag|pulse delay|false repeats
+unit_cadence_SUMMARY := decisions|locks|cuts|lag|pulse delay|false repeats|disabled
 
 # TESTS
 unit-cadence_SPEC := cadence tb_memc_cadence 1 2 3 4 5 6

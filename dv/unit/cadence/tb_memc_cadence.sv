@@ -760,6 +760,8 @@ module tb_memc_cadence;
   int saturated_records = 0;
   int status_checks = 0;
   int full_rate_checks = 0;
+  int disables[2];  // of the locked cadence while locked, 3:2 and 2:2
+  int other_disables = 0;  // of the other cadence while locked
 
   // CHECKS
   function automatic string show_decision(link_decision_t d);
@@ -1358,6 +1360,43 @@ module tb_memc_cadence;
     end
   endtask
 
+  // The settings of a picture in the middle of a film shot disable the
+  // cadence the detector is locked to, or with other set the other one,
+  // for a few pictures, and then enable it again.
+  task automatic sequence_disable(shot_kind_e kind, bit interlaced, bit other);
+    int target = kind == ShotFilm32 ? Cad32 : Cad22;
+    int offset = between(0, 4);
+    int position = 0;
+    cad_cfg_t enabled;
+    start_sequence(interlaced);
+    if (target == Cad32) scene_cfg.film_32 = 1'b1;
+    else scene_cfg.film_22 = 1'b1;
+    enabled = scene_cfg;
+    while (ref_mode != target && position < 100) begin
+      shot_pictures(kind, 1, offset + position, 0, position > 0);
+      position++;
+    end
+    if (ref_mode == target) begin
+      repeat (between(0, 6)) begin
+        shot_pictures(kind, 1, offset + position, 0, 1'b1);
+        position++;
+      end
+      if (ref_mode == target) begin
+        if (other) other_disables++;
+        else disables[target == Cad32 ? 0 : 1]++;
+      end
+      if ((target == Cad32) != other) scene_cfg.film_32 = 1'b0;
+      else scene_cfg.film_22 = 1'b0;
+      repeat (between(1, 8)) begin
+        shot_pictures(kind, 1, offset + position, 0, 1'b1);
+        position++;
+      end
+      scene_cfg = enabled;
+    end
+    shot_pictures(kind, between(5, 40), offset + position, 0, position > 0);
+    end_sequence();
+  endtask
+
   // Reset while a record or its decisions are in flight.
   task automatic sequence_reset(bit interlaced);
     start_sequence(interlaced);
@@ -1444,6 +1483,8 @@ module tb_memc_cadence;
     $display("METRIC: film decisions for pictures 0 to 3 %0d, lost fields %0d, doubled fields %0d",
              film_after_wrap, lost_fields, doubled_fields);
     $display("METRIC: false repeats under a cadence the shot does not have %0d", false_repeats);
+    $display("METRIC: disabled while locked: 3:2 %0d, 2:2 %0d, the other cadence %0d", disables[0], disables[1],
+             other_disables);
     if (expected.size() != 0) fail($sformatf("%0d decisions never arrived", expected.size()));
     if (cut_due) fail($sformatf("shot change at pic %0d never decided", cut_due_pic));
     if (locks[0][1] == 0 || locks[1][1] == 0 || locks[0][0] == 0 || locks[1][0] == 0)
@@ -1451,6 +1492,7 @@ module tb_memc_cadence;
     if (required_cuts == 0) fail("no shot change required a cut");
     if (precedence_locks == 0) fail("3:2 never took precedence over 2:2");
     if (film_after_wrap == 0) fail("no film decision after the picture number wrapped");
+    if (disables[0] == 0 || disables[1] == 0) fail("a cadence was never disabled while locked to it");
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
@@ -1478,6 +1520,9 @@ module tb_memc_cadence;
       11, 12: sequence_edges(interlaced);
       13: sequence_precedence();
       14: sequence_wrong_cadence();
+      // the first pass disables the locked cadence
+      15: sequence_disable(ShotFilm32, interlaced, !use_defaults && chance(30));
+      16: sequence_disable(ShotFilm22, interlaced, !use_defaults && chance(30));
       default: sequence_random(interlaced);
     endcase
   endtask
@@ -1510,9 +1555,9 @@ module tb_memc_cadence;
     use_defaults = 1'b1;
     sequence_single(ShotFilm32, 1'b1, 0, 60);
     run_sequence(0);
-    for (int k = 2; k <= 15; k++) run_sequence(k);
+    for (int k = 2; k <= 17; k++) run_sequence(k);
     use_defaults = 1'b0;
-    for (int k = 16; k < count; k++) run_sequence(below(17));
+    for (int k = 18; k < count; k++) run_sequence(below(19));
     send_flush();
     repeat (60) @(negedge clk);
     check_status("end");
