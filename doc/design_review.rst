@@ -46,12 +46,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - In a static 1080i scene opposite-parity fields are half a decimated row apart, not a quarter, so field vectors settle half a line off and the de-interlacer falls back to intra.
      - medium
      - The match engine applies a half-row parity phase with a 74-row window.
-     - not yet built
+     - unit tests ``unit-match`` (a static pair of opposite-parity fields has its lowest SAD at the zero vector, phases -4 and +4) and ``unit-me`` (forward and backward passes on fields of all four parity pairs against the model); the top-level test waits for interlaced input
    * - 8
      - The estimation window refill needs about 0.68 beats per cycle, more reads than the output path leaves, so a block takes about 27 cycles rather than 14.
      - low
      - Budget corrected. It still fits a 4K60 source picture.
-     - not yet built
+     - ``me_throughput`` (cycles per block from ``ME_CYCLES`` at 3840 wide, DRAM latency 250, against 40) and ``unit-me-long`` (a whole 3840x2160 pass pair, 17.1 cycles per block)
    * - 9
      - The noise recursion in 10.2 with truncation drifts about 0.3 LSB over a long static run.
      - low
