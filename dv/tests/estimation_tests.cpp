@@ -112,8 +112,8 @@ void set_penalty(memc::Settings& s, Rng& rng) {
 }
 
 // Estimation runs on the 2:1 decimated plane, whose band ends at 0.25 cycles per
-// pixel. Texture detail near that edge aliases and biases the bilinear match by
-// more than a quarter pel, so the pans are band-limited well below it.
+// pixel. With detail up to 0.18 the probes of the whole vector range lock onto
+// false matches, so the pans are band-limited well below that edge.
 constexpr double kPanCutoff = 0.08;
 
 // Runs dv/scripts/textures.py into its own folder and checks what it says it wrote.
