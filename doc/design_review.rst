@@ -41,7 +41,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Inconsistent blocks need the non-compensated average at their own position. Fetching it through the cache can alias two tags in one slot, and fetching it everywhere takes 89% of the read port.
      - high
      - A separate co-located reader per picture feeds a small FIFO, only for blocks whose median or ramp weight is nonzero.
-     - not yet built
+     - ``coloc`` (inconsistent fields, outputs against the model, co-located read beats reported); ramped blocks wait for the scene-cut decision
    * - 7
      - In a static 1080i scene opposite-parity fields are half a decimated row apart, not a quarter, so field vectors settle half a line off and the de-interlacer falls back to intra.
      - medium
