@@ -41,8 +41,6 @@ module memc_me_cand
   localparam logic [SlotWidth-1:0] PrevSlot = SlotWidth'(7);
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(8);
   localparam int unsigned ProbeWidth = 9;  // probe lattice of 16 by 16 steps, both signs
-  localparam logic signed [VecXWidth:0] XMax = (VecXWidth + 1)'(VecXMax);
-  localparam logic signed [VecYWidth:0] YMax = (VecYWidth + 1)'(VecYMax);
 
   typedef logic [MeBlockColWidth-1:0] col_t;
   typedef logic [MeBlockRowWidth-1:0] row_t;
@@ -65,17 +63,6 @@ module memc_me_cand
       4'd7:    return CandPrev;
       default: return CandPrevUpd;
     endcase
-  endfunction
-
-  function automatic vec_t clamp_vec(logic signed [VecXWidth:0] x, logic signed [VecYWidth:0] y);
-    vec_t clamped;
-    if (x > XMax) clamped.x = VecXWidth'(VecXMax);
-    else if (x < -XMax) clamped.x = -VecXWidth'(VecXMax);
-    else clamped.x = VecXWidth'(x);
-    if (y > YMax) clamped.y = VecYWidth'(VecYMax);
-    else if (y < -YMax) clamped.y = -VecYWidth'(VecYMax);
-    else clamped.y = VecYWidth'(y);
-    return clamped;
   endfunction
 
   function automatic vec_t clamp_input(vec_t raw);

@@ -115,6 +115,20 @@ package memc_pkg;
     logic signed [VecXWidth-1:0] x;
   } vec_t;
 
+  // Limits a vector, taken one bit wider so a sum of two fits, to the range.
+  function automatic vec_t clamp_vec(logic signed [VecXWidth:0] x, logic signed [VecYWidth:0] y);
+    localparam logic signed [VecXWidth:0] XMax = (VecXWidth + 1)'(VecXMax);
+    localparam logic signed [VecYWidth:0] YMax = (VecYWidth + 1)'(VecYMax);
+    vec_t clamped;
+    if (x > XMax) clamped.x = VecXWidth'(XMax);
+    else if (x < -XMax) clamped.x = VecXWidth'(-XMax);
+    else clamped.x = VecXWidth'(x);
+    if (y > YMax) clamped.y = VecYWidth'(YMax);
+    else if (y < -YMax) clamped.y = VecYWidth'(-YMax);
+    else clamped.y = VecYWidth'(y);
+    return clamped;
+  endfunction
+
   // Block vector word of F and B, one per 16x16 pixels.
   typedef struct packed {
     logic [ErrWidth-1:0] err;  // match error, saturated

@@ -167,12 +167,8 @@ module memc_seq_capture
     result.guard_left = set.guard_left;
     result.guard_right = set.guard_right;
     result.vec_const = set.vec_const;
-    result.const_vec.x      = (set.const_vec.x > VecXWidth'(VecXMax)) ? VecXWidth'(VecXMax)
-                            : (set.const_vec.x < -VecXWidth'(VecXMax)) ? -VecXWidth'(VecXMax)
-                            : set.const_vec.x;
-    result.const_vec.y      = (set.const_vec.y > VecYWidth'(VecYMax)) ? VecYWidth'(VecYMax)
-                            : (set.const_vec.y < -VecYWidth'(VecYMax)) ? -VecYWidth'(VecYMax)
-                            : set.const_vec.y;
+    result.const_vec        = clamp_vec((VecXWidth + 1)'(set.const_vec.x),
+                                        (VecYWidth + 1)'(set.const_vec.y));
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -26,24 +26,11 @@ module memc_upconv_records
   localparam int unsigned ProductWidth = ConsistWidth + AlphaWidth;
   localparam logic [AlphaWidth-1:0] Half = AlphaWidth'(32);
   localparam logic [AlphaWidth-1:0] Full = AlphaWidth'(64);
-  localparam logic signed [VecXWidth:0] XMax = (VecXWidth + 1)'(VecXMax);
-  localparam logic signed [VecYWidth:0] YMax = (VecYWidth + 1)'(VecYMax);
 
   typedef struct packed {
     logic signed [VecYWidth:0] y;
     logic signed [VecXWidth:0] x;
   } wide_vec_t;
-
-  function automatic vec_t clamp_vec(input wide_vec_t v);
-    vec_t result;
-    if (v.x > XMax) result.x = VecXWidth'(XMax);
-    else if (v.x < -XMax) result.x = VecXWidth'(-XMax);
-    else result.x = VecXWidth'(v.x);
-    if (v.y > YMax) result.y = VecYWidth'(YMax);
-    else if (v.y < -YMax) result.y = VecYWidth'(-YMax);
-    else result.y = VecYWidth'(v.y);
-    return result;
-  endfunction
 
   // SETTINGS
   logic [  AlphaWidth-1:0] alpha_q;
@@ -183,8 +170,8 @@ module memc_upconv_records
   logic [  AlphaWidth-1:0] median_weight;
 
   assign b_ready = !b_valid || block_ready;
-  assign fwd_clamped = clamp_vec('{x: (VecXWidth + 1)'(a_fwd.x), y: (VecYWidth + 1)'(a_fwd.y)});
-  assign back_clamped = clamp_vec(a_back);
+  assign fwd_clamped = clamp_vec((VecXWidth + 1)'(a_fwd.x), (VecYWidth + 1)'(a_fwd.y));
+  assign back_clamped = clamp_vec(a_back.x, a_back.y);
   assign use_back = (a_mode == UpUncovered) || (a_mode == UpNormal && alpha_q >= Half);
   assign median_product = (a_excess > 0) ? ProductWidth'(a_excess[ConsistWidth-1:0]) * ProductWidth'(slope_q)
       : '0;

@@ -32,20 +32,6 @@ module memc_upconv_vecread
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned Burst = MemcCfg.AxiMaxBurst;
   localparam int unsigned TileRowsWidth = YWidth - 2;
-  localparam logic signed [VecXWidth:0] XMax = (VecXWidth + 1)'(VecXMax);
-  localparam logic signed [VecYWidth:0] YMax = (VecYWidth + 1)'(VecYMax);
-
-  function automatic vec_t clamp_vec(input logic signed [VecXWidth:0] x,
-                                     input logic signed [VecYWidth:0] y);
-    vec_t result;
-    if (x > XMax) result.x = VecXWidth'(XMax);
-    else if (x < -XMax) result.x = VecXWidth'(-XMax);
-    else result.x = VecXWidth'(x);
-    if (y > YMax) result.y = VecYWidth'(YMax);
-    else if (y < -YMax) result.y = VecYWidth'(-YMax);
-    else result.y = VecYWidth'(y);
-    return result;
-  endfunction
 
   // PICTURE
   logic                            reading;  // DRAM source
