@@ -19,6 +19,9 @@ DV_CHAIN_TESTS := link
 DV_KNOWN_ISSUES ?= me_pan pan_zoom
 TEST ?=
 
+# Each group of tests adds its names and known issues in a fragment of its own.
+include $(sort $(wildcard dv/tests/*.mk))
+
 -include $(DV_MODEL_DIR)/model.mk
 include dv/unit/unit.mk
 

@@ -33,6 +33,13 @@ struct VecField {
   std::vector<BlockVec> v;
 };
 
+// PROCESSING TYPES
+// DEINT_CTRL and NR_CTRL fields
+struct ProcControls {
+  unsigned delta = 16;
+  unsigned nr_gain = 16, nr_slope = 8, nr_threshold = 96;
+};
+
 // SETTINGS
 struct Ring {
   uint64_t base = 0;
@@ -52,6 +59,7 @@ struct Settings {
   bool me_enable = false;
   MePenalty penalty;
   unsigned median_threshold = 4, median_slope = 8;  // UPC_MEDIAN
+  ProcControls proc;
   Ring rings[5];
 };
 
@@ -410,6 +418,22 @@ extern template void render_blocks<int>(const Frame&, const Frame&, unsigned, co
 extern template void render_blocks<double>(const Frame&, const Frame&, unsigned,
                                            const BlockField&, unsigned, unsigned, bool, bool,
                                            std::vector<double>&, std::vector<double>&, bool);
+
+// PROCESSING PASS
+// One pass of the processing pass: P(s) from R(s) and the pictures it reads
+struct ProcJob {
+  unsigned width = 0, height = 0;  // frame size of P(s)
+  bool interlaced = false, bottom = false, first = false, weave = false, nr_enable = false;
+  bool vec_const = false;
+  int vec_x = 0, vec_y = 0;          // CONST_VEC register fields, clamped on use
+  ProcControls controls;
+  const Frame* cur = nullptr;        // R(s), a field of height/2 lines or a frame
+  const Frame* partner = nullptr;    // R of the partner field, read for a weave
+  const Frame* prev = nullptr;       // P(s-1), unused when first
+  const ErodedField* ero = nullptr;  // E(s), unused when first or vec_const
+};
+
+Frame process_picture(const ProcJob&);
 
 // MODEL
 class Model {
