@@ -170,7 +170,5 @@ unit-test:
 	fi
 
 # Fragments of units whose testbenches keep their own file lists
-include dv/unit/me/me.mk
-include dv/unit/proc/proc.mk
-include dv/unit/vpost/vpost.mk
-include dv/unit/cadence/cadence.mk
+# Each unit with a testbench of its own adds its tests in a fragment.
+include $(sort $(wildcard dv/unit/*/*.mk))
