@@ -75,9 +75,9 @@ Both streams are valid/ready and move on a rising edge where both are high. ``in
 Timing
 ------
 
-A record taken on edge *e* has its first decision offered from edge *e* + 19, and with ``out_ready`` high the decisions transfer on edges *e* + 20 onward, one per edge. ``in_ready`` rises again after the last transfer, or on edge *e* + 19 when the record releases no decision. A flush taken on edge *e* offers its first decision from edge *e* + 2. A record releases at most five decisions, so the unit is busy for at most 25 cycles per picture, well below the 64 cycles of the smallest field. The sequencer must still honour ``in_ready``, because a flush can follow a record at once.
+A record taken on edge *e* has its first decision offered from edge *e* + 19, and with ``out_ready`` high the decisions transfer on edges *e* + 20 onward, one per edge. ``in_ready`` rises again after the last transfer, or on edge *e* + 19 when the record releases no decision. A flush taken on edge *e* offers its first decision from edge *e* + 1, because it skips the sums and the products and goes straight to the decision cycle. A record releases at most five decisions, so the unit is busy for at most 25 cycles per picture, well below the 64 cycles of the smallest field. The sequencer must still honour ``in_ready``, because a flush can follow a record at once.
 
-Every stage holds at most one product or one compare of 40 bits, and the decision cycle holds the class logic, the hypothesis update and the running averages (a shift and one 33-bit add). ``make timing-unit UNIT=memc_cadence`` synthesizes the unit to 10,691 cells with 1,746 registers and leaves 412 ps of slack at the slow corner after load repair. The worst path is the product of ``CUT_THRESH.RATIO`` and *AP* into its register.
+Every stage holds at most one product or one compare of 40 bits, and the decision cycle holds the class logic, the hypothesis update and the running averages (a shift and one 33-bit add). ``make timing-unit UNIT=memc_cadence`` synthesizes the unit to 10,699 cells with 1,746 registers and leaves 414 ps of slack at the slow corner after load repair. The worst path is the product of ``CUT_THRESH.RATIO`` and *AP* into its register.
 
 State
 -----
@@ -100,6 +100,59 @@ State
 
 The waiting pictures are always consecutive, and a release is always one run of consecutive pictures that are all film or all video. With a record that leaves a lock the run ends with the record's own picture, which carries the cut flag. The unit therefore keeps only the first picture, the count and the first phase, and counts through the run as it sends.
 
+Link endpoint
+-------------
+
+``memc_dec_link`` carries the decisions to every instance. In the leader, or standalone, it takes the detector's decisions and the apply and restart requests and sends them as records. In every instance it receives the records, checks their order, queues the decisions for the sequencer and holds an apply and a restart until they are taken. The records and every rule it keeps are those of the interface specification (Stripe decisions), and the numbers 2, 8 and 8 are ``LinkApplyLead``, ``LinkRestartGap`` and ``LinkQueueDepth`` in ``memc_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Description
+   * - ``stripe_mode``, ``leader``
+     - 1 each
+     - in
+     - settings, the instance sends when ``leader`` is set or ``stripe_mode`` is clear
+   * - ``cad_valid``, ``cad_ready``, ``cad_dec``
+     - 1, 1, 42
+     - in, out, in
+     - decisions of the detector, taken while no restart or apply waits
+   * - ``apply_req``, ``apply_req_pic``
+     - 1, 16
+     - in
+     - a commit of the leader is pending, with the picture being captured
+   * - ``restart_req``, ``restart_req_pic``
+     - 1, 16
+     - in
+     - a chain record with the restart bit, with its picture
+   * - ``link_decision_*``
+     - 1, 42
+     - out, in
+     - the link ports of the top level
+   * - ``dec_valid``, ``dec_ready``, ``dec``
+     - 1, 1, 42
+     - out, in, out
+     - oldest queued decision
+   * - ``apply_valid``, ``apply_ready``, ``apply_pic``
+     - 1, 1, 16
+     - out, in, out
+     - held apply
+   * - ``restart_valid``, ``restart_ready``, ``restart_pic``
+     - 1, 1, 16
+     - out, in, out
+     - held restart, the first picture of the new sequence
+   * - ``err_pulse``
+     - 1
+     - out
+     - one cycle for every record that sets ``ERR_STATUS.LINK``
+
+The sender is one registered output stage behind a fixed priority, and the receiver is an input register, a compare of the picture number and a queue of eight decisions in flops. A decision that the detector hands over on edge *e* is offered by ``dec_valid`` in every instance from edge *e* + 2. ``make timing-unit UNIT=memc_dec_link`` synthesizes the unit to 1,995 cells with 536 registers and leaves 1,209 ps of slack at the slow corner after load repair, on the path from the detector's decision into the link register.
+
+The unit testbench (``unit-declink``) chains four instances as the SoC does, with the last as leader, and runs a fifth standalone. It checks every output on every edge against its own reading of Stripe decisions, and checks at the end that the four instances took the same decisions since the last restart. Besides normal traffic with backpressure it sends applies and restarts, stale decisions after a restart, stray records of every kind, decisions into a full queue, and resets of single instances, the leader included, at random points. The sequencer and the statistics chain are stand-ins in the testbench, so the rules they keep (Stripe decisions, Restart requests) are not tested here.
+
 Connecting the unit
 -------------------
 
@@ -108,8 +161,9 @@ The detector belongs to the leader, or to a standalone instance, and its output 
 Sequencer:
 
 - Feed one ``cad_in_t`` per captured picture in picture order. ``stats`` is the record that ``memc_stats_link`` sends on ``link_stats_o`` for that picture, which is the chain sum in the leader and the own record standalone. ``interlaced``, ``bottom`` and ``cfg`` come from the picture's context. The link has no ready, so the record must be queued until ``in_ready``.
+- A chain record with its restart bit set goes to the detector as a flush, and its picture to ``memc_dec_link`` as ``restart_req``.
 - Send a flush after the last picture of a sequence and as soon as the newest picture is known to have no successor in its sequence (a new sequence, a dropped picture, ``ENABLE`` low), before draining. Otherwise up to four decisions wait for pictures that never come, and the drain waits for them.
-- Schedule the processing and estimation of picture *n* only after its decision, and start output *k* only when the decision of every picture it uses has arrived. Decisions lag their pictures by at most four fields or one frame, within the output delay *L*.
+- Take decisions, applies and restarts from ``memc_dec_link`` as the interface specification (Stripe decisions) gives. Schedule the processing and estimation of picture *n* only after its decision has been taken, and start output *k* only when the decision of every picture it uses has been taken. Decisions lag their pictures by at most four fields or one frame, within the output delay *L*.
 - In film mode, make the frame of a film frame from the field with ``weave_prev`` set and its predecessor, start no pass for a picture with ``repeat_pic`` set, and run the time base on the film timeline. A film field with ``weave_prev`` clear waits for its partner, which always follows in the same run of decisions.
 - On ``cut``, apply the Scene cuts rule of the output, clear the fitted model and the temporal candidates, restart the noise recursion and set ``cut`` in the eroded records of the picture.
 
@@ -121,7 +175,8 @@ Registers:
 
 Top level:
 
-- Send every decision on ``link_decision_o`` when leader, with ``out_ready`` high or through a small queue, and take decisions from ``link_decision_i`` in the other instances. A standalone instance loops the decision back inside.
+- Instantiate ``memc_dec_link`` in every instance, with ``out_valid``, ``out_ready`` and ``out_dec`` of the detector on its detector port and its link ports on ``link_decision_*``. It sends in the leader and loops the records back inside when standalone.
+- Give ``memc_stats_link`` the restart bit of ``link_stats_t`` and its rules, and widen ``link_stats_i`` and ``link_stats_o`` to 467 bits.
 - Add ``rtl/memc_cadence.sv`` to ``rtl/memc.f``.
 
 Limits
@@ -129,7 +184,7 @@ Limits
 
 - An edit that lands on a field with ``weave_prev`` and keeps the repeated fields in phase is woven across the two shots unless it is found as a cut, because the repeat that confirms the period is then still small. Edits that move the cadence phase are caught at the next phase expected small.
 - No cut is found in the four pictures after a cut or after the start of a sequence, while *AP* warms up. Two shots with close histograms are not cut while ``HIST`` is nonzero.
-- A still scene, or one with too little motion against ``FLOOR``, gives no evidence, so film is neither found nor left there.
+- A still scene, or one with too little motion against ``FLOOR``, gives no evidence, so film is neither found nor left there. The pictures of a lock held through such a scene are decided as video, because a still class at a phase expected small confirms nothing. A lock to the wrong cadence, such as 2:2 on 24-in-60 frames with ``FILM_32`` clear, therefore gives no false repeat or weave.
 - 2:2 fields are found only where the difference between the two fields of a frame is clearly below the difference across frames, by the ``PAIR`` fraction. Pictures with strong vertical detail and slow motion stay video.
 - Up to two periods of 3:2 fields also pass the 2:2 test. With ``LOCK_PERIODS`` below 3 the detector can lock to 2:2 on 3:2 film for a few pictures before 3:2 takes over.
 - The unit testbench (``unit-cadence``) checks the detector against its own reading of this document. The transaction model of the top-level tests does not hold the detector yet.

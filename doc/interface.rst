@@ -196,7 +196,7 @@ The link has no ready. A valid is a one-cycle pulse that carries one picture's r
 
 For each captured picture *n* an instance sends on ``link_stats_o`` the sum of its own statistics of *n* and, in stripe mode when it is not first in the chain, of the record for *n* received on ``link_stats_i``. Sums saturate at the field width. The valid flags are ANDed. The record is sent one or more cycles after the capture of *n* has completed and the input record for *n* has arrived. Records arrive in picture order. An instance holds up to four input records for the next pictures it has still to send, so the upstream instance may run up to four pictures ahead. A record for any other picture is dropped and sets ``ERR_STATUS.LINK``. Standalone, and first in the chain, an instance sends its own statistics.
 
-The decision link is not in this build. ``link_decision_valid_o`` is held low and ``link_decision_i`` is ignored.
+The decision link is not in this build. ``link_decision_valid_o`` is held low and ``link_decision_i`` is ignored. Its records and rules are given in Stripe decisions under Not in this build.
 
 Reset
 -----
@@ -1601,15 +1601,17 @@ A detector in video after these steps locks when a hypothesis qualifies, and the
 Decisions
 ~~~~~~~~~
 
-The detector gives one decision (``link_decision_t``) per picture, in picture order, with ``restart``, ``apply`` and ``apply_pic`` zero. A record that holds the lock at a phase expected small confirms the film pictures before it. Records that hold the lock at other phases wait for such a record.
+The detector gives one decision (``link_decision_t``) per picture, in picture order, with ``restart``, ``apply`` and ``apply_pic`` zero. A record that holds the lock at a phase expected small, with a small class, confirms the film pictures before it. Records that hold the lock at other phases wait for such a record. A record that holds the lock at a phase expected small with a still class confirms nothing, because a repeat or a weave is made only where a measure shows it. The lock still holds, so a scene that is briefly too still for the measures does not lose it.
 
 .. list-table::
    :header-rows: 1
 
    * - Record
      - Decisions given with the record
-   * - holds the lock at a phase expected small
+   * - holds the lock at a phase expected small, small class
      - the waiting pictures and the record's picture as film
+   * - holds the lock at a phase expected small, still class
+     - the waiting pictures and the record's picture as video
    * - holds the lock at a phase expected large
      - none, the picture waits
    * - leaves the lock, or the detector is in video
@@ -1617,7 +1619,7 @@ The detector gives one decision (``link_decision_t``) per picture, in picture or
    * - flush
      - the waiting pictures as video
 
-A film decision has the locked ``cadence`` (``Cad32`` or ``Cad22``), the picture's ``phase``, ``weave_prev`` and ``repeat_pic`` from the table of patterns, and ``cut`` zero. A video decision has ``cadence`` ``CadVideo`` and ``phase``, ``weave_prev`` and ``repeat_pic`` zero, and ``cut`` set when the picture is a cut. A picture that waits is decided as video when the lock ends before it is confirmed.
+A film decision has the locked ``cadence`` (``Cad32`` or ``Cad22``), the picture's ``phase``, ``weave_prev`` and ``repeat_pic`` from the table of patterns, and ``cut`` zero. A video decision has ``cadence`` ``CadVideo`` and ``phase``, ``weave_prev`` and ``repeat_pic`` zero, and ``cut`` set when the picture is a cut. A picture that waits is decided as video when the lock ends before it is confirmed, or when the record at the next phase expected small has a still class.
 
 A film picture at phase *p* is decided with the record of the next phase expected small. With 3:2 fields that is up to four fields later (phase 0 waits for phase 4), and in the other cadences at most one picture later. Video pictures are decided with their own record. Both lie within the delay *L* of Output delay. A lock starts at phase 0 and film is confirmed up to a phase 4 with 3:2 fields, so every woven field is decided together with the field it is woven with.
 
@@ -1785,7 +1787,7 @@ Where two events meet
 Not in this build
 -----------------
 
-The decision link, interlaced input, the processing pass with the de-interlacer and the noise reducer, and cadence and scene-cut detection. Their registers and rules above are refused or unmapped as stated. The rules below are settled now so that the model and the tests can be written ahead of the units.
+The decision link, interlaced input, the processing pass with the de-interlacer and the noise reducer, and cadence and scene-cut detection. Their registers and rules above are refused or unmapped as stated. The link endpoint ``memc_dec_link`` is built and tested as a unit (``unit-declink``) and listed in ``rtl/memc.f``, but ``memc_top`` does not instantiate it yet. The rules below are settled now so that the model and the tests can be written ahead of the units.
 
 Output delay
 ~~~~~~~~~~~~
@@ -1800,6 +1802,104 @@ An output picture whose source pair spans a cut (a cut decided between *s*-1 and
 Stripe decisions
 ~~~~~~~~~~~~~~~~
 
-In stripe mode the four instances must change settings at the same picture. A commit in a non-leader instance stays pending until the leader announces the picture. Software commits the three other instances first and the leader last. The leader then sends ``apply`` with ``apply_pic`` = *n* + 2 on the decision link, where *n* is the picture it is capturing, and every instance, the leader included, applies its pending set at the start of ``apply_pic``. An instance that has no pending set at that picture sets ``ERR_STATUS.LINK``.
+In stripe mode the four instances must take the same decision for every picture and change settings at the same picture. The leader runs the detector on the chain sums and sends every decision, every announcement of a commit and every restart on ``link_decision_o``, which the SoC wires to ``link_decision_i`` of all four, the leader included. A standalone instance is its own leader. It passes its records to its own receiver inside, holds ``link_decision_valid_o`` low and does not read ``link_decision_i``. The endpoint that sends and receives the records is ``memc_dec_link``.
 
-An instance that drops or pads a picture, sees stray beats, or leaves reset in stripe mode flags its statistics record for a restart (a bit the record gains with the decision link). The leader then broadcasts ``restart`` with a picture number *r*. Every instance discards its pending decisions, ends its sequence, and captures its next picture as picture *r* of a new sequence, so all four count the same pictures again.
+Records
+^^^^^^^
+
+A record is one ``link_decision_t``, and its kind is given by ``restart`` and ``apply``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - ``restart``
+     - ``apply``
+     - Fields used, all others zero
+   * - decision
+     - 0
+     - 0
+     - ``pic``, ``cadence``, ``phase``, ``weave_prev``, ``repeat_pic`` and ``cut``, as given in Cadence and scene cuts
+   * - apply
+     - 0
+     - 1
+     - ``apply_pic``, the picture at which every instance applies its pending set
+   * - restart
+     - 1
+     - 0
+     - ``pic``, the first picture *r* of the new sequence
+
+A record with both bits set is never sent. Picture numbers are compared in serial order: *a* is before *b* when (*a* - *b*) mod 2^16 is 2^15 or more.
+
+Sending
+^^^^^^^
+
+The leader sends at most one record per cycle. Each record is a one-cycle pulse of ``link_decision_valid_o``, and records may follow on consecutive cycles. The link has no ready, so every instance must take every record in the cycle it arrives. An instance that is not the leader sends nothing and ignores its detector and its requests.
+
+- A waiting restart is sent first, then a waiting apply, then a decision. While a restart or an apply waits, the leader takes no decision from the detector.
+- A decision taken from the detector on edge *e* is sent on edge *e*, so ``link_decision_valid_o`` is high in the cycle after *e*. A request taken on edge *e* waits and is sent on edge *e* + 1 at the earliest.
+- Decisions are sent in picture order, one per picture with consecutive numbers, except across a restart.
+- When a commit of the leader becomes pending in stripe mode, the leader sends an apply with ``apply_pic`` = *n* + 2, where *n* is the picture it is capturing, or the last picture whose capture has started. A second request before the apply is sent replaces it.
+- When the chain record of picture *n* reaches the leader with its restart bit set, the leader sends a restart with *r* = *n* + 8. It ignores such a request while a restart waits, and ignores requests for pictures before the last *r* it sent until it has sent a decision of *r* or later.
+- After it has sent a restart *r*, the leader drops every decision of a picture before *r* without sending it, until it sends a decision of *r* or later. A leader that has left reset in stripe mode drops every decision until it has received its first restart.
+
+The gap of 8 keeps *r* clear of every picture number in use. When the leader gets the chain record of *n*, the decision of *n* has not been sent, so every instance still holds the buffer of *n*, and an instance holds at most eight captured pictures. No instance can therefore have started picture *n* + 8.
+
+Receiving
+^^^^^^^^^
+
+Every instance samples the link on every rising edge, and acts on a record on the following edge. For a record sent on edge *e*, the decision, apply or restart it carries is offered to the sequencer from edge *e* + 2, and a record in error is reported to ``ERR_STATUS.LINK`` on edge *e* + 2 like the other error causes. The leader receives its own records in the same way.
+
+The instance expects the decisions in picture order. It queues up to eight of them and offers the oldest to the sequencer with a valid and a ready, held until it is taken. An apply and a restart are each held, with their picture, until the sequencer takes them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record received
+     - Outcome
+   * - restart *r*
+     - every queued decision is dropped, also one being offered, the next decision expected is that of *r*, and the restart is offered, replacing one not yet taken
+   * - decision of the picture expected, fewer than eight queued
+     - queued, the next picture is expected
+   * - decision of any other picture, or with eight queued
+     - dropped, ``ERR_STATUS.LINK``
+   * - apply, no apply held or the held one taken in the same cycle
+     - offered with its ``apply_pic``
+   * - apply while an earlier one is held
+     - dropped, ``ERR_STATUS.LINK``
+   * - both ``restart`` and ``apply`` set
+     - dropped, ``ERR_STATUS.LINK``
+
+An instance in stripe mode that has left reset expects no picture. It drops decisions and applies without an error until it receives a restart. Standalone, an instance expects the decision of picture 0 after reset.
+
+The sequencer and the registers follow these rules:
+
+- The decision of picture *n* is taken before any pass of *n* is scheduled, and output *k* starts only when the decisions of all pictures it uses have been taken. The decision of *n* has arrived when the queue offers a decision with ``pic`` = *n*.
+- A held restart is taken before the next picture starts and before any decision queued after it. The instance then ends its sequence, retires every picture whose decision it has not taken, sends a flush to the detector when it is the leader, and numbers its next captured picture *r*, without a predecessor.
+- A held apply is taken at the start of the first picture that is not before ``apply_pic``, and the pending set is applied with that picture. An instance that has no pending set then sets ``ERR_STATUS.LINK``.
+- A commit in an instance that is not the leader stays pending until an apply announces its picture. Software commits the three other instances first and the leader last, and commits a new set only after every instance has applied the one before, with ``STATUS.PENDING`` clear in all four. A commit that replaces the pending set of the leader after its apply was sent is applied at the announced picture without another apply.
+
+Restart requests
+^^^^^^^^^^^^^^^^
+
+With the decision link the statistics record becomes ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance that drops or pads a picture, sees stray beats, or leaves reset in stripe mode sets the bit in its own record of every picture from then on until it takes a restart. The chain ORs the bit, and the rules of Stripe link change as follows:
+
+- An own record with the bit set is sent without waiting for the upstream record of its picture.
+- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends.
+- When the instance takes a restart, it drops the upstream records it holds and its own records of pictures before *r*, without an error.
+
+The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
+
+Reset of one instance
+^^^^^^^^^^^^^^^^^^^^^
+
+An instance that is reset in stripe mode drops the records it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record until the leader's first flagged chain record has arrived and its restart has been sent.
+
+Checks and limits
+^^^^^^^^^^^^^^^^^
+
+The message model of the link (``dv/unit/declink/declink.m``, run by ``make model``) has the leader and one other instance, 16 picture numbers, a gap of 3 and a queue of 2, with resets of either instance, restarts and applies at any time. It found that a restart must be taken before the next picture starts, and that the leader must drop stale decisions by serial order. It takes the statistics chain, the detector, the buffer bound and the software rule for commits as given and does not check them.
+
+- The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
+- A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.
+- After a reset of the leader, *r* is counted from the leader's new numbering, so the other instances may still be reading pictures of that number. The sequencer keeps the pictures of the old and the new sequence apart.

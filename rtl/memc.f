@@ -16,6 +16,7 @@ rtl/memc_in_decimate.sv
 rtl/memc_in_tiler.sv
 rtl/memc_in_stats.sv
 rtl/memc_stats_link.sv
+rtl/memc_dec_link.sv
 rtl/memc_in_writer.sv
 rtl/memc_fbm.sv
 rtl/memc_axi_arb.sv

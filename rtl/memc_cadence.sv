@@ -501,7 +501,7 @@ module memc_cadence
       emit_pic     <= (wait_count != '0) ? wait_pic : rec.stats.pic;
       emit_own_pic <= rec.stats.pic;
       emit_own     <= !rec.flush;
-      emit_film    <= confirm;
+      emit_film    <= confirm && (lock_class == ClsSmall);
       emit_cadence <= mode;
       emit_phase   <= (wait_count != '0) ? wait_phase : predicted;
       emit_fields  <= rec.interlaced;

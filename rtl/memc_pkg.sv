@@ -664,7 +664,13 @@ package memc_pkg;
   } cad_status_t;
 
   // STRIPE LINK
+  localparam int unsigned LinkApplyLead = 2;  // apply_pic after the picture being captured
+  localparam int unsigned LinkRestartGap = MemcCfg.RingMax;  // restart picture after the flagged one
+  localparam int unsigned LinkQueueDepth = MemcCfg.RingMax;  // decisions held for the sequencer
+
+  // Statistics record once the decision link is connected.
   typedef struct packed {
+    logic       restart;  // an instance of the chain asks for a restart
     pic_stats_t stats;
   } link_stats_t;
 
@@ -681,9 +687,9 @@ package memc_pkg;
     logic                weave_prev;  // weave with the previous field
     logic                repeat_pic;  // repeated field or frame
     logic                cut;
-    logic                restart;     // all stripes start a new sequence
+    logic                restart;     // restart record, pic is the first of the new sequence
     logic [PicWidth-1:0] apply_pic;   // settings apply at this source picture
-    logic                apply;
+    logic                apply;       // apply record, other fields zero
   } link_decision_t;
 
   // PROCESSING

@@ -8,21 +8,12 @@ unit_cadence_SUMMARY := decisions|locks|cuts|lag|pulse delay|false repeats|disab
 unit-cadence_SPEC := cadence tb_memc_cadence 1 2 3 4 5 6
 unit-cadence-long_SPEC := cadence tb_memc_cadence 7 8
 unit-cadence-long_ARGS := +long
-unit-cadence-flush-timing_SPEC := cadence tb_memc_cadence 1 2
-unit-cadence-flush-timing_ARGS := +strict_flush
-
+# Locked to 2:2 on 24-in-60 frames with FILM_32 clear, with every repeat
+# checked against the scene.
 unit-cadence-wrong-cadence_SPEC := cadence tb_memc_cadence 1 2
 unit-cadence-wrong-cadence_ARGS := +strict_truth
 
-# A flush offers its first decision on edge e + 1, and the unit's document
-# (Timing) gives e + 2. The other tests accept either edge.
-UNIT_KNOWN_ISSUES += unit-cadence-flush-timing unit-cadence-flush-timing-vl
-# With FILM_32 clear and AVG_SHIFT 0, 24-in-60 frames lock to 2:2 and keep
-# the lock through still classes, so new frames are flagged as repeats. The
-# rules allow it, and the other tests count such repeats without failing.
-UNIT_KNOWN_ISSUES += unit-cadence-wrong-cadence unit-cadence-wrong-cadence-vl
-
-UNIT_CADENCE_TESTS := unit-cadence unit-cadence-long unit-cadence-flush-timing unit-cadence-wrong-cadence
+UNIT_CADENCE_TESTS := unit-cadence unit-cadence-long unit-cadence-wrong-cadence
 UNIT_CADENCE_ALL := $(UNIT_CADENCE_TESTS) $(addsuffix -vl,$(UNIT_CADENCE_TESTS))
 
 # unit_tests and unit_binary are the templates of dv/unit/unit.mk, which

@@ -5,7 +5,7 @@ module tb_memc_cadence;
   localparam int BusyLimit = 40;  // cycles busy without backpressure
   localparam int TakeLimit = 20_000;  // cycles an offered item may wait
   localparam int RecordDelay = 19;  // edges from a record to its first decision
-  localparam int FlushDelay = 2;
+  localparam int FlushDelay = 1;
   localparam longint unsigned SadMax = 64'hFFFF_FFFF;
   localparam longint unsigned BinMax = 64'hFF_FFFF;
 
@@ -330,9 +330,12 @@ module tb_memc_cadence;
         held = 1'b1;
         w = '{s.pic, ref_pred, r.interlaced};
         ref_waiting.push_back(w);
-        if (small_expected) begin
+        // a still class holds the lock but confirms nothing
+        if (small_expected && c == ClassSmall) begin
           foreach (ref_waiting[i]) ref_out.push_back(film_decision(ref_mode, ref_waiting[i]));
           ref_waiting.delete();
+        end else if (small_expected) begin
+          release_video();
         end
         ref_pred = (ref_pred + 1) % (ref_mode == Cad32 ? 5 : 2);
       end
@@ -712,10 +715,8 @@ module tb_memc_cadence;
   logic [PicWidth-1:0] cut_due_pic;
   int since_reset = 0;
   bit last_interlaced = 1'b0;
-  bit strict_flush = 1'b0;  // a flush offers its first decision on edge e + 2 exactly
   bit strict_truth = 1'b0;  // no false repeat even when locked to the wrong cadence
   int false_repeats = 0;
-  longint flush_offer = -1;
   int undecided = 0;  // pictures taken and not yet decided since reset
 
   // pulse bookkeeping, matched at the end
@@ -796,8 +797,9 @@ module tb_memc_cadence;
       if (t.interlaced)
         same = t.has_prev2 && t.prev2_shot == t.shot && t.prev2_src == t.src && t.prev2_bottom == t.bottom;
       else same = t.has_prev && t.prev_shot == t.shot && t.prev_src == t.src;
-      // The settings may lock to a cadence the shot does not have, with
-      // still classes where it would be contradicted, which the rules allow.
+      // The settings may lock to a cadence the shot does not have. A repeat
+      // then still needs a small class, which random thresholds can give a
+      // new picture, so only +strict_truth fails on it.
       if (!same && !t.tainted) begin
         if (strict_truth || d.cadence == cadence_of(t.kind))
           fail($sformatf("pic %0d flagged as a repeat, not one in the scene", d.pic));
@@ -841,7 +843,6 @@ module tb_memc_cadence;
     busy_take = cycle;
     busy_sent = 0;
     busy_stuck = 0;
-    flush_offer = -1;
     pi = '{cycle, it.kind == ItemFlush, 0, 0, 0, 0};
 
     if (it.kind == ItemFlush) begin
@@ -935,29 +936,6 @@ module tb_memc_cadence;
         else if (since > FlushDelay) begin
           fail($sformatf("in_ready low %0d edges after a flush with no decision", since - 1));
           busy = 1'b0;
-        end
-      end else if (busy && busy_kind == ItemFlush && !strict_flush) begin
-        // Without +strict_flush the first decision of a flush may come on
-        // edge e + 1 or e + 2, and the rest follow on consecutive edges.
-        if (since >= 1 && out_valid && flush_offer < 0) flush_offer = since;
-        if (since == FlushDelay + 1 && !out_valid && busy_sent == 0) fail("no decision offered on edge e + 2");
-        if (flush_offer >= 0 && busy_sent < busy_expected) begin
-          if (!out_valid) fail($sformatf("gap after %0d of %0d decisions", busy_sent, busy_expected));
-          if (in_ready) fail("in_ready high with decisions due");
-        end
-        if (flush_offer < 0 && since >= 1 && in_ready) fail("in_ready high before the decisions of a flush");
-        if (transfer) begin
-          busy_sent++;
-          if (out_ready_percent == 100 && since != flush_offer + busy_sent - 1)
-            fail($sformatf("decision %0d of a flush taken on edge e transferred on edge e + %0d", busy_sent, since));
-        end else if (flush_offer >= 0 && busy_sent == busy_expected) begin
-          if (!in_ready) fail("in_ready low after the last decision");
-          busy = 1'b0;
-        end
-        if (!(out_valid && !out_ready)) busy_stuck++;
-        if (busy_stuck > BusyLimit) begin
-          fail("cycle watchdog: unit busy without backpressure");
-          finish_run();
         end
       end else if (busy) begin
         delay = busy_kind == ItemFlush ? FlushDelay : RecordDelay;
@@ -1346,7 +1324,7 @@ module tb_memc_cadence;
 
   // 24-in-60 frames with 3:2 detection off and the fastest averages. AP
   // falls below the floor after the repeated frames, so 2:2 can lock and
-  // hold through still classes.
+  // hold through still classes, which must confirm no repeat.
   task automatic sequence_wrong_cadence();
     for (int floor = 2; floor <= 40; floor += 2) begin
       start_sequence(1'b0);
@@ -1533,7 +1511,6 @@ module tb_memc_cadence;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("sequences=%d", count));
     if ($test$plusargs("long")) count = 400;
-    strict_flush = $test$plusargs("strict_flush");
     strict_truth = $test$plusargs("strict_truth");
     rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
     if (rng == 0) rng = 1;
