@@ -375,7 +375,53 @@ The shell and its modules check their handshakes (commands, cache blocks, vector
 - ``memc_proc_vecread``: read data always has landing space and arrives only for an issued read, and a picture is a whole number of record beats;
 - ``memc_proc_writer``: write data follows its accepted command, every acknowledgement belongs to the pass, and the ``last`` flag of every beat marks row 3 of its block.
 
-``memc_proc`` has no committed testbench yet.
+Testbenches
+-----------
+
+``memc_deint`` and ``memc_nr`` each have a unit testbench (``make unit-deint``, ``make unit-nr``) that drives random beats under random backpressure and compares every output sample with its own reading of the arithmetic in the DPI source.
+
+The pass testbench ``tb_memc_proc_pass`` runs whole passes of ``memc_proc`` against a DRAM responder and compares every tile of P(*s*) bit for bit with ``process_picture`` of the reference model. The responder does the following:
+
+- it answers the four read clients after 1 to 250 cycles, in order per client and one beat per cycle over all of them, with at most 40 reads outstanding;
+- it drops every ready at random (reads, tile writes, write beats) and delays every acknowledgement;
+- it returns error responses on the clients and acknowledgements a case names, with the stored data, so the tiles still match the model only if that data is used;
+- it places the buffers in random order with free pages between them, so a read outside the buffer of its client is seen.
+
+Per pass it also checks that the clients the pass does not use stay silent, that E(*s*) is read in address order as bursts of 16 beats, that P(*s*) is written as one six-beat write per tile in raster order, that ``done`` carries the picture number, an ``axi_err`` equal to whether any error response was seen and ``cycles`` within one cycle of the pass, and that ``busy`` and ``cmd_ready`` follow the pass. The command is overwritten with random bits right after its handshake.
+
+The cases of ``make unit-proc`` are these: progressive pictures with noise reduction, with and without a predecessor; fields of both parities, with and without a predecessor; woven fields; constant vectors, some with register values beyond the vector range; E(*s*) vectors at the ends of the range, far past the picture edges, and random 64-bit records; widths of 64 and 3840; error responses on each read client in turn, on all of them and on the acknowledgements; a reset inside a pass with the same command again zero to two cycles after reset; heavy backpressure with a few reads outstanding; random mixes of all of these. Two cases report the cycles per block at DRAM latency 250 with every ready high. ``make unit-proc-long`` adds a 3840x2160 progressive pass and a 1920x1080 frame from fields and checks them against their budgets.
+
+``make unit-proc-nr-drift`` feeds 256 progressive pictures of a static 256x128 texture, each with its own Gaussian noise of sigma 4 steps of 10 bits, drawn in the testbench's C++ from a fixed seed. Every P(*s*) written by the pass is read back as P(*s*-1) of the next pass, with ``NR_ENABLE``, ``VEC_CONST`` and a zero vector and the reset values of ``NR_CTRL``. The noise power is the mean squared difference between the luma of a picture and the clean texture, in 10-bit steps, and the input has about 16.2. The drift is the largest mean difference over the 256 pictures. These figures are measured on the pass unit with its DRAM traffic, because the full converter simulates too slowly for 256 pictures.
+
+Each test has a Verilator twin with the suffix ``-vl``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Cycles of a 3840x2160 progressive pass, DRAM latency 250
+     - at most 2.1 M
+     - 2,074,429
+     - ``make unit-proc-long``
+   * - Cycles of a 1920x1080 frame from fields, DRAM latency 250
+     - at most 1.1 M
+     - 1,037,636
+     - ``make unit-proc-long``
+   * - Cycles per block at 3840x64 and of a 1920x128 frame from fields, the same settings
+     - 
+     - 4.05 to 4.06 and 8.05
+     - ``make unit-proc``
+   * - Noise power of the 16th picture against the input, static texture with sigma 4
+     - down at least 6 dB
+     - down 7.93 dB (16.20 to 2.61)
+     - ``make unit-proc-nr-drift``
+   * - Largest mean difference from the texture over 256 pictures, luma and chroma
+     - less than 0.25 of a 10-bit step
+     - 0.030 and 0.028
+     - ``make unit-proc-nr-drift``
 
 Timing
 ------
