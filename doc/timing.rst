@@ -90,13 +90,13 @@ and load, as the flow adds them at placement). Only data pins are timed.
      - 701
      - ``u_link/u_own`` read pointer -> ``u_link/link_stats_o``
    * - ``memc_upconv``
-     - full
-     - 388,952
-     - 63,944
-     - -32
-     - -614
-     - 704
-     - ``u_cache.u_reach/u_look_fifo`` read pointer -> ``u_cache.u_tags/rank_q``
+     - full, four read clients
+     - 427,004
+     - 73,495
+     - 9
+     - -609
+     - 409
+     - ``cmd`` -> ``u_vecread/deliver_left`` (tile count of the picture)
    * - ``memc_match``
      - full
      - 75,733
@@ -163,12 +163,20 @@ and load, as the flow adds them at placement). Only data pins are timed.
      - ``u_reach/u_look_fifo`` read pointer -> ``u_tags/rank_q``
    * - ``memc_cadence``
      - full
-     - 10,691
+     - 10,699
      - 1,746
-     - 9
-     - 412
-     - 412
+     - 0
+     - 414
+     - 414
      - ``avg_prev`` -> ``jump_prev``
+   * - ``memc_dec_link``
+     - full
+     - 1,995
+     - 536
+     - 1,083
+     - 1,209
+     - 1,209
+     - ``cad_dec`` -> ``link_decision_o`` (stale-decision compare)
    * - ``memc_top``
      - full
      - 482,021
@@ -186,7 +194,7 @@ synthesis estimate is negative only at the boundary of the kept tag module
 (``look_two_rows``), where the estimate splits the budget between the modules.
 The flat netlist meets the clock on that path after load repair.
 
-The estimator, post-processing, processing and cadence rows were timed after those units were written. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is. Its caches have not been timed at 128 sets.
+The estimator, post-processing, processing, cadence and decision link rows were timed after those units were written. The up-converter was timed again with its four read clients, so its vector and co-located readers are in its row. Its netlist as synthesized fails on the nets of the macro field as before, and meets the clock after load repair, where the worst path is now the multiply of the picture's tile count from the command. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is. Its caches have not been timed at 128 sets.
 
 The synthesizer gives spare time back as area, so an estimate of a few ps
 means the clock is met and not that the unit is marginal. The netlist slack is
