@@ -1,0 +1,564 @@
+#include "common.h"
+
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <set>
+#include <sstream>
+
+using namespace tb;
+
+namespace {
+
+// SETTINGS
+// Eight E buffers, so picture n of a sequence of up to eight lies in E buffer n.
+memc::Settings upc_settings(unsigned width, unsigned height, unsigned rate_in, unsigned rate_out,
+                            unsigned threshold, unsigned slope) {
+  memc::Settings s = me_settings(width, height, rate_in, rate_out);
+  s.rings[memc::RingEro].count = 8;
+  s.vec_const = false;
+  s.median_threshold = threshold;
+  s.median_slope = slope;
+  return s;
+}
+
+uint64_t buffer_base(const memc::Settings& s, unsigned ring, unsigned slot) {
+  return s.rings[ring].base + uint64_t(slot) * s.rings[ring].stride;
+}
+
+// VPOST_CTRL is a working register taken by the next commit, and the model takes its
+// controls for the pictures captured after the call, so both come before the commit.
+void set_occlusion(Instance& dut, unsigned occlusion, unsigned divergence) {
+  memc::PostControls controls;
+  controls.occlusion = occlusion;
+  controls.divergence = divergence;
+  dut.write(reg::kVpostCtrl, (occlusion & 0xFF) | (divergence & 0xFF) << 8);
+  dut.write(reg::kGmfCtrl, (controls.bound & 0x3FF) | (controls.min_samples & 0x7F) << 16);
+  dut.model->set_post_controls(controls);
+}
+
+// BLOCK CONTROLS OF THE MODEL
+// Tallies the block controls of every output between two pictures, and the tiles the
+// co-located reader must fetch for them.
+struct BlockTally {
+  unsigned outputs = 0;
+  uint64_t blocks = 0, median = 0, moving = 0, occluded = 0, at_limit = 0, outside = 0;
+  uint64_t coloc_tiles = 0;
+  unsigned full_rows = 0;  // rows in which every block takes the median
+  unsigned tile_rows_max = 0;  // most tiles of one block row read by ID 3
+
+  void add(const memc::OutPicture& picture, const memc::BlockField& field, unsigned width,
+           unsigned height) {
+    ++outputs;
+    std::set<std::pair<unsigned, unsigned>> tiles;
+    for (unsigned r = 0; r < field.rows; ++r) {
+      unsigned in_row = 0;
+      std::set<unsigned> row_tiles;
+      for (unsigned c = 0; c < field.columns; ++c) {
+        const memc::BlockControl& block = field.blocks[r * field.columns + c];
+        ++blocks;
+        moving += block.dx != 0 || block.dy != 0;
+        occluded += block.mode != memc::BlockMode::Normal;
+        at_limit += std::abs(block.dx) == 512 || std::abs(block.dy) == 256;
+        if (block.median > 0 || block.ramp > 0) {
+          ++median;
+          ++in_row;
+          tiles.insert({c >> 3, r});
+          row_tiles.insert(c >> 3);
+        }
+
+        // Fetch window of the block in either picture, with the bilinear neighbour
+        memc::Offsets<int> offsets = memc::Model::offsets(picture.alpha, block.dx, block.dy);
+        for (auto [ox, oy] : {std::pair<int, int>{offsets.op_x, offsets.op_y},
+                              std::pair<int, int>{offsets.on_x, offsets.on_y}}) {
+          const int left = (64 * int(c) + ox) >> 4, top = (64 * int(r) + oy) >> 4;
+          if (left < 0 || top < 0 || left + 4 >= int(width) || top + 4 >= int(height)) {
+            ++outside;
+            break;
+          }
+        }
+      }
+      full_rows += in_row == field.columns;
+      tile_rows_max = std::max(tile_rows_max, unsigned(row_tiles.size()));
+    }
+    coloc_tiles += tiles.size();
+  }
+
+  double median_percent() const { return blocks ? 100.0 * median / blocks : 0.0; }
+};
+
+// Hooks the tally to every output between two pictures. Outputs at alpha 0 read neither
+// E nor co-located tiles.
+void tally_outputs(Instance& dut, BlockTally& tally, unsigned width, unsigned height,
+                   std::function<void(const memc::OutPicture&)> also = nullptr) {
+  dut.sink.picture_done = [&dut, &tally, width, height, also](const memc::OutPicture& picture,
+                                                              const std::vector<memc::Beat>&) {
+    if (picture.alpha > 0) {
+      check(picture.estimated, "output %u at alpha %u not made on estimated vectors in the model",
+            picture.k, picture.alpha);
+      std::optional<memc::BlockField> field = dut.model->output_blocks(picture.k);
+      check(field.has_value(), "model holds no block controls of output %u", picture.k);
+      tally.add(picture, *field, width, height);
+    }
+    if (also) also(picture);
+  };
+}
+
+// The read beats of ID 3 asked for on AR against the tiles of the model's blocks. A tile
+// that crosses a 4 KB boundary is read as two bursts.
+void check_coloc_beats(Instance& dut, const BlockTally& tally, uint64_t beats_before,
+                       uint64_t bursts_before, const char* what) {
+  const uint64_t beats = dut.dram.read_beats_by_id[3] - beats_before;
+  const uint64_t bursts = dut.dram.read_bursts_by_id[3] - bursts_before;
+  check(beats == 12 * tally.coloc_tiles, "%s: %" PRIu64 " read beats of ID 3, the model's blocks "
+        "need %" PRIu64 " tiles of two pictures", what, beats, tally.coloc_tiles);
+  check(bursts * 6 >= beats && bursts * 3 <= beats, "%s: %" PRIu64 " bursts of ID 3 for %" PRIu64
+        " beats, one or two per six-beat tile expected", what, bursts, beats);
+}
+
+// STIMULUS
+// Regions of other textures over a panning background, each taking a random step of its own
+// every picture, so the field is inconsistent around them.
+struct Region {
+  unsigned left, top, width, height;
+  int x = 0, y = 0;
+  uint64_t seed;
+};
+
+std::vector<Region> make_regions(unsigned width, unsigned height, unsigned region_width,
+                                 unsigned region_height, unsigned every) {
+  std::vector<Region> regions;
+  for (unsigned top = 0; top + region_height <= height; top += 2 * region_height)
+    for (unsigned left = region_width; left + region_width <= width; left += every * region_width)
+      regions.push_back({left, top, region_width, region_height, 0, 0, 200 + regions.size()});
+  return regions;
+}
+
+// Cells of 16x16 pixels covering the picture, one estimation block each
+std::vector<Region> make_cells(unsigned width, unsigned height) {
+  std::vector<Region> cells;
+  for (unsigned top = 0; top < height; top += 16)
+    for (unsigned left = 0; left < width; left += 16)
+      cells.push_back({left, top, 16, 16, 0, 0, 400 + cells.size() % 7});
+  return cells;
+}
+
+Image regions_picture(unsigned width, unsigned height, unsigned n, int pan_x, int pan_y,
+                      uint64_t seed, std::vector<Region>& regions, Rng& rng, int step_x,
+                      int step_y) {
+  Image image = texture_image(width, height, pan_x * int(n), pan_y * int(n), seed);
+  for (Region& region : regions) {
+    region.x += rng.range(-step_x, step_x);
+    region.y += rng.range(-step_y, step_y);
+    Image moved = texture_image(width, height, region.x, region.y, region.seed);
+    for (unsigned row = region.top; row < region.top + region.height; ++row)
+      for (unsigned x = region.left; x < region.left + region.width; ++x) {
+        image.luma(x, row) = moved.luma(x, row);
+        image.chroma(x, row) = moved.chroma(x, row);
+      }
+  }
+  return image;
+}
+
+// Runs dv/scripts/textures.py into its own folder and checks that scene.json describes it.
+std::vector<Image> pan_pictures(Bench& bench, unsigned width, unsigned height, int vx, int vy,
+                                unsigned pictures, unsigned seed) {
+  char name[96];
+  snprintf(name, sizeof name, "pan_%ux%u_%d_%d", width, height, vx, vy);
+  std::string folder = bench.option("workdir", "build/dv/work/" + test_name()) + "/" + name;
+  std::ostringstream command;
+  command << "python3 dv/scripts/textures.py " << folder << " --scene translate --width " << width
+          << " --height " << height << " --pictures " << pictures << " --vx " << vx << " --vy "
+          << vy << " --seed " << seed << " --cutoff 0.08 > " << folder << ".log 2>&1";
+  std::system(("mkdir -p " + folder).c_str());
+  int status = std::system(command.str().c_str());
+  check(status == 0, "texture generator failed (status %d): %s", status, command.str().c_str());
+
+  std::ifstream json(folder + "/scene.json");
+  std::stringstream text;
+  text << json.rdbuf();
+  auto field = [&](const char* key) {
+    std::string all = text.str(), tag = std::string("\"") + key + "\": ";
+    size_t at = all.find(tag);
+    check(at != std::string::npos, "%s/scene.json has no %s", folder.c_str(), key);
+    return std::atol(all.c_str() + at + tag.size());
+  };
+  check(field("width") == long(width) && field("height") == long(height) &&
+            field("vx_quarter_pels") == vx && field("vy_quarter_pels") == vy,
+        "%s/scene.json does not describe the scene asked for", folder.c_str());
+
+  std::vector<Image> images;
+  for (unsigned n = 0; n < pictures; ++n) {
+    snprintf(name, sizeof name, "/picture_%04u.yuv", n);
+    images.push_back(load_yuv(folder + name, width, height));
+  }
+  return images;
+}
+
+unsigned option_number(Bench& bench, const char* name, unsigned fallback) {
+  return unsigned(std::stoul(bench.option(name, std::to_string(fallback))));
+}
+
+}  // namespace
+
+// THROUGHPUT ON ESTIMATED VECTORS
+// Everything that runs at 24 to 120: capture, both estimation passes, post-processing and
+// the up-converter on E with co-located reads. Pictures 0 and 1 are sent at once and picture
+// n + 2 with the first beat of output 5n + 1, so outputs 5n + 1 to 5n + 5 (four between
+// pictures n and n + 1 and one at alpha 0) run beside one capture, estimation and
+// post-processing pass, as they would at a steady 24 Hz input. The targets are checked over
+// those source periods.
+MEMC_TEST(upc_throughput, 3060) {
+  const unsigned width = 3840;
+  const unsigned height = option_number(bench, "height", 64);
+  const unsigned periods = option_number(bench, "periods", 1);
+  const unsigned pictures = periods + 2;
+  const double target_pixels = 3.6, target_share = 0.60;
+  check(periods >= 1 && pictures <= 8, "%u periods asked for, 1 to 6 fit the E ring", periods);
+  Instance& dut = bench.dut();
+  dut.retain = 8;
+  bench.reset();
+  bench.watchdog = 50000;
+  bring_up(dut);
+  traffic(dut, 1.0, 1.0, 250, 50);
+  dut.dram.config.r_gap = 0.0;
+  dut.dram.config.ar_ready = 1.0;
+  dut.dram.config.aw_ready = 1.0;
+  dut.dram.config.w_ready = 1.0;
+  memc::Settings s = upc_settings(width, height, 24, 120, 2, 16);
+  dut.commit(s);
+  dut.track_passes(s);
+
+  // End of the post-processing pass of each picture, from the last E burst acknowledged
+  const uint64_t ero_bytes = uint64_t(width) * height / 2;
+  std::vector<uint64_t> post_end(8, 0);
+  dut.on_write_ack = [&](unsigned id, uint64_t address, unsigned beats, uint64_t cycle) {
+    for (unsigned slot = 0; id == 2 && slot < 8; ++slot)
+      if (address + 64ull * beats == buffer_base(s, memc::RingEro, slot) + ero_bytes)
+        post_end[slot] = cycle;
+  };
+
+  std::vector<Region> regions = make_regions(width, height, 64, 16, 4);
+  std::vector<Image> images;
+  for (unsigned n = 0; n < pictures; ++n)
+    images.push_back(regions_picture(width, height, n, 10, 2, 13, regions, bench.rng, 12, 4));
+
+  // Source periods from the first beat of output 1 to the last beat of output 5 * periods
+  struct Mark {
+    uint64_t cycle = 0, reads = 0, pixels = 0, active = 0, lines = 0;
+    uint64_t by_id[16] = {};
+  };
+  const unsigned last_k = 5 * periods;
+  Mark start, end;
+  auto mark = [&](Mark& at) {
+    at.cycle = bench.cycle();
+    at.reads = dut.dram.read_beats;
+    at.pixels = dut.sink.pixels;
+    at.active = dut.sink.active_cycles();
+    at.lines = dut.sink.line_cycles;
+    for (unsigned id = 0; id < 16; ++id) at.by_id[id] = dut.dram.read_beats_by_id[id];
+  };
+  uint64_t reads_at_last_output = 0;
+  unsigned sent = 0, period_started = 0;
+  BlockTally tally, window_tally;
+  tally_outputs(dut, tally, width, height, [&](const memc::OutPicture& picture) {
+    reads_at_last_output = dut.dram.read_beats;
+    if (picture.k == last_k) mark(end);
+    if (picture.alpha > 0 && picture.k >= 1 && picture.k <= last_k) {
+      std::optional<memc::BlockField> field = dut.model->output_blocks(picture.k);
+      if (field) window_tally.add(picture, *field, width, height);
+    }
+  });
+
+  // Every output has the same number of beats, so the first beat of output 5n + 1 is known
+  // from the count
+  const uint64_t picture_beats = uint64_t(width) * height / 4;
+  dut.on_cycle = [&](uint64_t) {
+    if (!dut.sink.fire() || sent >= pictures ||
+        dut.sink.beats != (5 * period_started + 1) * picture_beats + 1)
+      return;
+    if (period_started == 0) {
+      // The beat just taken belongs to output 1
+      mark(start);
+      start.pixels -= 4;
+      start.active -= 1;
+    }
+    ++period_started;
+    dut.send(images[sent++]);
+  };
+
+  const uint64_t coloc_beats = dut.dram.read_beats_by_id[3];
+  const uint64_t coloc_bursts = dut.dram.read_bursts_by_id[3];
+  dut.send(images[sent++]);
+  dut.send(images[sent++]);
+  bench.run_until([&] { return sent == pictures; }, "paced pictures sent");
+
+  // The figures are printed even when the outputs differ from the model
+  std::string mismatch;
+  try {
+    drain_and_check(dut);
+    check_coloc_beats(dut, tally, coloc_beats, coloc_bursts, "upc_throughput");
+  } catch (const Failure& failure) {
+    mismatch = failure.what();
+  }
+  dut.sink.picture_done = nullptr;
+  dut.on_cycle = nullptr;
+  dut.on_write_ack = nullptr;
+  check(end.cycle > start.cycle, "outputs 1 to %u were not all seen", last_k);
+
+  // The passes of pictures 2 on must have run inside the measured periods
+  std::string passes;
+  bool inside = dut.me_passes.size() == 2 * (pictures - 1);
+  for (const Instance::MePass& pass : dut.me_passes) {
+    const unsigned pic = pass.slot + 1;
+    if (pic < 2) continue;
+    inside &= pass.end > start.cycle && pass.end < end.cycle;
+    char text[96];
+    snprintf(text, sizeof text, " picture %u %s ends at +%" PRIu64, pic,
+             pass.backward ? "backward" : "forward", pass.end - start.cycle);
+    passes += text;
+  }
+  for (unsigned pic = 2; pic < pictures; ++pic) {
+    inside &= post_end[pic] > start.cycle && post_end[pic] < end.cycle;
+    char text[96];
+    snprintf(text, sizeof text, " picture %u post-processing ends at +%" PRIu64, pic,
+             post_end[pic] - start.cycle);
+    passes += text;
+  }
+
+  const double window_cycles = double(end.cycle - start.cycle + 1);
+  const double window_pixels = double(end.pixels - start.pixels);
+  const double pixels_per_cycle = window_pixels / double(end.active - start.active);
+  const double per_line = double(window_pixels) / double(end.lines - start.lines);
+  const double share = double(end.reads - start.reads) / window_cycles;
+  const double all_pixels = double(dut.sink.pixels) / double(dut.sink.active_cycles());
+  const uint64_t span = dut.sink.last_beat_cycle - dut.first_input_cycle + 1;
+  const double all_share = double(reads_at_last_output) / double(span);
+  std::string clients;
+  for (unsigned id = 0; id < 8; ++id) {
+    char text[32];
+    snprintf(text, sizeof text, " %u:%.1f%%", id,
+             100.0 * double(end.by_id[id] - start.by_id[id]) / window_cycles);
+    clients += text;
+  }
+  printf("METRIC: upc_throughput %ux%u 24->120 latency 250, estimated vectors, outputs 1 to %u "
+         "(%u source periods): %.3f pixels/cycle over active pictures (target >= %.1f), %.3f "
+         "within lines, AXI read data %.1f%% of %.0f cycles (target <= %.0f%%)\n",
+         width, height, last_k, periods, pixels_per_cycle, target_pixels, per_line,
+         100.0 * share, window_cycles, 100.0 * target_share);
+  printf("METRIC: upc_throughput %ux%u read beats asked on AR per cycle by ID over the same "
+         "outputs:%s\n", width, height, clients.c_str());
+  printf("METRIC: upc_throughput %ux%u whole run: %.3f pixels/cycle over active pictures, AXI "
+         "read data %.1f%% of %" PRIu64 " cycles from the first input beat; %.1f%% of blocks "
+         "took the median in the measured outputs, %.1f%% in all, %" PRIu64 " tiles read by ID 3\n",
+         width, height, all_pixels, 100.0 * all_share, span, window_tally.median_percent(),
+         tally.median_percent(), tally.coloc_tiles);
+  note("passes in the measured periods of %.0f cycles:%s", window_cycles, passes.c_str());
+  fflush(stdout);
+  check(mismatch.empty(), "%s", mismatch.c_str());
+  check(inside, "a pass of a paced picture ended outside the measured periods, so they are not "
+        "in steady state:%s", passes.c_str());
+  check(window_tally.outputs == 4 * periods, "%u outputs between two pictures measured, %u expected",
+        window_tally.outputs, 4 * periods);
+  check(window_tally.median_percent() >= 10.0 && window_tally.moving > window_tally.blocks / 2,
+        "stimulus too tame: %.1f%% of blocks took the median and %" PRIu64 " of %" PRIu64
+        " moved", window_tally.median_percent(), window_tally.moving, window_tally.blocks);
+  check(pixels_per_cycle >= target_pixels, "%.3f pixels per cycle, target %.1f", pixels_per_cycle,
+        target_pixels);
+  check(all_pixels >= target_pixels, "%.3f pixels per cycle over the whole run, target %.1f",
+        all_pixels, target_pixels);
+  check(share <= target_share, "AXI read share %.1f%%, target %.0f%%", 100.0 * share,
+        100.0 * target_share);
+}
+
+// AXI ERRORS ON THE VECTOR AND CO-LOCATED READS
+// SLVERR on E buffer 2 and DECERR on P buffer 3, reads only, so read ID 2 gets errors in the
+// outputs between pictures 1 and 2 and read ID 3 in those that take P(3). The DRAM model
+// returns the stored data with the error, which the design uses as returned, so every
+// output still equals the model's. The errors are lifted once the output at alpha 0 of
+// picture 4 is out, and the sequence runs on.
+MEMC_TEST(upc_axi_err, 3070) {
+  const unsigned width = 256, height = 64, pictures = 8;
+  Instance& dut = bench.dut();
+  dut.retain = 16;
+  bench.reset();
+  bring_up(dut);
+  traffic(dut, 0.9, 0.85, 80, 60);
+  memc::Settings s = upc_settings(width, height, 60, 120, 1, 16);
+  const uint64_t e2 = buffer_base(s, memc::RingEro, 2);
+  const uint64_t p3 = buffer_base(s, memc::RingProc, 3);
+  dut.dram.errors.push_back({e2, e2 + uint64_t(width) * height / 2, 2, true, false});
+  dut.dram.errors.push_back({p3, p3 + p_size(width, height), 3, true, false});
+  dut.commit(s);
+
+  BlockTally tally;
+  uint32_t ids_when_lifted = 0;
+  unsigned after_lift = 0;
+  tally_outputs(dut, tally, width, height, [&](const memc::OutPicture& picture) {
+    if (picture.a == 4 && picture.alpha == 0 && !ids_when_lifted) {
+      ids_when_lifted = dut.dram.read_error_ids;
+      dut.dram.errors.clear();
+    }
+    after_lift += ids_when_lifted != 0;
+  });
+  const uint64_t coloc_beats = dut.dram.read_beats_by_id[3];
+  const uint64_t coloc_bursts = dut.dram.read_bursts_by_id[3];
+  std::vector<Region> regions = make_regions(width, height, 32, 16, 2);
+  for (unsigned n = 0; n < pictures; ++n)
+    dut.send(regions_picture(width, height, n, 3, -1, 71, regions, bench.rng, 10, 6));
+  drain_and_check(dut);
+  dut.sink.picture_done = nullptr;
+  check_coloc_beats(dut, tally, coloc_beats, coloc_bursts, "upc_axi_err");
+  check_sequence(dut, 60, 120, pictures);
+
+  const uint32_t read_ids = dut.dram.read_error_ids;
+  check((read_ids & 0xC) == 0xC, "error responses reached read IDs 0x%x, 2 and 3 expected",
+        read_ids);
+  check(dut.dram.write_error_ids == 0, "write IDs 0x%x got errors, none were set",
+        dut.dram.write_error_ids);
+  check((ids_when_lifted & 0xC) == 0xC && after_lift >= 4, "errors lifted with read IDs 0x%x "
+        "hit and %u outputs still to come", ids_when_lifted, after_lift);
+  const uint32_t errors = dut.read(reg::kErrStatus), clients = dut.read(reg::kAxiErrClient);
+  check((errors & reg::kErrAxiRead) && (clients & 0xC) == 0xC,
+        "ERR_STATUS 0x%x and AXI_ERR_CLIENT 0x%x after errors on IDs 2 and 3", errors, clients);
+  dut.write(reg::kAxiErrClient, 0xF0FFF);
+  dut.write(reg::kErrStatus, 0xFF);
+  const uint32_t cleared_clients = dut.read(reg::kAxiErrClient);
+  const uint32_t cleared_errors = dut.read(reg::kErrStatus);
+  check(cleared_clients == 0 && cleared_errors == 0,
+        "AXI_ERR_CLIENT 0x%x and ERR_STATUS 0x%x after clearing", cleared_clients,
+        cleared_errors);
+  note("read error IDs 0x%x, %zu outputs equal to the model, %u after the errors were lifted; "
+       "%.1f%% of blocks took the median, %" PRIu64 " tiles read by ID 3",
+       read_ids, dut.outputs.size(), after_lift, tally.median_percent(), tally.coloc_tiles);
+}
+
+// VECTORS AT THE RANGE ENDS
+// Band-limited pans of 128 pixels or 64 lines per picture, which the search reaches at its
+// range limits. Blocks fetch from well past the picture edges in both pictures, and every
+// output must still equal the model's.
+MEMC_TEST(upc_edge, 3080) {
+  struct Scene {
+    unsigned width, height;
+    int vx, vy;  // quarter pels per picture
+  };
+  const Scene scenes[] = {{512, 96, 512, 0}, {512, 96, -512, 0}, {128, 256, 0, -256}};
+  const unsigned pictures = 4;
+  Instance& dut = bench.dut();
+  dut.retain = 16;
+  unsigned seed = 51;
+  for (const Scene& scene : scenes) {
+    std::vector<Image> images =
+        pan_pictures(bench, scene.width, scene.height, scene.vx, scene.vy, pictures, seed++);
+    bench.reset();
+    bring_up(dut);
+    traffic(dut, 0.9, 0.9, 80, 60);
+    memc::Settings s = upc_settings(scene.width, scene.height, 40, 120, 4, 8);
+    dut.commit(s);
+
+    BlockTally tally;
+    std::set<unsigned> alphas;
+    tally_outputs(dut, tally, scene.width, scene.height, [&](const memc::OutPicture& picture) {
+      if (picture.alpha > 0) alphas.insert(picture.alpha);
+    });
+    for (const Image& image : images) dut.send(image);
+    drain_and_check(dut);
+    dut.sink.picture_done = nullptr;
+    check_sequence(dut, 40, 120, pictures);
+
+    // Records of the model's E fields at the range ends
+    unsigned records_at_limit = 0;
+    for (unsigned pic = 1; pic < pictures; ++pic) {
+      const memc::ErodedField* field = dut.model->eroded(pic);
+      if (!field) continue;
+      for (const memc::ErodedRecord& record : field->records)
+        records_at_limit += std::abs(record.fwd_x) == 512 || std::abs(record.bwd_x) == 512 ||
+                            std::abs(record.fwd_y) == 256 || std::abs(record.bwd_y) == 256;
+    }
+    std::string list;
+    for (unsigned alpha : alphas) list += " " + std::to_string(alpha);
+    note("%ux%u (%d, %d): %zu outputs equal to the model at alphas%s; %" PRIu64 " of %" PRIu64
+         " blocks at a range limit, %" PRIu64 " fetching past an edge, %u E records at a limit",
+         scene.width, scene.height, scene.vx, scene.vy, dut.outputs.size(), list.c_str(),
+         tally.at_limit, tally.blocks, tally.outside, records_at_limit);
+    check(tally.at_limit > tally.blocks / 4 && tally.outside > tally.blocks / 8,
+          "(%d, %d): %" PRIu64 " blocks at a range limit and %" PRIu64 " past an edge of %" PRIu64
+          ", so the case proves little", scene.vx, scene.vy, tally.at_limit, tally.outside,
+          tally.blocks);
+  }
+}
+
+// EVERY BLOCK INCONSISTENT
+// Every 16x16 cell of the picture takes a random step of its own each picture, so no two
+// pictures agree beyond one block and the field is inconsistent nearly everywhere. The steps
+// stay within 4 pixels, so with the occlusion bounds at their largest no block turns covered
+// or uncovered and leaves the median. UPC_MEDIAN at threshold 0 then puts whole rows on
+// the median, and the co-located reader fetches every tile of them. The small picture runs
+// with random traffic, the wide one at latency 250 with 120 tiles a row, far more than the
+// 32 the reader holds. Fully random pictures do not serve here, because the search then
+// returns vectors across the whole range, and d_fb and the divergence pass even the
+// largest bounds on a third of the blocks.
+MEMC_TEST(upc_inconsistent, 3090) {
+  struct Case {
+    unsigned width, height, pictures;
+    bool wide;
+  };
+  const Case cases[] = {{256, 64, 6, false}, {3840, 16, 4, true}};
+  Instance& dut = bench.dut();
+  dut.retain = 16;
+  for (const Case& run : cases) {
+    bench.reset();
+    bring_up(dut);
+    if (run.wide) {
+      traffic(dut, 1.0, 1.0, 250, 50);
+      dut.dram.config.r_gap = 0.0;
+      dut.dram.config.ar_ready = 1.0;
+    } else {
+      traffic(dut, 0.9, 0.9, 80, 60);
+    }
+    memc::Settings s = upc_settings(run.width, run.height, 60, 120, 0, 64);
+    set_occlusion(dut, 255, 255);
+    dut.commit(s);
+
+    // Active cycles of each output between two pictures, from the running total
+    BlockTally tally;
+    uint64_t between_pixels = 0, between_cycles = 0, active_before = 0;
+    tally_outputs(dut, tally, run.width, run.height, [&](const memc::OutPicture& picture) {
+      const uint64_t active = dut.sink.active_cycles();
+      if (picture.alpha > 0) {
+        between_pixels += 4 * picture.beats.size();
+        between_cycles += active - active_before;
+      }
+      active_before = active;
+    });
+
+    const uint64_t coloc_beats = dut.dram.read_beats_by_id[3];
+    const uint64_t coloc_bursts = dut.dram.read_bursts_by_id[3];
+    std::vector<Region> cells = make_cells(run.width, run.height);
+    for (unsigned n = 0; n < run.pictures; ++n)
+      dut.send(regions_picture(run.width, run.height, n, 0, 0, 13, cells, bench.rng, 4, 4));
+    drain_and_check(dut);
+    dut.sink.picture_done = nullptr;
+    check_coloc_beats(dut, tally, coloc_beats, coloc_bursts, "upc_inconsistent");
+
+    const double coloc = 12.0 * double(tally.coloc_tiles);
+    printf("METRIC: upc_inconsistent %ux%u 60->120%s: %.0f read beats of ID 3 over %u outputs "
+           "between two pictures, %.1f per output, %.3f per active output cycle (%.3f pixels "
+           "per cycle); %.1f%% of blocks took the median, %u rows with every block on it, up "
+           "to %u tiles in a row\n",
+           run.width, run.height, run.wide ? " latency 250" : "", coloc, tally.outputs,
+           tally.outputs ? coloc / tally.outputs : 0.0,
+           between_cycles ? coloc / double(between_cycles) : 0.0,
+           between_cycles ? double(between_pixels) / double(between_cycles) : 0.0,
+           tally.median_percent(), tally.full_rows, tally.tile_rows_max);
+    fflush(stdout);
+    if (run.wide)
+      check(tally.tile_rows_max > 32, "%ux%u: at most %u tiles of one row read by ID 3, fewer "
+            "than the reader holds", run.width, run.height, tally.tile_rows_max);
+    else
+      check(tally.full_rows > 0, "%ux%u: no block row in which every block takes the median",
+            run.width, run.height);
+  }
+}
