@@ -70,6 +70,7 @@ bool reg::mapped(uint32_t address) {
   if (address >= kInCount && address <= kLastSadSame) return address % 4 == 0;
   if (address >= kMePenalty && address <= kMeCycles) return address % 4 == 0;
   if (address >= kVpostCtrl && address <= kVpostCycles) return address % 4 == 0;
+  if (address >= kDeintCtrl && address <= kProcCycles) return address % 4 == 0;
   if (address == kUpcMedian) return true;
   return false;
 }
@@ -269,6 +270,8 @@ void Instance::reset_state() {
   model->set_retain(retain);
   penalty_written_ = memc::MePenalty();
   median_written_ = reg::kUpcMedianReset;
+  deint_written_ = reg::kDeintCtrlReset;
+  nr_written_ = reg::kNrCtrlReset;
   me_passes.clear();
   field_ends_.clear();
   pass_first_read_ = me_cycles_due_ = 0;
@@ -426,6 +429,17 @@ void Instance::write_settings(const memc::Settings& s) {
     write(reg::kUpcMedian, median);
     median_written_ = median;
   }
+
+  // DEINT_CTRL and NR_CTRL likewise, with the processing pass or when they change
+  const uint32_t deint = s.proc.delta & 0xFF;
+  const uint32_t nr = (s.proc.nr_gain & 0x7F) | (s.proc.nr_slope & 0xFF) << 8 |
+                      (s.proc.nr_threshold & 0x3FFF) << 16;
+  if (s.interlaced || s.nr_enable || deint != deint_written_ || nr != nr_written_) {
+    write(reg::kDeintCtrl, deint);
+    write(reg::kNrCtrl, nr);
+    deint_written_ = deint;
+    nr_written_ = nr;
+  }
   for (unsigned cls = 0; cls < 5; ++cls) {
     const memc::Ring& ring = s.rings[cls];
     write(reg::ring(cls, 0), uint32_t(ring.base) & 0xFFFFF000u);
@@ -483,6 +497,7 @@ void Instance::finish_input() {
 void Instance::wait_outputs(unsigned quiet) {
   bench_.run_until([this] { return sink.all_seen(); }, "every expected output beat");
   wait_estimation();
+  wait_processing();
   bench_.run(quiet);
   bench_.run_until([this] { return dram.idle(); }, "AXI idle");
 }
@@ -490,6 +505,16 @@ void Instance::wait_outputs(unsigned quiet) {
 // The watchdog stays armed, so a pass that stops moving fails here.
 void Instance::wait_estimation() {
   while (read(reg::kStatus) & reg::kStatusMeBusy) bench_.run(64);
+}
+
+void Instance::wait_processing() {
+  while (read(reg::kStatus) & reg::kStatusProcBusy) bench_.run(64);
+}
+
+void Instance::run_into_pass(unsigned tiles) {
+  const uint64_t start = dram.write_bursts_by_id[3];
+  bench_.run_until([&] { return dram.write_bursts_by_id[3] >= start + tiles; },
+                   "tile writes of the processing pass");
 }
 
 // END OF TEST CHECKS
@@ -533,6 +558,14 @@ void Instance::check_counters(uint32_t err_mask) {
     check(sad_prev == stats.sad_prev && sad_same == stats.sad_same,
           "LAST_SAD_PREV/SAME %u/%u, model %u/%u", sad_prev, sad_same, stats.sad_prev,
           stats.sad_same);
+  }
+
+  // Buffers of the processing pass, when it ran
+  bool processing = false;
+  for (unsigned pic = 0; pic < captured && !processing; ++pic) processing = model->processed(pic);
+  if (processing) {
+    unsigned buffers = check_proc_buffers();
+    check(buffers > 0, "no R or P buffer of a processed picture left to compare with the model");
   }
 
   // Standalone statistics on the link
@@ -617,6 +650,96 @@ unsigned Instance::check_vectors() {
   if (!me_passes.empty() && me_passes.back().read)
     check(cycles == me_passes.back().cycles,
           "ME_CYCLES reads %u at the end, %u after the last pass", cycles, me_passes.back().cycles);
+  return checked;
+}
+
+// PROCESSED AND RAW PICTURES
+namespace {
+
+struct Placed {
+  unsigned pic;
+  bool raw;
+  uint64_t address, size;
+};
+
+// First differing sample of two tile buffers, as text
+std::string tile_difference(const std::vector<uint8_t>& seen, const std::vector<uint8_t>& expected,
+                            unsigned width) {
+  size_t byte = 0;
+  while (byte < seen.size() && seen[byte] == expected[byte]) ++byte;
+  const size_t tile = byte / 384, part = byte % 384 / 192, sample = byte % 192 * 8 / 12;
+  const unsigned columns = width / 32;
+  auto value = [&](const std::vector<uint8_t>& bytes) {
+    const size_t bit = 12 * sample, at = tile * 384 + part * 192 + bit / 8;
+    return ((unsigned(bytes[at]) | unsigned(bytes[at + 1]) << 8) >> (bit % 8)) & 0xFFF;
+  };
+  size_t differing = 0;
+  for (size_t i = 0; i < seen.size(); ++i) differing += seen[i] != expected[i];
+  char text[256];
+  snprintf(text, sizeof text, "%s of pixel %zu, line %zu is 0x%03x, model 0x%03x; %zu of %zu bytes differ",
+           part ? "chroma" : "luma", tile % columns * 32 + sample % 32,
+           tile / columns * 4 + sample / 32, value(seen), value(expected), differing, seen.size());
+  return text;
+}
+
+}  // namespace
+
+void Instance::check_proc_picture(unsigned pic) {
+  const memc::Settings& s = model->settings_of(pic);
+  for (bool raw : {false, true}) {
+    if (raw && !model->processed(pic)) continue;
+    const unsigned ring = raw ? memc::RingRaw : memc::RingProc;
+    const int slot = raw ? model->raw_buffer_index(pic) : model->proc_buffer_index(pic);
+    check(slot >= 0, "model gives picture %u no %s buffer", pic, raw ? "R" : "P");
+    const uint64_t size = memc::ring_buffer_bytes(s, ring);
+    std::vector<uint8_t> expected = raw ? model->raw_bytes(pic) : model->tile_bytes(pic);
+    check(expected.size() == size, "model %s bytes of picture %u: %zu, buffer size %llu",
+          raw ? "R" : "P", pic, expected.size(), (unsigned long long)size);
+    const uint64_t base = s.rings[ring].base + uint64_t(slot) * s.rings[ring].stride;
+    std::vector<uint8_t> seen = dram.read_bytes(base, size);
+    if (seen != expected)
+      fail("%s(%u) in buffer %d: %s", raw ? "R" : "P", pic, slot,
+           tile_difference(seen, expected, s.width).c_str());
+  }
+}
+
+unsigned Instance::check_proc_buffers() {
+  std::vector<Placed> placed;
+  const unsigned captured = model->captured();
+  for (unsigned pic = 0; pic < captured; ++pic) {
+    const memc::Settings& s = model->settings_of(pic);
+    for (bool raw : {false, true}) {
+      if (raw && !model->processed(pic)) continue;
+      const unsigned ring = raw ? memc::RingRaw : memc::RingProc;
+      const int slot = raw ? model->raw_buffer_index(pic) : model->proc_buffer_index(pic);
+      check(slot >= 0 && unsigned(slot) < s.rings[ring].count,
+            "model gives picture %u %s buffer %d of %u", pic, raw ? "R" : "P", slot,
+            s.rings[ring].count);
+      placed.push_back({pic, raw, s.rings[ring].base + uint64_t(slot) * s.rings[ring].stride,
+                        memc::ring_buffer_bytes(s, ring)});
+    }
+  }
+
+  // Pictures the model no longer holds and buffers taken again are left out
+  unsigned checked = 0;
+  for (size_t i = 0; i < placed.size(); ++i) {
+    const Placed& at = placed[i];
+    bool reused = false;
+    for (size_t later = i + 1; later < placed.size(); ++later)
+      if (placed[later].pic != at.pic && placed[later].address < at.address + at.size &&
+          at.address < placed[later].address + placed[later].size)
+        reused = true;
+    if (reused || !model->held(at.pic)) continue;
+    const memc::Settings& s = model->settings_of(at.pic);
+    std::vector<uint8_t> expected = at.raw ? model->raw_bytes(at.pic) : model->tile_bytes(at.pic);
+    check(expected.size() == at.size, "model %s bytes of picture %u: %zu, buffer size %llu",
+          at.raw ? "R" : "P", at.pic, expected.size(), (unsigned long long)at.size);
+    std::vector<uint8_t> seen = dram.read_bytes(at.address, at.size);
+    if (seen != expected)
+      fail("%s(%u) at 0x%llx: %s", at.raw ? "R" : "P", at.pic, (unsigned long long)at.address,
+           tile_difference(seen, expected, s.width).c_str());
+    ++checked;
+  }
   return checked;
 }
 

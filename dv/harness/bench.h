@@ -54,13 +54,16 @@ constexpr uint32_t kVpostCtrl = 0x0D0, kGmfCtrl = 0x0D4, kGmfP1 = 0x0D8, kGmfP2 
 constexpr uint32_t kGmfP3 = 0x0E0, kGmfP4 = 0x0E4, kGmfStatus = 0x0E8, kVecPic = 0x0EC;
 constexpr uint32_t kVecSumX = 0x0F0, kVecSumY = 0x0F4, kVecSqX = 0x0F8, kVecSqY = 0x0FC;
 constexpr uint32_t kVecInconsistent = 0x100, kVecErrSum = 0x104, kVpostCycles = 0x108;
+constexpr uint32_t kDeintCtrl = 0x110, kNrCtrl = 0x114, kProcCycles = 0x118;
 constexpr uint32_t kUpcMedian = 0x120;
 
 constexpr uint32_t kCtrlEnable = 1u << 0, kCtrlCommit = 1u << 1;
 constexpr uint32_t kStatusPending = 1u << 0, kStatusConfigured = 1u << 1;
 constexpr uint32_t kStatusInBusy = 1u << 2, kStatusOutBusy = 1u << 3, kStatusDraining = 1u << 4;
-constexpr uint32_t kStatusMeBusy = 1u << 5;
+constexpr uint32_t kStatusMeBusy = 1u << 5, kStatusProcBusy = 1u << 6;
+constexpr uint32_t kFormatInterlaced = 1u << 0, kFormatNrEnable = 1u << 2;
 constexpr uint32_t kFormatMeEnable = 1u << 9;
+constexpr uint32_t kDeintCtrlReset = 0x10, kNrCtrlReset = 0x00600810;
 constexpr uint32_t kUpcMedianReset = 0x0804, kVpostCtrlReset = 0x0408, kGmfCtrlReset = 0x100010;
 constexpr uint32_t kMePenaltyReset = 0x10200800, kMePenaltyParamReset = 0x08;
 constexpr uint32_t kIrqInDone = 1u << 0, kIrqOutDone = 1u << 1, kIrqApplied = 1u << 2;
@@ -120,7 +123,13 @@ struct ErrorRegion {
   uint64_t low, high;  // byte range [low, high)
   uint8_t resp;        // 2 SLVERR, 3 DECERR
   bool read, write;
+  uint32_t ids = 0xFFFF;  // AXI IDs that get the error, bit per ID
 };
+
+// Every access of one AXI ID in the direction given, over the whole address space
+inline ErrorRegion id_errors(unsigned id, bool read, uint8_t resp = 2) {
+  return {0, ~uint64_t{0}, resp, read, !read, 1u << id};
+}
 
 class Dram {
  public:
@@ -175,7 +184,7 @@ class Dram {
 
   void check_address(const char* channel, unsigned id, uint64_t address, unsigned len,
                      unsigned size, unsigned burst, unsigned lock, unsigned cache, unsigned prot);
-  uint8_t response(uint64_t address, unsigned beats, bool read) const;
+  uint8_t response(uint64_t address, unsigned beats, bool read, unsigned id) const;
 
   Rng& rng_;
   std::unordered_map<uint64_t, std::vector<uint8_t>> pages_;
@@ -335,8 +344,18 @@ class Instance {
   void finish_input();
   void wait_outputs(unsigned quiet = 1000);
   void wait_estimation();
+  void wait_processing();  // STATUS.PROC_BUSY clear
   void check_counters(uint32_t err_mask = 0);
   unsigned check_vectors();
+
+  // R(s) and P(s) of every picture the model holds whose buffer no later picture has
+  // taken, against the model. Returns the buffers compared.
+  unsigned check_proc_buffers();
+  void check_proc_picture(unsigned pic);  // P(pic), and R(pic) when the pass ran
+
+  // Runs until the processing pass has had tiles more P tile writes acknowledged, for a
+  // reset in the middle of a pass
+  void run_into_pass(unsigned tiles);
   void check_irq_steady();
 
   // Estimation passes, seen from the acknowledgement of the last row of each field
@@ -399,6 +418,7 @@ class Instance {
   bool irq_now_ = false;
   memc::MePenalty penalty_written_;
   unsigned median_written_ = reg::kUpcMedianReset;
+  uint32_t deint_written_ = reg::kDeintCtrlReset, nr_written_ = reg::kNrCtrlReset;
   std::map<uint64_t, std::pair<unsigned, bool>> field_ends_;  // last beat address, slot, backward
   uint64_t pass_first_read_ = 0;
   uint64_t me_cycles_due_ = 0;

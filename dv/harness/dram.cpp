@@ -60,9 +60,10 @@ bool Dram::idle() const {
   return writes_.empty() && r_id_ < 0 && b_id_ < 0;
 }
 
-uint8_t Dram::response(uint64_t address, unsigned beats, bool read) const {
+uint8_t Dram::response(uint64_t address, unsigned beats, bool read, unsigned id) const {
   for (const auto& region : errors) {
     if (read ? !region.read : !region.write) continue;
+    if (!((region.ids >> id) & 1)) continue;
     if (address < region.high && address + uint64_t(beats) * kBeatBytes > region.low)
       return region.resp;
   }
@@ -120,7 +121,7 @@ void Dram::drive(Ports& p, uint64_t cycle) {
       (*p.rdata)[word] = value;
     }
     *p.rid = r_id_;
-    *p.rresp = response(address, 1, true);
+    *p.rresp = response(address, 1, true, unsigned(r_id_));
     *p.rlast = burst.beat == burst.len;
   } else {
     *p.rid = 0;
@@ -234,7 +235,7 @@ void Dram::update(uint64_t cycle) {
         break;
       }
     }
-    if (response(burst.address + uint64_t(burst.beat) * kBeatBytes, 1, true))
+    if (response(burst.address + uint64_t(burst.beat) * kBeatBytes, 1, true, unsigned(r_id_)))
       read_error_ids |= 1u << r_id_;
     if (burst.beat == burst.len) {
       reads_[r_id_].pop_front();
@@ -285,7 +286,7 @@ void Dram::update(uint64_t cycle) {
   if (aw_fire_) {
     ++write_bursts;
     ++write_bursts_by_id[aw_id_];
-    writes_.push_back({aw_id_, aw_len_, 0, aw_address_, response(aw_address_, aw_len_ + 1, false)});
+    writes_.push_back({aw_id_, aw_len_, 0, aw_address_, response(aw_address_, aw_len_ + 1, false, aw_id_)});
   }
 
   if (b_fire_) {

@@ -114,6 +114,10 @@ Settings register_view(const Settings& in) {
   s.penalty.param &= 0xFF;
   s.median_threshold &= 0x3F;
   s.median_slope &= 0x7F;
+  s.proc.delta &= 0xFF;
+  s.proc.nr_gain &= 0x7F;
+  s.proc.nr_slope &= 0xFF;
+  s.proc.nr_threshold &= 0x3FFF;
   for (auto& ring : s.rings) {
     ring.base &= 0xFFFFFFF000ull;
     ring.stride &= 0xFFFFF000u;
@@ -171,7 +175,6 @@ uint32_t refuse_cause(const Settings& in, unsigned output_delay) {
   }
 
   if (s.drop_mode && s.stripe_mode) cause |= RefuseDropStripe;
-  if (s.interlaced || s.nr_enable) cause |= RefuseNotInBuild;
   if ((s.leader || s.chain_first) && !s.stripe_mode) cause |= RefuseLinkBits;
   if (!s.vec_const && !s.me_enable) cause |= RefuseVecSource;
   return cause;
@@ -324,6 +327,19 @@ unsigned Model::phase(uint32_t numerator, uint32_t rate_out) {
 void Model::clamp_vector(const Settings& s, int& dx, int& dy) {
   dx = std::clamp(sign_extend(s.vec_x, 11), -VecXMax, VecXMax);
   dy = std::clamp(sign_extend(s.vec_y, 10), -VecYMax, VecYMax);
+}
+
+std::vector<uint8_t> Model::decimate_field(const Frame& f) {
+  const unsigned width = f.width / 2, height = f.height;
+  std::vector<uint8_t> dec(static_cast<size_t>(width) * height);
+  for (unsigned row = 0; row < height; ++row) {
+    const uint16_t* line = &f.y[static_cast<size_t>(row) * f.width];
+    for (unsigned col = 0; col < width; ++col) {
+      const unsigned sum = (line[2 * col] >> 2) + (line[2 * col + 1] >> 2);
+      dec[static_cast<size_t>(row) * width + col] = static_cast<uint8_t>(std::min(255u, (sum + 4) >> 3));
+    }
+  }
+  return dec;
 }
 
 std::vector<uint8_t> Model::decimate_frame(const Frame& f) {
@@ -482,7 +498,7 @@ void Model::start_picture(const Beat& beat) {
   }
   if (new_sequence) {
     ++sequences_;
-    vec_taken_ = 0;
+    vec_taken_ = raw_taken_ = proc_taken_ = dec_taken_ = 0;
     params_ = GmfParams();
   }
 
@@ -496,9 +512,12 @@ void Model::start_picture(const Beat& beat) {
   gap_ = false;
   pictures_.push_back(picture);
 
-  Frame& frame = frames_[pic];
+  // capture writes R(s) for the pass, or P(s) itself
+  const bool pass = current_.interlaced || current_.nr_enable;
+  pictures_.back().processed = pass;
+  Frame& frame = pass ? raws_[pic] : frames_[pic];
   frame.width = current_.width;
-  frame.height = current_.height;
+  frame.height = current_.interlaced ? current_.height / 2 : current_.height;
   frame.y.assign(static_cast<size_t>(frame.width) * frame.height, 0);
   frame.c.assign(frame.y.size(), 0);
   open_frame_ = &frame;
@@ -568,7 +587,8 @@ void Model::pad_from(unsigned line, unsigned pixel, uint16_t y, uint16_t c) {
 void Model::finish_picture() {
   const size_t pic = open_pic_;
   Picture& picture = pictures_[pic];
-  std::vector<uint8_t> dec = decimate_frame(*open_frame_);
+  std::vector<uint8_t> dec = picture.settings.interlaced ? decimate_field(*open_frame_)
+                                                         : decimate_frame(*open_frame_);
 
   const bool prev_valid = !picture.no_predecessor;
   const bool same_valid = prev_valid && pic >= 2 && !pictures_[pic - 1].no_predecessor;
@@ -577,8 +597,13 @@ void Model::finish_picture() {
   picture.stats.pic = static_cast<uint16_t>(pic);
   decs_[pic] = std::move(dec);
   picture.complete = true;
+  picture.dec_index = static_cast<int>(dec_taken_++ % picture.settings.rings[RingDec].count);
+  if (picture.processed)
+    picture.raw_index = static_cast<int>(raw_taken_++ % picture.settings.rings[RingRaw].count);
+  picture.proc_index = static_cast<int>(proc_taken_++ % picture.settings.rings[RingProc].count);
   if (picture.settings.me_enable && !picture.no_predecessor) estimate(pic);
   if (picture.settings.me_enable) post_process(pic);
+  if (picture.processed) process(pic);
   ++captured_;
   open_frame_ = nullptr;
   in_state_ = InState::Idle;
@@ -599,6 +624,7 @@ void Model::input_dropped() {
 
 void Model::drop_open_picture() {
   frames_.erase(open_pic_);
+  raws_.erase(open_pic_);
   pictures_.pop_back();
   open_frame_ = nullptr;
   in_state_ = InState::Discard;
@@ -806,6 +832,7 @@ void Model::evict() {
   const size_t frame_limit = std::min(needed, window);
   while (!frames_.empty() && frames_.begin()->first < frame_limit) frames_.erase(frames_.begin());
   while (!decs_.empty() && decs_.begin()->first < window) decs_.erase(decs_.begin());
+  while (!raws_.empty() && raws_.begin()->first < window) raws_.erase(raws_.begin());
   while (!eroded_.empty() && eroded_.begin()->first < frame_limit) eroded_.erase(eroded_.begin());
 }
 
@@ -840,6 +867,81 @@ bool Model::has_predecessor(unsigned pic) const {
 }
 
 std::vector<uint8_t> Model::tile_bytes(unsigned pic) const { return pack_tiles(stored(pic)); }
+
+// PROCESSING PASS
+// The pass of s runs when its capture completes, after the estimation and
+// post-processing of s, with the settings of s. The weave is never asked for,
+// because the cadence decision is not connected.
+void Model::process(size_t pic) {
+  const Picture& picture = pictures_[pic];
+  const Settings& s = picture.settings;
+  ProcJob job;
+  job.width = s.width;
+  job.height = s.height;
+  job.interlaced = s.interlaced;
+  job.bottom = picture.bottom;
+  job.first = picture.no_predecessor;
+  job.nr_enable = s.nr_enable;
+  job.vec_const = s.vec_const;
+  job.vec_x = s.vec_x;
+  job.vec_y = s.vec_y;
+  job.controls = s.proc;
+  job.cur = &raws_.at(pic);
+  if (!job.first) {
+    job.prev = &frames_.at(pic - 1);
+    if (!s.vec_const) {
+      job.ero = eroded(static_cast<unsigned>(pic));
+      if (!job.ero) throw std::logic_error("process: no E field of picture " + std::to_string(pic));
+    }
+  }
+  ProcCounts counts;
+  frames_[pic] = process_picture(job, counts);
+  proc_counts_[pic] = counts;
+}
+
+bool Model::processed(unsigned pic) const {
+  if (!settings_known(pic)) throw std::out_of_range("processed: picture not started");
+  return pictures_[pic].processed;
+}
+
+bool Model::held(unsigned pic) const {
+  if (!complete(pic) || frames_.find(pic) == frames_.end()) return false;
+  return !pictures_[pic].processed || raws_.find(pic) != raws_.end();
+}
+
+const Frame& Model::raw(unsigned pic) const {
+  const auto it = raws_.find(pic);
+  if (it == raws_.end() || !complete(pic))
+    throw std::out_of_range("raw: R of picture " + std::to_string(pic) + " not held");
+  return it->second;
+}
+
+std::vector<uint8_t> Model::raw_bytes(unsigned pic) const {
+  if (!processed(pic)) return {};
+  return pack_tiles(raw(pic));
+}
+
+const ProcCounts* Model::proc_counts(unsigned pic) const {
+  const auto it = proc_counts_.find(pic);
+  return it == proc_counts_.end() ? nullptr : &it->second;
+}
+
+bool Model::bottom_field(unsigned pic) const {
+  if (!settings_known(pic)) throw std::out_of_range("bottom_field: picture not started");
+  return pictures_[pic].bottom;
+}
+
+int Model::raw_buffer_index(unsigned pic) const {
+  return complete(pic) ? pictures_[pic].raw_index : -1;
+}
+
+int Model::proc_buffer_index(unsigned pic) const {
+  return complete(pic) ? pictures_[pic].proc_index : -1;
+}
+
+int Model::dec_buffer_index(unsigned pic) const {
+  return complete(pic) ? pictures_[pic].dec_index : -1;
+}
 
 std::vector<uint8_t> Model::dec_bytes(unsigned pic) const {
   const Frame& frame = stored(pic);

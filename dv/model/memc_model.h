@@ -431,9 +431,33 @@ struct ProcJob {
   const Frame* partner = nullptr;    // R of the partner field, read for a weave
   const Frame* prev = nullptr;       // P(s-1), unused when first
   const ErodedField* ero = nullptr;  // E(s), unused when first or vec_const
+  bool partner_bottom = false;       // parity of the partner field
+};
+
+// Luma samples of one pass
+struct ProcCounts {
+  uint64_t missing = 0;       // samples of missing lines
+  uint64_t woven = 0;         // missing samples taken from the partner
+  uint64_t first = 0;         // missing samples of a picture without a predecessor
+  uint64_t gain[257] = {};    // P of every mixed sample, those of first pictures at 256
+  uint64_t nr_gain[65] = {};  // K of every filtered pixel
 };
 
 Frame process_picture(const ProcJob&);
+Frame process_picture(const ProcJob&, ProcCounts&);
+
+// Block (column, row) of P(s): bwd of E(s), -CONST_VEC clamped, or zero when first
+void proc_vector(const ProcJob&, unsigned column, unsigned row, int& vx, int& vy);
+
+// Sample of P(s-1) at pixel (x, y) along vector (vx, vy) in quarter pels, bilinear
+// at 1/16 pel with the clamps of the up-converter
+int proc_predict(const Frame& prev, int x, int y, int vx, int vy, bool chroma);
+
+unsigned deint_recip(unsigned index);         // REC[index], 0 to 127
+unsigned mixer_gain(unsigned n, unsigned d);  // P in 1/256 from N and D, D in [1, 2^14)
+int deint_mix(int intra, int pred, unsigned gain);
+unsigned nr_gain(unsigned m, const ProcControls&);  // K in 1/64 from the detector sum
+int nr_filter(int input, int pred, unsigned gain);
 
 // MODEL
 class Model {
@@ -460,8 +484,23 @@ class Model {
   unsigned captured() const { return captured_; }
   unsigned dropped() const { return dropped_; }
 
-  std::vector<uint8_t> tile_bytes(unsigned pic) const;
+  std::vector<uint8_t> tile_bytes(unsigned pic) const;  // P(s), as capture or the pass writes it
   std::vector<uint8_t> dec_bytes(unsigned pic) const;
+
+  // Processing pass, for interlaced input or with NR_ENABLE. Capture then writes R(s), a
+  // field of height/2 lines or a frame, and the pass makes P(s) when the capture of s
+  // completes. R(s) is kept like the decimated planes.
+  bool processed(unsigned pic) const;  // the pass made P(pic)
+  bool held(unsigned pic) const;       // P(pic), and R(pic) with the pass, still kept
+  const Frame& raw(unsigned pic) const;
+  std::vector<uint8_t> raw_bytes(unsigned pic) const;  // R(s) tiles, empty without the pass
+  const ProcCounts* proc_counts(unsigned pic) const;   // null without the pass
+  bool bottom_field(unsigned pic) const;                // parity, false for progressive input
+
+  // Buffers in ring order from buffer 0 of each ring load, -1 when the picture takes none
+  int raw_buffer_index(unsigned pic) const;
+  int proc_buffer_index(unsigned pic) const;
+  int dec_buffer_index(unsigned pic) const;
 
   // Vector fields of an estimated picture, null when pic was not estimated.
   // The fields of every picture are kept, whatever set_retain says.
@@ -510,6 +549,7 @@ class Model {
 
   // Kernels
   static std::vector<uint8_t> decimate_frame(const Frame&);
+  static std::vector<uint8_t> decimate_field(const Frame&);  // a field of its own lines
   template <typename T = int>
   static T bilinear(const uint16_t* plane, size_t pitch, unsigned step, unsigned count,
                     unsigned lines, T pos_x, T pos_y) {
@@ -538,6 +578,8 @@ class Model {
     bool new_sequence = false;
     bool complete = false;
     bool bottom = false;  // field parity, interlaced input only
+    bool processed = false;  // P made by the pass from R
+    int raw_index = -1, proc_index = -1, dec_index = -1;
     PicStats stats;
   };
 
@@ -567,6 +609,7 @@ class Model {
   bool delay_met(size_t later) const;
   void estimate(size_t pic);
   void post_process(size_t pic);
+  void process(size_t pic);
 
   // CONTROL
   bool enable_ = false;
@@ -586,7 +629,8 @@ class Model {
   size_t open_pic_ = 0;
   Frame* open_frame_ = nullptr;
   std::vector<Picture> pictures_;
-  std::map<size_t, Frame> frames_;
+  std::map<size_t, Frame> frames_;  // P(s)
+  std::map<size_t, Frame> raws_;    // R(s), pictures of the pass only
   std::map<size_t, std::vector<uint8_t>> decs_;
   ErrFlags errors_;
   unsigned captured_ = 0, dropped_ = 0;
@@ -611,6 +655,12 @@ class Model {
   unsigned vec_taken_ = 0;  // V buffers given since the ring load
   GmfParams params_;        // zero at a new sequence, then the last fit
   std::map<size_t, GmfParams> params_used_;
+
+  // BUFFERS GIVEN SINCE THE RING LOAD
+  unsigned raw_taken_ = 0, proc_taken_ = 0, dec_taken_ = 0;
+
+  // PROCESSING
+  std::map<size_t, ProcCounts> proc_counts_;
 
   // POST-PROCESSING
   PostControls post_controls_;

@@ -228,8 +228,18 @@ static void test_refusal() {
       {"D stride short", [](Settings& s) { s.width = 320; s.rings[RingDec].stride = 0x1000; }, 0x020},
       {"drop in stripe mode", [](Settings& s) { s.drop_mode = true; s.stripe_mode = true; }, 0x040},
       {"drop alone", [](Settings& s) { s.drop_mode = true; }, 0},
-      {"interlaced", [](Settings& s) { s.interlaced = true; }, 0x080 | 0x010 | 0x020},
-      {"noise reduction", [](Settings& s) { s.nr_enable = true; }, 0x080 | 0x010 | 0x020},
+      {"interlaced without an R ring", [](Settings& s) { s.interlaced = true; }, 0x010 | 0x020},
+      {"noise reduction without an R ring", [](Settings& s) { s.nr_enable = true; }, 0x010 | 0x020},
+      {"interlaced, R field stride", [](Settings& s) { s.interlaced = true; s.rings[RingRaw] = {0x3000000, 0x6000, 4}; }, 0},
+      {"interlaced, R stride short", [](Settings& s) { s.interlaced = true; s.rings[RingRaw] = {0x3000000, 0x5000, 4}; }, 0x020},
+      {"interlaced, R count 3", [](Settings& s) { s.interlaced = true; s.rings[RingRaw] = {0x3000000, 0x6000, 3}; }, 0x010},
+      {"interlaced, P count 3", [](Settings& s) { s.interlaced = true; s.rings[RingRaw] = {0x3000000, 0x6000, 4}; s.rings[RingProc].count = 3; }, 0},
+      {"interlaced, P count 2", [](Settings& s) { s.interlaced = true; s.rings[RingRaw] = {0x3000000, 0x6000, 4}; s.rings[RingProc].count = 2; }, 0x010},
+      {"progressive P count 3", [](Settings& s) { s.rings[RingProc].count = 3; }, 0x010},
+      {"noise reduction, R frame stride", [](Settings& s) { s.nr_enable = true; s.rings[RingRaw] = {0x3000000, 0xC000, 4}; }, 0},
+      {"noise reduction, R field stride", [](Settings& s) { s.nr_enable = true; s.rings[RingRaw] = {0x3000000, 0x6000, 4}; }, 0x020},
+      {"both, R count 9", [](Settings& s) { s.interlaced = true; s.nr_enable = true; s.rings[RingRaw] = {0x3000000, 0x6000, 9}; }, 0x010},
+      {"no rule 7", [](Settings& s) { s.interlaced = true; s.nr_enable = true; s.rings[RingRaw] = {0x3000000, 0x6000, 4}; }, 0},
       {"estimated vectors without estimation", [](Settings& s) { s.vec_const = false; }, 0x200},
       {"leader alone", [](Settings& s) { s.leader = true; }, 0x100},
       {"chain first alone", [](Settings& s) { s.chain_first = true; }, 0x100},
@@ -1985,8 +1995,8 @@ static void test_refusal_me() {
        }, 0x010},
       {"estimation on, no E ring", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.rings[RingEro] = {}; }, 0x010 | 0x020},
       {"E ring unused with estimation off", [&](Settings& s) { s.rings[RingEro] = {0x3000000, 0x1000, 1}; }, 0},
-      {"estimated vectors, interlaced and no V ring", [&](Settings& s) { s.vec_const = false; s.interlaced = true; }, 0x080 | 0x200 | 0x010 | 0x020},
-      {"interlaced with estimation", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.interlaced = true; }, 0x080 | 0x010 | 0x020},
+      {"estimated vectors, interlaced and no V ring", [&](Settings& s) { s.vec_const = false; s.interlaced = true; }, 0x200 | 0x010 | 0x020},
+      {"interlaced with estimation, no R ring", [&](Settings& s) { s.me_enable = true; s.rings[RingVec] = vec_ring; s.interlaced = true; }, 0x010 | 0x020},
   };
   for (const Case& c : cases) {
     Settings s = base;
@@ -3309,6 +3319,772 @@ static void test_upc_model() {
   check(view.median_threshold == 0x3F && view.median_slope == 0x7F, "UPC_MEDIAN fields cut to 6 and 7 bits");
 }
 
+// PROCESSING PASS
+namespace {
+
+Frame random_frame(unsigned width, unsigned lines, std::mt19937& rng, int low = 0, int high = 4092) {
+  std::uniform_int_distribution<int> sample(low / 4, high / 4);
+  Frame f;
+  f.width = width;
+  f.height = lines;
+  for (size_t i = 0; i < static_cast<size_t>(width) * lines; ++i) {
+    f.y.push_back(static_cast<uint16_t>(4 * sample(rng)));
+    f.c.push_back(static_cast<uint16_t>(4 * sample(rng)));
+  }
+  return f;
+}
+
+// Lines of one parity of a frame
+Frame field_of(const Frame& frame, bool bottom) {
+  Frame f;
+  f.width = frame.width;
+  f.height = frame.height / 2;
+  for (unsigned line = bottom ? 1 : 0; line < frame.height; line += 2) {
+    const size_t at = static_cast<size_t>(line) * frame.width;
+    f.y.insert(f.y.end(), frame.y.begin() + at, frame.y.begin() + at + frame.width);
+    f.c.insert(f.c.end(), frame.c.begin() + at, frame.c.begin() + at + frame.width);
+  }
+  return f;
+}
+
+ErodedField random_records(unsigned width, unsigned height, std::mt19937& rng, int reach_x,
+                           int reach_y) {
+  ErodedField field;
+  field.columns = width / 4;
+  field.rows = height / 4;
+  std::uniform_int_distribution<int> vx(-reach_x, reach_x), vy(-reach_y, reach_y);
+  for (size_t i = 0; i < static_cast<size_t>(field.columns) * field.rows; ++i) {
+    ErodedRecord record;
+    record.bwd_x = vx(rng);
+    record.bwd_y = vy(rng);
+    record.fwd_x = vx(rng);  // never read by the pass
+    record.consist = static_cast<unsigned>(rng() % 64);
+    field.records.push_back(record);
+  }
+  return field;
+}
+
+// Real bilinear interpolation of a picture at (16x + o_x, 16y + o_y), rounded half up
+int direct_predict(const Frame& f, int x, int y, int vx, int vy, bool chroma) {
+  const long ox = 4L * vx, oy = 4L * vy;
+  const long pos_y = 16L * y + oy;
+  const long pos_x = chroma ? 16L * (x / 2) + floor_div(ox, 2) : 16L * x + ox;
+  const long count = chroma ? f.width / 2 : f.width;
+  auto read = [&](long col, long line) -> double {
+    col = std::clamp(col, 0L, count - 1);
+    line = std::clamp(line, 0L, static_cast<long>(f.height) - 1);
+    const size_t at = static_cast<size_t>(line) * f.width;
+    return chroma ? f.c[at + 2 * col + (x & 1)] : f.y[at + col];
+  };
+  const long xi = floor_div(pos_x, 16), yi = floor_div(pos_y, 16);
+  const double wx = (pos_x - 16 * xi) / 16.0, wy = (pos_y - 16 * yi) / 16.0;
+  const double value = (1 - wx) * (1 - wy) * read(xi, yi) + wx * (1 - wy) * read(xi + 1, yi) +
+                       (1 - wx) * wy * read(xi, yi + 1) + wx * wy * read(xi + 1, yi + 1);
+  return static_cast<int>(std::floor(value + 0.5));
+}
+
+// The pass written out per sample from the specification, with the model's gain only
+Frame direct_pass(const ProcJob& job) {
+  const unsigned width = job.width, height = job.height;
+  const int W = static_cast<int>(width);
+  Frame out;
+  out.width = width;
+  out.height = height;
+  out.y.resize(static_cast<size_t>(width) * height);
+  out.c.resize(out.y.size());
+  auto field_sample = [&](const Frame& f, int x, int frame_line, bool chroma) -> int {
+    x = std::clamp(x, 0, W - 1);
+    const size_t at = static_cast<size_t>(frame_line / 2) * width + x;
+    return chroma ? f.c[at] : f.y[at];
+  };
+  auto vector_of = [&](int x, int y, int& vx, int& vy) {
+    vx = vy = 0;
+    if (job.first) return;
+    if (job.vec_const) {
+      int cx = job.vec_x & 0x7FF, cy = job.vec_y & 0x3FF;
+      if (cx >= 1024) cx -= 2048;
+      if (cy >= 512) cy -= 1024;
+      vx = std::clamp(-cx, -512, 512);
+      vy = std::clamp(-cy, -256, 256);
+      return;
+    }
+    const ErodedRecord& r = job.ero->records[static_cast<size_t>(y / 4) * (width / 4) + x / 4];
+    vx = r.bwd_x;
+    vy = r.bwd_y;
+  };
+  const bool weave = job.weave && job.interlaced && job.partner_bottom != job.bottom;
+  const int delta = std::max(1, static_cast<int>(job.controls.delta & 0xFF));
+  std::vector<int> fy(width), fc(width), py(width), pc(width);
+  for (int y = 0; y < static_cast<int>(height); ++y) {
+    for (int x = 0; x < W; ++x) {
+      int vx, vy;
+      vector_of(x, y, vx, vy);
+      if (!job.first) {
+        py[x] = direct_predict(*job.prev, x, y, vx, vy, false);
+        pc[x] = direct_predict(*job.prev, x, y, vx, vy, true);
+      }
+      if (!job.interlaced) {
+        fy[x] = job.cur->y[static_cast<size_t>(y) * width + x];
+        fc[x] = job.cur->c[static_cast<size_t>(y) * width + x];
+      } else if ((y % 2 == 1) == job.bottom) {
+        fy[x] = field_sample(*job.cur, x, y, false);
+        fc[x] = field_sample(*job.cur, x, y, true);
+      } else if (weave) {
+        fy[x] = field_sample(*job.partner, x, y, false);
+        fc[x] = field_sample(*job.partner, x, y, true);
+      } else {
+        const int u = y == 0 ? 1 : y - 1;
+        const int l = y == static_cast<int>(height) - 1 ? y - 1 : y + 1;
+        int best = 0, best_e = std::abs(field_sample(*job.cur, x, u, false) - field_sample(*job.cur, x, l, false));
+        const int e_left = std::abs(field_sample(*job.cur, x - 1, u, false) - field_sample(*job.cur, x + 1, l, false));
+        const int e_right = std::abs(field_sample(*job.cur, x + 1, u, false) - field_sample(*job.cur, x - 1, l, false));
+        if (e_left < best_e || e_right < best_e) best = e_left <= e_right ? -1 : 1;
+        (void)best_e;
+        const int intra_y = (field_sample(*job.cur, x + best, u, false) +
+                             field_sample(*job.cur, x - best, l, false) + 1) / 2;
+        const int intra_c = (field_sample(*job.cur, x, u, true) + field_sample(*job.cur, x, l, true) + 1) / 2;
+        if (job.first) {
+          fy[x] = intra_y;
+          fc[x] = intra_c;
+        } else {
+          const int a = field_sample(*job.cur, x, u, false) - direct_predict(*job.prev, x, u, vx, vy, false);
+          const int b = field_sample(*job.cur, x, l, false) - direct_predict(*job.prev, x, l, vx, vy, false);
+          const unsigned p = mixer_gain(static_cast<unsigned>(std::abs(a + b) + delta),
+                                        static_cast<unsigned>(2 * std::abs(intra_y - py[x]) + delta));
+          auto mix = [p](int intra, int pred) {
+            const long d = intra - pred;
+            const long step = (static_cast<long>(p) * std::labs(d) + 128) / 256;
+            return static_cast<int>(pred + (d < 0 ? -step : step));
+          };
+          fy[x] = mix(intra_y, py[x]);
+          fc[x] = mix(intra_c, pc[x]);
+        }
+      }
+    }
+    for (int x = 0; x < W; ++x) {
+      int oy = fy[x], oc = fc[x];
+      if (job.nr_enable && !job.first) {
+        const int g = x / 4 * 4, j = x % 4;
+        auto a = [&](int i) { return std::abs(fy[g + i] - py[g + i]); };
+        const long m = a(std::max(j - 1, 0)) + 2 * a(j) + a(std::min(j + 1, 3));
+        const long gain = job.controls.nr_gain & 0x7F, slope = job.controls.nr_slope & 0xFF;
+        const long threshold = job.controls.nr_threshold & 0x3FFF;
+        const long k = std::min(64L, gain + std::max(0L, m - threshold) * slope / 64);
+        auto filter = [k](int input, int pred) {
+          const long d = input - pred;
+          const long step = (k * std::labs(d) + 32) / 64;
+          return static_cast<int>(pred + (d < 0 ? -step : step));
+        };
+        oy = filter(fy[x], py[x]);
+        oc = filter(fc[x], pc[x]);
+      }
+      out.y[static_cast<size_t>(y) * width + x] = static_cast<uint16_t>(oy);
+      out.c[static_cast<size_t>(y) * width + x] = static_cast<uint16_t>(oc);
+    }
+  }
+  return out;
+}
+
+bool between(int value, int a, int b) { return value >= std::min(a, b) && value <= std::max(a, b); }
+
+}  // namespace
+
+static void test_proc_arithmetic() {
+  // REC from its formula, ends, monotony and no half-way entry
+  bool table_ok = true, falling = true;
+  for (unsigned i = 0; i < 128; ++i) {
+    const double exact = 262144.0 / (257 + 2 * i);
+    table_ok &= std::fabs(deint_recip(i) - exact) < 0.5;
+    table_ok &= std::fabs(exact - std::floor(exact) - 0.5) > 1e-9;
+    if (i) falling &= deint_recip(i) < deint_recip(i - 1);
+  }
+  check(table_ok, "REC entries are 2^18 / (257 + 2i) rounded, none half-way");
+  check(falling, "REC falls strictly");
+  check(deint_recip(0) == 1020 && deint_recip(127) == 513, "REC runs from 1020 to 513");
+  bool refused = false;
+  try {
+    deint_recip(128);
+  } catch (const std::out_of_range&) {
+    refused = true;
+  }
+  check(refused, "REC has 128 entries");
+
+  // P against the real ratio, bounds and monotony in N and D
+  bool full_ok = true, bound_ok = true, near_ok = true, rising_n = true, falling_d = true;
+  bool rounded_ok = true;
+  double worst = 0;
+  std::vector<unsigned> last_in_d(4096 + 1, 256);
+  for (unsigned d = 1; d < (1u << 14); ++d) {
+    unsigned last_in_n = 0;
+    for (unsigned n = 1; n <= 4096 + 1; n = n < 64 ? n + 1 : n + 37) {
+      const unsigned p = mixer_gain(n, d);
+      bound_ok &= p <= 256;
+      if (n >= d) full_ok &= p == 256;
+      if (n < d) {
+        // the table index from the mantissa of D, the gain rounded half up
+        const int e = static_cast<int>(std::floor(std::log2(static_cast<double>(d))));
+        const unsigned index = static_cast<unsigned>(std::floor(std::ldexp(d, 7 - e))) - 128;
+        const double scaled = std::ldexp(static_cast<double>(n) * deint_recip(index), -(e + 2));
+        rounded_ok &= p == std::min(256u, static_cast<unsigned>(std::floor(scaled + 0.5)));
+        const double exact = 256.0 * n / d;
+        worst = std::max(worst, std::fabs(p - exact));
+        near_ok &= std::fabs(p - exact) <= 2.0;
+      }
+      rising_n &= p >= last_in_n;
+      last_in_n = p;
+      if (n <= 4096) {
+        falling_d &= p <= last_in_d[n];
+        last_in_d[n] = p;
+      }
+    }
+  }
+  check(full_ok, "P is 256 whenever N >= D");
+  check(bound_ok, "P stays within 0 to 256");
+  check(near_ok, "P within 2 of 256 N / D");
+  check(rounded_ok, "P is N REC[i] / 2^(e+2) rounded half up and limited to 256");
+  check(rising_n && falling_d, "P rises with N and falls with D");
+  std::printf("INFO mixer gain: largest distance from 256 N / D %.3f\n", worst);
+  check(mixer_gain(1, 8445) == 0 && mixer_gain(16, 16) == 256, "P at 0 and 256 from N and D");
+
+  // mix and filter: exact ends, bounds, halves away from the prediction
+  bool mix_ends = true, mix_between = true, mix_symmetric = true, mix_half = true;
+  bool filter_ends = true, filter_between = true, filter_symmetric = true, filter_half = true;
+  std::mt19937 rng(71);
+  std::uniform_int_distribution<int> sample(0, 4095);
+  for (int trial = 0; trial < 4000; ++trial) {
+    const int a = trial < 2 ? 4095 * trial : sample(rng), b = trial < 2 ? 4095 - 4095 * trial : sample(rng);
+    mix_ends &= deint_mix(a, b, 256) == a && deint_mix(a, b, 0) == b;
+    filter_ends &= nr_filter(a, b, 64) == a && nr_filter(a, b, 0) == b;
+    for (unsigned p = 0; p <= 256; ++p) {
+      const int m = deint_mix(a, b, p);
+      mix_between &= between(m, a, b);
+      if (2 * b - a >= 0 && 2 * b - a <= 4095) mix_symmetric &= deint_mix(2 * b - a, b, p) - b == b - m;
+    }
+    for (unsigned k = 0; k <= 64; ++k) {
+      const int f = nr_filter(a, b, k);
+      filter_between &= between(f, a, b);
+      if (2 * b - a >= 0 && 2 * b - a <= 4095) filter_symmetric &= nr_filter(2 * b - a, b, k) - b == b - f;
+    }
+  }
+  for (int d = 1; d < 200; d += 2) {
+    mix_half &= deint_mix(2000 + d, 2000, 128) == 2000 + (d + 1) / 2;
+    mix_half &= deint_mix(2000 - d, 2000, 128) == 2000 - (d + 1) / 2;
+    filter_half &= nr_filter(2000 + d, 2000, 32) == 2000 + (d + 1) / 2;
+    filter_half &= nr_filter(2000 - d, 2000, 32) == 2000 - (d + 1) / 2;
+  }
+  check(mix_ends, "mix: P = 256 gives F_i and P = 0 gives F_mc, bit for bit");
+  check(mix_between, "mix lies between F_i and F_mc");
+  check(mix_symmetric && mix_half, "mix rounds halves away from F_mc");
+  check(filter_ends, "filter: K = 64 gives F and K = 0 gives F_mc");
+  check(filter_between, "filter lies between F and F_mc");
+  check(filter_symmetric && filter_half, "filter rounds halves away from F_mc");
+
+  // K from the detector sum
+  ProcControls c;
+  check(nr_gain(0, c) == 16 && nr_gain(96, c) == 16 && nr_gain(97, c) == 16 && nr_gain(104, c) == 17,
+        "K is GAIN up to THRESHOLD, then rises by SLOPE/64 per step");
+  check(nr_gain(16380, c) == 64, "K saturates at 64");
+  ProcControls wide;
+  wide.nr_gain = 100;
+  check(nr_gain(0, wide) == 64, "GAIN above 64 gives K = 64");
+  wide.nr_gain = 0x80 | 5;
+  wide.nr_slope = 0;
+  check(nr_gain(16380, wide) == 5, "GAIN is seven bits and SLOPE 0 keeps K at GAIN");
+  bool gain_rises = true;
+  for (unsigned slope : {1u, 8u, 77u, 255u}) {
+    ProcControls s;
+    s.nr_slope = slope;
+    s.nr_threshold = 300;
+    unsigned last = 0;
+    for (unsigned m = 0; m <= 16380; ++m) {
+      const unsigned k = nr_gain(m, s);
+      gain_rises &= k >= last && k <= 64;
+      last = k;
+    }
+  }
+  check(gain_rises, "K rises with the detector sum and stays within 64");
+
+  // prediction against a real interpolation with clamped reads
+  bool predict_ok = true;
+  for (int trial = 0; trial < 200; ++trial) {
+    const Frame prev = random_frame(64, 16, rng);
+    for (int probe = 0; probe < 50; ++probe) {
+      const int x = static_cast<int>(rng() % 64), y = static_cast<int>(rng() % 16);
+      const int vx = static_cast<int>(rng() % 1025) - 512, vy = static_cast<int>(rng() % 513) - 256;
+      const int small_x = static_cast<int>(rng() % 41) - 20, small_y = static_cast<int>(rng() % 21) - 10;
+      for (bool chroma : {false, true}) {
+        predict_ok &= proc_predict(prev, x, y, vx, vy, chroma) == direct_predict(prev, x, y, vx, vy, chroma);
+        predict_ok &= proc_predict(prev, x, y, small_x, small_y, chroma) ==
+                      direct_predict(prev, x, y, small_x, small_y, chroma);
+      }
+    }
+  }
+  check(predict_ok, "F_mc is the real bilinear interpolation rounded, reads clamped");
+}
+
+static void test_proc_pass() {
+  std::mt19937 rng(72);
+  const unsigned width = 64, height = 16;
+
+  // whole pass against the per-sample reading, every kind of picture
+  unsigned compared = 0;
+  bool same = true;
+  for (int trial = 0; trial < 240; ++trial) {
+    const Frame truth = random_frame(width, height, rng);
+    const Frame prev = random_frame(width, height, rng);
+    const Frame partner_frame = random_frame(width, height, rng);
+    const ErodedField ero = random_records(width, height, rng, trial % 3 ? 40 : 600, trial % 3 ? 20 : 300);
+    ProcJob job;
+    job.width = width;
+    job.height = height;
+    job.interlaced = trial % 4 != 0;
+    job.bottom = (trial / 4) % 2;
+    job.first = trial % 7 == 0;
+    job.nr_enable = trial % 3 == 0 || !job.interlaced;
+    job.vec_const = trial % 5 == 1;
+    job.vec_x = static_cast<int>(rng() % 2048) - 1024;
+    job.vec_y = static_cast<int>(rng() % 1024) - 512;
+    job.weave = trial % 6 == 5;
+    job.partner_bottom = !job.bottom;
+    if (trial % 12 == 11) job.partner_bottom = job.bottom;
+    job.controls.delta = trial % 9 == 0 ? 0 : static_cast<unsigned>(rng() % 256);
+    job.controls.nr_gain = static_cast<unsigned>(rng() % 128);
+    job.controls.nr_slope = static_cast<unsigned>(rng() % 256);
+    job.controls.nr_threshold = static_cast<unsigned>(rng() % 600);
+    const Frame cur = job.interlaced ? field_of(truth, job.bottom) : truth;
+    const Frame partner = field_of(partner_frame, job.partner_bottom);
+    job.cur = &cur;
+    job.partner = &partner;
+    job.prev = &prev;
+    job.ero = &ero;
+    const Frame got = process_picture(job);
+    const Frame want = direct_pass(job);
+    same &= got.y == want.y && got.c == want.c && got.width == width && got.height == height;
+    ++compared;
+  }
+  check(same, "P(s) equals the per-sample reading of the specification in " + std::to_string(compared) + " passes");
+
+  // original lines of a field pass unchanged, missing ones lie between F_i and F_mc
+  bool originals = true, bounded = true;
+  for (int trial = 0; trial < 40; ++trial) {
+    const Frame truth = random_frame(width, height, rng), prev = random_frame(width, height, rng);
+    const ErodedField ero = random_records(width, height, rng, 64, 32);
+    for (bool bottom : {false, true}) {
+      const Frame cur = field_of(truth, bottom);
+      ProcJob job;
+      job.width = width;
+      job.height = height;
+      job.interlaced = true;
+      job.bottom = bottom;
+      job.cur = &cur;
+      job.prev = &prev;
+      job.ero = &ero;
+      ProcJob intra_only = job;
+      intra_only.first = true;
+      const Frame out = process_picture(job), intra = process_picture(intra_only);
+      for (unsigned y = 0; y < height; ++y) {
+        for (unsigned x = 0; x < width; ++x) {
+          const size_t at = static_cast<size_t>(y) * width + x;
+          if ((y & 1) == static_cast<unsigned>(bottom)) {
+            originals &= out.y[at] == truth.y[at] && out.c[at] == truth.c[at];
+            originals &= intra.y[at] == truth.y[at] && intra.c[at] == truth.c[at];
+          } else {
+            const ErodedRecord& r = ero.records[(y / 4) * (width / 4) + x / 4];
+            const int pred_y = direct_predict(prev, x, y, r.bwd_x, r.bwd_y, false);
+            const int pred_c = direct_predict(prev, x, y, r.bwd_x, r.bwd_y, true);
+            bounded &= between(out.y[at], intra.y[at], pred_y) && between(out.c[at], intra.c[at], pred_c);
+          }
+        }
+      }
+    }
+  }
+  check(originals, "a field's original lines are copied bit for bit");
+  check(bounded, "mixed samples lie between F_i and F_mc");
+
+  // first picture: F_i alone, top and bottom edges from the one original line next to them
+  {
+    Frame truth = random_frame(width, height, rng);
+    for (unsigned y = 0; y < height; ++y)
+      for (unsigned x = 0; x < width; ++x) truth.y[y * width + x] = static_cast<uint16_t>(x >= 8 + y ? 4000 : 40);
+    bool edge_ok = true, vertical_chroma = true, counted = true;
+    for (bool bottom : {false, true}) {
+      const Frame cur = field_of(truth, bottom);
+      ProcJob job;
+      job.width = width;
+      job.height = height;
+      job.interlaced = true;
+      job.bottom = bottom;
+      job.first = true;
+      job.nr_enable = true;
+      job.cur = &cur;
+      ProcCounts counts;
+      const Frame out = process_picture(job, counts);
+      for (unsigned y = bottom ? 0 : 1; y < height; y += 2) {
+        const unsigned u = y == 0 ? 1 : y - 1, l = y + 1 == height ? y - 1 : y + 1;
+        for (unsigned x = 1; x + 1 < width; ++x) {
+          // the edge moves one column per line, so F_i follows it exactly
+          if (y > 0 && y + 1 < height) edge_ok &= out.y[y * width + x] == (x >= 8 + y ? 4000 : 40);
+          const unsigned cu = truth.c[u * width + x], cl = truth.c[l * width + x];
+          vertical_chroma &= out.c[y * width + x] == (cu + cl + 1) / 2;
+        }
+      }
+      if (bottom) edge_ok &= std::equal(out.y.begin(), out.y.begin() + width, out.y.begin() + width);
+      else edge_ok &= std::equal(out.y.end() - width, out.y.end(), out.y.end() - 2 * width);
+      counted &= counts.missing == width * height / 2 && counts.first == counts.missing &&
+                 counts.gain[256] == counts.missing && counts.nr_gain[64] == 0;
+    }
+    check(edge_ok, "intra-field interpolation follows a diagonal edge and repeats the line at the field edge");
+    check(vertical_chroma, "chroma is interpolated vertically");
+    check(counted, "a first field counts its missing samples at P = 256 and filters nothing");
+  }
+
+  // perfect prediction of a static scene: every mixed sample at least as close as F_i
+  {
+    bool closer = true, some_low = false;
+    const Frame truth = random_frame(width, height, rng);
+    for (bool bottom : {false, true}) {
+      const Frame cur = field_of(truth, bottom);
+      ProcJob job;
+      job.width = width;
+      job.height = height;
+      job.interlaced = true;
+      job.bottom = bottom;
+      job.vec_const = true;
+      job.cur = &cur;
+      job.prev = &truth;
+      ProcJob intra_only = job;
+      intra_only.first = true;
+      ProcCounts counts;
+      const Frame out = process_picture(job, counts), intra = process_picture(intra_only);
+      for (size_t at = 0; at < out.y.size(); ++at)
+        closer &= std::abs(out.y[at] - truth.y[at]) <= std::abs(intra.y[at] - truth.y[at]);
+      unsigned low = 0;
+      for (unsigned p = 0; p < 32; ++p) low += counts.gain[p];
+      some_low |= low > counts.missing / 2;
+    }
+    check(closer, "with P(s-1) the true frame and a zero vector no sample moves away from it");
+    check(some_low, "a perfect prediction gives P below 32 for most samples");
+  }
+
+  // P = 0 exactly where the prediction is taken: N = delta = 1 against a large D
+  {
+    Frame truth = random_frame(width, height, rng);
+    Frame prev = truth;
+    for (unsigned y = 0; y < height; y += 2)
+      for (unsigned x = 0; x < width; ++x) truth.y[y * width + x] = prev.y[y * width + x] = static_cast<uint16_t>(2000);
+    for (unsigned y = 1; y < height; y += 2)
+      for (unsigned x = 0; x < width; ++x) prev.y[y * width + x] = static_cast<uint16_t>(4092);
+    const Frame cur = field_of(truth, false);
+    ProcJob job;
+    job.width = width;
+    job.height = height;
+    job.interlaced = true;
+    job.vec_const = true;
+    job.controls.delta = 1;
+    job.cur = &cur;
+    job.prev = &prev;
+    ProcCounts counts;
+    const Frame out = process_picture(job, counts);
+    bool zero = counts.gain[0] == counts.missing;
+    for (unsigned y = 1; y < height; y += 2)
+      for (unsigned x = 0; x < width; ++x) zero &= out.y[y * width + x] == 4092;
+    check(zero, "N = 1 against D = 4185 gives P = 0 and F_mc bit for bit");
+  }
+
+  // weave with the opposite parity, refused with the same parity
+  {
+    const Frame truth = random_frame(width, height, rng), prev = random_frame(width, height, rng);
+    bool woven = true, refused = true;
+    for (bool bottom : {false, true}) {
+      const Frame cur = field_of(truth, bottom), partner = field_of(truth, !bottom);
+      const Frame same_parity = field_of(prev, bottom);
+      ProcJob job;
+      job.width = width;
+      job.height = height;
+      job.interlaced = true;
+      job.bottom = bottom;
+      job.vec_const = true;
+      job.vec_x = 12;
+      job.vec_y = -6;
+      job.cur = &cur;
+      job.prev = &prev;
+      const Frame mixed = process_picture(job);
+      job.weave = true;
+      job.partner = &partner;
+      job.partner_bottom = !bottom;
+      ProcCounts counts;
+      const Frame out = process_picture(job, counts);
+      woven &= out.y == truth.y && out.c == truth.c && counts.woven == counts.missing;
+      job.partner = &same_parity;
+      job.partner_bottom = bottom;
+      const Frame not_woven = process_picture(job, counts);
+      refused &= not_woven.y == mixed.y && not_woven.c == mixed.c && counts.woven == 0;
+    }
+    check(woven, "a weave with the opposite parity takes the partner's lines bit for bit");
+    check(refused, "a weave with a partner of the same parity is mixed as if not asked for");
+  }
+
+  // vectors past the picture read its edges
+  {
+    Frame prev = random_frame(width, height, rng);
+    const Frame cur = random_frame(width, height, rng);
+    ProcJob job;
+    job.width = width;
+    job.height = height;
+    job.nr_enable = true;
+    job.vec_const = true;
+    job.controls.nr_gain = 0;
+    job.controls.nr_slope = 0;
+    job.cur = &cur;
+    job.prev = &prev;
+    bool edges = true;
+    struct Case {
+      int vec_x, vec_y;
+      unsigned column, chroma_column, line;  // the sample every output reads
+    };
+    // CONST_VEC is negated: -512 reaches 128 pixels right, 1000 is clamped to -512
+    for (const Case& c : {Case{-512, -256, width - 1, width / 2 - 1, height - 1},
+                          Case{1000, 500, 0, 0, 0}, Case{-1024, 200, width - 1, width / 2 - 1, 0}}) {
+      job.vec_x = c.vec_x;
+      job.vec_y = c.vec_y;
+      ProcCounts counts;
+      const Frame out = process_picture(job, counts);
+      edges &= counts.nr_gain[0] == static_cast<uint64_t>(width) * height;
+      for (unsigned y = 0; y < height; ++y)
+        for (unsigned x = 0; x < width; ++x) {
+          const size_t from = static_cast<size_t>(c.line) * width;
+          edges &= out.y[y * width + x] == prev.y[from + c.column];
+          edges &= out.c[y * width + x] == prev.c[from + 2 * c.chroma_column + (x & 1)];
+        }
+    }
+    check(edges, "K = 0 gives F_mc, and vectors past the edges read the edge samples");
+  }
+
+  // noise reducer: a static scene stays, K = 64 and first pictures pass unchanged
+  {
+    const Frame cur = random_frame(width, height, rng), prev = random_frame(width, height, rng);
+    const ErodedField ero = random_records(width, height, rng, 30, 30);
+    ProcJob job;
+    job.width = width;
+    job.height = height;
+    job.nr_enable = true;
+    job.cur = &cur;
+    job.prev = &cur;
+    job.ero = &ero;
+    job.vec_const = true;
+    bool passes = process_picture(job).y == cur.y;
+    job.vec_const = false;
+    job.prev = &prev;
+    job.controls.nr_gain = 64;
+    const Frame open = process_picture(job);
+    passes &= open.y == cur.y && open.c == cur.c;
+    job.controls = ProcControls();
+    job.first = true;
+    const Frame first = process_picture(job);
+    passes &= first.y == cur.y && first.c == cur.c;
+    check(passes, "the filter keeps a static scene, and K = 64 and a first picture pass the input");
+
+    // below THRESHOLD every pixel takes GAIN
+    job.first = false;
+    job.controls.nr_threshold = 16380;
+    job.controls.nr_gain = 9;
+    ProcCounts counts;
+    const Frame still = process_picture(job, counts);
+    bool still_ok = counts.nr_gain[9] == static_cast<uint64_t>(width) * height;
+    for (size_t at = 0; at < still.y.size(); ++at) {
+      const unsigned x = static_cast<unsigned>(at % width), y = static_cast<unsigned>(at / width);
+      const ErodedRecord& r = ero.records[(y / 4) * (width / 4) + x / 4];
+      const int pred = direct_predict(prev, x, y, r.bwd_x, r.bwd_y, false);
+      still_ok &= between(still.y[at], cur.y[at], pred);
+    }
+    check(still_ok, "below THRESHOLD K is GAIN and the output lies between F and F_mc");
+  }
+
+  // bad jobs are refused
+  {
+    const Frame cur = random_frame(width, height, rng);
+    ProcJob job;
+    job.width = width;
+    job.height = height;
+    job.interlaced = true;
+    job.first = true;
+    job.cur = &cur;
+    bool thrown = false;
+    try {
+      process_picture(job);
+    } catch (const std::invalid_argument&) {
+      thrown = true;
+    }
+    check(thrown, "a frame given as a field is refused");
+  }
+}
+
+static void test_proc_model() {
+  const unsigned width = 64, height = 16;
+  std::mt19937 rng(73);
+  Settings fields = small_settings(width, height);
+  fields.interlaced = true;
+  fields.rate_in = 50;
+  fields.rate_out = 100;
+  fields.rings[RingRaw] = {0x3000000, 0x1000, 4};
+  fields.proc.delta = 9;
+  check(refuse_cause(fields) == 0, "field settings accepted");
+  check(ring_buffer_bytes(fields, RingRaw) == 4 * 384 && ring_buffer_bytes(fields, RingProc) == 8 * 384,
+        "R holds a field, P a frame");
+
+  Model model;
+  model.set_retain(8);
+  check(model.commit(fields) == 0, "commit of fields");
+  model.set_enable(true);
+  std::vector<Source> sent;
+  for (unsigned n = 0; n < 7; ++n) {
+    sent.push_back(random_source(width, height / 2, rng));
+    std::vector<Beat> beats = beats_of(sent.back());
+    beats[0].bottom = n % 2 == 1;
+    feed(model, beats);
+  }
+  const std::vector<OutPicture> outs = drain(model);
+  check(model.captured() == 7, "seven fields captured");
+
+  bool raw_ok = true, dec_ok = true, pass_ok = true, buffers_ok = true, parity_ok = true, counts_ok = true;
+  for (unsigned pic = 0; pic < 7; ++pic) {
+    const Source& field = sent[pic];
+    raw_ok &= model.processed(pic) && frame_equals(model.raw(pic), field);
+    raw_ok &= model.raw_bytes(pic) == Model::pack_tiles(model.raw(pic)) &&
+              model.raw_bytes(pic).size() == ring_buffer_bytes(fields, RingRaw);
+    parity_ok &= model.bottom_field(pic) == (pic % 2 == 1);
+
+    // field decimation, one line to a row
+    const std::vector<uint8_t>& dec = model.decimated(pic);
+    dec_ok &= dec.size() == static_cast<size_t>(width / 2) * (height / 2);
+    for (unsigned row = 0; row < height / 2 && dec_ok; ++row)
+      for (unsigned col = 0; col < width / 2; ++col) {
+        const unsigned sum = field.y[row * width + 2 * col] + field.y[row * width + 2 * col + 1];
+        dec_ok &= dec[row * (width / 2) + col] == std::min(255u, (sum + 4) / 8);
+      }
+
+    // P(s) from R(s) and P(s-1), -CONST_VEC and the committed DELTA
+    ProcJob job;
+    job.width = width;
+    job.height = height;
+    job.interlaced = true;
+    job.bottom = pic % 2 == 1;
+    job.first = pic == 0;
+    job.vec_const = true;
+    job.controls.delta = 9;
+    job.cur = &model.raw(pic);
+    if (pic) job.prev = &model.stored(pic - 1);
+    pass_ok &= model.stored(pic).y == process_picture(job).y && model.stored(pic).c == process_picture(job).c;
+    pass_ok &= model.tile_bytes(pic).size() == ring_buffer_bytes(fields, RingProc);
+
+    buffers_ok &= model.raw_buffer_index(pic) == static_cast<int>(pic % 4) &&
+                  model.proc_buffer_index(pic) == static_cast<int>(pic % 4) &&
+                  model.dec_buffer_index(pic) == static_cast<int>(pic % 4);
+    const ProcCounts* counts = model.proc_counts(pic);
+    counts_ok &= counts && counts->missing == width * height / 2 && counts->first == (pic == 0 ? counts->missing : 0);
+  }
+  check(raw_ok, "R(s) holds the field as captured, packed as a field buffer");
+  check(parity_ok, "field parity from the start of picture");
+  check(dec_ok, "decimated plane of a field from its own lines");
+  check(pass_ok, "P(s) is the pass of R(s) over P(s-1) with the settings of s");
+  check(buffers_ok, "R, P and D buffers in ring order from buffer 0");
+  check(counts_ok, "pass counts: every missing sample, F_i alone for the first field");
+
+  // outputs at alpha 0 repeat P(a) rounded to ten bits
+  bool repeat_ok = !outs.empty();
+  for (const OutPicture& out : outs) {
+    if (out.alpha != 0) continue;
+    const Frame& p = model.stored(out.a);
+    for (size_t b = 0; b < out.beats.size(); ++b)
+      for (unsigned i = 0; i < 4; ++i) {
+        const size_t at = 4 * b + i;
+        repeat_ok &= out.beats[b].y[i] == std::min(1023, (p.y[at] + 2) >> 2) &&
+                     out.beats[b].c[i] == std::min(1023, (p.c[at] + 2) >> 2);
+      }
+  }
+  check(repeat_ok, "an output at alpha 0 is P(a) rounded to ten bits");
+
+  // progressive input with noise reduction and estimated vectors: the pass takes E(s)
+  Settings noisy = small_settings(width, height);
+  noisy.nr_enable = true;
+  noisy.me_enable = true;
+  noisy.vec_const = false;
+  noisy.rings[RingRaw] = {0x3000000, 0x1000, 4};
+  noisy.rings[RingVec] = {0x4000000, 0x1000, 3};
+  noisy.rings[RingEro] = {0x5000000, 0x1000, 3};
+  noisy.rings[RingProc].count = 3;
+  noisy.proc.nr_gain = 20;
+  noisy.proc.nr_threshold = 40;
+  check(refuse_cause(noisy) == 0, "noise reduction with estimation accepted");
+  Model filtered;
+  filtered.set_gmf_feedback(false);
+  filtered.commit(noisy);
+  filtered.set_enable(true);
+  std::vector<Source> frames;
+  for (unsigned n = 0; n < 5; ++n) {
+    frames.push_back(random_source(width, height, rng));
+    feed(filtered, beats_of(frames.back()));
+  }
+  drain(filtered);
+  bool nr_ok = frame_equals(filtered.stored(0), frames[0]) && filtered.proc_counts(0)->nr_gain[64] == 0;
+  for (unsigned pic = 1; pic < 5; ++pic) {
+    ProcJob job;
+    job.width = width;
+    job.height = height;
+    job.nr_enable = true;
+    job.controls = register_view(noisy).proc;
+    job.cur = &filtered.raw(pic);
+    job.prev = &filtered.stored(pic - 1);
+    job.ero = filtered.eroded(pic);
+    nr_ok &= job.ero != nullptr && filtered.stored(pic).y == process_picture(job).y;
+    nr_ok &= frame_equals(filtered.raw(pic), frames[pic]);
+    ProcCounts counts;
+    process_picture(job, counts);
+    nr_ok &= counts.missing == 0 && filtered.proc_counts(pic)->nr_gain[64] == counts.nr_gain[64];
+  }
+  check(nr_ok, "with NR_ENABLE the pass filters along bwd of E(s), the first picture passes");
+
+  // a static interlaced scene whose columns hold one value estimates zero vectors
+  Settings still = fields;
+  still.width = 128;
+  still.height = 64;
+  still.me_enable = true;
+  still.rings[RingRaw] = {0x3000000, 0x10000, 4};
+  still.rings[RingVec] = {0x4000000, 0x1000, 3};
+  still.rings[RingEro] = {0x5000000, 0x10000, 3};
+  check(refuse_cause(still) == 0, "static field settings accepted");
+  Model scene;
+  scene.commit(still);
+  scene.set_enable(true);
+  Source columns = random_source(128, 32, rng);
+  for (unsigned row = 1; row < 32; ++row)
+    for (unsigned x = 0; x < 128; ++x) columns.luma(x, row) = columns.luma(x, 0);
+  for (unsigned n = 0; n < 4; ++n) {
+    std::vector<Beat> beats = beats_of(columns);
+    beats[0].bottom = n % 2 == 1;
+    feed(scene, beats);
+  }
+  bool zero = true;
+  for (unsigned pic = 1; pic < 4; ++pic) {
+    const VecField* f = scene.forward(pic);
+    const VecField* b = scene.backward(pic);
+    zero &= f && b;
+    if (!zero) break;
+    for (const BlockVec& v : f->v) zero &= v.x == 0 && v.y == 0;
+    for (const BlockVec& v : b->v) zero &= v.x == 0 && v.y == 0;
+  }
+  check(zero, "a static interlaced scene estimates zero vectors across the parity phase");
+
+  // back to progressive input: a new sequence, capture writes P again
+  Settings plain = small_settings(width, height);
+  model.commit(plain);
+  feed(model, beats_of(random_source(width, height, rng)));
+  check(model.sequences() == 2 && !model.processed(7) && model.raw_bytes(7).empty() &&
+            model.raw_buffer_index(7) == -1 && model.proc_buffer_index(7) == 0 && !model.proc_counts(7) &&
+            !model.has_predecessor(7),
+        "progressive input after fields starts a sequence without the pass");
+}
+
 int main() {
   group("refusal rules", test_refusal);
   group("statistics link", test_stats_link);
@@ -3349,6 +4125,9 @@ int main() {
   group("vectors past the edges", test_edge_vectors);
   group("estimated-vector accuracy", test_upc_accuracy);
   group("estimated vectors in the model", test_upc_model);
+  group("processing arithmetic", test_proc_arithmetic);
+  group("processing pass", test_proc_pass);
+  group("processing in the model", test_proc_model);
   group("run time", test_speed);
   std::printf("%u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
