@@ -15,7 +15,7 @@ OPEN_PROGRAMS := verilator slang python3 make g++
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
-.PHONY: mutants mutant-proofs formal synth synth-unit timing-unit pnr tools-check clean
+.PHONY: dv-suite mutants mutant-proofs formal synth synth-unit timing-unit pnr tools-check clean
 
 # check NAME,LOG,COMMAND
 define check
@@ -28,8 +28,10 @@ define check
 endef
 
 # group NAME,TARGETS
+# The + marks the line as a recursive make, so the steps share the job slots
+# and each one prints its lines as it ends.
 define group
-	@if $(MAKE) --no-print-directory -k $(2); then \
+	+@if $(MAKE) --no-print-directory -k $(2); then \
 	  echo "PASS: $(1)"; \
 	else \
 	  echo "FAIL: $(1)"; exit 1; \
@@ -60,12 +62,24 @@ lint-slang:
 # TEST
 -include dv/dv.mk
 
-# Model self-test, harness self-check, unit testbenches, then the top-level tests.
-# They run one after the other because the harness check and the top-level
-# tests share one harness build, and each step runs its own jobs.
+# Top-level harness and tests, unit testbenches and model self-test, side by
+# side under one job limit.
 test:
 	@if [ ! -f dv/dv.mk ]; then echo "dv/dv.mk is missing"; echo "FAIL: test"; exit 1; fi
-	$(call group,test,-j1 model-selftest textures-check dv-selfcheck unit-test dv-test)
+	$(call group,test,dv-suite unit-test model-selftest textures-check)
+
+# The harness check and the top-level tests share the harness build, so the
+# harnesses are built first and the two steps run after them, one after the
+# other. A failed build is tried again by each step, which reports it. The
+# chain harness is built after the other, so that its objects come from the
+# compiler cache when there is one.
+dv-suite:
+	+-@$(MAKE) --no-print-directory $(DV_BIN) >/dev/null 2>&1
+	+-@$(MAKE) --no-print-directory dv-build >/dev/null 2>&1
+	+@status=0; \
+	$(MAKE) --no-print-directory dv-selfcheck || status=1; \
+	$(MAKE) --no-print-directory dv-test || status=1; \
+	exit $$status
 
 # ELABORATION
 elab:
@@ -78,8 +92,20 @@ elab-design:
 	@$(ELAB_SCRIPT) $(TOP) $(FILELIST) $(INFRA)/elab/$(TOP).log $(MACRO_MODELS)
 
 # MUTANTS
+# Each mutant is a job of its own, so the mutants share the job slots with the
+# other targets, or run MUTANT_JOBS at a time alone. The copies go to
+# $(BUILD)/mutants.
+MUTANT_JOBS ?= $(shell nproc)
+MUTANT_RUN := scripts/mutants/run --build $(BUILD) $(MUTANT_TABLE)
+
 mutants:
-	@if scripts/mutants/run $(MUTANT_TABLE); then echo "PASS: mutants"; else echo "FAIL: mutants"; exit 1; fi
+	@rm -f $(BUILD)/mutants/*/result
+	+-@$(MAKE) --no-print-directory -k $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) \
+	  $(addprefix mutant-,$(shell scripts/mutants/run --list $(MUTANT_TABLE)))
+	@if $(MUTANT_RUN) --report; then echo "PASS: mutants"; else echo "FAIL: mutants"; exit 1; fi
+
+mutant-%:
+	@$(MUTANT_RUN) --one $*
 
 # Not in CI: the equivalence proofs of surviving mutants take about ten minutes.
 mutant-proofs:

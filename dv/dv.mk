@@ -6,6 +6,9 @@ DV_BUILD := $(BUILD)/dv
 DV_MODEL_DIR ?= dv/model
 DV_RTL ?= -f $(FILELIST) $(MACRO_MODELS)
 DV_JOBS ?= $(shell nproc)
+# Under a make that already shares job slots, the runs take their share of
+# them instead of DV_JOBS more.
+DV_RUN_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(DV_JOBS))
 DV_TIMEOUT ?= 900
 
 # Tests in run order. Known issues still print FAIL but do not fail the target.
@@ -33,7 +36,9 @@ DV_CPP := $(wildcard dv/harness/*.cpp dv/tests/*.cpp) \
 DV_RTL_FILES := $(wildcard $(shell cat $(FILELIST) 2>/dev/null) $(MACRO_MODELS))
 
 # Random start state comes from the harness, which seeds it with the test seed.
-DV_CFLAGS := -O2 -std=c++17 -I$(abspath dv/harness) -I$(abspath dv/tests) -I$(abspath $(DV_MODEL_DIR))
+# The harness and the model take about 1% of a run, so -O1 is enough for them
+# and compiles in four fifths of the time of -O2.
+DV_CFLAGS := -O1 -std=c++17 -I$(abspath dv/harness) -I$(abspath dv/tests) -I$(abspath $(DV_MODEL_DIR))
 DV_VFLAGS := --cc --exe --build --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
   -Idv/tb --build-jobs $(DV_JOBS) -CFLAGS "$(DV_CFLAGS)"
 
@@ -89,7 +94,7 @@ dv-run-%:
 dv-test:
 	@rm -f $(addprefix $(DV_BUILD)/logs/,$(addsuffix .status,$(DV_SELECTED)))
 	@$(MAKE) --no-print-directory dv-build TEST="$(TEST)" || true
-	@$(MAKE) --no-print-directory -j$(DV_JOBS) $(addprefix dv-run-,$(DV_SELECTED))
+	@$(MAKE) --no-print-directory $(DV_RUN_JOBS) $(addprefix dv-run-,$(DV_SELECTED))
 	@for test in $(DV_SELECTED); do \
 	  grep -qx -e PASS -e KNOWN $(DV_BUILD)/logs/$$test.status 2>/dev/null || exit 1; \
 	done
@@ -115,7 +120,7 @@ DV_COV_TESTS := $(filter-out $(DV_CHAIN_TESTS),$(DV_SELECTED))
 
 dv-coverage-run: $(DV_COV_BIN)
 	@rm -f $(DV_BUILD)/cov/*.dat $(addprefix $(DV_BUILD)/cov/logs/,$(addsuffix .status,$(DV_COV_TESTS)))
-	@$(MAKE) --no-print-directory -j$(DV_JOBS) $(addprefix dv-run-,$(DV_COV_TESTS)) \
+	@$(MAKE) --no-print-directory $(DV_RUN_JOBS) $(addprefix dv-run-,$(DV_COV_TESTS)) \
 	  DV_BIN=$(DV_COV_BIN) DV_BUILD=$(DV_BUILD)/cov DV_RUN_FLAGS='+cov_file=$(DV_BUILD)/cov/$$*.dat'
 	@for test in $(DV_COV_TESTS); do \
 	  grep -qx -e PASS -e KNOWN $(DV_BUILD)/cov/logs/$$test.status 2>/dev/null || exit 1; \

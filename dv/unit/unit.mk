@@ -15,6 +15,7 @@ UNIT_VERILATOR ?= verilator
 UNIT_VL_FLAGS ?=
 UNIT_VL_RUN_FLAGS ?=
 UNIT_JOBS ?= $(shell nproc)
+UNIT_RUN_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(UNIT_JOBS))
 UNIT_TIMEOUT ?= 300
 # Stripe records trailing by several pictures are lost, a case the
 # specification leaves open (Stripe link).
@@ -139,8 +140,10 @@ $(foreach test,$(UNIT_SIM_TESTS),$(eval $(call unit_tests,$(test))))
 # One binary per top module. Unknown bits start random and are redrawn per
 # run from the seed. A failed build leaves no binary and returns success, so
 # every test of that binary still prints its own FAIL line.
+# The generated C++ is compiled at -O1, which builds and runs these testbenches
+# in less time than Verilator's own -Os.
 UNIT_VL_BUILD_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --build-jobs $(UNIT_JOBS)
+  --x-assign unique --x-initial unique --build-jobs $(UNIT_JOBS) -MAKEFLAGS OPT_FAST=-O1
 
 # unit_binary TOP,UNIT
 define unit_binary
@@ -163,7 +166,7 @@ $(eval $(call unit_binary,tb_memc_gmf,unit_gmf))
 unit-build: $(addprefix build-,$(UNIT_TESTS))
 
 unit-test:
-	@if $(MAKE) -f $(UNIT_TOP_MAKEFILE) --no-print-directory -k -j$(UNIT_JOBS) $(UNIT_TESTS); then \
+	@if $(MAKE) -f $(UNIT_TOP_MAKEFILE) --no-print-directory -k $(UNIT_RUN_JOBS) $(UNIT_TESTS); then \
 	  echo "PASS: unit-test"; \
 	else \
 	  echo "FAIL: unit-test"; exit 1; \
