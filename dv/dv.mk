@@ -22,6 +22,10 @@ DV_CHAIN_TESTS := link
 DV_KNOWN_ISSUES ?= me_pan pan_zoom
 TEST ?=
 
+# The longest runs get limits of their own. The cycle watchdog still applies.
+dv-run-me_pan me_pan: DV_TIMEOUT := 2400
+dv-run-me_throughput me_throughput dv-run-throughput throughput: DV_TIMEOUT := 1800
+
 # Each group of tests adds its names and known issues in a fragment of its own.
 include $(sort $(wildcard dv/tests/*.mk))
 
