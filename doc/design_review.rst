@@ -16,7 +16,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Noise reduction is switched off and committed while picture *s* is captured. The processing pass of *s* starts later, reads "off" and is skipped, so P(*s*) is never written and the output waits forever. A size change in the middle of the chain reads old buffers with the new geometry.
      - high
      - Every pass of a picture takes the settings of that picture's context, snapshotted at its start of picture. A change of size, format or bypass starts a new sequence.
-     - ``commits`` for size and ring changes; noise reduction and interlaced input are refused in this build
+     - ``commits`` for size and ring changes, ``nr_exact`` (``NR_CTRL`` and ``DEINT_CTRL`` committed within a sequence of frames and of fields, every P(*s*) against the model); a commit that turns noise reduction off within a running chain is not tested at the top level
    * - 2
      - Four stripes of 3:2 film with a changing logo in one stripe. Three stripes lock to film and one stays in video, so objects crossing a seam show at two times.
      - high
@@ -46,7 +46,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - In a static 1080i scene opposite-parity fields are half a decimated row apart, not a quarter, so field vectors settle half a line off and the de-interlacer falls back to intra.
      - medium
      - The match engine applies a half-row parity phase with a 74-row window.
-     - unit tests ``unit-match`` (a static pair of opposite-parity fields has its lowest SAD at the zero vector, phases -4 and +4) and ``unit-me`` (forward and backward passes on fields of all four parity pairs against the model); the top-level test waits for interlaced input
+     - unit tests ``unit-match`` (a static pair of opposite-parity fields has its lowest SAD at the zero vector, phases -4 and +4) and ``unit-me`` (forward and backward passes on fields of all four parity pairs against the model); at the top level ``static_1080i`` (static fields of both parities at the top level, zero vectors in every V buffer and E field, every P(*s*) against the model)
    * - 8
      - The estimation window refill needs about 0.68 beats per cycle, more reads than the output path leaves, so a block takes about 27 cycles rather than 14.
      - low

@@ -118,8 +118,20 @@ At most 64 read bursts are outstanding. Of these, 24 are kept for the output-pat
      - vector post-processing, F and B of V(s)
      - read
      - no
-   * - 8 to 11
-     - processing (not in this build)
+   * - 8
+     - processing pass, R(s)
+     - read
+     - no
+   * - 9
+     - processing pass, partner field of a weave
+     - read
+     - no
+   * - 10
+     - processing pass, P(s-1)
+     - read
+     - no
+   * - 11
+     - processing pass, records of E(s)
      - read
      - no
    * - 0
@@ -135,7 +147,7 @@ At most 64 read bursts are outstanding. Of these, 24 are kept for the output-pat
      - write
      - 
    * - 3
-     - processing (not in this build)
+     - processing pass, tiles of P(s)
      - write
      - 
 
@@ -288,6 +300,13 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - RO
      - 0
      - an estimation pass is running or a captured picture waits for one
+   * - 
+     - 
+     - ``PROC_BUSY``
+     - 6
+     - RO
+     - 0
+     - a processing pass is running or a captured picture waits for one
    * - 0x010
      - ``IRQ_STATUS``
      - ``IN_DONE``
@@ -427,7 +446,7 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - 0
      - RW
      - 0
-     - input is fields (not in this build)
+     - input is fields
    * - 
      - 
      - ``DROP_MODE``
@@ -441,7 +460,7 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - 2
      - RW
      - 0
-     - noise reduction (not in this build)
+     - noise reduction
    * - 
      - 
      - ``OUT_INTERLACED``
@@ -798,28 +817,35 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - 7:0
      - RW
      - 16
-     - δ of the de-interlacing mixer, in 12-bit sample steps, 0 acts as 1 (not connected)
+     - δ of the de-interlacing mixer, in 12-bit sample steps, 0 acts as 1
    * - 0x114
      - ``NR_CTRL``
      - ``GAIN``
      - 6:0
      - RW
      - 16
-     - noise-filter gain of a still area, 1/64 (not connected)
+     - noise-filter gain of a still area, 1/64
    * - 
      - 
      - ``SLOPE``
      - 15:8
      - RW
      - 8
-     - rise of the gain per step of the motion detector sum above ``THRESHOLD``, 1/4096 (not connected)
+     - rise of the gain per step of the motion detector sum above ``THRESHOLD``, 1/4096
    * - 
      - 
      - ``THRESHOLD``
      - 29:16
      - RW
      - 96
-     - motion detector sum up to which an area is still (not connected)
+     - motion detector sum up to which an area is still
+   * - 0x118
+     - ``PROC_CYCLES``
+     - 
+     - 31:0
+     - RO
+     - 0
+     - cycles taken by the last processing pass, saturating
    * - 0x120
      - ``UPC_MEDIAN``
      - ``THRESHOLD``
@@ -968,7 +994,7 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - 0
      - picture after the last scene cut (not connected)
 
-Ring *c* is 0 for R (raw), 1 for D (decimated), 2 for V (F and B vectors), 3 for E (eroded) and 4 for P (processed). The counters wrap. Registers from ``SIZE`` to ``RING_COUNT[4]``, ``ME_PENALTY``, ``ME_PENALTY_PARAM``, ``VPOST_CTRL`` and ``GMF_CTRL`` are working registers. They read back what was written. The design uses them only through a commit.
+Ring *c* is 0 for R (raw), 1 for D (decimated), 2 for V (F and B vectors), 3 for E (eroded) and 4 for P (processed). The counters wrap. Registers from ``SIZE`` to ``RING_COUNT[4]``, ``ME_PENALTY``, ``ME_PENALTY_PARAM``, ``VPOST_CTRL``, ``GMF_CTRL``, ``DEINT_CTRL`` and ``NR_CTRL`` are working registers. They read back what was written. The design uses them only through a commit.
 
 Settings, commits and refusal
 -----------------------------
@@ -1000,13 +1026,13 @@ Software writes the working registers and then writes ``CTRL`` with ``COMMIT`` s
    * - 6
      - drop mode is not set in stripe mode
    * - 7
-     - ``INTERLACED`` and ``NR_ENABLE`` are off (not in this build)
+     - reserved, reads 0
    * - 8
      - ``LEADER`` and ``CHAIN_FIRST`` are set only in stripe mode
    * - 9
      - ``VEC_CONST`` is set, or ``ME_ENABLE`` is set
 
-The rings in use and their minimum counts are: D always (4), P always (4 when capture writes P, otherwise 3), R when the processing pass runs (4), V and E when ``ME_ENABLE`` is set (3 each). Capture writes P when the input is progressive and noise reduction is off, which in this build is always. Buffer sizes in bytes, with *W* the width and *H* the frame height, are ``(W/32)*(H/4)*384`` for P and for R with progressive input, ``(W/32)*(H/8)*384`` for R with interlaced input, ``ceil(W/64)*(H/8)*128`` for D, ``2*ceil(H/16)*ceil(W/256)*64`` for V (see Vector fields), and ``W*H/2`` for E (see Vector post-processing). The rule on D uses the same size for fields and frames. Rings may overlap each other in memory, and software must avoid that.
+The rings in use and their minimum counts are: D always (4), P always (4 when capture writes P, otherwise 3), R when the processing pass runs (4), V and E when ``ME_ENABLE`` is set (3 each). Capture writes P when the input is progressive and noise reduction is off. Otherwise it writes R, and the processing pass makes P. Buffer sizes in bytes, with *W* the width and *H* the frame height, are ``(W/32)*(H/4)*384`` for P and for R with progressive input, ``(W/32)*(H/8)*384`` for R with interlaced input, ``ceil(W/64)*(H/8)*128`` for D, ``2*ceil(H/16)*ceil(W/256)*64`` for V (see Vector fields), and ``W*H/2`` for E (see Vector post-processing). The rule on D uses the same size for fields and frames. Rings may overlap each other in memory, and software must avoid that.
 
 Sequences
 ~~~~~~~~~
@@ -1025,7 +1051,7 @@ Captured pictures are numbered 0, 1, 2 and so on from reset, in 16 bits, wrappin
 
 While ``CTRL.ENABLE`` is 0, or no commit has been applied and none is pending, the input accepts and discards every beat without an error. Otherwise a start-of-picture beat is held (``s_vid_tready`` low) until the sequencer has given the picture its buffers, then accepted as the first beat of the picture. Clearing ``ENABLE`` takes effect at the next start of picture. A picture whose capture starts after ``ENABLE`` has been low in any cycle since the previous capture started, and a picture that follows a dropped picture, have no predecessor.
 
-The capture of a picture needs a free P buffer and a free D buffer. In stall mode the start-of-picture beat waits until both are free. In drop mode, if either is missing when the start of picture arrives, the picture is dropped: its beats are accepted and discarded up to the next start of picture, ``DROP_COUNT`` is incremented, ``ERR_STATUS.DROPPED`` and ``IRQ_STATUS.IN_DONE`` are set, and the next captured picture has no predecessor.
+The capture of a picture needs a free D buffer and a free P buffer, or a free R buffer when the processing pass runs. In stall mode the start-of-picture beat waits until both are free. In drop mode, if either is missing when the start of picture arrives, the picture is dropped: its beats are accepted and discarded up to the next start of picture, ``DROP_COUNT`` is incremented, ``ERR_STATUS.DROPPED`` and ``IRQ_STATUS.IN_DONE`` are set, and the next captured picture has no predecessor.
 
 Line and picture errors
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1053,7 +1079,7 @@ Picture buffers
 
 A picture buffer holds a picture as tiles of 32 pixels by 4 lines, in raster order of tiles. Tile (*tx*, *ty*) starts at byte ``base + (ty*(W/32) + tx)*384``. Its first 192 bytes hold luma and the next 192 chroma. Within each part, sample *r*\*32 + *c* (line *r* of the tile, pixel *c*) occupies bits ``12*i+11:12*i`` of the part read as one little-endian 1536-bit number (byte 0 holds bits 7:0). Chroma samples are stored in pixel order, so Cb and Cr alternate. A stored sample is the 10-bit input sample shifted left by two. The capture writes each tile as one six-beat write, split at a 4 KB boundary.
 
-A frame buffer has *H*/4 tile rows. A field buffer has *H*/8 tile rows of field lines (R with interlaced input, not in this build).
+A frame buffer has *H*/4 tile rows. A field buffer has *H*/8 tile rows of field lines (R with interlaced input).
 
 Decimated plane
 ~~~~~~~~~~~~~~~
@@ -1402,9 +1428,13 @@ The sequencer starts the pass of *s* when all of these hold:
 - the capture of the partner is complete, for a woven field;
 - a P buffer is free.
 
-At the start the sequencer takes the P buffer for writing and holds R(*s*) as reader 9, the partner as reader 10, P(*s*-1) as reader 11 and E(*s*) as reader 12, each only when it is read. When the pass is done it releases them and completes P(*s*) with the number of *s*. R(*s*) is retired when the pass of *s*\+1 has finished, when *s*\+1 turns out to have no predecessor, or when its sequence ends, because the field *s*\+1 may weave with it. P(*s*-1) and E(*s*) are retired as their own sections give. Passes of one sequence run one at a time and in picture order.
+At the start the sequencer takes the P buffer for writing and holds R(*s*) as reader 9, the partner as reader 10, P(*s*-1) as reader 11 and E(*s*) as reader 12, each only when it is read. When the pass is done it releases them and completes P(*s*) with the number of *s*. R(*s*) is retired when the pass of *s*\+1 has finished, when *s*\+1 turns out to have no predecessor, or when its sequence ends, because the field *s*\+1 may weave with it. P(*s*-1) and E(*s*) are retired as their own sections give. Passes of one sequence run one at a time and in picture order. An output picture that needs P(*s*) waits until the pass of *s* is done, and a drain ends only after the pass of every captured picture of the old sequence.
 
-The pass must not take more than 2.1 M cycles for 3840x2160 progressive input or 1.1 M cycles for a 1920x1080 frame made from fields, which is four cycles per 4x4 block of a picture and eight per block of a field. An AXI error response is recorded as for every client, the data is used as returned and the pass completes. The pass is not connected in this build.
+The weave decision comes from the cadence detector, which is not in this build, so ``weave`` is always 0, no field is woven and the partner is never read.
+
+``PROC_CYCLES`` counts the cycles from the acceptance of the pass command to the acknowledgement of its last tile write and is updated when each pass ends.
+
+The pass must not take more than 2.1 M cycles for 3840x2160 progressive input or 1.1 M cycles for a 1920x1080 frame made from fields, which is four cycles per 4x4 block of a picture and eight per block of a field. An AXI error response is recorded as for every client, the data is used as returned and the pass completes.
 
 De-interlacer
 -------------
@@ -1491,7 +1521,7 @@ Up to ``THRESHOLD`` the area is taken as still and filtered with *K* = ``GAIN``,
 
 A picture without a predecessor uses *K* = 64 everywhere, so it passes its input unchanged and starts the recursion.
 
-``DEINT_CTRL`` and ``NR_CTRL`` are working registers, used through a commit like ``SIZE``. They are not connected in this build, so their offsets are unmapped.
+``DEINT_CTRL`` and ``NR_CTRL`` are working registers, used through a commit like ``SIZE``. Every pass takes them, with ``NR_ENABLE``, from the settings of its picture.
 
 Cadence and scene cuts
 ----------------------
@@ -1787,7 +1817,7 @@ Where two events meet
 Not in this build
 -----------------
 
-The decision link, interlaced input, the processing pass with the de-interlacer and the noise reducer, and cadence and scene-cut detection. Their registers and rules above are refused or unmapped as stated. The link endpoint ``memc_dec_link`` is built and tested as a unit (``unit-declink``) and listed in ``rtl/memc.f``, but ``memc_top`` does not instantiate it yet. The rules below are settled now so that the model and the tests can be written ahead of the units.
+The decision link, the weave of film fields, and cadence and scene-cut detection. Their registers and rules above are refused or unmapped as stated. The link endpoint ``memc_dec_link`` is built and tested as a unit (``unit-declink``) and listed in ``rtl/memc.f``, but ``memc_top`` does not instantiate it yet. The rules below are settled now so that the model and the tests can be written ahead of the units.
 
 Output delay
 ~~~~~~~~~~~~

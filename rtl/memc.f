@@ -10,6 +10,7 @@ rtl/memc_seq_arbiter.sv
 rtl/memc_seq_capture.sv
 rtl/memc_seq_output.sv
 rtl/memc_seq_estimate.sv
+rtl/memc_seq_process.sv
 rtl/memc_seq.sv
 rtl/memc_in_protocol.sv
 rtl/memc_in_decimate.sv
@@ -37,6 +38,15 @@ rtl/memc_upconv_vecread.sv
 rtl/memc_upconv_records.sv
 rtl/memc_upconv_coloc.sv
 rtl/memc_upconv.sv
+rtl/memc_deint_recip.sv
+rtl/memc_deint.sv
+rtl/memc_nr.sv
+rtl/memc_proc_bilinear.sv
+rtl/memc_proc_vecread.sv
+rtl/memc_proc_blocks.sv
+rtl/memc_proc_gather.sv
+rtl/memc_proc_writer.sv
+rtl/memc_proc.sv
 rtl/memc_match_sad.sv
 rtl/memc_match_window.sv
 rtl/memc_match_grid.sv

@@ -416,7 +416,7 @@ package memc_pkg;
     logic [XWidth-1:0]    width;
     logic [YWidth-1:0]    height;      // frame lines
     logic [AddrWidth-1:0] pic_base;    // R, or P when write_proc
-    logic                 write_proc;  // progressive with processing bypassed
+    logic                 write_proc;  // progressive with the processing pass off
     logic [AddrWidth-1:0] dec_base;
     logic                 prev_valid;  // D(n-1) exists in this sequence
     logic [AddrWidth-1:0] prev_base;
@@ -844,8 +844,10 @@ package memc_pkg;
   } gmf_done_t;
 
   // SEQUENCER
-  // Post-processing and up-conversion settings, committed with settings_t.
+  // Post-processing, processing and up-conversion settings, committed with settings_t.
   typedef struct packed {
+    deint_cfg_t                     deint;             // DEINT_CTRL
+    nr_cfg_t                        nr;                // NR_CTRL
     logic [VpostBoundWidth-1:0]     occlusion;         // VPOST_CTRL
     logic [VpostBoundWidth-1:0]     divergence;
     logic [GmfBoundWidth-1:0]       gmf_bound;         // GMF_CTRL

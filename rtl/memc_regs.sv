@@ -40,12 +40,15 @@ module memc_regs
     input  logic                         out_busy,
     input  logic                         draining,
     input  logic                         me_busy,
+    input  logic                         proc_busy,
     input  logic                         me_done_valid,
     input  logic        [          31:0] me_done_cycles,
     input  logic                         vpost_done_valid,
     input  vpost_done_t                  vpost_done,
     input  logic                         gmf_done_valid,
     input  gmf_done_t                    gmf_done,
+    input  logic                         proc_done_valid,
+    input  logic        [          31:0] proc_done_cycles,
 
     // events of other units
     input cap_err_t                    cap_err_pulse,
@@ -102,6 +105,9 @@ module memc_regs
   localparam logic [WordWidth-1:0] AddrVecInconsistent = 10'h040;
   localparam logic [WordWidth-1:0] AddrVecErrSum = 10'h041;
   localparam logic [WordWidth-1:0] AddrVpostCycles = 10'h042;
+  localparam logic [WordWidth-1:0] AddrDeintCtrl = 10'h044;
+  localparam logic [WordWidth-1:0] AddrNrCtrl = 10'h045;
+  localparam logic [WordWidth-1:0] AddrProcCycles = 10'h046;
   localparam logic [WordWidth-1:0] AddrUpcMedian = 10'h048;
 
   localparam logic [31:0] IdValue = 32'h4D45_4D43;
@@ -167,7 +173,8 @@ module memc_regs
     if (aligned) begin
       mapped = word <= AddrLink || ring_hit || (word >= AddrInCount && word <= AddrSadSame)
                || (word >= AddrMePenalty && word <= AddrMeCycles)
-               || (word >= AddrVpostCtrl && word <= AddrVpostCycles) || word == AddrUpcMedian;
+               || (word >= AddrVpostCtrl && word <= AddrVpostCycles)
+               || (word >= AddrDeintCtrl && word <= AddrProcCycles) || word == AddrUpcMedian;
     end
   end
 
@@ -205,6 +212,10 @@ module memc_regs
   logic [    VpostBoundWidth-1:0]             divergence_q;
   logic [      GmfBoundWidth-1:0]             gmf_bound_q;
   logic [GmfSampleCountWidth-1:0]             gmf_min_samples_q;
+  logic [    DeintDeltaWidth-1:0]             deint_delta_q;
+  logic [        NrGainWidth-1:0]             nr_gain_q;
+  logic [       NrSlopeWidth-1:0]             nr_slope_q;
+  logic [   NrThresholdWidth-1:0]             nr_threshold_q;
   logic [       ConsistWidth-1:0]             median_threshold_q;
   logic [         AlphaWidth-1:0]             median_slope_q;
   logic [          RateWidth-1:0]             rate_in_q;
@@ -231,6 +242,8 @@ module memc_regs
   logic [                   31:0]             penalty_param_word;
   logic [                   31:0]             vpost_ctrl_word;
   logic [                   31:0]             gmf_ctrl_word;
+  logic [                   31:0]             deint_ctrl_word;
+  logic [                   31:0]             nr_ctrl_word;
   logic [                   31:0]             median_word;
   // Read table padded to every value of the 3-bit class index.
   logic [   RingTableClasses-1:0][ 3:0][31:0] ring_word;
@@ -256,6 +269,8 @@ module memc_regs
   assign penalty_param_word = {24'd0, penalty_param_q};
   assign vpost_ctrl_word = {16'd0, divergence_q, occlusion_q};
   assign gmf_ctrl_word = {9'd0, gmf_min_samples_q, 6'd0, gmf_bound_q};
+  assign deint_ctrl_word = {24'd0, deint_delta_q};
+  assign nr_ctrl_word = {2'b00, nr_threshold_q, nr_slope_q, 1'b0, nr_gain_q};
   assign median_word = {17'd0, median_slope_q, 2'b00, median_threshold_q};
 
   always_comb begin
@@ -287,6 +302,8 @@ module memc_regs
         AddrMePenaltyParam: current_word = penalty_param_word;
         AddrVpostCtrl: current_word = vpost_ctrl_word;
         AddrGmfCtrl: current_word = gmf_ctrl_word;
+        AddrDeintCtrl: current_word = deint_ctrl_word;
+        AddrNrCtrl: current_word = nr_ctrl_word;
         AddrUpcMedian: current_word = median_word;
         default: current_word = '0;
       endcase
@@ -316,6 +333,10 @@ module memc_regs
       divergence_q       <= 8'd4;
       gmf_bound_q        <= 10'd16;
       gmf_min_samples_q  <= 7'd16;
+      deint_delta_q      <= 8'd16;
+      nr_gain_q          <= 7'd16;
+      nr_slope_q         <= 8'd8;
+      nr_threshold_q     <= 14'd96;
       median_threshold_q <= 6'd4;
       median_slope_q     <= 7'd8;
       rate_in_q          <= 16'd60;
@@ -391,6 +412,14 @@ module memc_regs
           gmf_bound_q       <= write_word[9:0];
           gmf_min_samples_q <= write_word[22:16];
         end
+        word == AddrDeintCtrl: begin
+          deint_delta_q <= write_word[7:0];
+        end
+        word == AddrNrCtrl: begin
+          nr_gain_q      <= write_word[6:0];
+          nr_slope_q     <= write_word[15:8];
+          nr_threshold_q <= write_word[29:16];
+        end
         word == AddrUpcMedian: begin
           median_threshold_q <= write_word[5:0];
           median_slope_q     <= write_word[14:8];
@@ -442,6 +471,10 @@ module memc_regs
     working_post.divergence       = divergence_q;
     working_post.gmf_bound        = gmf_bound_q;
     working_post.gmf_min_samples  = gmf_min_samples_q;
+    working_post.deint.delta      = deint_delta_q;
+    working_post.nr.gain          = nr_gain_q;
+    working_post.nr.slope         = nr_slope_q;
+    working_post.nr.threshold     = nr_threshold_q;
     working_post.median_threshold = median_threshold_q;
     working_post.median_slope     = median_slope_q;
     for (int c = 0; c < NumBufClasses; c++) begin
@@ -603,17 +636,19 @@ module memc_regs
   logic [  SadWidth-1:0] sad_prev_q;
   logic [  SadWidth-1:0] sad_same_q;
   logic [          31:0] me_cycles_q;
+  logic [          31:0] proc_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_count_q   <= '0;
-      out_count_q  <= '0;
-      drop_count_q <= '0;
-      seq_pic_q    <= '0;
-      seq_alpha_q  <= '0;
-      sad_prev_q   <= '0;
-      sad_same_q   <= '0;
-      me_cycles_q  <= '0;
+      in_count_q    <= '0;
+      out_count_q   <= '0;
+      drop_count_q  <= '0;
+      seq_pic_q     <= '0;
+      seq_alpha_q   <= '0;
+      sad_prev_q    <= '0;
+      sad_same_q    <= '0;
+      me_cycles_q   <= '0;
+      proc_cycles_q <= '0;
     end else begin
       if (in_done_valid) begin
         in_count_q <= in_count_q + 1'b1;
@@ -625,6 +660,7 @@ module memc_regs
       if (drop_valid) drop_count_q <= drop_count_q + 1'b1;
       if (out_start_valid) seq_alpha_q <= out_start_alpha;
       if (me_done_valid) me_cycles_q <= me_done_cycles;
+      if (proc_done_valid) proc_cycles_q <= proc_done_cycles;
     end
   end
 
@@ -683,7 +719,9 @@ module memc_regs
         AddrVersion: read_word = VersionValue;
         AddrCtrl: read_word = {30'd0, commit_busy, enable_q};
         AddrStatus:
-        read_word = {26'd0, me_busy, draining, out_busy, in_busy, configured_q, pend_valid_q};
+        read_word = {
+          25'd0, proc_busy, me_busy, draining, out_busy, in_busy, configured_q, pend_valid_q
+        };
         AddrIrqStatus: read_word = 32'(irq_status_q);
         AddrIrqEnable: read_word = 32'(irq_enable_q);
         AddrErrStatus: read_word = 32'(err_status_q);
@@ -722,6 +760,9 @@ module memc_regs
         AddrVecInconsistent: read_word = vpost_q.stats.inconsistent;
         AddrVecErrSum: read_word = vpost_q.stats.err_sum;
         AddrVpostCycles: read_word = vpost_q.cycles;
+        AddrDeintCtrl: read_word = deint_ctrl_word;
+        AddrNrCtrl: read_word = nr_ctrl_word;
+        AddrProcCycles: read_word = proc_cycles_q;
         AddrUpcMedian: read_word = median_word;
         default: read_word = '0;
       endcase

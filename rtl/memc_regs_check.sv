@@ -36,8 +36,7 @@ module memc_regs_check
   localparam int unsigned RuleGuard = 3;
   localparam int unsigned RuleCount = 4;
   localparam int unsigned RuleStride = 5;
-  localparam int unsigned RuleDrop = 6;
-  localparam int unsigned RuleFeature = 7;
+  localparam int unsigned RuleDrop = 6;  // bit 7 reserved
   localparam int unsigned RuleLink = 8;
   localparam int unsigned RuleVecSource = 9;
 
@@ -113,7 +112,6 @@ module memc_regs_check
                               || 32'(columns_left) < MinColumns;
     simple_cause[RuleCount] = count_bad != '0;
     simple_cause[RuleDrop] = drop_mode && stripe_mode;
-    simple_cause[RuleFeature] = interlaced || nr_enable;
     simple_cause[RuleLink] = (leader || chain_first) && !stripe_mode;
     simple_cause[RuleVecSource] = !vec_const && !me_enable;
   end

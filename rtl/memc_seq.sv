@@ -28,6 +28,7 @@ module memc_seq
     output logic                       out_busy,
     output logic                       draining,
     output logic                       me_busy,
+    output logic                       proc_busy,
 
     // buffer manager
     output logic                         fbm_req_valid,
@@ -73,10 +74,19 @@ module memc_seq
     input  logic        gmf_cmd_ready,
     output gmf_cmd_t    gmf_cmd,
     input  logic        gmf_done_valid,
-    input  gmf_params_t gmf_params
+    input  gmf_params_t gmf_params,
+
+    // processing pass
+    output logic      proc_cmd_valid,
+    input  logic      proc_cmd_ready,
+    output proc_cmd_t proc_cmd,
+    input  logic      proc_done_valid
 );
 
   localparam int unsigned Slots = Cfg.RingMax;
+  // A context lives from its start of picture until its P is retired. With
+  // the processing pass it holds R or P in that time, so both rings bound it.
+  localparam int unsigned ContextSlots = 2 * Cfg.RingMax;
 
   typedef logic [PicWidth-1:0] pic_t;
 
@@ -102,6 +112,7 @@ module memc_seq
     logic [RingIdxWidth-1:0] p_idx;
     logic [AddrWidth-1:0] p_addr;
     logic has_pred;
+    logic pass;        // P made by the processing pass
     logic complete;
     logic succ_known;  // next picture started, or known to have no predecessor
     logic succ_nopred;
@@ -133,6 +144,23 @@ module memc_seq
     logic [GmfSampleCountWidth-1:0] gmf_min_samples;
   } est_job_t;
 
+  // Processing pass of one captured picture s, queued when its capture is done.
+  typedef struct packed {
+    pic_t                    pic;
+    logic                    has_pred;
+    logic [RingIdxWidth-1:0] cur_idx;     // R(s)
+    logic [AddrWidth-1:0]    cur_addr;
+    logic [XWidth-1:0]       width;
+    logic [YWidth-1:0]       height;
+    logic                    interlaced;
+    logic                    bottom;
+    logic                    nr_enable;
+    logic                    vec_const;
+    vec_t                    const_vec;   // register fields, the pass clamps them
+    deint_cfg_t              deint;
+    nr_cfg_t                 nr;
+  } proc_job_t;
+
   // CONTEXT TABLE
   logic ctx_new_valid;
   ctx_t ctx_new;
@@ -141,6 +169,16 @@ module memc_seq
   logic ctx_succ_nopred;
   logic ctx_complete_valid;
   pic_t ctx_complete_pic;
+  logic cap_complete_valid;
+  pic_t cap_complete_pic;
+  logic proc_complete_valid;
+  pic_t proc_complete_pic;
+  logic ctx_p_valid;
+  logic [RingIdxWidth-1:0] ctx_p_idx;
+  logic [AddrWidth-1:0] ctx_p_addr;
+  pic_t ctx_proc_pic;
+  logic ctx_proc_hit;
+  ctx_t ctx_proc;
   logic ctx_retire_valid;
   pic_t ctx_retire_pic;
   logic ctx_ero_valid;
@@ -153,8 +191,12 @@ module memc_seq
   logic ctx_next_hit;
   ctx_t ctx_next;
 
+  // Capture and processing complete P in tasks of their own, never together.
+  assign ctx_complete_valid = cap_complete_valid || proc_complete_valid;
+  assign ctx_complete_pic   = proc_complete_valid ? proc_complete_pic : cap_complete_pic;
+
   memc_seq_context #(
-      .Cfg  (Cfg),
+      .Slots(ContextSlots),
       .ctx_t(ctx_t)
   ) u_context (
       .clk           (clk),
@@ -166,6 +208,13 @@ module memc_seq
       .succ_nopred   (ctx_succ_nopred),
       .complete_valid(ctx_complete_valid),
       .complete_pic  (ctx_complete_pic),
+      .p_valid       (ctx_p_valid),
+      .p_pic         (ctx_proc_pic),
+      .p_idx         (ctx_p_idx),
+      .p_addr        (ctx_p_addr),
+      .proc_pic      (ctx_proc_pic),
+      .proc_hit      (ctx_proc_hit),
+      .proc_ctx      (ctx_proc),
       .retire_valid  (ctx_retire_valid),
       .retire_pic    (ctx_retire_pic),
       .ero_valid     (ctx_ero_valid),
@@ -182,12 +231,14 @@ module memc_seq
   // ARBITER
   logic     release_request;
   logic     output_request;
+  logic     process_request;
   logic     estimate_request;
   logic     drain_request;
   logic     sop_request;
   logic     release_grant;
   logic     done_grant;
   logic     output_grant;
+  logic     process_grant;
   logic     estimate_grant;
   logic     drain_grant;
   logic     sop_grant;
@@ -201,6 +252,11 @@ module memc_seq
   logic     output_op_need;
   fbm_req_t output_op_req;
   logic     output_op_done;
+  logic     process_active;
+  logic     process_op_step;
+  logic     process_op_need;
+  fbm_req_t process_op_req;
+  logic     process_op_done;
   logic     estimate_active;
   logic     estimate_op_step;
   logic     estimate_op_need;
@@ -214,12 +270,14 @@ module memc_seq
       .release_request (release_request),
       .done_request    (cap_done_valid),
       .output_request  (output_request),
+      .process_request (process_request),
       .estimate_request(estimate_request),
       .drain_request   (drain_request),
       .sop_request     (sop_request),
       .release_grant   (release_grant),
       .done_grant      (done_grant),
       .output_grant    (output_grant),
+      .process_grant   (process_grant),
       .estimate_grant  (estimate_grant),
       .drain_grant     (drain_grant),
       .sop_grant       (sop_grant),
@@ -233,6 +291,11 @@ module memc_seq
       .output_op_need  (output_op_need),
       .output_op_req   (output_op_req),
       .output_op_done  (output_op_done),
+      .process_active  (process_active),
+      .process_op_step (process_op_step),
+      .process_op_need (process_op_need),
+      .process_op_req  (process_op_req),
+      .process_op_done (process_op_done),
       .estimate_active (estimate_active),
       .estimate_op_step(estimate_op_step),
       .estimate_op_need(estimate_op_need),
@@ -255,13 +318,17 @@ module memc_seq
   est_job_t                    est_push;
   logic                        est_quiet;
   logic                        est_room;
+  logic                        proc_push_valid;
+  proc_job_t                   proc_push;
+  logic                        proc_quiet;
   logic                        sequence_start;
 
   memc_seq_capture #(
-      .GenWidth (GenWidth),
-      .out_set_t(out_set_t),
-      .ctx_t    (ctx_t),
-      .est_job_t(est_job_t)
+      .GenWidth  (GenWidth),
+      .out_set_t (out_set_t),
+      .ctx_t     (ctx_t),
+      .est_job_t (est_job_t),
+      .proc_job_t(proc_job_t)
   ) u_capture (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -282,8 +349,8 @@ module memc_seq
       .succ_valid      (ctx_succ_valid),
       .succ_pic        (ctx_succ_pic),
       .succ_nopred     (ctx_succ_nopred),
-      .complete_valid  (ctx_complete_valid),
-      .complete_pic    (ctx_complete_pic),
+      .complete_valid  (cap_complete_valid),
+      .complete_pic    (cap_complete_pic),
       .drain_request   (drain_request),
       .sop_request     (sop_request),
       .done_grant      (done_grant),
@@ -303,6 +370,9 @@ module memc_seq
       .est_push        (est_push),
       .est_quiet       (est_quiet),
       .est_room        (est_room),
+      .proc_push_valid (proc_push_valid),
+      .proc_push       (proc_push),
+      .proc_quiet      (proc_quiet),
       .sequence_start  (sequence_start),
       .fbm_rsp         (fbm_rsp),
       .fbm_class_idle  (fbm_class_idle),
@@ -404,6 +474,47 @@ module memc_seq
       .gmf_params      (gmf_params)
   );
 
+  // PROCESSING SIDE
+  memc_seq_process #(
+      .Cfg       (Cfg),
+      .proc_job_t(proc_job_t),
+      .ctx_t     (ctx_t)
+  ) u_process (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid    (proc_push_valid),
+      .push_job      (proc_push),
+      .draining      (draining),
+      .sequence_start(sequence_start),
+      .quiet         (proc_quiet),
+      .output_quiet  (output_quiet),
+      .succ_valid    (ctx_succ_valid),
+      .succ_pic      (ctx_succ_pic),
+      .succ_nopred   (ctx_succ_nopred),
+      .look_pic      (ctx_proc_pic),
+      .look_hit      (ctx_proc_hit),
+      .look_ctx      (ctx_proc),
+      .p_valid       (ctx_p_valid),
+      .p_idx         (ctx_p_idx),
+      .p_addr        (ctx_p_addr),
+      .complete_valid(proc_complete_valid),
+      .complete_pic  (proc_complete_pic),
+      .request       (process_request),
+      .grant         (process_grant),
+      .active        (process_active),
+      .op_step       (process_op_step),
+      .op_need       (process_op_need),
+      .op_req        (process_op_req),
+      .op_done       (process_op_done),
+      .fbm_rsp       (fbm_rsp),
+      .freed         (freed),
+      .proc_busy     (proc_busy),
+      .cmd_valid     (proc_cmd_valid),
+      .cmd_ready     (proc_cmd_ready),
+      .cmd           (proc_cmd),
+      .done_valid    (proc_done_valid)
+  );
+
   // The fitter starts every sequence from zero parameters. Its reset covers
   // the time after rst_n.
   assign gmf_clear = sequence_start;
@@ -420,7 +531,16 @@ module memc_seq
                            cap_done.stats.hist};
 
   // CHECKS
+  // A P buffer given to a capture or a pass is not read by the up-converter.
   capture_buffer_unheld_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_new_valid |-> !held[ctx_new.p_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_new_valid && !ctx_new.pass |-> !held[ctx_new.p_idx]);
+
+  pass_buffer_unheld_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_p_valid |-> !held[ctx_p_idx]);
+
+  one_complete_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cap_complete_valid && proc_complete_valid));
 
 endmodule

@@ -5,7 +5,8 @@ module memc_seq_capture
     parameter int unsigned GenWidth = 8,
     parameter type out_set_t = logic,
     parameter type ctx_t = logic,
-    parameter type est_job_t = logic
+    parameter type est_job_t = logic,
+    parameter type proc_job_t = logic
 ) (
     input logic clk,
     input logic rst_n,
@@ -59,6 +60,11 @@ module memc_seq_capture
     input  logic     est_quiet,
     input  logic     est_room,
 
+    // processing side
+    output logic      proc_push_valid,
+    output proc_job_t proc_push,
+    input  logic      proc_quiet,
+
     // buffer manager
     input fbm_rsp_t                     fbm_rsp,
     input logic     [NumBufClasses-1:0] fbm_class_idle,
@@ -96,6 +102,9 @@ module memc_seq_capture
     logic              same_valid;
     idx_t              same_idx;
     logic              retire_own_d;
+    logic              process;       // R written, P made by the processing pass
+    logic              has_pred;
+    addr_t             pic_addr;      // R or P
     logic              post;          // ME_ENABLE, so E is made
     logic              estimate;      // has a predecessor and ME_ENABLE
     logic              bottom;
@@ -105,6 +114,9 @@ module memc_seq_capture
     logic              interlaced;
     me_penalty_t       penalty;
     post_set_t         post_set;
+    logic              nr_enable;
+    logic              vec_const;
+    vec_t              const_vec;
   } cap_slot_t;
 
   typedef struct packed {
@@ -220,6 +232,15 @@ module memc_seq_capture
     load_rings[NumBufClasses-1:0] = use_set_q.rings;
   end
 
+  // PICTURE BUFFER CLASS
+  // With interlaced input or noise reduction the capture writes R, and the
+  // processing pass makes P later. The p_ names then hold the R buffer.
+  logic       processing;
+  buf_class_e pic_class;
+
+  assign processing = use_set_q.interlaced || use_set_q.nr_enable;
+  assign pic_class  = processing ? BufRaw : BufProc;
+
   // BUFFER REQUESTS
   logic op_exit;
 
@@ -232,6 +253,7 @@ module memc_seq_capture
       CapDoneP: begin
         op_need    = 1'b1;
         op_req.op  = FbmComplete;
+        op_req.cls = slot0_q.process ? BufRaw : BufProc;
         op_req.idx = slot0_q.p_idx;
         op_req.pic = slot0_q.pic;
       end
@@ -325,8 +347,9 @@ module memc_seq_capture
         op_req.idx = dec1_q.idx;
       end
       CapSopAcqP: begin
-        op_need   = 1'b1;
-        op_req.op = FbmAcquireWrite;
+        op_need    = 1'b1;
+        op_req.op  = FbmAcquireWrite;
+        op_req.cls = pic_class;
       end
       CapSopAcqD: begin
         op_need    = got_p_q;
@@ -336,6 +359,7 @@ module memc_seq_capture
       CapSopAbort: begin
         op_need    = got_p_q;
         op_req.op  = FbmAbort;
+        op_req.cls = pic_class;
         op_req.idx = p_idx_q;
       end
       CapSopSame: begin
@@ -359,8 +383,8 @@ module memc_seq_capture
   assign op_exit = op_step && (!op_need || op_done);
 
   // TASKS
-  // A drain waits for the output and estimation sides to go quiet as well.
-  assign drain_request = draining_q && !slot0_q.valid && output_quiet && est_quiet
+  // A drain waits for the output, estimation and processing sides to go quiet as well.
+  assign drain_request = draining_q && !slot0_q.valid && output_quiet && est_quiet && proc_quiet
                          && !cap_cmd_valid_q;
   assign sop_request   = sop_valid && !draining_q && !cap_cmd_valid_q && !slot1_q.valid
                          && retry_armed_q && est_room;
@@ -382,9 +406,10 @@ module memc_seq_capture
     new_ctx             = '0;
     new_ctx.valid       = 1'b1;
     new_ctx.pic         = next_pic_q;
-    new_ctx.p_idx       = p_idx_q;
-    new_ctx.p_addr      = p_addr_q;
+    new_ctx.p_idx       = processing ? '0 : p_idx_q;
+    new_ctx.p_addr      = processing ? '0 : p_addr_q;
     new_ctx.has_pred    = has_pred_q;
+    new_ctx.pass        = processing;
     new_ctx.set         = out_settings(use_set_q, use_post_q);
 
     new_cmd             = '0;
@@ -395,7 +420,7 @@ module memc_seq_capture
     new_cmd.width       = use_set_q.width;
     new_cmd.height      = use_set_q.height;
     new_cmd.pic_base    = p_addr_q;
-    new_cmd.write_proc  = 1'b1;
+    new_cmd.write_proc  = !processing;
     new_cmd.dec_base    = d_addr_q;
     new_cmd.prev_valid  = has_pred_q;
     new_cmd.prev_base   = dec1_q.addr;
@@ -423,6 +448,9 @@ module memc_seq_capture
     new_slot.same_valid   = has_pred_q && dec2_q.valid;
     new_slot.same_idx     = dec2_q.idx;
     new_slot.retire_own_d = 1'b0;
+    new_slot.process      = processing;
+    new_slot.has_pred     = has_pred_q;
+    new_slot.pic_addr     = p_addr_q;
     new_slot.post         = use_set_q.me_enable;
     new_slot.estimate     = use_set_q.me_enable && has_pred_q;
     new_slot.bottom       = use_set_q.interlaced && sop.bottom;
@@ -432,6 +460,9 @@ module memc_seq_capture
     new_slot.interlaced   = use_set_q.interlaced;
     new_slot.penalty      = use_set_q.me_penalty;
     new_slot.post_set     = use_post_q;
+    new_slot.nr_enable    = use_set_q.nr_enable;
+    new_slot.vec_const    = use_set_q.vec_const;
+    new_slot.const_vec    = use_set_q.const_vec;
     if (new_slot.drop) begin
       new_slot.prev_defer = 1'b0;
       new_slot.same_held  = 1'b0;
@@ -471,6 +502,26 @@ module memc_seq_capture
 
   assign est_push_valid = state_q == CapDoneEnd && slot0_q.post;
 
+  // PROCESSING JOB
+  always_comb begin
+    proc_push            = '0;
+    proc_push.pic        = slot0_q.pic;
+    proc_push.has_pred   = slot0_q.has_pred;
+    proc_push.cur_idx    = slot0_q.p_idx;
+    proc_push.cur_addr   = slot0_q.pic_addr;
+    proc_push.width      = slot0_q.width;
+    proc_push.height     = slot0_q.height;
+    proc_push.interlaced = slot0_q.interlaced;
+    proc_push.bottom     = slot0_q.bottom;
+    proc_push.nr_enable  = slot0_q.nr_enable;
+    proc_push.vec_const  = slot0_q.vec_const;
+    proc_push.const_vec  = slot0_q.const_vec;
+    proc_push.deint      = slot0_q.post_set.deint;
+    proc_push.nr         = slot0_q.post_set.nr;
+  end
+
+  assign proc_push_valid = state_q == CapDoneEnd && slot0_q.process && !slot0_q.drop;
+
   // CHAIN BREAK
   // Mark the newest captured picture as soon as the next one is bound to have
   // no predecessor, so its outputs do not wait for another start of picture.
@@ -490,7 +541,7 @@ module memc_seq_capture
   assign succ_valid     = sequence_end || state_q == CapSopEnd || chain_broken;
   assign succ_pic       = next_pic_q - 1'b1;
   assign succ_nopred    = state_q != CapSopEnd || !has_pred_q;
-  assign complete_valid = state_q == CapDoneEnd && !slot0_q.drop;
+  assign complete_valid = state_q == CapDoneEnd && !slot0_q.drop && !slot0_q.process;
   assign complete_pic   = slot0_q.pic;
 
   // CONTROLLER

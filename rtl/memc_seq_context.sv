@@ -2,7 +2,7 @@
 module memc_seq_context
   import memc_pkg::*;
 #(
-    parameter memc_cfg_t Cfg = MemcCfg,
+    parameter int unsigned Slots = 16,  // power of two, at least the R and P buffers together
     parameter type ctx_t = logic
 ) (
     input logic clk,
@@ -16,6 +16,15 @@ module memc_seq_context
     input logic                succ_nopred,
     input logic                complete_valid,  // capture of complete_pic done
     input logic [PicWidth-1:0] complete_pic,
+
+    // processing side
+    input  logic                    p_valid,       // P(p_pic) taken by its pass
+    input  logic [    PicWidth-1:0] p_pic,
+    input  logic [RingIdxWidth-1:0] p_idx,
+    input  logic [   AddrWidth-1:0] p_addr,
+    input  logic [    PicWidth-1:0] proc_pic,
+    output logic                    proc_hit,
+    output ctx_t                    proc_ctx,
 
     // estimation side
     input logic                    ero_valid,  // E(ero_pic) complete
@@ -33,7 +42,6 @@ module memc_seq_context
     output ctx_t                next_ctx
 );
 
-  localparam int unsigned Slots = Cfg.RingMax;
   localparam int unsigned SlotWidth = $clog2(Slots);
 
   typedef logic [PicWidth-1:0] pic_t;
@@ -66,6 +74,8 @@ module memc_seq_context
   assign succ_hit = succ_ctx.valid && succ_ctx.pic == succ_pic;
   assign ero_ctx  = ctx_q[slot_of(ero_pic)];
   assign ero_hit  = ero_ctx.valid && ero_ctx.pic == ero_pic;
+  assign proc_ctx = ctx_q[slot_of(proc_pic)];
+  assign proc_hit = proc_ctx.valid && proc_ctx.pic == proc_pic;
 
   // UPDATE
   // A new context and its predecessor's successor flags are written in the
@@ -77,6 +87,10 @@ module memc_seq_context
       if (complete_valid) ctx_q[slot_of(complete_pic)].complete <= 1'b1;
       if (retire_valid) ctx_q[slot_of(retire_pic)].valid <= 1'b0;
       if (new_valid) ctx_q[slot_of(new_ctx.pic)] <= new_ctx;
+      if (p_valid) begin
+        ctx_q[slot_of(p_pic)].p_idx  <= p_idx;
+        ctx_q[slot_of(p_pic)].p_addr <= p_addr;
+      end
       // The context of a picture whose P is already retired takes no E.
       if (ero_valid && ero_hit && !(retire_valid && slot_of(retire_pic) == slot_of(ero_pic))) begin
         ctx_q[slot_of(ero_pic)].ero_valid <= 1'b1;
@@ -98,8 +112,18 @@ module memc_seq_context
 
   one_entry_write_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {new_valid, complete_valid, retire_valid}
+      {new_valid, complete_valid, retire_valid, p_valid}
   ));
+
+  // A pass gives P to a context that has none yet.
+  p_live_a :
+  assert property (@(posedge clk) disable iff (!rst_n) p_valid |-> ctx_q[slot_of(
+      p_pic
+  )].valid && ctx_q[slot_of(
+      p_pic
+  )].pic == p_pic && !ctx_q[slot_of(
+      p_pic
+  )].complete);
 
   complete_live_a :
   assert property (@(posedge clk) disable iff (!rst_n) complete_valid |-> ctx_q[slot_of(
@@ -125,7 +149,7 @@ module memc_seq_context
       look_hit && next_hit |-> look_ctx.succ_known && look_ctx.succ_nopred == !next_ctx.has_pred);
 
   if (Slots != (1 << SlotWidth)) begin : g_slots_power_of_two
-    $error("RingMax must be a power of two");
+    $error("the context slots must be a power of two");
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Converter top level: capture, buffers, AXI master, estimator, post-processing, up-converter and registers.
+// Converter top level: capture, buffers, AXI master, estimator, post-processing, processing pass, up-converter and registers.
 module memc_top
   import memc_pkg::*;
 #(
@@ -86,11 +86,8 @@ module memc_top
 );
 
   // AXI MASTER
-  localparam logic [NumRdClients-1:0] RdUsed =
-      (1 << RdUpPrev) | (1 << RdUpNext) | (1 << RdUpVec) | (1 << RdUpColoc) | (1 << RdCapStats)
-      | (1 << RdMeWindow) | (1 << RdMeVec) | (1 << RdVpost);
-  localparam logic [NumWrClients-1:0] WrUsed = (1 << WrCapture) | (1 << WrMeVec) | (1 << WrVpost);
   localparam int unsigned UpReadClients = 4;
+  localparam int unsigned ProcReadClients = 4;
 
   axi_rd_req_t                     axi_rd_req;
   axi_rd_rsp_t                     axi_rd_rsp;
@@ -133,6 +130,7 @@ module memc_top
   logic                            out_busy;
   logic                            draining;
   logic                            me_busy;
+  logic                            proc_busy;
 
   logic                            fbm_req_valid;
   logic                            fbm_req_ready;
@@ -186,6 +184,13 @@ module memc_top
   gmf_params_t                     gmf_params;
   logic                            gmf_idle;
 
+  logic                            proc_cmd_valid;
+  logic                            proc_cmd_ready;
+  proc_cmd_t                       proc_cmd;
+  logic                            proc_done_valid;
+  proc_done_t                      proc_done;
+  logic                            proc_active;
+
   logic                            link_err_pulse;
   pic_stats_t                      link_stats_in;
   pic_stats_t                      link_stats_out;
@@ -225,12 +230,15 @@ module memc_top
       .out_busy        (out_busy),
       .draining        (draining),
       .me_busy         (me_busy),
+      .proc_busy       (proc_busy),
       .me_done_valid   (me_done_valid),
       .me_done_cycles  (me_done.cycles),
       .vpost_done_valid(vpost_done_valid),
       .vpost_done      (vpost_done),
       .gmf_done_valid  (gmf_done_valid),
       .gmf_done        (gmf_done),
+      .proc_done_valid (proc_done_valid),
+      .proc_done_cycles(proc_done.cycles),
       .cap_err_pulse   (cap_err_pulse),
       .axi_rd_err_pulse(rd_err_pulse),
       .axi_wr_err_pulse(wr_err_pulse),
@@ -262,6 +270,7 @@ module memc_top
       .out_busy        (out_busy),
       .draining        (draining),
       .me_busy         (me_busy),
+      .proc_busy       (proc_busy),
       .fbm_req_valid   (fbm_req_valid),
       .fbm_req_ready   (fbm_req_ready),
       .fbm_req         (fbm_req),
@@ -297,7 +306,11 @@ module memc_top
       .gmf_cmd_ready   (gmf_cmd_ready),
       .gmf_cmd         (gmf_cmd),
       .gmf_done_valid  (gmf_done_valid),
-      .gmf_params      (gmf_params)
+      .gmf_params      (gmf_params),
+      .proc_cmd_valid  (proc_cmd_valid),
+      .proc_cmd_ready  (proc_cmd_ready),
+      .proc_cmd        (proc_cmd),
+      .proc_done_valid (proc_done_valid)
   );
 
   // BUFFER MANAGER
@@ -461,21 +474,38 @@ module memc_top
       .idle        (gmf_idle)
   );
 
-  // Clients of the processing pass are not in this build.
-  for (genvar client = 0; client < NumRdClients; client++) begin : g_rd_idle
-    if (!RdUsed[client]) begin : g_tie
-      assign rd_valid[client] = 1'b0;
-      assign rd_cmd[client]   = '0;
-    end
-  end
+  // PROCESSING PASS
+  memc_proc #(
+      .Cfg      (Cfg),
+      .Sets     (Cfg.CacheSets),
+      .PrevWays (Cfg.CacheWays),
+      .FieldWays(4)
+  ) u_proc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd_valid     (proc_cmd_valid),
+      .cmd_ready     (proc_cmd_ready),
+      .cmd           (proc_cmd),
+      .done_valid    (proc_done_valid),
+      .done          (proc_done),
+      .rd_valid      (rd_valid[RdProcVec:RdProcCur]),
+      .rd_ready      (rd_ready[RdProcVec:RdProcCur]),
+      .rd_cmd        (rd_cmd[RdProcCur:RdProcVec]),
+      .rd_rdata_valid(rd_rdata_valid[RdProcVec:RdProcCur]),
+      .rd_rdata      (rd_rdata),
+      .wr_valid      (wr_valid[int'(WrProc)]),
+      .wr_ready      (wr_ready[int'(WrProc)]),
+      .wr_cmd        (wr_cmd[int'(WrProc)]),
+      .wdata_valid   (wdata_valid[int'(WrProc)]),
+      .wdata_ready   (wdata_ready[int'(WrProc)]),
+      .wdata         (wdata[int'(WrProc)]),
+      .wr_done_valid (wr_done_valid[int'(WrProc)]),
+      .wr_done_err   (wr_done_err[int'(WrProc)]),
+      .busy          (proc_active)
+  );
 
-  for (genvar client = 0; client < NumWrClients; client++) begin : g_wr_idle
-    if (!WrUsed[client]) begin : g_tie
-      assign wr_valid[client]    = 1'b0;
-      assign wr_cmd[client]      = '0;
-      assign wdata_valid[client] = 1'b0;
-      assign wdata[client]       = '0;
-    end
+  if (ProcReadClients != int'(RdProcVec) - int'(RdProcCur) + 1) begin : g_check_proc_clients
+    $error("the processing pass expects read IDs RdProcCur to RdProcVec");
   end
 
   memc_axi_rd #(
@@ -557,8 +587,8 @@ module memc_top
   assign link_decision_valid_o = 1'b0;
   assign link_decision_o       = '0;
 
-  // Ready and response bits of the clients that are not in this build. The
-  // error flags of the passes repeat what the AXI master reports per client.
+  // The error flags of the passes repeat what the AXI master reports per
+  // client, and the sequencer keeps its own busy flags.
   logic unused_inputs;
   assign unused_inputs = ^{
     link_decision_valid_i,
@@ -568,12 +598,9 @@ module memc_top
     vpost_idle,
     gmf_idle,
     me_done.axi_err,
-    rd_ready & ~RdUsed,
-    rd_rdata_valid & ~RdUsed,
-    wr_ready & ~WrUsed,
-    wdata_ready & ~WrUsed,
-    wr_done_valid & ~WrUsed,
-    wr_done_err & ~WrUsed
+    proc_done.pic,
+    proc_done.axi_err,
+    proc_active
   };
 
   // CHECKS

@@ -47,6 +47,9 @@
 #define MEMC_VEC_INCONSISTENT       0x100u
 #define MEMC_VEC_ERR_SUM            0x104u
 #define MEMC_VPOST_CYCLES           0x108u
+#define MEMC_DEINT_CTRL             0x110u
+#define MEMC_NR_CTRL                0x114u
+#define MEMC_PROC_CYCLES            0x118u
 #define MEMC_UPC_MEDIAN             0x120u
 
 /* RESET VALUES */
@@ -56,6 +59,8 @@
 #define MEMC_ME_PENALTY_PARAM_RESET 0x00000008u
 #define MEMC_VPOST_CTRL_RESET       0x00000408u
 #define MEMC_GMF_CTRL_RESET         0x00100010u
+#define MEMC_DEINT_CTRL_RESET       0x00000010u
+#define MEMC_NR_CTRL_RESET          0x00600810u
 #define MEMC_UPC_MEDIAN_RESET       0x00000804u
 
 /* RING CLASSES */
@@ -85,6 +90,8 @@
 #define MEMC_STATUS_DRAINING_MASK    0x00000010u
 #define MEMC_STATUS_ME_BUSY_SHIFT    5u
 #define MEMC_STATUS_ME_BUSY_MASK     0x00000020u
+#define MEMC_STATUS_PROC_BUSY_SHIFT  6u
+#define MEMC_STATUS_PROC_BUSY_MASK   0x00000040u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define MEMC_IRQ_IN_DONE_SHIFT      0u
@@ -123,7 +130,7 @@
 #define MEMC_AXI_ERR_CLIENT_WRITE_SHIFT 16u
 #define MEMC_AXI_ERR_CLIENT_WRITE_MASK  0x000F0000u
 
-/* REFUSE_CAUSE, one bit per rule */
+/* REFUSE_CAUSE, one bit per rule, bit 7 reserved */
 #define MEMC_REFUSE_WIDTH           0x00000001u
 #define MEMC_REFUSE_HEIGHT          0x00000002u
 #define MEMC_REFUSE_RATE            0x00000004u
@@ -131,7 +138,6 @@
 #define MEMC_REFUSE_RING_COUNT      0x00000010u
 #define MEMC_REFUSE_RING_STRIDE     0x00000020u
 #define MEMC_REFUSE_DROP_STRIPE     0x00000040u
-#define MEMC_REFUSE_FEATURE         0x00000080u
 #define MEMC_REFUSE_LINK            0x00000100u
 #define MEMC_REFUSE_VEC_SOURCE      0x00000200u
 #define MEMC_REFUSE_CAUSE_MASK      0x0000FFFFu
@@ -237,6 +243,18 @@
 
 /* VEC_PIC */
 #define MEMC_VEC_PIC_MASK                 0x0000FFFFu
+
+/* DEINT_CTRL, 12-bit sample steps */
+#define MEMC_DEINT_CTRL_DELTA_SHIFT       0u
+#define MEMC_DEINT_CTRL_DELTA_MASK        0x000000FFu
+
+/* NR_CTRL */
+#define MEMC_NR_CTRL_GAIN_SHIFT           0u
+#define MEMC_NR_CTRL_GAIN_MASK            0x0000007Fu  /* 1/64 */
+#define MEMC_NR_CTRL_SLOPE_SHIFT          8u
+#define MEMC_NR_CTRL_SLOPE_MASK           0x0000FF00u  /* 1/4096 */
+#define MEMC_NR_CTRL_THRESHOLD_SHIFT      16u
+#define MEMC_NR_CTRL_THRESHOLD_MASK       0x3FFF0000u
 
 /* UPC_MEDIAN */
 #define MEMC_UPC_MEDIAN_THRESHOLD_SHIFT   0u
