@@ -164,7 +164,11 @@ MEMC_TEST(refusals, 828) {
     s.rings[4].stride = 0x1000;
   });
   variant([](memc::Settings& s) { s.drop_mode = true; s.stripe_mode = true; });
-  variant([](memc::Settings& s) { s.interlaced = true; });
+  // The processing pass needs an R ring of four, and three is refused
+  variant([](memc::Settings& s) {
+    s.interlaced = true;
+    s.rings[memc::RingRaw] = {s.rings[memc::RingProc].base + 0x8000000, 0x10000, 3};
+  });
   variant([](memc::Settings& s) { s.nr_enable = true; });
   variant([](memc::Settings& s) { s.vec_const = false; });
   variant([](memc::Settings& s) { s.leader = true; });
@@ -176,7 +180,8 @@ MEMC_TEST(refusals, 828) {
     check(cause != 0, "broken setting %zu was not refused by refuse_cause()", i);
     seen_bits |= cause;
   }
-  check(seen_bits == 0x3FF, "refusal bits 0x%x seen, every one of 0x3ff expected", seen_bits);
+  // Bit 7 is reserved and reads zero
+  check(seen_bits == 0x37F, "refusal bits 0x%x seen, every one of 0x37f expected", seen_bits);
   uint32_t status = dut.read(reg::kStatus);
   check(!(status & (reg::kStatusPending | reg::kStatusConfigured)),
         "STATUS 0x%x after refused commits only", status);
