@@ -179,12 +179,12 @@ and load, as the flow adds them at placement). Only data pins are timed.
      - ``cad_dec`` -> ``link_decision_o`` (stale-decision compare)
    * - ``memc_top``
      - full
-     - 482,021
-     - 88,425
-     - -50
-     - -643
-     - 593
-     - ``apb_psel`` -> ``apb_prdata``
+     - 1,091,943
+     - 218,436
+     - -4
+     - -674
+     - 454
+     - ``u_gmf/u_div/divisor`` -> ``u_gmf/u_div/remainder``
 
 The rows of ``memc_seq``, ``memc_tile_cache``, ``memc_upconv`` and
 ``memc_top`` were timed again after the sequencer was split and the cache
@@ -194,7 +194,9 @@ synthesis estimate is negative only at the boundary of the kept tag module
 (``look_two_rows``), where the estimate splits the budget between the modules.
 The flat netlist meets the clock on that path after load repair.
 
-The estimator, post-processing, processing, cadence and decision link rows were timed after those units were written. The up-converter was timed again with its four read clients, so its vector and co-located readers are in its row. Its netlist as synthesized fails on the nets of the macro field as before, and meets the clock after load repair, where the worst path is now the multiply of the picture's tile count from the command. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is. Its caches have not been timed at 128 sets.
+The estimator, post-processing, processing, cadence and decision link rows were timed after those units were written. The up-converter was timed again with its four read clients, so its vector and co-located readers are in its row. Its netlist as synthesized fails on the nets of the macro field as before, and meets the clock after load repair, where the worst path is now the multiply of the picture's tile count from the command. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is.
+
+The ``memc_top`` row was timed last with every unit that this build connects, the estimator, post-processing, the up-converter's readers and the processing pass with its three full-size caches of 128 sets included. The cadence detector and the decision link are not in it, because they are not connected yet. As synthesized, 4,608 endpoints fail, all on the nets of the macro fields as in the up-converter's row, and after load repair every endpoint meets the clock. The worst paths are then the fitter's divider (454 ps) and the APB read mux (481 ps).
 
 The synthesizer gives spare time back as area, so an estimate of a few ps
 means the clock is met and not that the unit is marginal. The netlist slack is
