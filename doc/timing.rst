@@ -43,20 +43,20 @@ and load, as the flow adds them at placement). Only data pins are timed.
      - ``req`` -> ``rsp_addr_q``
    * - ``memc_regs``
      - full
-     - 4,711
-     - 1,096
-     - 301
-     - 488
-     - 488
-     - ``in_done_valid`` -> ``in_count_q``
+     - 7,680
+     - 1,821
+     - 216
+     - 522
+     - 522
+     - ``apb_psel`` -> ``apb_prdata``
    * - ``memc_seq``
      - full
-     - 13,639
-     - 3,405
-     - 44
-     - 907
-     - 955
-     - ``pend_valid`` -> ``capture_en``
+     - 44,796
+     - 11,615
+     - 14
+     - 806
+     - 820
+     - ``u_estimate/u_queue`` read pointer -> ``fbm_req_valid``
    * - ``memc_axi_rd``
      - full
      - 7,980
@@ -186,17 +186,16 @@ and load, as the flow adds them at placement). Only data pins are timed.
      - 454
      - ``u_gmf/u_div/divisor`` -> ``u_gmf/u_div/remainder``
 
-The rows of ``memc_seq``, ``memc_tile_cache``, ``memc_upconv`` and
-``memc_top`` were timed again after the sequencer was split and the cache
-fill and raster addresses were copied per macro group. Their cell and register
-counts are those of the first run. In ``memc_top`` and ``memc_upconv`` the
-synthesis estimate is negative only at the boundary of the kept tag module
-(``look_two_rows``), where the estimate splits the budget between the modules.
-The flat netlist meets the clock on that path after load repair.
+The ``memc_tile_cache`` row was timed again after the cache fill and raster
+addresses were copied per macro group, and its cell and register counts are
+those of the first run. In ``memc_top`` the synthesis estimate is negative only
+at the boundary of the kept tag module (``look_two_cols``), where the estimate
+splits the budget between the modules. The flat netlist meets the clock on that
+path after load repair.
 
 The estimator, post-processing, processing, cadence and decision link rows were timed after those units were written. The up-converter was timed again with its four read clients, so its vector and co-located readers are in its row. Its netlist as synthesized fails on the nets of the macro field as before, and meets the clock after load repair, where the worst path is now the multiply of the picture's tile count from the command. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is.
 
-The ``memc_top`` row was timed last with every unit that this build connects, the estimator, post-processing, the up-converter's readers and the processing pass with its three full-size caches of 128 sets included. The cadence detector and the decision link are not in it, because they are not connected yet. As synthesized, 4,608 endpoints fail, all on the nets of the macro fields as in the up-converter's row, and after load repair every endpoint meets the clock. The worst paths are then the fitter's divider (454 ps) and the APB read mux (481 ps).
+The ``memc_seq`` and ``memc_regs`` rows were timed again after the processing side, the context table of 16 entries and the processing registers were added. The ``memc_top`` row was timed last with every unit that this build connects, the estimator, post-processing, the up-converter's readers and the processing pass with its three full-size caches of 128 sets included. The cadence detector and the decision link are not in it, because they are not connected yet. As synthesized, 4,608 endpoints fail, all on the nets of the macro fields as in the up-converter's row, and after load repair every endpoint meets the clock. The worst paths are then the fitter's divider (454 ps) and the APB read mux (481 ps).
 
 The synthesizer gives spare time back as area, so an estimate of a few ps
 means the clock is met and not that the unit is marginal. The netlist slack is
