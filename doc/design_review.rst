@@ -56,7 +56,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The noise recursion in 10.2 with truncation drifts about 0.3 LSB over a long static run.
      - low
      - The recursion rounds to nearest.
-     - not yet built
+     - ``unit-proc-nr-drift`` (256 pictures of a static 256x128 texture with noise of sigma 4 on the processing pass with its DRAM traffic: mean drift 0.030 of a 10-bit step against 0.25) and ``nr_target`` (7.94 dB less noise power within 16 pictures at the top level)
    * - 10
      - A 1080p sequence runs and software commits 3840x2160 with the same base. Capture is given a free P buffer at the new stride and overwrites two pictures that the up-converter is still reading. Ownership is per buffer, so the proof and the assertions still pass.
      - high
@@ -71,12 +71,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Software commits a new source rate in each of the four stripes through its own APB port, and an output picture starts between the writes. From then on the stripes' time bases stay 0.3 of a picture apart and moving objects break at the seams.
      - high
      - In stripe mode the leader announces on the decision link the picture at which every instance applies its committed settings.
-     - rule in the specification (Stripe decisions); not yet built
+     - rule in the specification (Stripe decisions); the link endpoint is tested in ``unit-declink`` (four chained instances apply at the announced picture) but not connected
    * - 13
      - One stripe loses a start of picture and counts every later picture one ahead, or one instance is reset and the other three wait forever for its statistics.
      - high
      - A lost or padded picture or a reset in stripe mode requests a restart, and the leader restarts all four at one picture number.
-     - rule in the specification (Stripe decisions); not yet built
+     - rule in the specification (Stripe decisions); the restart of the link endpoint is tested in ``unit-declink`` (flagged records, stray records, reset of one instance), and ``model-declink`` checks the message rules outside CI, but the endpoint is not connected and the statistics record does not carry the request yet
    * - 14
      - At a scene cut both vector fields are zero and agree, so the outputs between the shots are blends of two unrelated pictures while the cut ramp is only part of the way to repetition.
      - medium

@@ -3,8 +3,7 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 export DESIGN_NAME = memc_proc
 export DESIGN_NICKNAME = memc_proc
 
-# The processing pass is not in the shipped file list yet, so the unit names
-# its own sources.
+# The unit names its own sources, so it is timed without the rest of the design.
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,rtl/memc_pkg.sv rtl/memc_fifo.sv rtl/memc_ram_1r1w.sv \
   rtl/memc_tile_cache_reach.sv rtl/memc_tile_cache_tags.sv rtl/memc_tile_cache_issue.sv \
   rtl/memc_tile_cache_fill.sv rtl/memc_tile_cache_data.sv rtl/memc_tile_cache.sv \
