@@ -111,47 +111,6 @@ void set_penalty(memc::Settings& s, Rng& rng) {
   s.penalty.param = rng.below(256);
 }
 
-// Estimation runs on the 2:1 decimated plane, whose band ends at 0.25 cycles per
-// pixel. With detail up to 0.18 the probes of the whole vector range lock onto
-// false matches, so the pans are band-limited well below that edge.
-constexpr double kPanCutoff = 0.08;
-
-// Runs dv/scripts/textures.py into its own folder and checks what it says it wrote.
-std::vector<Image> pan_pictures(Bench& bench, unsigned width, unsigned height, int vx, int vy,
-                                unsigned pictures, unsigned seed) {
-  char name[96];
-  snprintf(name, sizeof name, "pan_%ux%u_%d_%d", width, height, vx, vy);
-  std::string folder = bench.option("workdir", "build/dv/work/" + test_name()) + "/" + name;
-  std::ostringstream command;
-  command << "python3 dv/scripts/textures.py " << folder << " --scene translate --width " << width
-          << " --height " << height << " --pictures " << pictures << " --vx " << vx << " --vy "
-          << vy << " --seed " << seed << " --cutoff " << kPanCutoff << " > " << folder
-          << ".log 2>&1";
-  std::system(("mkdir -p " + folder).c_str());
-  int status = std::system(command.str().c_str());
-  check(status == 0, "texture generator failed (status %d): %s", status, command.str().c_str());
-
-  std::ifstream json(folder + "/scene.json");
-  std::stringstream text;
-  text << json.rdbuf();
-  auto field = [&](const char* key) {
-    std::string all = text.str(), tag = std::string("\"") + key + "\": ";
-    size_t at = all.find(tag);
-    check(at != std::string::npos, "%s/scene.json has no %s", folder.c_str(), key);
-    return std::atol(all.c_str() + at + tag.size());
-  };
-  check(field("width") == long(width) && field("height") == long(height) &&
-            field("vx_quarter_pels") == vx && field("vy_quarter_pels") == vy,
-        "%s/scene.json does not describe the scene asked for", folder.c_str());
-
-  std::vector<Image> images;
-  for (unsigned n = 0; n < pictures; ++n) {
-    snprintf(name, sizeof name, "/picture_%04u.yuv", n);
-    images.push_back(load_yuv(folder + name, width, height));
-  }
-  return images;
-}
-
 }  // namespace
 
 // STATIC SCENE

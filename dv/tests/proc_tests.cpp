@@ -21,10 +21,6 @@ constexpr unsigned kWriteProc = 3;
 
 uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
 
-uint64_t slot_base(const memc::Settings& s, unsigned ring, unsigned slot) {
-  return s.rings[ring].base + uint64_t(slot) * s.rings[ring].stride;
-}
-
 // Eight R, D and P buffers, which also covers the larger minimum counts of the output delay
 memc::Settings proc_settings(unsigned width, unsigned height, bool interlaced, bool nr, bool me,
                              unsigned rate_in, unsigned rate_out,
@@ -303,7 +299,7 @@ class PassWatch {
     const memc::Ring& ring = s_.rings[memc::RingProc];
     const uint64_t size = memc::ring_buffer_bytes(s_, memc::RingProc);
     for (unsigned slot = 0; slot < ring.count; ++slot) {
-      uint64_t last = slot_base(s_, memc::RingProc, slot) + size - 64;
+      uint64_t last = buffer_base(s_, memc::RingProc, slot) + size - 64;
       if (last >= address && last < address + 64ull * beats) finish(slot, size, cycle);
     }
   }
@@ -325,7 +321,7 @@ class PassWatch {
           "model gives picture %u P buffer %d%s, the pass wrote buffer %u", pic,
           dut_.model->proc_buffer_index(pic), dut_.model->processed(pic) ? "" : " without a pass",
           slot);
-    std::vector<uint8_t> seen = dut_.dram.read_bytes(slot_base(s_, memc::RingProc, slot), size);
+    std::vector<uint8_t> seen = dut_.dram.read_bytes(buffer_base(s_, memc::RingProc, slot), size);
     std::vector<uint8_t> expected = dut_.model->tile_bytes(pic);
     check(expected.size() == size, "model P bytes of picture %u: %zu, buffer size %" PRIu64, pic,
           expected.size(), size);
@@ -365,7 +361,7 @@ class PassWatch {
              raws_[index].width, raws_[index].height, same, raws_.size());
       }
       std::vector<uint8_t> stored =
-          dut_.dram.read_bytes(slot_base(s_, memc::RingRaw, raw_slot), packed.size());
+          dut_.dram.read_bytes(buffer_base(s_, memc::RingRaw, raw_slot), packed.size());
       check(stored == packed, "R buffer %u does not hold picture %u as captured", raw_slot, pic);
 
       // Original lines pass the de-interlacer unchanged
@@ -529,7 +525,7 @@ MEMC_TEST(static_1080i, 4010) {
 
   // Zero vectors in the design's V buffers and in the model's E fields
   for (unsigned pic = 1; pic < fields; ++pic) {
-    uint64_t buffer = slot_base(s, memc::RingVec, unsigned(dut.model->vec_buffer_index(pic)));
+    uint64_t buffer = buffer_base(s, memc::RingVec, unsigned(dut.model->vec_buffer_index(pic)));
     for (bool backward : {false, true}) {
       memc::VecField field = read_field(dut.dram, buffer, width, height, backward);
       for (unsigned n = 0; n < field.v.size(); ++n)
@@ -779,8 +775,8 @@ MEMC_TEST(proc_axi_err, 4060) {
   bring_up(dut);
   traffic(dut, 0.8, 0.8, 60, 40);
   memc::Settings s = proc_settings(width, height, true, true, true, 60, 120);
-  uint64_t r1 = slot_base(s, memc::RingRaw, 1), p1 = slot_base(s, memc::RingProc, 1);
-  uint64_t e2 = slot_base(s, memc::RingEro, 2);
+  uint64_t r1 = buffer_base(s, memc::RingRaw, 1), p1 = buffer_base(s, memc::RingProc, 1);
+  uint64_t e2 = buffer_base(s, memc::RingEro, 2);
   dut.dram.errors.push_back({r1, r1 + memc::ring_buffer_bytes(s, memc::RingRaw), 2, true, false});
   dut.dram.errors.push_back({p1, p1 + memc::ring_buffer_bytes(s, memc::RingProc), 3, true, true});
   dut.dram.errors.push_back({e2, e2 + memc::ring_buffer_bytes(s, memc::RingEro), 2, true, false});

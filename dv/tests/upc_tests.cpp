@@ -24,10 +24,6 @@ memc::Settings upc_settings(unsigned width, unsigned height, unsigned rate_in, u
   return s;
 }
 
-uint64_t buffer_base(const memc::Settings& s, unsigned ring, unsigned slot) {
-  return s.rings[ring].base + uint64_t(slot) * s.rings[ring].stride;
-}
-
 // VPOST_CTRL is a working register taken by the next commit, and the model takes its
 // controls for the pictures captured after the call, so both come before the commit.
 void set_occlusion(Instance& dut, unsigned occlusion, unsigned divergence) {
@@ -160,41 +156,6 @@ Image regions_picture(unsigned width, unsigned height, unsigned n, int pan_x, in
       }
   }
   return image;
-}
-
-// Runs dv/scripts/textures.py into its own folder and checks that scene.json describes it.
-std::vector<Image> pan_pictures(Bench& bench, unsigned width, unsigned height, int vx, int vy,
-                                unsigned pictures, unsigned seed) {
-  char name[96];
-  snprintf(name, sizeof name, "pan_%ux%u_%d_%d", width, height, vx, vy);
-  std::string folder = bench.option("workdir", "build/dv/work/" + test_name()) + "/" + name;
-  std::ostringstream command;
-  command << "python3 dv/scripts/textures.py " << folder << " --scene translate --width " << width
-          << " --height " << height << " --pictures " << pictures << " --vx " << vx << " --vy "
-          << vy << " --seed " << seed << " --cutoff 0.08 > " << folder << ".log 2>&1";
-  std::system(("mkdir -p " + folder).c_str());
-  int status = std::system(command.str().c_str());
-  check(status == 0, "texture generator failed (status %d): %s", status, command.str().c_str());
-
-  std::ifstream json(folder + "/scene.json");
-  std::stringstream text;
-  text << json.rdbuf();
-  auto field = [&](const char* key) {
-    std::string all = text.str(), tag = std::string("\"") + key + "\": ";
-    size_t at = all.find(tag);
-    check(at != std::string::npos, "%s/scene.json has no %s", folder.c_str(), key);
-    return std::atol(all.c_str() + at + tag.size());
-  };
-  check(field("width") == long(width) && field("height") == long(height) &&
-            field("vx_quarter_pels") == vx && field("vy_quarter_pels") == vy,
-        "%s/scene.json does not describe the scene asked for", folder.c_str());
-
-  std::vector<Image> images;
-  for (unsigned n = 0; n < pictures; ++n) {
-    snprintf(name, sizeof name, "/picture_%04u.yuv", n);
-    images.push_back(load_yuv(folder + name, width, height));
-  }
-  return images;
 }
 
 unsigned option_number(Bench& bench, const char* name, unsigned fallback) {
