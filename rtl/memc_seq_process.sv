@@ -116,7 +116,6 @@ module memc_seq_process
   pic_t        keep_pic_q;
   idx_t        keep_idx_q;
   logic        last_valid_q;  // P of the last processed picture of this sequence
-  pic_t        last_pic_q;
   idx_t        last_idx_q;
   addr_t       last_addr_q;
 
@@ -246,7 +245,6 @@ module memc_seq_process
       keep_pic_q   <= '0;
       keep_idx_q   <= '0;
       last_valid_q <= 1'b0;
-      last_pic_q   <= '0;
       last_idx_q   <= '0;
       last_addr_q  <= '0;
     end else begin
@@ -307,7 +305,6 @@ module memc_seq_process
           keep_pic_q   <= job.pic;
           keep_idx_q   <= job.cur_idx;
           last_valid_q <= 1'b1;
-          last_pic_q   <= job.pic;
           last_idx_q   <= out_idx_q;
           last_addr_q  <= out_addr_q;
           state_q      <= PrcIdle;
@@ -390,10 +387,11 @@ module memc_seq_process
   assert property (@(posedge clk) disable iff (!rst_n)
       !(state_q inside {PrcIdle, PrcRetire}) |-> job_valid);
 
-  // P(s-1) is the last picture made, and R(s-1) the one kept.
+  // P(s-1) is the last picture made, and R(s-1) the one kept. Both belong to
+  // the picture kept in keep_pic_q.
   prev_is_predecessor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == PrcAcqPrev && read_prev |-> last_valid_q && last_pic_q == job.pic - 1'b1);
+      state_q == PrcAcqPrev && read_prev |-> last_valid_q && keep_pic_q == job.pic - 1'b1);
 
   kept_is_predecessor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
