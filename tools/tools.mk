@@ -14,6 +14,16 @@ SIM_COMPILE_ONLY := --lint-only
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 SIM_VERILATE := poppy verilate
 
+# One thread a run, because make already runs one job per core
+SIM_THREADS := --threads 1 --build-threads 1
+
+# DPI code of a testbench, built once and loaded by every seed. The simulator
+# would otherwise compile it again for each run. Same compiler flags as its own
+# build, against the standard svdpi.h that Verilator ships.
+SIM_DPI_CXXFLAGS = -O1 -fPIC -I$(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+SIM_DPI_LDFLAGS := -shared
+SIM_DPI_LOAD = -sv_lib $(basename $(1))
+
 # Elaboration check: latches, loops, undriven and multiply driven nets are refused
 ELAB := gatesyn lint --rules chip --no-latches --blackbox CLOCK_GATE_MODULE
 ELAB_MACRO = $(foreach model,$(1),--ours $(model) --blackbox $(basename $(notdir $(model))))
