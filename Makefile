@@ -15,7 +15,7 @@ OPEN_PROGRAMS := verilator slang python3 make g++
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
-.PHONY: dv-suite mutants mutant-proofs formal synth synth-unit timing-unit pnr tools-check clean
+.PHONY: dv-suite figures mutants mutant-proofs formal synth synth-unit timing-unit pnr tools-check clean
 
 # check NAME,LOG,COMMAND
 define check
@@ -80,6 +80,12 @@ dv-suite:
 	$(MAKE) --no-print-directory dv-selfcheck || status=1; \
 	$(MAKE) --no-print-directory dv-test || status=1; \
 	exit $$status
+
+# FIGURES
+# Not in CI. The runs that only measure a figure of the Results table, about an
+# hour of CPU time. Every check in them still fails the target.
+figures:
+	$(call group,figures,dv-figures unit-figures)
 
 # ELABORATION
 elab:

@@ -26,13 +26,27 @@ TEST ?=
 dv-run-me_pan me_pan: DV_TIMEOUT := 2400
 dv-run-me_throughput me_throughput dv-run-throughput throughput: DV_TIMEOUT := 1800
 
+# FIGURES
+# Runs that only measure a figure of the Results table go to make figures and
+# are not run in CI. Their fragments add them here. me_throughput stays in CI,
+# because it alone checks ME_CYCLES against the ends of the passes.
+DV_FIGURES := throughput me_pan pan_zoom
+
 # Each group of tests adds its names and known issues in a fragment of its own.
 include $(sort $(wildcard dv/tests/*.mk))
 
 -include $(DV_MODEL_DIR)/model.mk
 include dv/unit/unit.mk
 
-DV_SELECTED := $(if $(TEST),$(TEST),$(DV_TESTS))
+DV_SELECTED := $(if $(TEST),$(TEST),$(filter-out $(DV_FIGURES),$(DV_TESTS)))
+
+# RUN ORDER
+# The longest runs start first, so that no long run is left alone at the end
+# while the other cores wait.
+DV_LONGEST := seam me_throughput film_lock seq_change_pass field_clips cut_film film_edit \
+  upc_edge me_edge nr_target wide stall_mode upc_inconsistent static_1080i field_repeat nr_exact
+DV_ORDERED = $(foreach test,$(DV_LONGEST),$(filter $(test),$(DV_SELECTED))) \
+  $(filter-out $(DV_LONGEST),$(DV_SELECTED))
 DV_SOURCES := $(wildcard dv/harness/*.cpp dv/harness/*.h dv/tests/*.cpp dv/tests/*.h \
   $(DV_MODEL_DIR)/*.cpp $(DV_MODEL_DIR)/*.h) $(wildcard dv/tb/*.sv dv/tb/*.svh)
 DV_CPP := $(wildcard dv/harness/*.cpp dv/tests/*.cpp) \
@@ -56,7 +70,7 @@ DV_BIN := $(DV_BUILD)/obj/Vmemc_tb_top
 DV_CHAIN_BIN := $(DV_BUILD)/obj_chain/Vmemc_tb_chain
 DV_COV_BIN := $(DV_BUILD)/cov/obj/Vmemc_tb_top
 
-.PHONY: dv-test dv-build dv-selfcheck coverage dv-coverage-run
+.PHONY: dv-test dv-build dv-selfcheck dv-figures coverage dv-coverage-run
 
 $(DV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_FLAGS_FILE)
 	@mkdir -p $(DV_BUILD)
@@ -98,10 +112,14 @@ dv-run-%:
 dv-test:
 	@rm -f $(addprefix $(DV_BUILD)/logs/,$(addsuffix .status,$(DV_SELECTED)))
 	@$(MAKE) --no-print-directory dv-build TEST="$(TEST)" || true
-	@$(MAKE) --no-print-directory $(DV_RUN_JOBS) $(addprefix dv-run-,$(DV_SELECTED))
+	@$(MAKE) --no-print-directory $(DV_RUN_JOBS) $(addprefix dv-run-,$(DV_ORDERED))
 	@for test in $(DV_SELECTED); do \
 	  grep -qx -e PASS -e KNOWN $(DV_BUILD)/logs/$$test.status 2>/dev/null || exit 1; \
 	done
+
+# The figure runs, for make figures
+dv-figures:
+	+@$(MAKE) --no-print-directory dv-test TEST="$(DV_FIGURES)"
 
 # Harness self-check: DRAM model against a scripted master, no design involved
 dv-selfcheck: $(DV_BIN)
@@ -120,7 +138,7 @@ $(DV_COV_BIN): $(DV_SOURCES) $(DV_RTL_FILES)
 
 # The chain test is left out. Its coverage build took more than 10 minutes to compile at two
 # jobs, so the summing of link records in stripe mode is not in these figures.
-DV_COV_TESTS := $(filter-out $(DV_CHAIN_TESTS),$(DV_SELECTED))
+DV_COV_TESTS := $(filter-out $(DV_CHAIN_TESTS),$(if $(TEST),$(TEST),$(DV_TESTS)))
 
 dv-coverage-run: $(DV_COV_BIN)
 	@rm -f $(DV_BUILD)/cov/*.dat $(addprefix $(DV_BUILD)/cov/logs/,$(addsuffix .status,$(DV_COV_TESTS)))

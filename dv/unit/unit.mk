@@ -17,6 +17,9 @@ UNIT_VL_RUN_FLAGS ?=
 UNIT_JOBS ?= $(shell nproc)
 UNIT_RUN_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(UNIT_JOBS))
 UNIT_TIMEOUT ?= 300
+# Set by the mutant runner: a kill needs one failing seed, so the seeds after
+# it are not run.
+UNIT_STOP_AT_FAILURE ?=
 # Stripe records trailing by several pictures are lost, a case the
 # specification leaves open (Stripe link).
 UNIT_KNOWN_ISSUES ?=
@@ -77,6 +80,18 @@ UNIT_TESTS := $(UNIT_SIM_TESTS) $(UNIT_VL_TESTS)
 
 .PHONY: unit-test unit-build $(UNIT_TESTS) $(addprefix build-,$(UNIT_TESTS))
 
+# DPI OBJECTS
+# Shared by every test of a testbench and, through the compiler cache, by the
+# mutant copies. A failed compile leaves no object, so the tests that need it
+# print their own FAIL lines.
+UNIT_DPI_OBJ := $(UNIT_BUILD)/dpi/obj
+UNIT_DPI_HEADERS := $(wildcard dv/model/*.h dv/unit/*/*.h)
+
+$(UNIT_DPI_OBJ)/%.o: %.cpp $(UNIT_DPI_HEADERS)
+	@mkdir -p $(dir $@)
+	@$(OBJCACHE) $(CXX) $(SIM_DPI_CXXFLAGS) -c -o $@ $< > $(@:.o=.log) 2>&1 \
+	  || { tail -n 30 $(@:.o=.log); rm -f $@; }
+
 # unit_check NAME,SEEDS,DIR,COMMAND,SUMMARY
 # COMMAND runs in DIR and sees the seed as $$seed. A run passes when it exits
 # 0 and its log holds the testbench's own RESULT: PASS line. Only METRIC lines
@@ -90,6 +105,7 @@ define unit_check
 	    failed="$$failed $$seed"; \
 	  fi; \
 	  grep -E "^METRIC: ($(5))" $$log | sed "s/^METRIC:/METRIC: $(1) seed $$seed/"; \
+	  if [ -n "$$failed" ] && [ -n "$(UNIT_STOP_AT_FAILURE)" ]; then break; fi; \
 	done; \
 	if [ -z "$$failed" ]; then \
 	  echo "PASS: $(1)"; \
@@ -106,24 +122,37 @@ $(1)_UNIT := unit_$$(word 1,$$($(1)_SPEC))
 $(1)_TOP := $$(word 2,$$($(1)_SPEC))
 $(1)_SEEDS := $$(wordlist 3,99,$$($(1)_SPEC))
 $(1)_SOURCES = $$($$($(1)_UNIT)_RTL) $$($$($(1)_UNIT)_TB)
+$(1)_SV = $$(filter-out %.cpp,$$($(1)_SOURCES))
+$(1)_DPI = $$(filter %.cpp,$$($(1)_SOURCES))
+$(1)_LIB = $$(if $$($(1)_DPI),$(UNIT_BUILD)/dpi/$(1).so)
+$(1)_LOAD = $$(if $$($(1)_LIB),$$(call SIM_DPI_LOAD,$$(abspath $$($(1)_LIB))))
 $(1)_BIN = $(UNIT_BUILD)/vl/$$($(1)_TOP)/V$$($(1)_TOP)
 
-# The simulator compiles and runs in one step, so this build is a compile check.
-build-$(1):
+# The simulator compiles the SystemVerilog again on every run, which takes
+# about a second. The DPI code is the slow part and comes built.
+$(UNIT_BUILD)/dpi/$(1).so: $$(patsubst %.cpp,$(UNIT_DPI_OBJ)/%.o,$$($(1)_DPI))
+	@rm -f $$@
+	@if ls $$^ >/dev/null 2>&1; then $$(CXX) $$(SIM_DPI_LDFLAGS) -o $$@ $$^ || rm -f $$@; fi
+
+# This build is a compile check, for the mutant runner.
+build-$(1): $$($(1)_LIB)
 	@mkdir -p $(UNIT_BUILD)/sim
 	@if [ -z "$$(SIM_COMPILE_ONLY)" ]; then \
 	  echo "tools/tools.mk defines no SIM_COMPILE_ONLY"; echo "FAIL: build-$(1)"; exit 1; \
 	fi
-	@if $$(SIM_SV) $$(SIM_COMPILE_ONLY) $$($(1)_SOURCES) $$(SIM_TOP) $$($(1)_TOP) \
+	@if [ -n "$$($(1)_LIB)" ] && [ ! -f "$$($(1)_LIB)" ]; then \
+	  echo "no DPI library $$($(1)_LIB)"; echo "FAIL: build-$(1)"; exit 1; \
+	fi
+	@if $$(SIM_SV) $$(SIM_THREADS) $$(SIM_COMPILE_ONLY) $$($(1)_SV) $$($(1)_LOAD) $$(SIM_TOP) $$($(1)_TOP) \
 	    > $(UNIT_BUILD)/sim/build-$(1).log 2>&1; then \
 	  echo "PASS: build-$(1)"; \
 	else \
 	  tail -n 20 $(UNIT_BUILD)/sim/build-$(1).log; echo "FAIL: build-$(1)"; exit 1; \
 	fi
 
-$(1):
-	$$(call unit_check,$(1),$$($(1)_SEEDS),$(UNIT_BUILD)/sim,$$(SIM_SV) \
-	  $$(addprefix $(CURDIR)/,$$($(1)_SOURCES)) $$(SIM_TOP) $$($(1)_TOP) $$(SIM_SEED) $$$$seed $$(call SIM_RANDOM_STATE,$$$$seed,$$($$($(1)_UNIT)_DUT)) \
+$(1): $$($(1)_LIB)
+	$$(call unit_check,$(1),$$($(1)_SEEDS),$(UNIT_BUILD)/sim,$$(SIM_SV) $$(SIM_THREADS) \
+	  $$(abspath $$($(1)_SV)) $$($(1)_LOAD) $$(SIM_TOP) $$($(1)_TOP) $$(SIM_SEED) $$$$seed $$(call SIM_RANDOM_STATE,$$$$seed,$$($$($(1)_UNIT)_DUT)) \
 	  +seed=$$$$seed $$($(1)_ARGS),$$($$($(1)_UNIT)_SUMMARY))
 
 build-$(1)-vl: $$($(1)_BIN)
@@ -163,13 +192,28 @@ $(eval $(call unit_binary,tb_memc_match,unit_match))
 $(eval $(call unit_binary,tb_memc_gmf,unit_gmf))
 
 # SUITE
+# Runs that only measure a figure are listed in UNIT_FIGURES by their
+# fragments and run in make figures, outside CI.
+UNIT_FIGURES :=
+
+.PHONY: unit-figures
+
 unit-build: $(addprefix build-,$(UNIT_TESTS))
 
 unit-test:
-	@if $(MAKE) -f $(UNIT_TOP_MAKEFILE) --no-print-directory -k $(UNIT_RUN_JOBS) $(UNIT_TESTS); then \
+	@if $(MAKE) -f $(UNIT_TOP_MAKEFILE) --no-print-directory -k $(UNIT_RUN_JOBS) \
+	    $(filter-out $(UNIT_FIGURES),$(UNIT_TESTS)); then \
 	  echo "PASS: unit-test"; \
 	else \
 	  echo "FAIL: unit-test"; exit 1; \
+	fi
+
+unit-figures:
+	@if $(MAKE) -f $(UNIT_TOP_MAKEFILE) --no-print-directory -k $(UNIT_RUN_JOBS) \
+	    $(filter $(UNIT_FIGURES),$(UNIT_TESTS)); then \
+	  echo "PASS: unit-figures"; \
+	else \
+	  echo "FAIL: unit-figures"; exit 1; \
 	fi
 
 # Fragments of units whose testbenches keep their own file lists

@@ -16,6 +16,10 @@ unit-me-long_ARGS := +long
 UNIT_ME_TESTS := unit-me unit-me-long
 UNIT_ME_ALL := $(UNIT_ME_TESTS) $(addsuffix -vl,$(UNIT_ME_TESTS))
 
+# The Verilator twin of the long run repeats its checks and figure, so it runs
+# in make figures and not in CI.
+UNIT_FIGURES += unit-me-long-vl
+
 # unit_tests and unit_binary are the templates of dv/unit/unit.mk, which
 # includes this file after defining them.
 $(foreach test,$(UNIT_ME_TESTS),$(eval $(call unit_tests,$(test))))

@@ -38,6 +38,10 @@ unit-proc-nr-drift unit-proc-nr-drift-vl: UNIT_TIMEOUT := 1800
 UNIT_PROC_TESTS := unit-deint unit-nr unit-proc unit-proc-long unit-proc-nr-drift
 UNIT_PROC_ALL := $(UNIT_PROC_TESTS) $(addsuffix -vl,$(UNIT_PROC_TESTS))
 
+# The Verilator twins of the two long runs repeat their checks and figures, so
+# they run in make figures and not in CI.
+UNIT_FIGURES += unit-proc-long-vl unit-proc-nr-drift-vl
+
 # unit_tests and unit_binary are the templates of dv/unit/unit.mk, which
 # includes this file after defining them.
 $(foreach test,$(UNIT_PROC_TESTS),$(eval $(call unit_tests,$(test))))
