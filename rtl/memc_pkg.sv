@@ -854,6 +854,8 @@ package memc_pkg;
     logic [GmfSampleCountWidth-1:0] gmf_min_samples;
     logic [ConsistWidth-1:0]        median_threshold;  // UPC_MEDIAN
     logic [AlphaWidth-1:0]          median_slope;
+    cad_cfg_t                       cad;               // CAD_CTRL, CAD_THRESH, CUT_THRESH
+    logic [AlphaWidth-1:0]          ramp_step;         // CUT_THRESH.RAMP_STEP, 0 acts as 64
   } post_set_t;
 
 endpackage

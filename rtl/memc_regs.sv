@@ -55,12 +55,18 @@ module memc_regs
     input logic     [NumRdClients-1:0] axi_rd_err_pulse,
     input logic     [NumWrClients-1:0] axi_wr_err_pulse,
     input logic                        link_err_pulse,
-    input logic                        out_sent_valid
+    input logic                        out_sent_valid,
+
+    // cadence detector
+    input cad_status_t cad_status,
+    input logic        cad_lock_pulse,
+    input logic        cad_unlock_pulse,
+    input logic        cad_cut_pulse
 );
 
   localparam int unsigned NumRules = 10;
   localparam int unsigned WordWidth = 10;  // word address
-  localparam int unsigned IrqBits = 5;
+  localparam int unsigned IrqBits = 8;
   localparam int unsigned ErrBits = 8;
   localparam int unsigned RingTableClasses = 8;
 
@@ -109,6 +115,14 @@ module memc_regs
   localparam logic [WordWidth-1:0] AddrNrCtrl = 10'h045;
   localparam logic [WordWidth-1:0] AddrProcCycles = 10'h046;
   localparam logic [WordWidth-1:0] AddrUpcMedian = 10'h048;
+  localparam logic [WordWidth-1:0] AddrCadCtrl = 10'h050;
+  localparam logic [WordWidth-1:0] AddrCadThresh = 10'h051;
+  localparam logic [WordWidth-1:0] AddrCutThresh = 10'h052;
+  localparam logic [WordWidth-1:0] AddrCadStatus = 10'h053;
+  localparam logic [WordWidth-1:0] AddrCadLockCount = 10'h054;
+  localparam logic [WordWidth-1:0] AddrCadUnlockCount = 10'h055;
+  localparam logic [WordWidth-1:0] AddrCutCount = 10'h056;
+  localparam logic [WordWidth-1:0] AddrCutPic = 10'h057;
 
   localparam logic [31:0] IdValue = 32'h4D45_4D43;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -118,6 +132,11 @@ module memc_regs
   localparam int unsigned IrqApplied = 2;
   localparam int unsigned IrqRefused = 3;
   localparam int unsigned IrqError = 4;
+  localparam int unsigned IrqCadLock = 5;
+  localparam int unsigned IrqCadUnlock = 6;
+  localparam int unsigned IrqCut = 7;
+
+  localparam int unsigned MaxRampStep = 64;
 
   localparam int unsigned ErrShortLine = 0;
   localparam int unsigned ErrLongLine = 1;
@@ -174,7 +193,8 @@ module memc_regs
       mapped = word <= AddrLink || ring_hit || (word >= AddrInCount && word <= AddrSadSame)
                || (word >= AddrMePenalty && word <= AddrMeCycles)
                || (word >= AddrVpostCtrl && word <= AddrVpostCycles)
-               || (word >= AddrDeintCtrl && word <= AddrProcCycles) || word == AddrUpcMedian;
+               || (word >= AddrDeintCtrl && word <= AddrProcCycles) || word == AddrUpcMedian
+               || (word >= AddrCadCtrl && word <= AddrCutPic);
     end
   end
 
@@ -218,6 +238,18 @@ module memc_regs
   logic [   NrThresholdWidth-1:0]             nr_threshold_q;
   logic [       ConsistWidth-1:0]             median_threshold_q;
   logic [         AlphaWidth-1:0]             median_slope_q;
+  logic                                       film_32_q;
+  logic                                       film_22_q;
+  logic                                       cut_enable_q;
+  logic [        CadRunWidth-1:0]             lock_periods_q;
+  logic [      CadShiftWidth-1:0]             avg_shift_q;
+  logic [      CadRatioWidth-1:0]             small_ratio_q;
+  logic [      CadRatioWidth-1:0]             large_ratio_q;
+  logic [      CadRatioWidth-1:0]             floor_level_q;
+  logic [      CadRatioWidth-1:0]             pair_ratio_q;
+  logic [      CadRatioWidth-1:0]             cut_ratio_q;
+  logic [      CadRatioWidth-1:0]             cut_hist_q;
+  logic [                    7:0]             ramp_step_q;
   logic [          RateWidth-1:0]             rate_in_q;
   logic [          RateWidth-1:0]             rate_out_q;
   logic [                    7:0]             guard_left_q;
@@ -245,6 +277,9 @@ module memc_regs
   logic [                   31:0]             deint_ctrl_word;
   logic [                   31:0]             nr_ctrl_word;
   logic [                   31:0]             median_word;
+  logic [                   31:0]             cad_ctrl_word;
+  logic [                   31:0]             cad_thresh_word;
+  logic [                   31:0]             cut_thresh_word;
   // Read table padded to every value of the 3-bit class index.
   logic [   RingTableClasses-1:0][ 3:0][31:0] ring_word;
 
@@ -272,6 +307,11 @@ module memc_regs
   assign deint_ctrl_word = {24'd0, deint_delta_q};
   assign nr_ctrl_word = {2'b00, nr_threshold_q, nr_slope_q, 1'b0, nr_gain_q};
   assign median_word = {17'd0, median_slope_q, 2'b00, median_threshold_q};
+  assign cad_ctrl_word = {
+    17'd0, avg_shift_q, lock_periods_q, 5'd0, cut_enable_q, film_22_q, film_32_q
+  };
+  assign cad_thresh_word = {pair_ratio_q, floor_level_q, large_ratio_q, small_ratio_q};
+  assign cut_thresh_word = {8'd0, ramp_step_q, cut_hist_q, cut_ratio_q};
 
   always_comb begin
     ring_word = '0;
@@ -305,6 +345,9 @@ module memc_regs
         AddrDeintCtrl: current_word = deint_ctrl_word;
         AddrNrCtrl: current_word = nr_ctrl_word;
         AddrUpcMedian: current_word = median_word;
+        AddrCadCtrl: current_word = cad_ctrl_word;
+        AddrCadThresh: current_word = cad_thresh_word;
+        AddrCutThresh: current_word = cut_thresh_word;
         default: current_word = '0;
       endcase
     end
@@ -339,6 +382,18 @@ module memc_regs
       nr_threshold_q     <= 14'd96;
       median_threshold_q <= 6'd4;
       median_slope_q     <= 7'd8;
+      film_32_q          <= 1'b1;
+      film_22_q          <= 1'b1;
+      cut_enable_q       <= 1'b1;
+      lock_periods_q     <= 4'd3;
+      avg_shift_q        <= 3'd3;
+      small_ratio_q      <= 8'd4;
+      large_ratio_q      <= 8'd12;
+      floor_level_q      <= 8'd8;
+      pair_ratio_q       <= 8'd12;
+      cut_ratio_q        <= 8'd64;
+      cut_hist_q         <= 8'd32;
+      ramp_step_q        <= 8'd16;
       rate_in_q          <= 16'd60;
       rate_out_q         <= 16'd120;
       guard_left_q       <= '0;
@@ -424,6 +479,24 @@ module memc_regs
           median_threshold_q <= write_word[5:0];
           median_slope_q     <= write_word[14:8];
         end
+        word == AddrCadCtrl: begin
+          film_32_q      <= write_word[0];
+          film_22_q      <= write_word[1];
+          cut_enable_q   <= write_word[2];
+          lock_periods_q <= write_word[11:8];
+          avg_shift_q    <= write_word[14:12];
+        end
+        word == AddrCadThresh: begin
+          small_ratio_q <= write_word[7:0];
+          large_ratio_q <= write_word[15:8];
+          floor_level_q <= write_word[23:16];
+          pair_ratio_q  <= write_word[31:24];
+        end
+        word == AddrCutThresh: begin
+          cut_ratio_q <= write_word[7:0];
+          cut_hist_q  <= write_word[15:8];
+          ramp_step_q <= write_word[23:16];
+        end
         default: ;
       endcase
     end
@@ -477,6 +550,20 @@ module memc_regs
     working_post.nr.threshold     = nr_threshold_q;
     working_post.median_threshold = median_threshold_q;
     working_post.median_slope     = median_slope_q;
+    working_post.cad.film_32      = film_32_q;
+    working_post.cad.film_22      = film_22_q;
+    working_post.cad.cut_enable   = cut_enable_q;
+    working_post.cad.lock_periods = lock_periods_q;
+    working_post.cad.avg_shift    = avg_shift_q;
+    working_post.cad.small_ratio  = small_ratio_q;
+    working_post.cad.large_ratio  = large_ratio_q;
+    working_post.cad.floor_level  = floor_level_q;
+    working_post.cad.pair_ratio   = pair_ratio_q;
+    working_post.cad.cut_ratio    = cut_ratio_q;
+    working_post.cad.cut_hist     = cut_hist_q;
+    // A step of 64 or more loses the whole weight at once.
+    working_post.ramp_step        = 32'(ramp_step_q) > MaxRampStep ? AlphaWidth'(MaxRampStep)
+                                                                   : AlphaWidth'(ramp_step_q);
     for (int c = 0; c < NumBufClasses; c++) begin
       working.rings[c].base   = {ring_base_hi_q[c], ring_base_lo_q[c], 12'h000};
       working.rings[c].stride = {ring_stride_q[c], 12'h000};
@@ -511,6 +598,8 @@ module memc_regs
       .stripe_mode(stripe_mode_q),
       .chain_first(chain_first_q),
       .leader     (leader_q),
+      .film_32    (film_32_q),
+      .film_22    (film_22_q),
       .ring_count (ring_count_q),
       .ring_stride(ring_stride_q),
       .cause      (check_cause)
@@ -583,11 +672,14 @@ module memc_regs
 
   always_comb begin
     irq_set             = '0;
-    irq_set[IrqInDone]  = in_done_valid || drop_valid;
-    irq_set[IrqOutDone] = out_sent_valid;
-    irq_set[IrqApplied] = apply_valid;
-    irq_set[IrqRefused] = refuse_commit;
-    irq_set[IrqError]   = err_set != '0;
+    irq_set[IrqInDone]    = in_done_valid || drop_valid;
+    irq_set[IrqOutDone]   = out_sent_valid;
+    irq_set[IrqApplied]   = apply_valid;
+    irq_set[IrqRefused]   = refuse_commit;
+    irq_set[IrqError]     = err_set != '0;
+    irq_set[IrqCadLock]   = cad_lock_pulse;
+    irq_set[IrqCadUnlock] = cad_unlock_pulse;
+    irq_set[IrqCut]       = cad_cut_pulse;
   end
 
   // The capture's own AXI flag repeats what the AXI master reports per client.
@@ -764,6 +856,17 @@ module memc_regs
         AddrNrCtrl: read_word = nr_ctrl_word;
         AddrProcCycles: read_word = proc_cycles_q;
         AddrUpcMedian: read_word = median_word;
+        AddrCadCtrl: read_word = cad_ctrl_word;
+        AddrCadThresh: read_word = cad_thresh_word;
+        AddrCutThresh: read_word = cut_thresh_word;
+        AddrCadStatus:
+        read_word = {
+          cad_status.pic, 4'd0, cad_status.run, 1'b0, cad_status.phase, 2'd0, cad_status.cadence
+        };
+        AddrCadLockCount: read_word = cad_status.lock_count;
+        AddrCadUnlockCount: read_word = cad_status.unlock_count;
+        AddrCutCount: read_word = cad_status.cut_count;
+        AddrCutPic: read_word = {16'd0, cad_status.cut_pic};
         default: read_word = '0;
       endcase
     end

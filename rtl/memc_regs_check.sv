@@ -22,6 +22,8 @@ module memc_regs_check
     input  logic                                       stripe_mode,
     input  logic                                       chain_first,
     input  logic                                       leader,
+    input  logic                                       film_32,
+    input  logic                                       film_22,
     input  logic [ NumBufClasses-1:0][            3:0] ring_count,
     input  logic [ NumBufClasses-1:0][StridePages-1:0] ring_stride,  // 4 KB pages
     output logic [      NumRules-1:0]                  cause
@@ -45,11 +47,14 @@ module memc_regs_check
   localparam int unsigned MinColumns = Cfg.TileWidth;
 
   // RINGS IN USE
+  // The output delay holds L more pictures in D, P and R.
   logic                          processing;
+  logic [               3:0]     delay;
   logic [NumBufClasses-1:0]      in_use;
   logic [NumBufClasses-1:0][3:0] min_count;
 
   assign processing = interlaced || nr_enable;
+  assign delay      = !(film_32 || film_22) ? 4'd0 : interlaced ? 4'd4 : 4'd2;
 
   always_comb begin
     in_use             = '0;
@@ -59,11 +64,11 @@ module memc_regs_check
     in_use[BufEro]     = me_enable;
     in_use[BufProc]    = 1'b1;
     min_count          = '0;
-    min_count[BufRaw]  = 4'd4;
-    min_count[BufDec]  = 4'd4;
+    min_count[BufRaw]  = 4'd4 + delay;
+    min_count[BufDec]  = 4'd4 + delay;
     min_count[BufVec]  = 4'd3;
     min_count[BufEro]  = 4'd3;
-    min_count[BufProc] = processing ? 4'd3 : 4'd4;
+    min_count[BufProc] = (processing ? 4'd3 : 4'd4) + delay;
   end
 
   // FIRST STAGE

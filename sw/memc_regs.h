@@ -51,6 +51,14 @@
 #define MEMC_NR_CTRL                0x114u
 #define MEMC_PROC_CYCLES            0x118u
 #define MEMC_UPC_MEDIAN             0x120u
+#define MEMC_CAD_CTRL               0x140u
+#define MEMC_CAD_THRESH             0x144u
+#define MEMC_CUT_THRESH             0x148u
+#define MEMC_CAD_STATUS             0x14Cu
+#define MEMC_CAD_LOCK_COUNT         0x150u
+#define MEMC_CAD_UNLOCK_COUNT       0x154u
+#define MEMC_CUT_COUNT              0x158u
+#define MEMC_CUT_PIC                0x15Cu
 
 /* RESET VALUES */
 #define MEMC_ID_VALUE               0x4D454D43u
@@ -62,6 +70,9 @@
 #define MEMC_DEINT_CTRL_RESET       0x00000010u
 #define MEMC_NR_CTRL_RESET          0x00600810u
 #define MEMC_UPC_MEDIAN_RESET       0x00000804u
+#define MEMC_CAD_CTRL_RESET         0x00003307u
+#define MEMC_CAD_THRESH_RESET       0x0C080C04u
+#define MEMC_CUT_THRESH_RESET       0x00102040u
 
 /* RING CLASSES */
 #define MEMC_RING_R                 0u
@@ -104,7 +115,13 @@
 #define MEMC_IRQ_REFUSED_MASK       0x00000008u
 #define MEMC_IRQ_ERROR_SHIFT        4u
 #define MEMC_IRQ_ERROR_MASK         0x00000010u
-#define MEMC_IRQ_ALL_MASK           0x0000001Fu
+#define MEMC_IRQ_CAD_LOCK_SHIFT     5u
+#define MEMC_IRQ_CAD_LOCK_MASK      0x00000020u
+#define MEMC_IRQ_CAD_UNLOCK_SHIFT   6u
+#define MEMC_IRQ_CAD_UNLOCK_MASK    0x00000040u
+#define MEMC_IRQ_CUT_SHIFT          7u
+#define MEMC_IRQ_CUT_MASK           0x00000080u
+#define MEMC_IRQ_ALL_MASK           0x000000FFu
 
 /* ERR_STATUS */
 #define MEMC_ERR_SHORT_LINE_SHIFT   0u
@@ -261,6 +278,52 @@
 #define MEMC_UPC_MEDIAN_THRESHOLD_MASK    0x0000003Fu
 #define MEMC_UPC_MEDIAN_SLOPE_SHIFT       8u
 #define MEMC_UPC_MEDIAN_SLOPE_MASK        0x00007F00u
+
+/* CAD_CTRL */
+#define MEMC_CAD_CTRL_FILM_32_SHIFT       0u
+#define MEMC_CAD_CTRL_FILM_32_MASK        0x00000001u
+#define MEMC_CAD_CTRL_FILM_22_SHIFT       1u
+#define MEMC_CAD_CTRL_FILM_22_MASK        0x00000002u
+#define MEMC_CAD_CTRL_CUT_SHIFT           2u
+#define MEMC_CAD_CTRL_CUT_MASK            0x00000004u
+#define MEMC_CAD_CTRL_LOCK_PERIODS_SHIFT  8u
+#define MEMC_CAD_CTRL_LOCK_PERIODS_MASK   0x00000F00u
+#define MEMC_CAD_CTRL_AVG_SHIFT_SHIFT     12u
+#define MEMC_CAD_CTRL_AVG_SHIFT_MASK      0x00007000u
+
+/* CAD_THRESH, 1/16 */
+#define MEMC_CAD_THRESH_SMALL_SHIFT       0u
+#define MEMC_CAD_THRESH_SMALL_MASK        0x000000FFu
+#define MEMC_CAD_THRESH_LARGE_SHIFT       8u
+#define MEMC_CAD_THRESH_LARGE_MASK        0x0000FF00u
+#define MEMC_CAD_THRESH_FLOOR_SHIFT       16u
+#define MEMC_CAD_THRESH_FLOOR_MASK        0x00FF0000u
+#define MEMC_CAD_THRESH_PAIR_SHIFT        24u
+#define MEMC_CAD_THRESH_PAIR_MASK         0xFF000000u
+
+/* CUT_THRESH */
+#define MEMC_CUT_THRESH_RATIO_SHIFT       0u
+#define MEMC_CUT_THRESH_RATIO_MASK        0x000000FFu  /* 1/16 */
+#define MEMC_CUT_THRESH_HIST_SHIFT        8u
+#define MEMC_CUT_THRESH_HIST_MASK         0x0000FF00u  /* 1/256 */
+#define MEMC_CUT_THRESH_RAMP_STEP_SHIFT   16u
+#define MEMC_CUT_THRESH_RAMP_STEP_MASK    0x00FF0000u  /* 1/64 */
+
+/* CAD_STATUS */
+#define MEMC_CAD_STATUS_CADENCE_SHIFT     0u
+#define MEMC_CAD_STATUS_CADENCE_MASK      0x00000003u
+#define MEMC_CAD_STATUS_PHASE_SHIFT       4u
+#define MEMC_CAD_STATUS_PHASE_MASK        0x00000070u
+#define MEMC_CAD_STATUS_RUN_SHIFT         8u
+#define MEMC_CAD_STATUS_RUN_MASK          0x00000F00u
+#define MEMC_CAD_STATUS_PIC_SHIFT         16u
+#define MEMC_CAD_STATUS_PIC_MASK          0xFFFF0000u
+#define MEMC_CAD_VIDEO                    0u
+#define MEMC_CAD_32                       1u
+#define MEMC_CAD_22                       2u
+
+/* CUT_PIC */
+#define MEMC_CUT_PIC_MASK                 0x0000FFFFu
 
 /* FIELD ACCESS */
 #define MEMC_FIELD_GET(reg, name) (((reg) & name##_MASK) >> name##_SHIFT)
