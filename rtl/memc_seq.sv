@@ -80,7 +80,32 @@ module memc_seq
     output logic      proc_cmd_valid,
     input  logic      proc_cmd_ready,
     output proc_cmd_t proc_cmd,
-    input  logic      proc_done_valid
+    input  logic      proc_done_valid,
+
+    // detector and decision link
+    input  logic                chain_valid,         // record sent on link_stats_o, the chain sum in the leader
+    input  link_stats_t         chain_rec,
+    output logic                cad_valid,
+    input  logic                cad_ready,
+    output cad_in_t             cad_rec,
+    output logic                restart_req,         // chain record flagged for a restart
+    output logic [PicWidth-1:0] restart_req_pic,
+    output logic                apply_req,           // a commit of the leader became pending
+    output logic [PicWidth-1:0] apply_req_pic,
+    input  logic                dec_valid,
+    output logic                dec_ready,
+    input  link_decision_t      dec,
+    input  logic                link_apply_valid,
+    output logic                link_apply_ready,
+    input  logic [PicWidth-1:0] link_apply_pic,
+    input  logic                link_restart_valid,
+    output logic                link_restart_ready,
+    input  logic [PicWidth-1:0] link_restart_pic,
+    output logic                stats_restart,       // restart bit of the own statistics records
+    output logic                link_err_pulse,      // apply with no pending set
+    output logic                link_stripe_mode,    // applied LINK bits
+    output logic                link_leader,
+    input  logic                stray_pulse          // beats outside a picture
 );
 
   localparam int unsigned Slots = Cfg.RingMax;
@@ -104,6 +129,8 @@ module memc_seq
     vec_t                    const_vec;         // clamped
     logic [ConsistWidth-1:0] median_threshold;
     logic [AlphaWidth-1:0]   median_slope;
+    logic [AlphaWidth-1:0]   ramp_step;         // 0 acts as 64
+    logic [2:0]              delay;             // output delay L of the sequence
   } out_set_t;
 
   typedef struct packed {
@@ -116,6 +143,8 @@ module memc_seq
     logic complete;
     logic succ_known;  // next picture started, or known to have no predecessor
     logic succ_nopred;
+    logic decided;    // decision taken
+    logic cut;        // decided with a cut before this picture
     logic ero_valid;  // E complete
     logic [RingIdxWidth-1:0] ero_idx;
     logic [AddrWidth-1:0] ero_addr;
@@ -189,7 +218,16 @@ module memc_seq
   logic ctx_look_hit;
   ctx_t ctx_look;
   logic ctx_next_hit;
+  pic_t ctx_slot_pic;
+  logic ctx_slot_busy;
   ctx_t ctx_next;
+  logic ctx_decide_valid;
+  pic_t ctx_decide_pic;
+  logic ctx_decide_cut;
+  logic ctx_est_valid;
+  pic_t ctx_est_pic;
+  logic ctx_est_decided;
+  logic ctx_est_cut;
 
   // Capture and processing complete P in tasks of their own, never together.
   assign ctx_complete_valid = cap_complete_valid || proc_complete_valid;
@@ -208,6 +246,9 @@ module memc_seq
       .succ_nopred   (ctx_succ_nopred),
       .complete_valid(ctx_complete_valid),
       .complete_pic  (ctx_complete_pic),
+      .decide_valid  (ctx_decide_valid),
+      .decide_pic    (ctx_decide_pic),
+      .decide_cut    (ctx_decide_cut),
       .p_valid       (ctx_p_valid),
       .p_pic         (ctx_proc_pic),
       .p_idx         (ctx_p_idx),
@@ -221,11 +262,17 @@ module memc_seq
       .ero_pic       (ctx_ero_pic),
       .ero_idx       (ctx_ero_idx),
       .ero_addr      (ctx_ero_addr),
+      .est_valid     (ctx_est_valid),
+      .est_pic       (ctx_est_pic),
+      .est_decided   (ctx_est_decided),
+      .est_cut       (ctx_est_cut),
       .look_pic      (ctx_look_pic),
       .look_hit      (ctx_look_hit),
       .look_ctx      (ctx_look),
       .next_hit      (ctx_next_hit),
-      .next_ctx      (ctx_next)
+      .next_ctx      (ctx_next),
+      .slot_pic      (ctx_slot_pic),
+      .slot_busy     (ctx_slot_busy)
   );
 
   // ARBITER
@@ -322,6 +369,15 @@ module memc_seq
   proc_job_t                   proc_push;
   logic                        proc_quiet;
   logic                        sequence_start;
+  logic                        start_interlaced;
+  logic                        start_bottom;
+  cad_cfg_t                    start_cad;
+  logic                        feed;
+  logic                        chain_end;
+  logic                        newest_valid;
+  pic_t                        newest_pic;
+  logic                        restart_take;
+  logic                        decide_busy;
 
   memc_seq_capture #(
       .GenWidth  (GenWidth),
@@ -330,62 +386,121 @@ module memc_seq
       .est_job_t (est_job_t),
       .proc_job_t(proc_job_t)
   ) u_capture (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl_enable       (ctrl_enable),
+      .pend_valid        (pend_valid),
+      .pend_set          (pend_set),
+      .pend_post         (pend_post),
+      .pend_gen          (pend_gen),
+      .apply_valid       (apply_valid),
+      .apply_gen         (apply_gen),
+      .in_done_valid     (in_done_valid),
+      .in_done_pic       (in_done_pic),
+      .drop_valid        (drop_valid),
+      .in_busy           (in_busy),
+      .draining          (draining),
+      .new_valid         (ctx_new_valid),
+      .new_ctx           (ctx_new),
+      .succ_valid        (ctx_succ_valid),
+      .succ_pic          (ctx_succ_pic),
+      .succ_nopred       (ctx_succ_nopred),
+      .complete_valid    (cap_complete_valid),
+      .complete_pic      (cap_complete_pic),
+      .drain_request     (drain_request),
+      .sop_request       (sop_request),
+      .slot_pic          (ctx_slot_pic),
+      .slot_busy         (ctx_slot_busy),
+      .done_grant        (done_grant),
+      .drain_grant       (drain_grant),
+      .sop_grant         (sop_grant),
+      .active            (capture_active),
+      .op_step           (capture_op_step),
+      .op_need           (capture_op_need),
+      .op_req            (capture_op_req),
+      .op_done           (capture_op_done),
+      .freed             (freed),
+      .ret_valid         (ret_valid),
+      .ret_idx           (ret_idx),
+      .ret_drop          (ret_drop),
+      .output_quiet      (output_quiet),
+      .est_push_valid    (est_push_valid),
+      .est_push          (est_push),
+      .est_quiet         (est_quiet),
+      .est_room          (est_room),
+      .proc_push_valid   (proc_push_valid),
+      .proc_push         (proc_push),
+      .proc_quiet        (proc_quiet),
+      .sequence_start    (sequence_start),
+      .fbm_rsp           (fbm_rsp),
+      .fbm_class_idle    (fbm_class_idle),
+      .capture_en        (capture_en),
+      .sop_valid         (sop_valid),
+      .sop_ready         (sop_ready),
+      .sop               (sop),
+      .cap_cmd_valid     (cap_cmd_valid),
+      .cap_cmd_ready     (cap_cmd_ready),
+      .cap_cmd           (cap_cmd),
+      .cap_done_valid    (cap_done_valid),
+      .cap_done_ready    (cap_done_ready),
+      .cap_done_dropped  (cap_done.dropped),
+      .cap_done_padded   (cap_done.err.short_line || cap_done.err.early_sop),
+      .stray_pulse       (stray_pulse),
+      .start_interlaced  (start_interlaced),
+      .start_bottom      (start_bottom),
+      .start_cad         (start_cad),
+      .feed              (feed),
+      .chain_end         (chain_end),
+      .newest_valid      (newest_valid),
+      .newest_pic        (newest_pic),
+      .restart_take      (restart_take),
+      .decide_busy       (decide_busy),
+      .stripe_mode       (link_stripe_mode),
+      .leader            (link_leader),
+      .apply_req         (apply_req),
+      .apply_req_pic     (apply_req_pic),
+      .link_apply_valid  (link_apply_valid),
+      .link_apply_ready  (link_apply_ready),
+      .link_apply_pic    (link_apply_pic),
+      .link_restart_valid(link_restart_valid),
+      .link_restart_ready(link_restart_ready),
+      .link_restart_pic  (link_restart_pic),
+      .stats_restart     (stats_restart),
+      .link_err_pulse    (link_err_pulse)
+  );
+
+  // DECISION SIDE
+  memc_seq_decide #(
+      .Slots(ContextSlots)
+  ) u_decide (
       .clk             (clk),
       .rst_n           (rst_n),
-      .ctrl_enable     (ctrl_enable),
-      .pend_valid      (pend_valid),
-      .pend_set        (pend_set),
-      .pend_post       (pend_post),
-      .pend_gen        (pend_gen),
-      .apply_valid     (apply_valid),
-      .apply_gen       (apply_gen),
-      .in_done_valid   (in_done_valid),
-      .in_done_pic     (in_done_pic),
-      .drop_valid      (drop_valid),
-      .in_busy         (in_busy),
-      .draining        (draining),
-      .new_valid       (ctx_new_valid),
-      .new_ctx         (ctx_new),
-      .succ_valid      (ctx_succ_valid),
-      .succ_pic        (ctx_succ_pic),
-      .succ_nopred     (ctx_succ_nopred),
-      .complete_valid  (cap_complete_valid),
-      .complete_pic    (cap_complete_pic),
-      .drain_request   (drain_request),
-      .sop_request     (sop_request),
-      .done_grant      (done_grant),
-      .drain_grant     (drain_grant),
-      .sop_grant       (sop_grant),
-      .active          (capture_active),
-      .op_step         (capture_op_step),
-      .op_need         (capture_op_need),
-      .op_req          (capture_op_req),
-      .op_done         (capture_op_done),
-      .freed           (freed),
-      .ret_valid       (ret_valid),
-      .ret_idx         (ret_idx),
-      .ret_drop        (ret_drop),
-      .output_quiet    (output_quiet),
-      .est_push_valid  (est_push_valid),
-      .est_push        (est_push),
-      .est_quiet       (est_quiet),
-      .est_room        (est_room),
-      .proc_push_valid (proc_push_valid),
-      .proc_push       (proc_push),
-      .proc_quiet      (proc_quiet),
-      .sequence_start  (sequence_start),
-      .fbm_rsp         (fbm_rsp),
-      .fbm_class_idle  (fbm_class_idle),
-      .capture_en      (capture_en),
-      .sop_valid       (sop_valid),
-      .sop_ready       (sop_ready),
-      .sop             (sop),
-      .cap_cmd_valid   (cap_cmd_valid),
-      .cap_cmd_ready   (cap_cmd_ready),
-      .cap_cmd         (cap_cmd),
-      .cap_done_valid  (cap_done_valid),
-      .cap_done_ready  (cap_done_ready),
-      .cap_done_dropped(cap_done.dropped)
+      .start_valid     (ctx_new_valid),
+      .start_pic       (ctx_new.pic),
+      .start_interlaced(start_interlaced),
+      .start_bottom    (start_bottom),
+      .start_cad       (start_cad),
+      .feed            (feed),
+      .chain_end       (chain_end),
+      .newest_valid    (newest_valid),
+      .newest_pic      (newest_pic),
+      .restart_take    (restart_take),
+      .restart_pic     (link_restart_pic),
+      .busy            (decide_busy),
+      .chain_valid     (chain_valid),
+      .chain_rec       (chain_rec),
+      .cad_valid       (cad_valid),
+      .cad_ready       (cad_ready),
+      .cad_rec         (cad_rec),
+      .restart_req     (restart_req),
+      .restart_req_pic (restart_req_pic),
+      .hold            (link_restart_valid),
+      .dec_valid       (dec_valid),
+      .dec_ready       (dec_ready),
+      .dec             (dec),
+      .decide_valid    (ctx_decide_valid),
+      .decide_pic      (ctx_decide_pic),
+      .decide_cut      (ctx_decide_cut)
   );
 
   // OUTPUT SIDE
@@ -404,6 +519,13 @@ module memc_seq
       .next_ctx       (ctx_next),
       .retire_valid   (ctx_retire_valid),
       .retire_pic     (ctx_retire_pic),
+      .start_valid    (ctx_new_valid),
+      .start_pic      (ctx_new.pic),
+      .start_has_pred (ctx_new.has_pred),
+      .captured_valid (in_done_valid),
+      .captured_pic   (in_done_pic),
+      .end_valid      (ctx_succ_valid && ctx_succ_nopred),
+      .end_pic        (ctx_succ_pic),
       .release_request(release_request),
       .output_request (output_request),
       .release_grant  (release_grant),
@@ -430,6 +552,8 @@ module memc_seq
   );
 
   // ESTIMATION SIDE
+  logic estimate_gmf_clear;
+
   memc_seq_estimate #(
       .Cfg      (Cfg),
       .est_job_t(est_job_t)
@@ -449,6 +573,10 @@ module memc_seq
       .ero_pic         (ctx_ero_pic),
       .ero_idx         (ctx_ero_idx),
       .ero_addr        (ctx_ero_addr),
+      .look_valid      (ctx_est_valid),
+      .look_pic        (ctx_est_pic),
+      .decided         (ctx_est_decided),
+      .decided_cut     (ctx_est_cut),
       .request         (estimate_request),
       .grant           (estimate_grant),
       .active          (estimate_active),
@@ -471,7 +599,8 @@ module memc_seq
       .gmf_cmd_ready   (gmf_cmd_ready),
       .gmf_cmd         (gmf_cmd),
       .gmf_done_valid  (gmf_done_valid),
-      .gmf_params      (gmf_params)
+      .gmf_params      (gmf_params),
+      .gmf_clear       (estimate_gmf_clear)
   );
 
   // PROCESSING SIDE
@@ -515,9 +644,9 @@ module memc_seq
       .done_valid    (proc_done_valid)
   );
 
-  // The fitter starts every sequence from zero parameters. Its reset covers
-  // the time after rst_n.
-  assign gmf_clear = sequence_start;
+  // The fitter starts every sequence, and every picture after a cut, from zero
+  // parameters. Its reset covers the time after rst_n.
+  assign gmf_clear = sequence_start || estimate_gmf_clear;
 
   // STATISTICS
   assign in_done_sad_prev = cap_done.stats.sad_prev;

@@ -38,6 +38,8 @@ module memc_seq_capture
     // arbiter
     output logic     drain_request,
     output logic     sop_request,
+    output logic [PicWidth-1:0] slot_pic,   // next picture, its context slot
+    input  logic                slot_busy,
     input  logic     done_grant,
     input  logic     drain_grant,
     input  logic     sop_grant,
@@ -79,7 +81,34 @@ module memc_seq_capture
     output cap_cmd_t cap_cmd,
     input  logic     cap_done_valid,
     output logic     cap_done_ready,
-    input  logic     cap_done_dropped
+    input  logic     cap_done_dropped,
+    input  logic     cap_done_padded,  // short line or early start of picture
+    input  logic     stray_pulse,
+
+    // detector feed and decisions
+    output logic                start_interlaced,  // settings of the picture of new_ctx
+    output logic                start_bottom,
+    output cad_cfg_t            start_cad,
+    output logic                feed,              // leader or standalone
+    output logic                chain_end,         // the newest picture has no successor
+    output logic                newest_valid,
+    output logic [PicWidth-1:0] newest_pic,
+    output logic                restart_take,
+    input  logic                decide_busy,
+
+    // decision link
+    output logic                stripe_mode,       // applied LINK bits
+    output logic                leader,
+    output logic                apply_req,
+    output logic [PicWidth-1:0] apply_req_pic,
+    input  logic                link_apply_valid,
+    output logic                link_apply_ready,
+    input  logic [PicWidth-1:0] link_apply_pic,
+    input  logic                link_restart_valid,
+    output logic                link_restart_ready,
+    input  logic [PicWidth-1:0] link_restart_pic,
+    output logic                stats_restart,
+    output logic                link_err_pulse
 );
 
   localparam int unsigned ClassWidth = $clog2(NumBufClasses);
@@ -153,6 +182,9 @@ module memc_seq_capture
     CapSopAcqD,
     CapSopAbort,
     CapSopDrop,
+    CapSopDiscardP,
+    CapSopDiscardD,
+    CapSopDiscard,
     CapSopSame,
     CapSopPrev,
     CapSopEnd
@@ -160,16 +192,29 @@ module memc_seq_capture
 
   // Functions and records below read only part of their structs.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic new_sequence(input settings_t next, input settings_t current);
+  // The film enables set the output delay and the ring minimums, so they
+  // start a sequence like the sizes.
+  function automatic logic new_sequence(input settings_t next, input post_set_t next_post,
+                                        input settings_t current, input post_set_t current_post);
     return next.width != current.width || next.height != current.height
         || next.interlaced != current.interlaced || next.nr_enable != current.nr_enable
-        || next.me_enable != current.me_enable || next.rings != current.rings;
+        || next.me_enable != current.me_enable || next.rings != current.rings
+        || next_post.cad.film_32 != current_post.cad.film_32
+        || next_post.cad.film_22 != current_post.cad.film_22;
+  endfunction
+
+  function automatic logic pic_before(input logic [PicWidth-1:0] a, input logic [PicWidth-1:0] b);
+    logic [PicWidth-1:0] ahead;
+    ahead = a - b;
+    return ahead[PicWidth-1];
   endfunction
 
   function automatic out_set_t out_settings(input settings_t set, input post_set_t post);
     out_set_t result;
     result.median_threshold = post.median_threshold;
     result.median_slope = post.median_slope;
+    result.ramp_step = post.ramp_step;
+    result.delay = !(post.cad.film_32 || post.cad.film_22) ? 3'd0 : set.interlaced ? 3'd4 : 3'd2;
     result.width = set.width;
     result.height = set.height;
     result.rate_in = set.rate_in;
@@ -209,6 +254,11 @@ module memc_seq_capture
   logic                        draining_q;
   logic                        retry_armed_q;
   logic       [  GenWidth-1:0] seen_gen_q;
+  logic                        captured_q;     // a picture started since reset or restart
+  logic                        apply_taken_q;  // link apply taken, pending set not yet applied
+  logic                        apply_wait_q;   // apply requested, not yet taken
+  logic                        synced_q;       // a restart taken since stripe mode began
+  logic                        flagged_q;      // own records ask for a restart
   pic_t                        next_pic_q;
   logic                        got_p_q;
   idx_t                        p_idx_q;
@@ -362,6 +412,18 @@ module memc_seq_capture
         op_req.cls = pic_class;
         op_req.idx = p_idx_q;
       end
+      CapSopDiscardP: begin
+        op_need    = 1'b1;
+        op_req.op  = FbmAbort;
+        op_req.cls = pic_class;
+        op_req.idx = p_idx_q;
+      end
+      CapSopDiscardD: begin
+        op_need    = 1'b1;
+        op_req.op  = FbmAbort;
+        op_req.cls = BufDec;
+        op_req.idx = d_idx_q;
+      end
       CapSopSame: begin
         op_need       = has_pred_q && dec2_q.valid;
         op_req.op     = FbmAcquireRead;
@@ -386,9 +448,42 @@ module memc_seq_capture
   // A drain waits for the output, estimation and processing sides to go quiet as well.
   assign drain_request = draining_q && !slot0_q.valid && output_quiet && est_quiet && proc_quiet
                          && !cap_cmd_valid_q;
+  // After a restart the numbers jump, so the context slot of the next picture
+  // can still hold a picture of the old numbering until its output retires it.
+  assign slot_pic      = next_pic_q;
   assign sop_request   = sop_valid && !draining_q && !cap_cmd_valid_q && !slot1_q.valid
-                         && retry_armed_q && est_room;
+                         && retry_armed_q && est_room && !link_restart_valid && !slot_busy;
   assign active = state_q != CapIdle;
+
+  // STRIPE APPLIES
+  // In stripe mode a pending set waits for the apply of the leader and is
+  // applied at the first picture not before its apply picture.
+  logic in_stripe;
+  logic apply_due;
+  logic take_pend;
+
+  assign in_stripe = applied_any_q && cur_set_q.stripe_mode;
+  assign apply_due = link_apply_valid && !pic_before(next_pic_q, link_apply_pic);
+  assign take_pend = ctrl_enable && pend_valid && (!in_stripe || apply_taken_q || apply_due);
+
+  assign link_apply_ready = state_q == CapSopEval && ctrl_enable && in_stripe && apply_due;
+  assign link_err_pulse   = link_apply_ready && !pend_valid;
+  assign apply_req        = pend_gen != seen_gen_q && pend_valid && in_stripe && cur_set_q.leader
+                            && !apply_wait_q;
+  assign apply_req_pic    = next_pic_q - 1'b1;
+  assign stripe_mode      = in_stripe;
+  assign leader           = in_stripe && cur_set_q.leader;
+  assign feed             = !in_stripe || cur_set_q.leader;
+
+  // RESTART
+  // A restart is taken between tasks, before the next start of picture. The
+  // newest picture then has no successor, and the next one is numbered anew.
+  assign restart_take       = state_q == CapIdle && !done_grant && !drain_grant && !sop_grant
+                              && link_restart_valid && !decide_busy;
+  assign link_restart_ready = restart_take;
+  assign stats_restart      = in_stripe && (flagged_q || !synced_q);
+  assign newest_valid       = captured_q;
+  assign newest_pic         = next_pic_q - 1'b1;
 
   // NEW CONTEXT
   logic       start_sequence;
@@ -398,9 +493,10 @@ module memc_seq_capture
   cap_slot_t  new_slot;
   dec_entry_t new_dec;
 
-  assign start_sequence = pend_valid && (!applied_any_q || new_sequence(pend_set, cur_set_q));
-  assign sop_set = pend_valid ? pend_set : cur_set_q;
-  assign sop_post = pend_valid ? pend_post : cur_post_q;
+  assign start_sequence = take_pend && (!applied_any_q
+                                        || new_sequence(pend_set, pend_post, cur_set_q, cur_post_q));
+  assign sop_set = take_pend ? pend_set : cur_set_q;
+  assign sop_post = take_pend ? pend_post : cur_post_q;
 
   always_comb begin
     new_ctx             = '0;
@@ -414,7 +510,7 @@ module memc_seq_capture
 
     new_cmd             = '0;
     new_cmd.pic         = next_pic_q;
-    new_cmd.drop        = state_q == CapSopDrop;
+    new_cmd.drop        = state_q == CapSopDrop || state_q == CapSopDiscard;
     new_cmd.interlaced  = use_set_q.interlaced;
     new_cmd.bottom      = sop.bottom;
     new_cmd.width       = use_set_q.width;
@@ -437,7 +533,7 @@ module memc_seq_capture
 
     new_slot              = '0;
     new_slot.valid        = 1'b1;
-    new_slot.drop         = state_q == CapSopDrop;
+    new_slot.drop         = state_q == CapSopDrop || state_q == CapSopDiscard;
     new_slot.pic          = next_pic_q;
     new_slot.p_idx        = p_idx_q;
     new_slot.d_idx        = d_idx_q;
@@ -538,11 +634,16 @@ module memc_seq_capture
 
   assign sequence_end   = state_q == CapSopEval && start_sequence;
   assign new_valid      = state_q == CapSopEnd;
-  assign succ_valid     = sequence_end || state_q == CapSopEnd || chain_broken;
+  assign succ_valid     = sequence_end || state_q == CapSopEnd || chain_broken || restart_take;
   assign succ_pic       = next_pic_q - 1'b1;
   assign succ_nopred    = state_q != CapSopEnd || !has_pred_q;
   assign complete_valid = state_q == CapDoneEnd && !slot0_q.drop && !slot0_q.process;
   assign complete_pic   = slot0_q.pic;
+  assign chain_end      = chain_broken || draining_q;
+
+  assign start_interlaced = use_set_q.interlaced;
+  assign start_bottom     = new_slot.bottom;
+  assign start_cad        = use_post_q.cad;
 
   // CONTROLLER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -565,6 +666,11 @@ module memc_seq_capture
       draining_q      <= 1'b0;
       retry_armed_q   <= 1'b1;
       seen_gen_q      <= '0;
+      captured_q      <= 1'b0;
+      apply_taken_q   <= 1'b0;
+      apply_wait_q    <= 1'b0;
+      synced_q        <= 1'b0;
+      flagged_q       <= 1'b0;
       next_pic_q      <= '0;
       got_p_q         <= 1'b0;
       p_idx_q         <= '0;
@@ -585,6 +691,25 @@ module memc_seq_capture
 
       if (cap_cmd_valid_q && cap_cmd_ready) cap_cmd_valid_q <= 1'b0;
       if (!ctrl_enable) chain_live_q <= 1'b0;
+
+      // stripe link
+      if (apply_req) apply_wait_q <= 1'b1;
+      if (link_apply_ready || !in_stripe) apply_wait_q <= 1'b0;
+      if (link_apply_ready && pend_valid) apply_taken_q <= 1'b1;
+      if (apply_valid) apply_taken_q <= 1'b0;
+      if (in_stripe && (drop_valid || stray_pulse
+                        || (cap_done_valid && cap_done_ready && !cap_done_dropped
+                            && cap_done_padded))) begin
+        flagged_q <= 1'b1;
+      end
+      if (!in_stripe) synced_q <= 1'b0;
+      if (restart_take) begin
+        flagged_q    <= 1'b0;
+        synced_q     <= 1'b1;
+        captured_q   <= 1'b0;
+        chain_live_q <= 1'b0;
+        next_pic_q   <= link_restart_pic;
+      end
 
       unique case (state_q)
         CapIdle: begin
@@ -671,13 +796,17 @@ module memc_seq_capture
 
         // START OF PICTURE
         CapSopEval: begin
-          if (start_sequence) begin
+          // With ENABLE low the picture still waits for its buffers, and is
+          // discarded once it has them. Without settings it has none to wait for.
+          if (!ctrl_enable && !applied_any_q) begin
+            state_q <= CapSopDiscard;
+          end else if (start_sequence) begin
             draining_q <= 1'b1;
             state_q    <= CapIdle;
           end else begin
             use_set_q   <= sop_set;
             use_post_q  <= sop_post;
-            use_apply_q <= pend_valid;
+            use_apply_q <= take_pend;
             use_gen_q   <= pend_gen;
             has_pred_q  <= chain_live_q;
             got_p_q     <= 1'b0;
@@ -710,13 +839,13 @@ module memc_seq_capture
           if (op_exit) begin
             d_idx_q  <= fbm_rsp.idx;
             d_addr_q <= fbm_rsp.addr;
-            state_q  <= fbm_rsp.ok ? CapSopSame : CapSopAbort;
+            state_q  <= !fbm_rsp.ok ? CapSopAbort : ctrl_enable ? CapSopSame : CapSopDiscardP;
           end
         end
         CapSopAbort: begin
           if (op_exit) begin
             if (use_set_q.drop_mode) begin
-              state_q <= CapSopDrop;
+              state_q <= ctrl_enable ? CapSopDrop : CapSopDiscard;
             end else begin
               retry_armed_q <= 1'b0;
               state_q       <= CapIdle;
@@ -734,6 +863,17 @@ module memc_seq_capture
             cur_post_q    <= use_post_q;
             applied_any_q <= 1'b1;
           end
+          state_q <= CapIdle;
+        end
+        // ENABLE fell while the start of picture was held. The picture gives
+        // its buffers back and is taken in and thrown away without a number.
+        CapSopDiscardP: if (op_exit) state_q <= CapSopDiscardD;
+        CapSopDiscardD: if (op_exit) state_q <= CapSopDiscard;
+        CapSopDiscard: begin
+          cap_cmd_valid_q <= 1'b1;
+          cap_cmd_q       <= new_cmd;
+          if (slot0_q.valid) slot1_q <= new_slot;
+          else slot0_q <= new_slot;
           state_q <= CapIdle;
         end
         CapSopSame: begin
@@ -757,6 +897,7 @@ module memc_seq_capture
           dec2_q       <= has_pred_q ? dec1_q : '0;
           dec1_q       <= new_dec;
           chain_live_q <= ctrl_enable;
+          captured_q   <= 1'b1;
           next_pic_q   <= next_pic_q + 1'b1;
           if (use_apply_q) begin
             cur_set_q     <= use_set_q;
@@ -773,7 +914,7 @@ module memc_seq_capture
   // PORTS
   assign ret_drop = state_q == CapDrainRetP && op_exit;
   assign capture_en = ctrl_enable && (applied_any_q || pend_valid);
-  assign sop_ready = state_q == CapSopEnd || state_q == CapSopDrop;
+  assign sop_ready = state_q == CapSopEnd || state_q == CapSopDrop || state_q == CapSopDiscard;
   assign cap_cmd_valid = cap_cmd_valid_q;
   assign cap_cmd = cap_cmd_q;
   assign cap_done_ready = state_q == CapDoneEnd;

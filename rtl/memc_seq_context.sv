@@ -17,6 +17,11 @@ module memc_seq_context
     input logic                complete_valid,  // capture of complete_pic done
     input logic [PicWidth-1:0] complete_pic,
 
+    // decisions
+    input logic                decide_valid,    // decision of decide_pic taken
+    input logic [PicWidth-1:0] decide_pic,
+    input logic                decide_cut,
+
     // processing side
     input  logic                    p_valid,       // P(p_pic) taken by its pass
     input  logic [    PicWidth-1:0] p_pic,
@@ -27,10 +32,18 @@ module memc_seq_context
     output ctx_t                    proc_ctx,
 
     // estimation side
-    input logic                    ero_valid,  // E(ero_pic) complete
-    input logic [    PicWidth-1:0] ero_pic,
-    input logic [RingIdxWidth-1:0] ero_idx,
-    input logic [   AddrWidth-1:0] ero_addr,
+    input  logic                    ero_valid,  // E(ero_pic) complete
+    input  logic [    PicWidth-1:0] ero_pic,
+    input  logic [RingIdxWidth-1:0] ero_idx,
+    input  logic [   AddrWidth-1:0] ero_addr,
+    input  logic                    est_valid,  // est_pic is queued for estimation
+    input  logic [    PicWidth-1:0] est_pic,
+    output logic                    est_decided,
+    output logic                    est_cut,
+
+    // capture side, slot of the next picture
+    input  logic [PicWidth-1:0] slot_pic,
+    output logic                slot_busy,
 
     // output side
     input  logic                retire_valid,
@@ -64,6 +77,11 @@ module memc_seq_context
   ctx_t ero_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic ero_hit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t decide_ctx;
+  ctx_t est_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic decide_hit;
 
   assign next_pic = look_pic + 1'b1;
   assign look_ctx = ctx_q[slot_of(look_pic)];
@@ -76,6 +94,16 @@ module memc_seq_context
   assign ero_hit  = ero_ctx.valid && ero_ctx.pic == ero_pic;
   assign proc_ctx = ctx_q[slot_of(proc_pic)];
   assign proc_hit = proc_ctx.valid && proc_ctx.pic == proc_pic;
+  assign slot_busy  = ctx_q[slot_of(slot_pic)].valid;
+  assign decide_ctx = ctx_q[slot_of(decide_pic)];
+  assign decide_hit = decide_ctx.valid && decide_ctx.pic == decide_pic;
+
+  // The estimation of a picture can trail the retire of its P when outputs do
+  // not wait for E, so this lookup ignores valid. A retired entry keeps its
+  // decision until the slot takes a new picture.
+  assign est_ctx     = ctx_q[slot_of(est_pic)];
+  assign est_decided = est_ctx.pic == est_pic && est_ctx.decided;
+  assign est_cut     = est_ctx.cut;
 
   // UPDATE
   // A new context and its predecessor's successor flags are written in the
@@ -86,7 +114,11 @@ module memc_seq_context
     end else begin
       if (complete_valid) ctx_q[slot_of(complete_pic)].complete <= 1'b1;
       if (retire_valid) ctx_q[slot_of(retire_pic)].valid <= 1'b0;
-      if (new_valid) ctx_q[slot_of(new_ctx.pic)] <= new_ctx;
+      if (new_valid) begin
+        ctx_q[slot_of(new_ctx.pic)]         <= new_ctx;
+        ctx_q[slot_of(new_ctx.pic)].decided <= 1'b0;
+        ctx_q[slot_of(new_ctx.pic)].cut     <= 1'b0;
+      end
       if (p_valid) begin
         ctx_q[slot_of(p_pic)].p_idx  <= p_idx;
         ctx_q[slot_of(p_pic)].p_addr <= p_addr;
@@ -100,6 +132,11 @@ module memc_seq_context
       if (succ_valid && succ_hit) begin
         ctx_q[slot_of(succ_pic)].succ_known  <= 1'b1;
         ctx_q[slot_of(succ_pic)].succ_nopred <= succ_nopred;
+      end
+      // The first decision of a picture stands.
+      if (decide_valid && decide_hit && !decide_ctx.decided) begin
+        ctx_q[slot_of(decide_pic)].decided <= 1'b1;
+        ctx_q[slot_of(decide_pic)].cut     <= decide_cut;
       end
     end
   end
@@ -147,6 +184,17 @@ module memc_seq_context
   successor_flags_match_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       look_hit && next_hit |-> look_ctx.succ_known && look_ctx.succ_nopred == !next_ctx.has_pred);
+
+  // Decisions come in picture order, and P(s) is retired only by an output
+  // that needed a later decision, or by a drain.
+  retire_decided_a :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> ctx_q[slot_of(
+      retire_pic
+  )].decided);
+
+  // A queued estimation keeps its slot until it is done.
+  est_slot_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) est_valid |-> est_ctx.pic == est_pic);
 
   if (Slots != (1 << SlotWidth)) begin : g_slots_power_of_two
     $error("the context slots must be a power of two");

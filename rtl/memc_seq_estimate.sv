@@ -25,6 +25,12 @@ module memc_seq_estimate
     output logic [RingIdxWidth-1:0] ero_idx,
     output logic [   AddrWidth-1:0] ero_addr,
 
+    // decisions
+    output logic                look_valid,  // a picture is queued
+    output logic [PicWidth-1:0] look_pic,    // the head picture
+    input  logic                decided,
+    input  logic                decided_cut,
+
     // arbiter
     output logic     request,
     input  logic     grant,
@@ -54,7 +60,8 @@ module memc_seq_estimate
     input  logic        gmf_cmd_ready,
     output gmf_cmd_t    gmf_cmd,
     input  logic        gmf_done_valid,
-    input  gmf_params_t gmf_params
+    input  gmf_params_t gmf_params,
+    output logic        gmf_clear        // the head picture follows a cut
 );
 
   localparam int unsigned Slots = Cfg.RingMax;
@@ -147,11 +154,19 @@ module memc_seq_estimate
   logic p_gone_valid_q;  // newest retired P of this sequence
   pic_t p_gone_q;
 
+  // DECISION
+  logic job_cut;
+
+  assign look_valid = job_valid;
+  assign look_pic   = job.pic;
+  assign job_cut    = decided && decided_cut;
+
   // V(s-1) exists only when s-1 was estimated. Any older V has no successor
-  // left to read it and is retired before V(s) is taken.
+  // left to read it and is retired before V(s) is taken. After a cut V(s-1)
+  // is not read and goes at once.
   logic temporal_hit;
 
-  assign temporal_hit = job.estimate && vec_valid_q && vec_pic_q == job.pic - 1'b1;
+  assign temporal_hit = job.estimate && !job_cut && vec_valid_q && vec_pic_q == job.pic - 1'b1;
 
   // E RETIRE
   // E(s) goes with P(s-1). At the end of a sequence every E buffer goes
@@ -297,7 +312,8 @@ module memc_seq_estimate
   assign ero_cut       = ero_any && (state_q == EstIdle || (state_q == EstPass && bwd_sent_q)
                          || (state_q == PostRun && vpost_sent_q && gmf_sent_q));
   assign post_finished = vpost_seen_q && (!job.estimate || gmf_seen_q);
-  assign job_request   = (state_q == EstIdle && job_valid && (!post_phase_q || post_armed_q))
+  assign job_request   = (state_q == EstIdle && job_valid && decided
+                          && (!post_phase_q || post_armed_q))
                          || (state_q == EstIdle && !job_valid && draining && vec_valid_q)
                          || (state_q == EstPass && dones_q == 2'd2)
                          || (state_q == PostRun && post_finished);
@@ -528,7 +544,7 @@ module memc_seq_estimate
     vpost_cmd.width      = job.width;
     vpost_cmd.height     = job.height;
     vpost_cmd.first      = !job.estimate;
-    vpost_cmd.cut        = 1'b0;
+    vpost_cmd.cut        = job_cut;
     vpost_cmd.occlusion  = job.occlusion;
     vpost_cmd.divergence = job.divergence;
     vpost_cmd.vec_base   = job.estimate ? out_addr_q : '0;
@@ -542,6 +558,10 @@ module memc_seq_estimate
 
   assign vpost_cmd_valid = state_q == PostRun && !vpost_sent_q;
   assign gmf_cmd_valid = state_q == PostRun && !gmf_sent_q;
+
+  // The fitter is cleared before the passes of a picture that follows a cut,
+  // so its parametric candidate is zero. No fit runs at this point.
+  assign gmf_clear = state_q == EstRetStale && op_exit && job_cut;
 
   // CONTEXT
   assign ero_valid = state_q == PostComplete && op_exit;
@@ -622,6 +642,16 @@ module memc_seq_estimate
 
   ero_slot_free_a :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == EstEnd |-> !ero_q[ero_idx_q].valid);
+
+  decided_before_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == EstRetStale |-> decided);
+
+  cut_without_temporal_a :
+  assert property (@(posedge clk) disable iff (!rst_n) me_cmd_valid && job_cut |-> !temporal_q);
+
+  cut_param_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      me_cmd_valid && job_cut |-> gmf_params == '0);
 
   fit_only_with_vectors_a :
   assert property (@(posedge clk) disable iff (!rst_n) gmf_cmd_valid |-> job.estimate);

@@ -4,6 +4,7 @@ module memc_seq_output
 #(
     parameter memc_cfg_t Cfg = MemcCfg,
     parameter int unsigned MaxOutputs = 4,  // up-converter commands not yet done
+    parameter int unsigned ContextSlots = 2 * Cfg.RingMax,
     parameter type out_set_t = logic,
     parameter type ctx_t = logic
 ) (
@@ -21,6 +22,15 @@ module memc_seq_output
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                retire_valid,
     output logic [PicWidth-1:0] retire_pic,
+
+    // picture events
+    input logic                start_valid,     // context of a started picture written
+    input logic [PicWidth-1:0] start_pic,
+    input logic                start_has_pred,
+    input logic                captured_valid,  // capture done, picture kept
+    input logic [PicWidth-1:0] captured_pic,
+    input logic                end_valid,       // end_pic has no successor in its sequence
+    input logic [PicWidth-1:0] end_pic,
 
     // arbiter
     output logic     release_request,
@@ -58,6 +68,10 @@ module memc_seq_output
   localparam int unsigned RefWidth = $clog2(MaxOutputs + 1);
   localparam int unsigned HoldPtrWidth = $clog2(MaxOutputs);
   localparam int unsigned UnsentWidth = RefWidth + 1;
+  localparam int unsigned LogWidth = $clog2(ContextSlots);
+  localparam int unsigned MaxDelay = 4;
+  localparam int unsigned JumpDepth = 4;
+  localparam logic [AlphaWidth-1:0] PhaseNext = AlphaWidth'(64);
 
   typedef logic [RingIdxWidth-1:0] idx_t;
   typedef logic [AddrWidth-1:0] addr_t;
@@ -83,8 +97,21 @@ module memc_seq_output
     idx_t                  ero_idx;
     addr_t                 ero_addr;
     logic [AlphaWidth-1:0] alpha;
+    logic                  span;       // P(a+1) decided with a cut
     out_set_t              set;
   } out_cand_t;
+
+  typedef struct packed {
+    pic_t pic;
+    logic has_pred;
+    logic captured;
+    logic ended;     // no successor in its sequence
+  } log_t;
+
+  typedef struct packed {
+    pic_t last;   // newest picture before the numbers jump
+    pic_t first;  // next picture started
+  } jump_t;
 
   typedef enum logic [3:0] {
     OutIdle,
@@ -117,15 +144,62 @@ module memc_seq_output
   out_cand_t                     cand_q;
   logic                          up_cmd_valid_q;
   up_cmd_t                       up_cmd_q;
+  logic                          ramp_live_q;   // an output spanned a cut in this sequence
+  logic       [  AlphaWidth-1:0] ramp_count_q;  // outputs since, saturating at 64
+  logic                          base_seen_q;
+  pic_t                          base_last_q;   // a_k of the last output
 
   hold_t                         hold_head;
   assign hold_head = hold_q[hold_head_q];
+
+  // PICTURE LOG
+  // Starts, captures and sequence ends of the pictures by context slot, so
+  // that the delay can look L pictures past a_k, also after a_k is retired.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LogWidth-1:0] slot_of(input pic_t pic);
+    return pic[LogWidth-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  log_t log_q[ContextSlots];
+  pic_t newest_q;  // newest started picture
+
+  // NUMBER JUMPS
+  // After a restart the next picture takes a number of its own. The jump is
+  // queued until the time base leaves the last picture before it.
+  logic  jump_push;
+  logic  jump_pop;
+  logic  jump_room;
+  logic  jump_valid;
+  jump_t jump_head;
+  jump_t jump_new;
+  logic [$clog2(JumpDepth+1)-1:0] jump_count;
+
+  assign jump_push      = start_valid && start_pic != newest_q + 1'b1;
+  assign jump_new.last  = newest_q;
+  assign jump_new.first = start_pic;
+
+  memc_fifo #(
+      .T    (jump_t),
+      .Depth(JumpDepth)
+  ) u_jumps (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (jump_push),
+      .in_ready (jump_room),
+      .in_data  (jump_new),
+      .out_valid(jump_valid),
+      .out_ready(jump_pop),
+      .out_data (jump_head),
+      .count    (jump_count)
+  );
 
   // TIME BASE
   pic_t                  base_pic;
   logic                  phase_valid;
   logic [AlphaWidth-1:0] phase;
   logic                  rate_step;
+  logic                  jump;
 
   memc_seq_rate u_rate (
       .clk        (clk),
@@ -136,11 +210,70 @@ module memc_seq_output
       .rate_out   (look_ctx.set.rate_out),
       .phase_valid(phase_valid),
       .phase      (phase),
-      .step       (rate_step)
+      .step       (rate_step),
+      .jump       (jump),
+      .jump_pic   (jump_head.first)
   );
 
-  assign look_pic  = base_pic;
+  // JUMP OF THE TIME BASE
+  // The first picture after a jump takes the place of the number after the
+  // last one before it, which never starts. A phase of 64 on the last picture
+  // reads the first one through the next lookup.
+  logic jump_here;
+  logic jump_behind;
+  logic jump_ahead;
+
+  assign jump_here   = jump_valid && jump_head.last == base_pic;
+  assign jump_behind = jump_valid && jump_head.last + 1'b1 == base_pic;
+  assign jump_ahead  = jump_here && phase_valid && phase == PhaseNext;
+  assign jump        = jump_behind && !cand_valid_q && !rate_step;
+  assign jump_pop    = jump;
+
+  assign look_pic  = jump_ahead ? jump_head.first - 1'b1 : base_pic;
   assign rate_step = state_q == OutEnd;
+
+  // PICTURES FROM a_k ON
+  log_t [MaxDelay+1:0] window;
+  logic [MaxDelay+1:0] window_hit;
+
+  always_comb begin
+    for (int i = 0; i <= MaxDelay + 1; i++) begin
+      window[i]     = log_q[slot_of(base_pic + PicWidth'(i))];
+      window_hit[i] = window[i].pic == base_pic + PicWidth'(i);
+    end
+  end
+
+  // A picture is also known to end its sequence once the next number is
+  // seen to jump past it.
+  logic [MaxDelay:0] window_ends;
+
+  always_comb begin
+    for (int i = 0; i <= MaxDelay; i++) begin
+      window_ends[i] = (window_hit[i] && window[i].ended)
+                       || (jump_valid && jump_head.last == base_pic + PicWidth'(i));
+    end
+  end
+
+  // OUTPUT DELAY
+  // L is that of the sequence of a_k. P(a_k) can be gone only at a phase of
+  // 64, and P(a_k + 1) then has the same L or follows the end of a_k.
+  logic [2:0] delay;
+  logic       delay_ended;
+  logic       delay_captured;
+  logic       delay_met;
+
+  assign delay = look_hit ? look_ctx.set.delay : next_ctx.set.delay;
+
+  always_comb begin
+    delay_ended    = 1'b0;
+    delay_captured = 1'b0;
+    for (int i = 0; i <= MaxDelay; i++) begin
+      if (32'(i) <= 32'(delay) && window_ends[i]) delay_ended = 1'b1;
+      if (32'(i) == 32'(delay) && window_hit[i+1] && window[i+1].captured) delay_captured = 1'b1;
+    end
+  end
+
+  assign delay_met = delay == '0 || delay_ended || delay_captured;
 
   // CANDIDATE
   // An output waits for P(a) and, with a nonzero phase, for the next picture
@@ -148,14 +281,15 @@ module memc_seq_output
   // P(a) as soon as its chain breaks, before P(a+1) is offered.
   // A phase of 64 is made at alpha 0 from P(a+1) alone and waits for it even
   // after a chain break. It retires P(a), so it must not need the context of P(a).
-  // Estimated vectors also wait for E(a+1).
-  localparam logic [AlphaWidth-1:0] PhaseNext = AlphaWidth'(64);
-
+  // Estimated vectors also wait for E(a+1). Every output waits for the
+  // output delay and for the decisions of the pictures it reads.
   logic      next_ready;
+  logic      base_ends;
   logic      plan_ok;
   out_cand_t plan;
 
-  assign next_ready = next_hit && next_ctx.complete;
+  assign next_ready = next_hit && next_ctx.complete && next_ctx.decided;
+  assign base_ends  = (look_ctx.succ_known && look_ctx.succ_nopred) || jump_here;
 
   always_comb begin
     plan_ok        = 1'b0;
@@ -165,23 +299,24 @@ module memc_seq_output
     plan.prev_idx  = look_ctx.p_idx;
     plan.prev_addr = look_ctx.p_addr;
     plan.set       = look_ctx.set;
-    if (phase_valid && !cand_valid_q && !rate_step) begin
+    if (phase_valid && !cand_valid_q && !rate_step && !jump && delay_met) begin
       if (phase == PhaseNext) begin
         if (next_ready) begin
           plan_ok        = 1'b1;
-          plan.a         = base_pic + 1'b1;
+          plan.a         = look_pic + 1'b1;
           plan.a_idx     = next_ctx.p_idx;
           plan.prev_idx  = next_ctx.p_idx;
           plan.prev_addr = next_ctx.p_addr;
           plan.set       = next_ctx.set;
         end
-      end else if (look_hit && look_ctx.complete) begin
-        if (phase == '0 || (look_ctx.succ_known && look_ctx.succ_nopred)) begin
+      end else if (look_hit && look_ctx.complete && look_ctx.decided) begin
+        if (phase == '0 || base_ends) begin
           plan_ok = 1'b1;
         end else if (look_ctx.succ_known && next_ready
                      && (next_ctx.set.vec_const || next_ctx.ero_valid)) begin
           plan_ok        = 1'b1;
           plan.alpha     = phase;
+          plan.span      = next_ctx.cut;
           plan.set       = next_ctx.set;
           plan.next_idx  = next_ctx.p_idx;
           plan.next_addr = next_ctx.p_addr;
@@ -191,6 +326,31 @@ module memc_seq_output
         end
       end
     end
+  end
+
+  // CUT RAMP
+  // The count is cleared when the time base reaches the first picture of a
+  // sequence, and restarts at every output whose pair spans a cut.
+  logic                    sequence_first;
+  logic                    ramp_live;
+  logic [  AlphaWidth-1:0] ramp_count;
+  logic [    AlphaWidth:0] ramp_step;
+  logic [2*AlphaWidth+1:0] ramp_loss;
+  logic [  AlphaWidth-1:0] ramp;
+
+  assign sequence_first = (!base_seen_q || base_pic != base_last_q) && window_hit[0]
+                          && !window[0].has_pred;
+  assign ramp_live      = ramp_live_q && !sequence_first;
+  assign ramp_count     = ramp_count_q == PhaseNext ? PhaseNext : ramp_count_q + 1'b1;
+  assign ramp_step      = cand_q.set.ramp_step == '0 ? (AlphaWidth + 1)'(64)
+                                                     : (AlphaWidth + 1)'(cand_q.set.ramp_step);
+  assign ramp_loss      = ramp_count * ramp_step;
+
+  always_comb begin
+    if (cand_q.alpha == '0) ramp = '0;
+    else if (cand_q.span) ramp = PhaseNext;
+    else if (!ramp_live || ramp_loss >= (2 * AlphaWidth + 2)'(64)) ramp = '0;
+    else ramp = PhaseNext - AlphaWidth'(ramp_loss);
   end
 
   // BUFFER REQUESTS
@@ -280,6 +440,10 @@ module memc_seq_output
       cand_q         <= '0;
       up_cmd_valid_q <= 1'b0;
       up_cmd_q       <= '0;
+      ramp_live_q    <= 1'b0;
+      ramp_count_q   <= '0;
+      base_seen_q    <= 1'b0;
+      base_last_q    <= '0;
     end else begin
       if (up_cmd_valid_q && up_cmd_ready) up_cmd_valid_q <= 1'b0;
       if (plan_ok) begin
@@ -337,7 +501,7 @@ module memc_seq_output
           up_cmd_q.ero_base            <= cand_q.use_ero ? cand_q.ero_addr : '0;
           up_cmd_q.median_threshold    <= cand_q.set.median_threshold;
           up_cmd_q.median_slope        <= cand_q.set.median_slope;
-          up_cmd_q.ramp                <= '0;
+          up_cmd_q.ramp                <= ramp;
           hold_q[hold_tail_q].prev_idx <= cand_q.prev_idx;
           hold_q[hold_tail_q].has_next <= cand_q.alpha != '0;
           hold_q[hold_tail_q].next_idx <= cand_q.next_idx;
@@ -357,10 +521,37 @@ module memc_seq_output
           ret_idx_q    <= cand_q.a_idx;
           out_k_q      <= out_k_q + 1'b1;
           cand_valid_q <= 1'b0;
+          base_seen_q  <= 1'b1;
+          base_last_q  <= base_pic;
+          ramp_live_q  <= cand_q.span || ramp_live;
+          ramp_count_q <= cand_q.span ? '0 : ramp_count;
           state_q      <= OutIdle;
         end
         default:   state_q <= OutIdle;
       endcase
+    end
+  end
+
+  // LOG UPDATE
+  // A start writes its entry last, as the context table does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < ContextSlots; s++) begin
+        log_q[s]     <= '0;
+        log_q[s].pic <= PicWidth'(s) - PicWidth'(ContextSlots);
+      end
+      newest_q <= '1;
+    end else begin
+      if (captured_valid && log_q[slot_of(captured_pic)].pic == captured_pic) begin
+        log_q[slot_of(captured_pic)].captured <= 1'b1;
+      end
+      if (end_valid && log_q[slot_of(end_pic)].pic == end_pic) begin
+        log_q[slot_of(end_pic)].ended <= 1'b1;
+      end
+      if (start_valid) begin
+        log_q[slot_of(start_pic)] <= '{pic: start_pic, has_pred: start_has_pred, default: '0};
+        newest_q                  <= start_pic;
+      end
     end
   end
 
@@ -447,25 +638,63 @@ module memc_seq_output
 
   single_without_successor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_ok && phase != PhaseNext && look_ctx.succ_known && look_ctx.succ_nopred
+      plan_ok && phase != PhaseNext && base_ends
       |-> plan.alpha == '0 && plan.prev_idx == look_ctx.p_idx && plan.set == look_ctx.set);
 
-  // Outputs of a picture at the end of its chain do not wait.
+  // Outputs of a picture at the end of its chain wait only for its decision
+  // and the delay.
   no_wait_after_break_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phase_valid && phase != PhaseNext && look_hit && look_ctx.complete && look_ctx.succ_known
-      && look_ctx.succ_nopred && !cand_valid_q && !rate_step |-> plan_ok);
+      phase_valid && phase != PhaseNext && look_hit && look_ctx.complete && look_ctx.decided
+      && base_ends && delay_met && !cand_valid_q && !rate_step |-> plan_ok);
+
+  // The delay of a sequence ends at its last picture.
+  delay_met_at_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      look_hit && base_ends && 32'(look_ctx.set.delay) <= MaxDelay |-> delay_met);
+
+  delay_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_ok |-> 32'(delay) <= MaxDelay);
+
+  plan_after_delay_a :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_ok |-> delay_met);
+
+  plan_after_decisions_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_ok |-> (phase == PhaseNext ? next_ctx.decided : look_ctx.decided)
+      && (plan.alpha == '0 || next_ctx.decided));
+
+  // No ramp at alpha 0, the nearer picture in full across a cut.
+  ramp_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_cmd_valid |-> up_cmd.ramp <= PhaseNext && (up_cmd.alpha != '0 || up_cmd.ramp == '0));
+
+  span_only_between_two_a :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_ok && plan.span |-> plan.alpha != '0);
+
+  jump_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) jump_push |-> jump_room);
+
+  jump_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(jump_count) <= JumpDepth);
+
+  // A jump leaves a number that never started, with nothing planned.
+  jump_from_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jump |-> !cand_valid_q && state_q != OutEnd && !plan_ok && !window_hit[0]);
 
   // A phase of 64 is made from P(a+1) alone, whatever its predecessor.
   next_picture_at_64_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_ok && phase == PhaseNext
-      |-> next_ready && plan.alpha == '0 && plan.a == base_pic + 1'b1
+      |-> next_ready && plan.alpha == '0 && plan.a == look_pic + 1'b1
       && plan.prev_idx == next_ctx.p_idx && plan.set == next_ctx.set);
 
   no_wait_at_64_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phase_valid && phase == PhaseNext && next_ready && !cand_valid_q && !rate_step |-> plan_ok);
+      phase_valid && phase == PhaseNext && next_ready && delay_met && !jump && !cand_valid_q
+      && !rate_step |-> plan_ok);
 
   // The drain retires only the P buffer of the last output.
   drain_frees_base_a :

@@ -23,7 +23,7 @@ module memc_seq_process
     // context table
     output logic [    PicWidth-1:0] look_pic,
     input  logic                    look_hit,
-    // Only the E buffer and the successor flags are read.
+    // Only the E buffer, the decision and the successor flags are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_t                    look_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -120,18 +120,24 @@ module memc_seq_process
   addr_t       last_addr_q;
 
   // START CONDITIONS
-  // The pass of s follows the pass of s-1 through the queue. With estimated
-  // vectors a picture with a predecessor also waits for E(s).
+  // The pass of s follows the pass of s-1 through the queue and waits for the
+  // decision of s. With estimated vectors a picture with a predecessor also
+  // waits for E(s). A picture after a cut is made as one without a
+  // predecessor, so it reads neither P(s-1) nor E(s).
+  logic decided;
+  logic job_cut;
   logic read_prev;
   logic read_vec;
   logic vectors_ready;
   logic start_ready;
 
   assign look_pic      = job.pic;
-  assign read_prev     = job.has_pred;
-  assign read_vec      = job.has_pred && !job.vec_const;
+  assign decided       = look_hit && look_ctx.decided;
+  assign job_cut       = decided && look_ctx.cut;
+  assign read_prev     = job.has_pred && !job_cut;
+  assign read_vec      = read_prev && !job.vec_const;
   assign vectors_ready = !read_vec || (look_hit && look_ctx.ero_valid);
-  assign start_ready   = job_valid && armed_q && vectors_ready;
+  assign start_ready   = job_valid && armed_q && decided && vectors_ready;
 
   // R RETIRE
   // R(s) goes when the pass of s+1 has finished, when s+1 has no
@@ -324,8 +330,7 @@ module memc_seq_process
   end
 
   // PASS COMMAND
-  // The cadence decision is not connected, so no field is woven and the
-  // partner is never read.
+  // Film fields are not woven in this build, so the partner is never read.
   always_comb begin
     cmd              = '0;
     cmd.pic          = job.pic;
@@ -333,7 +338,7 @@ module memc_seq_process
     cmd.height       = job.height;
     cmd.interlaced   = job.interlaced;
     cmd.bottom       = job.bottom;
-    cmd.first        = !job.has_pred;
+    cmd.first        = !read_prev;
     cmd.weave        = 1'b0;
     cmd.nr_enable    = job.nr_enable;
     cmd.vec_const    = job.vec_const;
@@ -396,6 +401,9 @@ module memc_seq_process
   kept_is_predecessor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == PrcRetKeep && keep_valid_q |-> keep_pic_q == job.pic - 1'b1);
+
+  decided_before_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == PrcRetStale |-> decided);
 
   vectors_complete_a :
   assert property (@(posedge clk) disable iff (!rst_n)
