@@ -11,12 +11,14 @@ rtl/memc_seq_capture.sv
 rtl/memc_seq_output.sv
 rtl/memc_seq_estimate.sv
 rtl/memc_seq_process.sv
+rtl/memc_seq_decide.sv
 rtl/memc_seq.sv
 rtl/memc_in_protocol.sv
 rtl/memc_in_decimate.sv
 rtl/memc_in_tiler.sv
 rtl/memc_in_stats.sv
 rtl/memc_stats_link.sv
+rtl/memc_cadence.sv
 rtl/memc_dec_link.sv
 rtl/memc_in_writer.sv
 rtl/memc_fbm.sv

@@ -43,10 +43,13 @@ module memc_in_writer
     input  logic                          rd_rdata_valid,
     input  rdata_t                        rd_rdata,
     // Stripe link
+    input  logic                          link_restart_flag = 1'b0,  // restart bit of own records
+    input  logic                          link_restart_valid = 1'b0, // restart taken
+    input  logic       [    PicWidth-1:0] link_restart_pic = '0,
     input  logic                          link_stats_valid_i,
-    input  pic_stats_t                    link_stats_i,
+    input  link_stats_t                   link_stats_i,
     output logic                          link_stats_valid_o,
-    output pic_stats_t                    link_stats_o,
+    output link_stats_t                   link_stats_o,
     output logic                          link_err_pulse,
     output logic                          busy
 );
@@ -412,6 +415,9 @@ module memc_in_writer
       .own_ready         (own_ready),
       .own_stats         (done.stats),
       .own_chain         (rec.chain),
+      .restart_flag      (link_restart_flag),
+      .restart_valid     (link_restart_valid),
+      .restart_pic       (link_restart_pic),
       .link_stats_valid_i(link_stats_valid_i),
       .link_stats_i      (link_stats_i),
       .link_stats_valid_o(link_stats_valid_o),

@@ -8,17 +8,27 @@ module memc_stats_link
     input  logic       own_valid,
     output logic       own_ready,
     input  pic_stats_t own_stats,
-    input  logic       own_chain,           // add the record from upstream
+    input  logic                own_chain,      // add the record from upstream
+    // Restart requests
+    input  logic                restart_flag,   // flag the own records
+    input  logic                restart_valid,  // restart taken, next picture restart_pic
+    input  logic [PicWidth-1:0] restart_pic,
     // Link
-    input  logic       link_stats_valid_i,
-    input  pic_stats_t link_stats_i,
-    output logic       link_stats_valid_o,
-    output pic_stats_t link_stats_o,
-    output logic       link_err_pulse
+    input  logic                link_stats_valid_i,
+    input  link_stats_t         link_stats_i,
+    output logic                link_stats_valid_o,
+    output link_stats_t         link_stats_o,
+    output logic                link_err_pulse
 );
 
   localparam int unsigned Slots = 4;
   localparam int unsigned SlotWidth = $clog2(Slots);
+
+  function automatic logic pic_before(logic [PicWidth-1:0] a, logic [PicWidth-1:0] b);
+    logic [PicWidth-1:0] ahead;
+    ahead = a - b;
+    return ahead[PicWidth-1];
+  endfunction
 
   typedef struct packed {
     pic_stats_t stats;
@@ -29,6 +39,8 @@ module memc_stats_link
   own_t own_in;
   own_t head;
   logic head_valid;
+  logic head_stale;  // before the restart picture
+  logic head_pop;
   logic send;
 
   assign own_in.stats = own_stats;
@@ -44,7 +56,7 @@ module memc_stats_link
       .in_ready (own_ready),
       .in_data  (own_in),
       .out_valid(head_valid),
-      .out_ready(send),
+      .out_ready(head_pop),
       .out_data (head),
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
@@ -53,7 +65,8 @@ module memc_stats_link
 
   // UPSTREAM RECORDS
   // A record is kept when it is for one of the next Slots pictures to be
-  // sent. Anything else matches no pending picture and is dropped.
+  // sent. Anything else matches no pending picture and is dropped. A
+  // flagged record is taken whatever its picture, and only its flag is kept.
   logic       [ PicWidth-1:0] next_pic;
   logic       [ PicWidth-1:0] in_ahead;
   logic       [    Slots-1:0] slot_valid;
@@ -69,7 +82,7 @@ module memc_stats_link
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       slot_match[s] = slot_valid[s] && (slot[s].pic == head.stats.pic);
-      slot_dup[s]   = slot_valid[s] && (slot[s].pic == link_stats_i.pic);
+      slot_dup[s]   = slot_valid[s] && (slot[s].pic == link_stats_i.stats.pic);
     end
   end
 
@@ -82,29 +95,61 @@ module memc_stats_link
     end
   end
 
+  // RESTART
+  // After a restart the own records of the old numbering are dropped, and
+  // the upstream records held belong to it as well.
+  logic                in_flagged;
+  logic                in_stale;
+  logic                upstream_flag;
+  logic                filter_on;
+  logic [PicWidth-1:0] filter_pic;
+  logic                out_flag;
+
+  assign in_flagged = link_stats_valid_i && link_stats_i.restart;
+  assign in_stale   = filter_on && pic_before(link_stats_i.stats.pic, filter_pic);
+  assign head_stale = filter_on && pic_before(head.stats.pic, filter_pic);
+  assign out_flag   = restart_flag || upstream_flag;
+
   assign have_match = |slot_match;
-  assign in_ahead   = link_stats_i.pic - next_pic;
+  assign in_ahead   = link_stats_i.stats.pic - next_pic;
   assign in_pending = in_ahead < PicWidth'(Slots);
-  assign in_keep    = link_stats_valid_i && in_pending && (slot_dup == '0) && !(&slot_valid);
-  assign send = head_valid && (!head.chain || have_match);
+  assign in_keep    = link_stats_valid_i && !in_flagged && in_pending && (slot_dup == '0)
+                      && !(&slot_valid) && !restart_valid;
+  assign send       = head_valid && !head_stale && !restart_valid
+                      && (!head.chain || have_match || out_flag);
+  assign head_pop   = send || (head_valid && head_stale && !restart_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_pic       <= '0;
       slot_valid     <= '0;
       link_err_pulse <= 1'b0;
+      upstream_flag  <= 1'b0;
+      filter_on      <= 1'b0;
+      filter_pic     <= '0;
+    end else if (restart_valid) begin
+      next_pic       <= restart_pic;
+      slot_valid     <= '0;
+      link_err_pulse <= link_stats_valid_i && !in_flagged
+                        && !pic_before(link_stats_i.stats.pic, restart_pic);
+      upstream_flag  <= 1'b0;
+      filter_on      <= 1'b1;
+      filter_pic     <= restart_pic;
     end else begin
-      link_err_pulse <= link_stats_valid_i && !in_keep;
+      link_err_pulse <= link_stats_valid_i && !in_flagged && !in_stale && !in_keep;
       if (send) next_pic <= head.stats.pic + 1'b1;
       for (int s = 0; s < Slots; s++) begin
         if (send && slot_match[s]) slot_valid[s] <= 1'b0;
       end
       if (in_keep) slot_valid[in_slot] <= 1'b1;
+      if (in_flagged) upstream_flag <= 1'b1;
+      else if (send) upstream_flag <= 1'b0;
+      if (send) filter_on <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_keep) slot[in_slot] <= link_stats_i;
+    if (in_keep) slot[in_slot] <= link_stats_i.stats;
   end
 
   // SUM
@@ -124,7 +169,7 @@ module memc_stats_link
     for (int b = 0; b < HistBins; b++) begin
       bin[b] = (HistWidth + 1)'(head.stats.hist[b]) + (HistWidth + 1)'(upstream.hist[b]);
     end
-    if (head.chain) begin
+    if (head.chain && have_match) begin
       total.sad_prev   = sad_prev[SadWidth] ? '1 : sad_prev[SadWidth-1:0];
       total.sad_same   = sad_same[SadWidth] ? '1 : sad_same[SadWidth-1:0];
       total.prev_valid = head.stats.prev_valid && upstream.prev_valid;
@@ -144,7 +189,10 @@ module memc_stats_link
   end
 
   always_ff @(posedge clk) begin
-    if (send) link_stats_o <= total;
+    if (send) begin
+      link_stats_o.stats   <= total;
+      link_stats_o.restart <= out_flag;
+    end
   end
 
   // CHECKS
@@ -156,7 +204,10 @@ module memc_stats_link
   assert property (@(posedge clk) disable iff (!rst_n) in_keep |-> !slot_valid[in_slot]);
   matched_pic_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send && head.chain |-> upstream.pic == head.stats.pic);
+      send && head.chain && have_match |-> upstream.pic == head.stats.pic);
+  chain_waits_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send && head.chain && !have_match |-> out_flag);
   own_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) own_valid |-> own_ready);
 

@@ -1,4 +1,4 @@
-// Converter top level: capture, buffers, AXI master, estimator, post-processing, processing pass, up-converter and registers.
+// Converter top level: capture, buffers, AXI master, estimator, post-processing, processing pass, up-converter, cadence detector, decision link and registers.
 module memc_top
   import memc_pkg::*;
 #(
@@ -76,9 +76,9 @@ module memc_top
 
     // STRIPE LINK
     input  logic         link_stats_valid_i,
-    input  logic [465:0] link_stats_i,
+    input  logic [466:0] link_stats_i,
     output logic         link_stats_valid_o,
-    output logic [465:0] link_stats_o,
+    output logic [466:0] link_stats_o,
     input  logic         link_decision_valid_i,
     input  logic [ 41:0] link_decision_i,
     output logic         link_decision_valid_o,
@@ -192,8 +192,39 @@ module memc_top
   logic                            proc_active;
 
   logic                            link_err_pulse;
-  pic_stats_t                      link_stats_in;
-  pic_stats_t                      link_stats_out;
+  logic                            stats_err_pulse;
+  link_stats_t                     link_stats_in;
+  link_stats_t                     link_stats_out;
+
+  logic                            chain_valid;
+  logic                            cad_valid;
+  logic                            cad_ready;
+  cad_in_t                         cad_rec;
+  logic                            cad_out_valid;
+  logic                            cad_out_ready;
+  link_decision_t                  cad_dec;
+  cad_status_t                     cad_status;
+  logic                            cad_lock_pulse;
+  logic                            cad_unlock_pulse;
+  logic                            cad_cut_pulse;
+  logic                            restart_req;
+  logic        [     PicWidth-1:0] restart_req_pic;
+  logic                            apply_req;
+  logic        [     PicWidth-1:0] apply_req_pic;
+  logic                            dec_valid;
+  logic                            dec_ready;
+  link_decision_t                  dec;
+  logic                            link_apply_valid;
+  logic                            link_apply_ready;
+  logic        [     PicWidth-1:0] link_apply_pic;
+  logic                            link_restart_valid;
+  logic                            link_restart_ready;
+  logic        [     PicWidth-1:0] link_restart_pic;
+  logic                            stats_restart;
+  logic                            seq_link_err_pulse;
+  logic                            dec_link_err_pulse;
+  logic                            link_stripe_mode;
+  logic                            link_leader;
 
   // REGISTERS
   memc_regs #(
@@ -243,74 +274,104 @@ module memc_top
       .axi_rd_err_pulse(rd_err_pulse),
       .axi_wr_err_pulse(wr_err_pulse),
       .link_err_pulse  (link_err_pulse),
-      .out_sent_valid  (up_sent_valid)
+      .out_sent_valid  (up_sent_valid),
+      .cad_status      (cad_status),
+      .cad_lock_pulse  (cad_lock_pulse),
+      .cad_unlock_pulse(cad_unlock_pulse),
+      .cad_cut_pulse   (cad_cut_pulse)
   );
+
+  // Three sources share ERR_STATUS.LINK.
+  assign link_err_pulse = stats_err_pulse || dec_link_err_pulse || seq_link_err_pulse;
 
   // SEQUENCER
   memc_seq #(
       .Cfg(Cfg)
   ) u_seq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ctrl_enable     (ctrl_enable),
-      .pend_valid      (pend_valid),
-      .pend_set        (pend_set),
-      .pend_post       (pend_post),
-      .pend_gen        (pend_gen),
-      .apply_valid     (apply_valid),
-      .apply_gen       (apply_gen),
-      .in_done_valid   (in_done_valid),
-      .in_done_pic     (in_done_pic),
-      .in_done_sad_prev(in_done_sad_prev),
-      .in_done_sad_same(in_done_sad_same),
-      .drop_valid      (drop_valid),
-      .out_start_valid (out_start_valid),
-      .out_start_alpha (out_start_alpha),
-      .in_busy         (in_busy),
-      .out_busy        (out_busy),
-      .draining        (draining),
-      .me_busy         (me_busy),
-      .proc_busy       (proc_busy),
-      .fbm_req_valid   (fbm_req_valid),
-      .fbm_req_ready   (fbm_req_ready),
-      .fbm_req         (fbm_req),
-      .fbm_rsp_valid   (fbm_rsp_valid),
-      .fbm_rsp         (fbm_rsp),
-      .fbm_class_idle  (fbm_class_idle),
-      .capture_en      (capture_en),
-      .sop_valid       (sop_valid),
-      .sop_ready       (sop_ready),
-      .sop             (sop),
-      .cap_cmd_valid   (cap_cmd_valid),
-      .cap_cmd_ready   (cap_cmd_ready),
-      .cap_cmd         (cap_cmd),
-      .cap_done_valid  (cap_done_valid),
-      .cap_done_ready  (cap_done_ready),
-      .cap_done        (cap_done),
-      .up_cmd_valid    (up_cmd_valid),
-      .up_cmd_ready    (up_cmd_ready),
-      .up_cmd          (up_cmd),
-      .up_done_valid   (up_done_valid),
-      .up_done         (up_done),
-      .up_sent_valid   (up_sent_valid),
-      .me_cmd_valid    (me_cmd_valid),
-      .me_cmd_ready    (me_cmd_ready),
-      .me_cmd          (me_cmd),
-      .me_done_valid   (me_done_valid),
-      .vpost_cmd_valid (vpost_cmd_valid),
-      .vpost_cmd_ready (vpost_cmd_ready),
-      .vpost_cmd       (vpost_cmd),
-      .vpost_done_valid(vpost_done_valid),
-      .gmf_clear       (gmf_clear),
-      .gmf_cmd_valid   (gmf_cmd_valid),
-      .gmf_cmd_ready   (gmf_cmd_ready),
-      .gmf_cmd         (gmf_cmd),
-      .gmf_done_valid  (gmf_done_valid),
-      .gmf_params      (gmf_params),
-      .proc_cmd_valid  (proc_cmd_valid),
-      .proc_cmd_ready  (proc_cmd_ready),
-      .proc_cmd        (proc_cmd),
-      .proc_done_valid (proc_done_valid)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl_enable       (ctrl_enable),
+      .pend_valid        (pend_valid),
+      .pend_set          (pend_set),
+      .pend_post         (pend_post),
+      .pend_gen          (pend_gen),
+      .apply_valid       (apply_valid),
+      .apply_gen         (apply_gen),
+      .in_done_valid     (in_done_valid),
+      .in_done_pic       (in_done_pic),
+      .in_done_sad_prev  (in_done_sad_prev),
+      .in_done_sad_same  (in_done_sad_same),
+      .drop_valid        (drop_valid),
+      .out_start_valid   (out_start_valid),
+      .out_start_alpha   (out_start_alpha),
+      .in_busy           (in_busy),
+      .out_busy          (out_busy),
+      .draining          (draining),
+      .me_busy           (me_busy),
+      .proc_busy         (proc_busy),
+      .fbm_req_valid     (fbm_req_valid),
+      .fbm_req_ready     (fbm_req_ready),
+      .fbm_req           (fbm_req),
+      .fbm_rsp_valid     (fbm_rsp_valid),
+      .fbm_rsp           (fbm_rsp),
+      .fbm_class_idle    (fbm_class_idle),
+      .capture_en        (capture_en),
+      .sop_valid         (sop_valid),
+      .sop_ready         (sop_ready),
+      .sop               (sop),
+      .cap_cmd_valid     (cap_cmd_valid),
+      .cap_cmd_ready     (cap_cmd_ready),
+      .cap_cmd           (cap_cmd),
+      .cap_done_valid    (cap_done_valid),
+      .cap_done_ready    (cap_done_ready),
+      .cap_done          (cap_done),
+      .up_cmd_valid      (up_cmd_valid),
+      .up_cmd_ready      (up_cmd_ready),
+      .up_cmd            (up_cmd),
+      .up_done_valid     (up_done_valid),
+      .up_done           (up_done),
+      .up_sent_valid     (up_sent_valid),
+      .me_cmd_valid      (me_cmd_valid),
+      .me_cmd_ready      (me_cmd_ready),
+      .me_cmd            (me_cmd),
+      .me_done_valid     (me_done_valid),
+      .vpost_cmd_valid   (vpost_cmd_valid),
+      .vpost_cmd_ready   (vpost_cmd_ready),
+      .vpost_cmd         (vpost_cmd),
+      .vpost_done_valid  (vpost_done_valid),
+      .gmf_clear         (gmf_clear),
+      .gmf_cmd_valid     (gmf_cmd_valid),
+      .gmf_cmd_ready     (gmf_cmd_ready),
+      .gmf_cmd           (gmf_cmd),
+      .gmf_done_valid    (gmf_done_valid),
+      .gmf_params        (gmf_params),
+      .proc_cmd_valid    (proc_cmd_valid),
+      .proc_cmd_ready    (proc_cmd_ready),
+      .proc_cmd          (proc_cmd),
+      .proc_done_valid   (proc_done_valid),
+      .chain_valid       (chain_valid),
+      .chain_rec         (link_stats_out),
+      .cad_valid         (cad_valid),
+      .cad_ready         (cad_ready),
+      .cad_rec           (cad_rec),
+      .restart_req       (restart_req),
+      .restart_req_pic   (restart_req_pic),
+      .apply_req         (apply_req),
+      .apply_req_pic     (apply_req_pic),
+      .dec_valid         (dec_valid),
+      .dec_ready         (dec_ready),
+      .dec               (dec),
+      .link_apply_valid  (link_apply_valid),
+      .link_apply_ready  (link_apply_ready),
+      .link_apply_pic    (link_apply_pic),
+      .link_restart_valid(link_restart_valid),
+      .link_restart_ready(link_restart_ready),
+      .link_restart_pic  (link_restart_pic),
+      .stats_restart     (stats_restart),
+      .link_err_pulse    (seq_link_err_pulse),
+      .link_stripe_mode  (link_stripe_mode),
+      .link_leader       (link_leader),
+      .stray_pulse       (cap_err_pulse.stray)
   );
 
   // BUFFER MANAGER
@@ -328,8 +389,14 @@ module memc_top
   );
 
   // CAPTURE
-  assign link_stats_in = pic_stats_t'(link_stats_i);
-  assign link_stats_o  = link_stats_out;
+  // A standalone instance asks for no restart, whatever its input says.
+  always_comb begin
+    link_stats_in         = link_stats_t'(link_stats_i);
+    link_stats_in.restart = link_stats_in.restart && link_stripe_mode;
+  end
+
+  assign link_stats_o       = link_stats_out;
+  assign link_stats_valid_o = chain_valid;
 
   memc_in_writer #(
       .Cfg(Cfg)
@@ -365,11 +432,14 @@ module memc_top
       .rd_cmd            (rd_cmd[RdCapStats]),
       .rd_rdata_valid    (rd_rdata_valid[RdCapStats]),
       .rd_rdata          (rd_rdata),
+      .link_restart_flag (stats_restart),
+      .link_restart_valid(link_restart_valid && link_restart_ready),
+      .link_restart_pic  (link_restart_pic),
       .link_stats_valid_i(link_stats_valid_i),
       .link_stats_i      (link_stats_in),
-      .link_stats_valid_o(link_stats_valid_o),
+      .link_stats_valid_o(chain_valid),
       .link_stats_o      (link_stats_out),
-      .link_err_pulse    (link_err_pulse),
+      .link_err_pulse    (stats_err_pulse),
       .busy              (capture_busy)
   );
 
@@ -581,18 +651,63 @@ module memc_top
   assign axi_wr_rsp.b.resp     = m_axi_bresp;
   assign axi_wr_rsp.b_valid    = m_axi_bvalid;
 
+  // CADENCE DETECTOR
+  memc_cadence u_cadence (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (cad_valid),
+      .in_ready    (cad_ready),
+      .in_rec      (cad_rec),
+      .out_valid   (cad_out_valid),
+      .out_ready   (cad_out_ready),
+      .out_dec     (cad_dec),
+      .status      (cad_status),
+      .lock_pulse  (cad_lock_pulse),
+      .unlock_pulse(cad_unlock_pulse),
+      .cut_pulse   (cad_cut_pulse)
+  );
+
   // DECISION LINK
-  // The leader's decisions come with the cadence unit, which is not in this
-  // build, so nothing is sent and the input is not read.
-  assign link_decision_valid_o = 1'b0;
-  assign link_decision_o       = '0;
+  // Standalone, the endpoint loops its records back inside, so the link
+  // ports stay quiet.
+  link_decision_t link_decision_in;
+  link_decision_t link_decision_out;
+
+  assign link_decision_in = link_decision_t'(link_decision_i);
+  assign link_decision_o  = link_decision_out;
+
+  memc_dec_link u_dec_link (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .stripe_mode          (link_stripe_mode),
+      .leader               (link_leader),
+      .cad_valid            (cad_out_valid),
+      .cad_ready            (cad_out_ready),
+      .cad_dec              (cad_dec),
+      .apply_req            (apply_req),
+      .apply_req_pic        (apply_req_pic),
+      .restart_req          (restart_req),
+      .restart_req_pic      (restart_req_pic),
+      .link_decision_valid_o(link_decision_valid_o),
+      .link_decision_o      (link_decision_out),
+      .link_decision_valid_i(link_decision_valid_i),
+      .link_decision_i      (link_decision_in),
+      .dec_valid            (dec_valid),
+      .dec_ready            (dec_ready),
+      .dec                  (dec),
+      .apply_valid          (link_apply_valid),
+      .apply_ready          (link_apply_ready),
+      .apply_pic            (link_apply_pic),
+      .restart_valid        (link_restart_valid),
+      .restart_ready        (link_restart_ready),
+      .restart_pic          (link_restart_pic),
+      .err_pulse            (dec_link_err_pulse)
+  );
 
   // The error flags of the passes repeat what the AXI master reports per
   // client, and the sequencer keeps its own busy flags.
   logic unused_inputs;
   assign unused_inputs = ^{
-    link_decision_valid_i,
-    link_decision_i,
     capture_busy,
     upconv_busy,
     vpost_idle,
@@ -613,6 +728,7 @@ module memc_top
 
   a_quiet_after_reset :
   assert property (@(posedge clk) !reset_seen |-> !(m_vid_tvalid || m_axi_arvalid || m_axi_awvalid
-                                                    || m_axi_wvalid || s_vid_tready || apb_pready));
+                                                    || m_axi_wvalid || s_vid_tready || apb_pready
+                                                    || link_stats_valid_o || link_decision_valid_o));
 
 endmodule

@@ -62,7 +62,7 @@
   output logic         apb_pslverr_``n, \
   output logic         irq_``n, \
   output logic         link_stats_valid_o_``n, \
-  output logic [465:0] link_stats_o_``n, \
+  output logic [466:0] link_stats_o_``n, \
   output logic         link_decision_valid_o_``n, \
   output logic [41:0]  link_decision_o_``n
 

@@ -6,7 +6,7 @@ module memc_tb_top (
   input  logic         rst_n,
   `MEMC_TB_PORTS(0),
   input  logic         link_stats_valid_i_0,
-  input  logic [465:0] link_stats_i_0,
+  input  logic [466:0] link_stats_i_0,
   input  logic         link_decision_valid_i_0,
   input  logic [41:0]  link_decision_i_0
 );
