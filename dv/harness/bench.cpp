@@ -4,6 +4,8 @@
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
+#include <type_traits>
+#include <utility>
 
 #ifdef MEMC_TB_CHAIN
 #include "Vmemc_tb_chain.h"
@@ -72,7 +74,22 @@ bool reg::mapped(uint32_t address) {
   if (address >= kVpostCtrl && address <= kVpostCycles) return address % 4 == 0;
   if (address >= kDeintCtrl && address <= kProcCycles) return address % 4 == 0;
   if (address == kUpcMedian) return true;
+  if (address >= kCadCtrl && address <= kCutPic) return address % 4 == 0;
   return false;
+}
+
+uint32_t reg::cad_ctrl(const memc::CadControls& cad) {
+  return uint32_t(cad.film_32) | uint32_t(cad.film_22) << 1 | uint32_t(cad.cut) << 2 |
+         (cad.lock_periods & 0xF) << 8 | (cad.avg_shift & 0x7) << 12;
+}
+
+uint32_t reg::cad_thresh(const memc::CadControls& cad) {
+  return (cad.small & 0xFF) | (cad.large & 0xFF) << 8 | (cad.floor & 0xFF) << 16 |
+         (cad.pair & 0xFFu) << 24;
+}
+
+uint32_t reg::cut_thresh(const memc::CadControls& cad) {
+  return (cad.ratio & 0xFF) | (cad.hist & 0xFF) << 8 | (cad.ramp_step & 0xFF) << 16;
 }
 
 std::vector<uint8_t> wide_bytes(const VlWide<15>& wide, unsigned bits) {
@@ -279,6 +296,9 @@ void Instance::reset_state() {
   outputs.clear();
   accepted_beats.clear();
   link_records.clear();
+  link_decisions.clear();
+  cad_reads_due_.clear();
+  cad_reads_.clear();
   irq_checks_.clear();
   drop_count_ = 0;
   drop_query_ = commit_hold_ = false;
@@ -322,6 +342,15 @@ void Instance::flush_model() {
       }
       case Event::kEnd:
         model->end_of_input();
+        break;
+      case Event::kClearIrq:
+        model->clear_cad_irq(event.data);
+        break;
+      case Event::kLink:
+        model->link_record(event.decision);
+        break;
+      case Event::kChain:
+        model->chain_record(event.stats, event.flag);
         break;
     }
   }
@@ -396,7 +425,12 @@ void Instance::write(uint32_t address, uint32_t data, unsigned strobe, bool expe
               if (on_write) on_write(address, data, bench_.cycle());
             }});
   bench_.run_until([&] { return done; }, "APB write");
-  if (address == reg::kIrqEnable && (strobe & 1)) irq_enable = data & 0x1F;
+  if (address == reg::kIrqEnable && (strobe & 1)) irq_enable = data & reg::kIrqAll;
+  if (address == reg::kIrqStatus && (strobe & 1)) {
+    Event clear{Event::kClearIrq, {}, {}, false};
+    clear.data = data & (reg::kIrqCadLock | reg::kIrqCadUnlock | reg::kIrqCut);
+    push_event(clear);
+  }
 }
 
 void Instance::write_settings(const memc::Settings& s) {
@@ -440,6 +474,11 @@ void Instance::write_settings(const memc::Settings& s) {
     deint_written_ = deint;
     nr_written_ = nr;
   }
+
+  // The cadence registers are written with every set, because their reset enables film
+  write(reg::kCadCtrl, reg::cad_ctrl(s.cad));
+  write(reg::kCadThresh, reg::cad_thresh(s.cad));
+  write(reg::kCutThresh, reg::cut_thresh(s.cad));
   for (unsigned cls = 0; cls < 5; ++cls) {
     const memc::Ring& ring = s.rings[cls];
     write(reg::ring(cls, 0), uint32_t(ring.base) & 0xFFFFF000u);
@@ -496,6 +535,14 @@ void Instance::finish_input() {
 
 void Instance::wait_outputs(unsigned quiet) {
   bench_.run_until([this] { return sink.all_seen(); }, "every expected output beat");
+  // The last output can be sent while the newest picture is still captured, and its passes
+  // are flagged busy only once that capture is done, so capture must be idle first and the
+  // flags must read clear twice.
+  const uint32_t busy = reg::kStatusInBusy | reg::kStatusMeBusy | reg::kStatusProcBusy;
+  for (unsigned clear = 0; clear < 2;) {
+    clear = (read(reg::kStatus) & busy) ? 0 : clear + 1;
+    bench_.run(64);
+  }
   wait_estimation();
   wait_processing();
   bench_.run(quiet);
@@ -536,7 +583,8 @@ void Instance::check_counters(uint32_t err_mask) {
                       (flags.stray ? reg::kErrStray : 0) |
                       (dram.read_error_ids ? reg::kErrAxiRead : 0) |
                       (dram.write_error_ids ? reg::kErrAxiWrite : 0) |
-                      (model->dropped() ? reg::kErrDropped : 0);
+                      (model->dropped() ? reg::kErrDropped : 0) |
+                      (model->link_errors() ? reg::kErrLink : 0);
   uint32_t err_status = read(reg::kErrStatus);
   check((err_status & ~err_mask) == (expected & ~err_mask), "ERR_STATUS 0x%02x, expected 0x%02x",
         err_status, expected);
@@ -548,8 +596,8 @@ void Instance::check_counters(uint32_t err_mask) {
   if (captured) {
     unsigned last = captured - 1;
     uint32_t position = read(reg::kSeqPos);
-    check((position & 0xFFFF) == (last & 0xFFFF), "SEQ_POS.PIC %u, expected %u",
-          position & 0xFFFF, last & 0xFFFF);
+    const unsigned number = model->number_of(last);
+    check((position & 0xFFFF) == number, "SEQ_POS.PIC %u, expected %u", position & 0xFFFF, number);
     if (!outputs.empty())
       check(((position >> 16) & 0x7F) == outputs.back().alpha, "SEQ_POS.ALPHA %u, expected %u",
             (position >> 16) & 0x7F, outputs.back().alpha);
@@ -560,6 +608,8 @@ void Instance::check_counters(uint32_t err_mask) {
           stats.sad_same);
   }
 
+  if (!bench_.chain()) check_cadence();
+
   // Buffers of the processing pass, when it ran
   bool processing = false;
   for (unsigned pic = 0; pic < captured && !processing; ++pic) processing = model->processed(pic);
@@ -568,17 +618,71 @@ void Instance::check_counters(uint32_t err_mask) {
     check(buffers > 0, "no R or P buffer of a processed picture left to compare with the model");
   }
 
-  // Standalone statistics on the link
+  // Standalone statistics on the link, record i of captured picture i
   if (!bench_.chain()) {
     check(link_records.size() == captured, "%zu link statistics records, %u pictures captured",
           link_records.size(), captured);
-    for (const auto& record : link_records) {
-      unsigned pic = record_pic(record);
-      std::vector<uint8_t> expected_record = memc::pack_stats(model->stats(pic));
-      expected_record.resize(record.size());
+    for (unsigned pic = 0; pic < link_records.size(); ++pic) {
+      const std::vector<uint8_t>& record = link_records[pic];
+      std::vector<uint8_t> expected_record = memc::pack_link_stats(model->stats(pic), model->record_restart(pic));
       check(expected_record == record, "link statistics of picture %u differ from the model", pic);
     }
   }
+}
+
+void Instance::chain_event(const memc::PicStats& sum, bool restart) {
+  Event event{Event::kChain, {}, {}, restart};
+  event.stats = sum;
+  push_event(event);
+}
+
+void Instance::link_event(const memc::Decision& record) {
+  Event event{Event::kLink, {}, {}, false};
+  event.decision = record;
+  push_event(event);
+}
+
+// A CAD_STATUS read after record i may show any step from the record of picture i up to the
+// last step before the first record not yet sent when the read completed.
+void Instance::check_cadence() {
+  const std::vector<memc::CadStep>& steps = model->cad_steps();
+  const unsigned captured = model->captured();
+  auto step_of = [&](size_t record) -> size_t {
+    if (record >= captured) return steps.size();
+    const int step = model->cad_step_of(unsigned(record));
+    return step < 0 ? steps.size() : size_t(step);
+  };
+  for (const CadRead& read : cad_reads_) {
+    const size_t first = step_of(read.record), last = step_of(read.seen);
+    bool match = false;
+    for (size_t i = first; i < last && i < steps.size() && !match; ++i)
+      match = steps[i].status.matches(read.value);
+    check(match, "CAD_STATUS 0x%08x after the record of picture %zu, model 0x%08x (of %zu steps "
+          "from step %zu)", read.value, read.record,
+          first < steps.size() ? steps[first].status.cad_status() : 0u, last - first, first);
+  }
+
+  const memc::CadStatus& status = model->cad_status();
+  if (status.cut_count || status.lock_count) {
+    std::string cuts;
+    for (const memc::Decision& d : model->decisions())
+      if (d.cut) cuts += " " + std::to_string(d.pic);
+    note("model: %u cuts (pictures%s), %u locks, %u unlocks", status.cut_count,
+         cuts.empty() ? " none held" : cuts.c_str(), status.lock_count, status.unlock_count);
+  }
+  const uint32_t cad_status = read(reg::kCadStatus);
+  check(status.matches(cad_status), "CAD_STATUS 0x%08x, model 0x%08x", cad_status,
+        status.cad_status());
+  const uint32_t locks = read(reg::kCadLockCount), unlocks = read(reg::kCadUnlockCount);
+  const uint32_t cuts = read(reg::kCutCount), cut_pic = read(reg::kCutPic);
+  check(locks == status.lock_count && unlocks == status.unlock_count && cuts == status.cut_count &&
+            cut_pic == status.cut_pic,
+        "CAD_LOCK_COUNT %u, CAD_UNLOCK_COUNT %u, CUT_COUNT %u, CUT_PIC %u; model %u, %u, %u, %u",
+        locks, unlocks, cuts, cut_pic, status.lock_count, status.unlock_count, status.cut_count,
+        status.cut_pic);
+  const uint32_t irq_bits = read(reg::kIrqStatus) & (reg::kIrqCadLock | reg::kIrqCadUnlock | reg::kIrqCut);
+  check(irq_bits == model->cad_irq(), "IRQ_STATUS bits 7:5 0x%02x, model 0x%02x", irq_bits,
+        model->cad_irq());
 }
 
 // Every estimated picture whose V buffer no later picture has taken, against the model
@@ -756,17 +860,17 @@ unsigned record_pic(const std::vector<uint8_t>& record) {
 void Instance::check_irq_steady() {
   uint32_t enable = read(reg::kIrqEnable);
   check(enable == irq_enable, "IRQ_ENABLE reads 0x%x, written 0x%x", enable, irq_enable);
-  uint32_t status = read(reg::kIrqStatus) & 0x1F;
-  for (uint32_t mask : {0x00u, 0x1Fu, status, 0x1Fu & ~status, enable}) {
+  uint32_t status = read(reg::kIrqStatus) & reg::kIrqAll;
+  for (uint32_t mask : {0x00u, reg::kIrqAll, status, reg::kIrqAll & ~status, enable}) {
     write(reg::kIrqEnable, mask);
     bench_.run(2);
     bool expected = (status & mask) != 0;
     check(irq_now_ == expected, "irq %d with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x", irq_now_,
           status, mask);
   }
-  write(reg::kIrqEnable, 0x1F);
-  write(reg::kIrqStatus, 0x1F);
-  uint32_t cleared = read(reg::kIrqStatus) & 0x1F;
+  write(reg::kIrqEnable, reg::kIrqAll);
+  write(reg::kIrqStatus, reg::kIrqAll);
+  uint32_t cleared = read(reg::kIrqStatus) & reg::kIrqAll;
   check(cleared == 0, "IRQ_STATUS 0x%x after writing ones to clear it", cleared);
   bench_.run(2);
   check(!irq_now_, "irq high with IRQ_STATUS clear");
@@ -784,6 +888,17 @@ void Instance::drive(uint64_t cycle, bool) {
                 check(!error, "APB error reading ME_CYCLES");
                 me_passes.at(pass).cycles = data;
                 me_passes.at(pass).read = true;
+              }});
+  }
+  if (!cad_reads_due_.empty() && cad_reads_due_.front().due <= cycle && apb.idle()) {
+    CadRead due = cad_reads_due_.front();
+    cad_reads_due_.pop_front();
+    apb.push({false, reg::kCadStatus, 0, 0xF, [this, due](uint32_t data, bool error) {
+                check(!error, "APB error reading CAD_STATUS");
+                CadRead read = due;
+                read.value = data;
+                read.seen = link_records.size();
+                cad_reads_.push_back(read);
               }});
   }
   if (poll_irq && apb.idle() && cycle % 512 == 0) {
@@ -808,13 +923,25 @@ void Instance::sample(uint64_t cycle, bool out_of_reset) {
           cycle, *p.s_vid_tready, *p.m_vid_tvalid, *p.awvalid, *p.wvalid, *p.arvalid, *p.rready,
           *p.bready, *p.pready, *p.irq, *p.stats_valid_o, *p.decision_valid_o);
   }
-  check(!*p.decision_valid_o, "link_decision_valid_o high, the decision link is not in this build");
+  if (out_of_reset && *p.decision_valid_o) {
+    check(bench_.chain(), "link_decision_valid_o high in a standalone instance");
+    link_decisions.push_back(memc::unpack_decision(*p.decision_o));
+    if (bench_.link_models) {
+      check(index == Bench::kLeader, "instance %d sends a link record %s", index,
+            describe_decision(link_decisions.back()).c_str());
+      bench_.leader_record(link_decisions.back(), cycle);
+    }
+  }
   source.sample(p);
   sink.sample(p, cycle, out_of_reset);
   dram.sample(p, cycle, out_of_reset);
   apb.sample(p, out_of_reset);
   irq_now_ = *p.irq;
-  if (out_of_reset && *p.stats_valid_o) link_records.push_back(wide_bytes(*p.stats_o, 466));
+  if (out_of_reset && *p.stats_valid_o) {
+    link_records.push_back(wide_bytes(*p.stats_o, memc::LinkStatsBits));
+    if (cad_tracking && !bench_.chain()) cad_reads_due_.push_back({cycle + kCadSettle, link_records.size() - 1});
+    if (bench_.link_models) bench_.chain_stats(index, link_records.back());
+  }
 }
 
 void Instance::update(uint64_t cycle) {
@@ -829,7 +956,7 @@ void Instance::update(uint64_t cycle) {
   while (!irq_checks_.empty() && irq_checks_.front().cycle + 3 <= cycle) {
     IrqCheck item = irq_checks_.front();
     irq_checks_.pop_front();
-    bool expected = (item.status & item.enable & 0x1F) != 0, seen = false;
+    bool expected = (item.status & item.enable & reg::kIrqAll) != 0, seen = false;
     for (auto [when, level] : irq_history_)
       if (when >= item.cycle && when <= item.cycle + 2 && level == expected) seen = true;
     check(seen, "irq not %d after IRQ_STATUS read 0x%x with IRQ_ENABLE 0x%x (cycle %" PRIu64 ")",
@@ -908,8 +1035,27 @@ bool Instance::progress() const { return source.fire() || sink.fire() || dram.pr
     p.decision_o = &top->link_decision_o_##n;       \
   }
 
+namespace {
+
+template <typename T, typename = void>
+struct HasOwnResets : std::false_type {};
+template <typename T>
+struct HasOwnResets<T, std::void_t<decltype(std::declval<T&>().rst_n_0)>> : std::true_type {};
+
+template <typename T>
+void drive_own_resets(T* top, const bool (&own)[4]) {
+  if constexpr (HasOwnResets<T>::value) {
+    top->rst_n_0 = own[0];
+    top->rst_n_1 = own[1];
+    top->rst_n_2 = own[2];
+    top->rst_n_3 = own[3];
+  }
+}
+
+}  // namespace
+
 Bench::Bench(int argc, char** argv, const std::string& test, uint64_t seed)
-    : rng(seed), seed_(seed) {
+    : rng(seed), link_models(chain()), seed_(seed) {
   // Random start state of every register and memory, from the test seed
   context_.reset(new VerilatedContext);
   context_->randReset(2);
@@ -941,6 +1087,7 @@ Bench::Bench(int argc, char** argv, const std::string& test, uint64_t seed)
   // Start with rst_n high so the first reset makes a falling edge for the asynchronous resets
   top->clk = 0;
   top->rst_n = 1;
+  drive_own_resets(top, own_rst_n_);
   top->eval();
 }
 
@@ -977,10 +1124,92 @@ void Bench::drive_link(bool valid, const std::vector<uint8_t>& stats) {
   link_stats_ = stats;
 }
 
+
+bool Bench::out_of_reset(int instance) const {
+  return own_rst_n_[instance] && cycle_ > own_release_[instance];
+}
+
+void Bench::reset_instance(int i, unsigned cycles) {
+  check(chain() && i >= 0 && i < instances(), "reset_instance(%d) needs the chain build", i);
+  if constexpr (!HasOwnResets<TbTop>::value)
+    fail("the chain testbench has one reset for all instances, so instance %d cannot be reset "
+         "alone (rst_n_0 to rst_n_3 missing)", i);
+  TbTop* top = static_cast<TbTop*>(top_);
+  own_rst_n_[i] = false;
+  drive_own_resets(top, own_rst_n_);
+  top->eval();
+  instances_[i]->reset_state();
+  note("instance %d reset at cycle %" PRIu64, i, cycle_);
+  run(cycles);
+  own_rst_n_[i] = true;
+  own_release_[i] = cycle_;
+  idle_ = 0;
+}
+
+// Sum of the own records of instances 0 to i for the picture of the record
+void Bench::chain_stats(int i, const std::vector<uint8_t>& bits) {
+  bool restart = false;
+  const memc::PicStats got = memc::unpack_link_stats(bits, &restart);
+  if (check_chain_sums && !restart) {
+    memc::PicStats sum;
+    for (int j = 0; j <= i; ++j) {
+      const memc::Model& model = *instances_[j]->model;
+      const int pic = model.find_picture(got.pic);
+      check(pic >= 0, "instance %d sends the chain record of picture %u, but the model of "
+            "instance %d holds no such picture", i, got.pic, j);
+      const memc::PicStats& own = model.stats(unsigned(pic));
+      sum = j == 0 ? own : memc::add_stats(sum, own);
+    }
+    sum.pic = got.pic;
+    check(memc::pack_stats(sum) == memc::pack_stats(got),
+          "instance %d: chain record of picture %u differs from the sum of the models of "
+          "instances 0 to %d (sad_prev %u, model %u)", i, got.pic, i, got.sad_prev, sum.sad_prev);
+  }
+  if (i == kLeader) instances_[i]->chain_event(got, restart);
+}
+
+void Bench::leader_record(const memc::Decision& record, uint64_t cycle) {
+  memc::Model& leader = *instances_[kLeader]->model;
+  memc::Decision want;
+  bool have = false;
+  const char* kind = "record with restart and apply";
+  if (record.restart && !record.apply) {
+    kind = "restart";
+    have = leader.pop_sent_restart(want);
+  } else if (record.apply && !record.restart) {
+    kind = "apply";
+    have = leader.pop_sent_apply(want);
+  } else if (!record.apply && !record.restart) {
+    kind = "decision";
+    have = leader.pop_sent_decision(want);
+  }
+  check(have, "the leader sends the %s %s, its model has none to send (cycle %" PRIu64 ")", kind,
+        describe_decision(record).c_str(), cycle);
+  check(want == record, "the leader sends the %s %s, its model %s (cycle %" PRIu64 ")", kind,
+        describe_decision(record).c_str(), describe_decision(want).c_str(), cycle);
+  link_due_.push_back({cycle + 1, record});
+}
+
+void Bench::check_link_sent() {
+  memc::Model& leader = *instances_[kLeader]->model;
+  memc::Decision left;
+  if (leader.pop_sent_restart(left) || leader.pop_sent_apply(left) || leader.pop_sent_decision(left))
+    fail("the leader's model still expects the record %s", describe_decision(left).c_str());
+}
+
+std::string describe_decision(const memc::Decision& d) {
+  char text[160];
+  snprintf(text, sizeof text, "{pic %u cadence %u phase %u weave %d repeat %d cut %d restart %d "
+           "apply %d apply_pic %u}", d.pic, d.cadence, d.phase, d.weave_prev, d.repeat_pic, d.cut,
+           d.restart, d.apply, d.apply_pic);
+  return text;
+}
+
 void Bench::eval_half(bool clock) {
   TbTop* top = static_cast<TbTop*>(top_);
   top->clk = clock;
   top->rst_n = rst_n_;
+  drive_own_resets(top, own_rst_n_);
   top->eval();
   context_->timeInc(1);
   if (context_->gotError()) fail("the RTL reported an error or assertion failure (cycle %" PRIu64 ")", cycle_);
@@ -988,7 +1217,8 @@ void Bench::eval_half(bool clock) {
 
 void Bench::step() {
   bool out_of_reset = rst_n_ && cycle_ > reset_release_;
-  for (auto& instance : instances_) instance->drive(cycle_, !out_of_reset);
+  for (auto& instance : instances_)
+    instance->drive(cycle_, !(out_of_reset && this->out_of_reset(instance->index)));
 
   // Link inputs of the standalone instance
   Instance& first = *instances_[0];
@@ -1002,10 +1232,19 @@ void Bench::step() {
   }
 
   eval_half(false);
-  for (auto& instance : instances_) instance->sample(cycle_, out_of_reset);
+  for (auto& instance : instances_) instance->sample(cycle_, out_of_reset && this->out_of_reset(instance->index));
   eval_half(true);
   for (auto& instance : instances_) instance->update(cycle_);
   link_valid_ = false;
+
+  // link records offered from this edge
+  while (!link_due_.empty() && link_due_.front().cycle <= cycle_) {
+    const memc::Decision record = link_due_.front().record;
+    link_due_.pop_front();
+    for (auto& instance : instances_)
+      if (own_rst_n_[instance->index]) instance->link_event(record);
+    for (memc::Model* follower : link_followers) follower->link_record(record);
+  }
 
   bool moved = false;
   for (auto& instance : instances_) moved = moved || instance->progress();
@@ -1052,6 +1291,7 @@ void Bench::reset(unsigned cycles, bool mid_traffic) {
   top->rst_n = 0;
   top->eval();
   for (auto& instance : instances_) instance->reset_state();
+  link_due_.clear();
   if (mid_traffic) note("reset asserted at cycle %" PRIu64, cycle_);
   run(cycles);
   rst_n_ = true;

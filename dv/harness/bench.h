@@ -56,6 +56,9 @@ constexpr uint32_t kVecSumX = 0x0F0, kVecSumY = 0x0F4, kVecSqX = 0x0F8, kVecSqY 
 constexpr uint32_t kVecInconsistent = 0x100, kVecErrSum = 0x104, kVpostCycles = 0x108;
 constexpr uint32_t kDeintCtrl = 0x110, kNrCtrl = 0x114, kProcCycles = 0x118;
 constexpr uint32_t kUpcMedian = 0x120;
+constexpr uint32_t kCadCtrl = 0x140, kCadThresh = 0x144, kCutThresh = 0x148, kCadStatus = 0x14C;
+constexpr uint32_t kCadLockCount = 0x150, kCadUnlockCount = 0x154, kCutCount = 0x158;
+constexpr uint32_t kCutPic = 0x15C;
 
 constexpr uint32_t kCtrlEnable = 1u << 0, kCtrlCommit = 1u << 1;
 constexpr uint32_t kStatusPending = 1u << 0, kStatusConfigured = 1u << 1;
@@ -68,11 +71,18 @@ constexpr uint32_t kUpcMedianReset = 0x0804, kVpostCtrlReset = 0x0408, kGmfCtrlR
 constexpr uint32_t kMePenaltyReset = 0x10200800, kMePenaltyParamReset = 0x08;
 constexpr uint32_t kIrqInDone = 1u << 0, kIrqOutDone = 1u << 1, kIrqApplied = 1u << 2;
 constexpr uint32_t kIrqRefused = 1u << 3, kIrqError = 1u << 4;
+constexpr uint32_t kIrqCadLock = 1u << 5, kIrqCadUnlock = 1u << 6, kIrqCut = 1u << 7;
+constexpr uint32_t kIrqAll = 0xFF;
+constexpr uint32_t kCadCtrlReset = 0x3307, kCadThreshReset = 0x0C080C04;
+constexpr uint32_t kCutThreshReset = 0x102040;
 constexpr uint32_t kErrShortLine = 1u << 0, kErrLongLine = 1u << 1, kErrEarlySop = 1u << 2;
 constexpr uint32_t kErrStray = 1u << 3, kErrAxiRead = 1u << 4, kErrAxiWrite = 1u << 5;
 constexpr uint32_t kErrDropped = 1u << 6, kErrLink = 1u << 7;
 
 inline uint32_t ring(unsigned cls, unsigned word) { return kRingBase + 16 * cls + 4 * word; }
+uint32_t cad_ctrl(const memc::CadControls&);
+uint32_t cad_thresh(const memc::CadControls&);
+uint32_t cut_thresh(const memc::CadControls&);
 bool mapped(uint32_t address);
 }  // namespace reg
 
@@ -345,7 +355,14 @@ class Instance {
   void wait_outputs(unsigned quiet = 1000);
   void wait_estimation();
   void wait_processing();  // STATUS.PROC_BUSY clear
-  void check_counters(uint32_t err_mask = 0);
+  void check_counters(uint32_t err_mask = 0);  // check_cadence included
+
+  // CAD_STATUS, CAD_LOCK_COUNT, CAD_UNLOCK_COUNT, CUT_COUNT, CUT_PIC and IRQ_STATUS bits 7:5
+  // against the model on a quiet design, and the CAD_STATUS reads of cad_tracking. A write of
+  // IRQ_STATUS through write() clears the model's bits in input order.
+  void check_cadence();
+  bool cad_tracking = false;  // read CAD_STATUS kCadSettle cycles after every statistics record
+  static constexpr uint64_t kCadSettle = 64;
   unsigned check_vectors();
 
   // R(s) and P(s) of every picture the model holds whose buffer no later picture has
@@ -381,6 +398,12 @@ class Instance {
   std::vector<memc::Beat> accepted_beats;
   uint64_t first_input_cycle = 0;
   std::vector<std::vector<uint8_t>> link_records;  // link_stats_o at each valid
+  std::vector<memc::Decision> link_decisions;       // link_decision_o at each valid
+
+  // Stripe models: a chain record for the leader's model and a link record for every model,
+  // in input order
+  void chain_event(const memc::PicStats& sum, bool restart);
+  void link_event(const memc::Decision& record);
 
   // Per cycle
   void reset_state();
@@ -391,11 +414,23 @@ class Instance {
 
  private:
   struct Event {
-    enum Kind { kBeat, kDropped, kEnable, kCommit, kEnd } kind;
+    enum Kind { kBeat, kDropped, kEnable, kCommit, kEnd, kClearIrq, kLink, kChain } kind;
     memc::Beat beat;
     memc::Settings settings;
     bool flag;
+    uint32_t data = 0;
+    memc::Decision decision{};
+    memc::PicStats stats{};
   };
+
+  struct CadRead {
+    uint64_t due;
+    size_t record;       // statistics record after which CAD_STATUS is read
+    size_t seen = 0;     // records seen when the read completed
+    uint32_t value = 0;
+  };
+  std::deque<CadRead> cad_reads_due_;
+  std::vector<CadRead> cad_reads_;
 
   void model_beat(const memc::Beat& beat);
   void push_event(const Event& event);
@@ -425,6 +460,7 @@ class Instance {
 };
 
 unsigned record_pic(const std::vector<uint8_t>& record);
+std::string describe_decision(const memc::Decision& record);
 
 class Bench {
  public:
@@ -442,6 +478,22 @@ class Bench {
   void step();
   void run(unsigned cycles);
   void run_until(const std::function<bool()>& done, const char* what);
+
+  // STRIPE MODELS (chain build)
+  // With link_models set, which the chain build does by default, every instance's link_stats_o is checked against the sum of the
+  // models of the chain up to it (check_chain_sums, records without the restart bit), the
+  // leader's chain records go to its model, the leader's link records are checked against
+  // what its model must send, and each record reaches every model, and every follower, at
+  // the edge from which memc_dec_link offers it (two edges after it was sent).
+  bool link_models;
+  bool check_chain_sums = true;
+  std::vector<memc::Model*> link_followers;  // for example a whole-picture model
+  static constexpr int kLeader = 3;
+  void check_link_sent();  // the leader's model has nothing left to send
+
+  // Resets instance i alone. The chain testbench needs a reset input per instance
+  // (rst_n_0 to rst_n_3, ANDed with rst_n), otherwise this fails.
+  void reset_instance(int i, unsigned cycles = 8);
 
   // Stripe link, single-instance build only
   void drive_link(bool valid, const std::vector<uint8_t>& stats);
@@ -462,6 +514,18 @@ class Bench {
   uint64_t reset_release_ = 0;  // first edge with rst_n high
   bool link_valid_ = false;
   std::vector<uint8_t> link_stats_;
+
+  friend class Instance;
+  struct LinkDelivery {
+    uint64_t cycle;
+    memc::Decision record;
+  };
+  std::deque<LinkDelivery> link_due_;
+  bool own_rst_n_[4] = {true, true, true, true};
+  uint64_t own_release_[4] = {};
+  void leader_record(const memc::Decision&, uint64_t cycle);
+  void chain_stats(int instance, const std::vector<uint8_t>& bits);
+  bool out_of_reset(int instance) const;
 };
 
 // SETTINGS AND PICTURES

@@ -26,7 +26,8 @@ int sign_extend(int value, unsigned bits) {
 
 bool same_sequence(const Settings& a, const Settings& b) {
   if (a.width != b.width || a.height != b.height || a.interlaced != b.interlaced ||
-      a.nr_enable != b.nr_enable || a.me_enable != b.me_enable)
+      a.nr_enable != b.nr_enable || a.me_enable != b.me_enable ||
+      a.cad.film_32 != b.cad.film_32 || a.cad.film_22 != b.cad.film_22)
     return false;
   for (unsigned ring = 0; ring < 5; ++ring) {
     if (a.rings[ring].base != b.rings[ring].base || a.rings[ring].stride != b.rings[ring].stride ||
@@ -118,6 +119,15 @@ Settings register_view(const Settings& in) {
   s.proc.nr_gain &= 0x7F;
   s.proc.nr_slope &= 0xFF;
   s.proc.nr_threshold &= 0x3FFF;
+  s.cad.lock_periods &= 0xF;
+  s.cad.avg_shift &= 0x7;
+  s.cad.small &= 0xFF;
+  s.cad.large &= 0xFF;
+  s.cad.floor &= 0xFF;
+  s.cad.pair &= 0xFF;
+  s.cad.ratio &= 0xFF;
+  s.cad.hist &= 0xFF;
+  s.cad.ramp_step &= 0xFF;
   for (auto& ring : s.rings) {
     ring.base &= 0xFFFFFFF000ull;
     ring.stride &= 0xFFFFF000u;
@@ -145,7 +155,7 @@ uint64_t ring_buffer_bytes(const Settings& in, unsigned ring) {
   }
 }
 
-uint32_t refuse_cause(const Settings& in) { return refuse_cause(in, 0); }
+uint32_t refuse_cause(const Settings& in) { return refuse_cause(in, output_delay_of(register_view(in))); }
 
 uint32_t refuse_cause(const Settings& in, unsigned output_delay) {
   const Settings s = register_view(in);
@@ -430,6 +440,14 @@ uint32_t Model::commit(const Settings& s) {
   if (cause == 0) {
     pending_ = register_view(s);
     has_pending_ = true;
+
+    // the leader announces the picture at which every instance applies the set
+    if (is_leader() && !pictures_.empty()) {
+      Decision apply;
+      apply.apply = true;
+      apply.apply_pic = static_cast<uint16_t>(pictures_.back().number + 2);  // LinkApplyLead
+      apply_out_ = apply;
+    }
   } else {
     last_refuse_cause_ = cause;
   }
@@ -441,6 +459,7 @@ void Model::set_enable(bool enable) {
   enable_ = enable;
   if (!enable && configured_) {
     gap_ = true;
+    request_flush();
     advance_outputs();
   }
 }
@@ -450,6 +469,7 @@ void Model::input_beat(const Beat& beat) {
     if (in_state_ == InState::Open) {
       // early start, pad with the last pixel and close the picture
       ++errors_.early_sop;
+      if (current_.stripe_mode) restart_flag_ = true;
       pad_from(line_, 4 * beat_, last_y_, last_c_);
       finish_picture();
     }
@@ -471,7 +491,10 @@ void Model::input_beat(const Beat& beat) {
         if (beat.eol) long_discard_ = false;
         return;
       }
-      if (enable_ && (configured_ || has_pending_)) ++errors_.stray;
+      if (enable_ && (configured_ || has_pending_)) {
+        ++errors_.stray;
+        if (configured_ && current_.stripe_mode) restart_flag_ = true;
+      }
       return;
     case InState::Discard:
       return;
@@ -483,20 +506,40 @@ void Model::start_picture(const Beat& beat) {
     in_state_ = InState::Discard;
     if (configured_ || has_pending_) {
       gap_ = true;
+      request_flush();
       advance_outputs();
     }
     return;
   }
 
-  // apply the pending set
+  // a held restart first, then the pending set, which in stripe mode waits for its apply
   bool new_sequence = !configured_;
-  if (has_pending_) {
+  if (restart_held_) {
+    take_restart();
+    new_sequence = true;
+  }
+  bool apply = has_pending_ && (!configured_ || !current_.stripe_mode);
+  if (configured_ && current_.stripe_mode && apply_held_ && !pic_before(next_number_, apply_pic_)) {
+    apply_held_ = false;
+    if (has_pending_)
+      apply = true;
+    else
+      ++link_errors_;
+  }
+  if (apply) {
+    const bool from_reset = !configured_;
     if (configured_ && !same_sequence(current_, pending_)) new_sequence = true;
     current_ = pending_;
     has_pending_ = false;
     configured_ = true;
+    if (from_reset && current_.stripe_mode) {
+      restart_flag_ = true;
+      expecting_ = false;
+      leader_dropping_ = current_.leader;
+    }
   }
   if (new_sequence) {
+    flush_detector();
     ++sequences_;
     vec_taken_ = raw_taken_ = proc_taken_ = dec_taken_ = 0;
     params_ = GmfParams();
@@ -508,7 +551,10 @@ void Model::start_picture(const Beat& beat) {
   picture.no_predecessor = new_sequence || gap_ || pic == 0;
   picture.new_sequence = new_sequence;
   picture.bottom = current_.interlaced && beat.bottom;
-  picture.stats.pic = static_cast<uint16_t>(pic);
+  picture.number = next_number_++;
+  picture.sequence = sequences_;
+  picture.run_start = picture.no_predecessor ? pic : pictures_.back().run_start;
+  picture.stats.pic = picture.number;
   gap_ = false;
   pictures_.push_back(picture);
 
@@ -594,20 +640,31 @@ void Model::finish_picture() {
   const bool same_valid = prev_valid && pic >= 2 && !pictures_[pic - 1].no_predecessor;
   picture.stats = picture_stats(dec, prev_valid ? &decs_.at(pic - 1) : nullptr,
                                 same_valid ? &decs_.at(pic - 2) : nullptr);
-  picture.stats.pic = static_cast<uint16_t>(pic);
+  picture.stats.pic = picture.number;
+  picture.restart_bit = picture.settings.stripe_mode && restart_flag_;
   decs_[pic] = std::move(dec);
   picture.complete = true;
   picture.dec_index = static_cast<int>(dec_taken_++ % picture.settings.rings[RingDec].count);
   if (picture.processed)
     picture.raw_index = static_cast<int>(raw_taken_++ % picture.settings.rings[RingRaw].count);
   picture.proc_index = static_cast<int>(proc_taken_++ % picture.settings.rings[RingProc].count);
-  if (picture.settings.me_enable && !picture.no_predecessor) estimate(pic);
-  if (picture.settings.me_enable) post_process(pic);
-  if (picture.processed) process(pic);
   ++captured_;
   open_frame_ = nullptr;
   in_state_ = InState::Idle;
 
+  // standalone records go to the own detector, and a flush asked for during the capture follows
+  if (!picture.settings.stripe_mode && !external_) {
+    CadRecord record;
+    record.interlaced = picture.settings.interlaced;
+    record.bottom = picture.bottom;
+    record.cfg = picture.settings.cad;
+    record.stats = picture.stats;
+    feed_detector(record);
+    picture.cad_step = static_cast<int>(cad_steps_.size()) - 1;
+  }
+  if (flush_due_ && !picture.settings.stripe_mode) flush_detector();
+
+  run_passes();
   advance_outputs();
   evict();
 }
@@ -626,11 +683,13 @@ void Model::drop_open_picture() {
   frames_.erase(open_pic_);
   raws_.erase(open_pic_);
   pictures_.pop_back();
+  --next_number_;
   open_frame_ = nullptr;
   in_state_ = InState::Discard;
   long_discard_ = false;
   ++dropped_;
   gap_ = true;
+  request_flush();
   advance_outputs();
 }
 
@@ -640,7 +699,7 @@ void Model::end_of_input() { ended_ = true; }
 void Model::advance_outputs() {
   for (;;) {
     const size_t a = time_a_;
-    if (!complete(a)) return;
+    if (!ready(a)) return;
     const Settings& settings_a = pictures_[a].settings;
 
     // snap to the picture start on a rate change
@@ -654,7 +713,7 @@ void Model::advance_outputs() {
     if (alpha == 64) {
       source = a + 1;
       alpha = 0;
-      if (!complete(source)) return;
+      if (!ready(source)) return;
     }
 
     bool single = alpha == 0;
@@ -663,7 +722,7 @@ void Model::advance_outputs() {
       if (next < pictures_.size()) {
         if (pictures_[next].no_predecessor)
           single = true;
-        else if (!pictures_[next].complete)
+        else if (!ready(next))
           return;
       } else if (gap_) {
         single = true;
@@ -673,7 +732,8 @@ void Model::advance_outputs() {
       if (single) alpha = 0;
     }
 
-    if (output_delay_ && !delay_met(a + 1)) return;
+    const unsigned delay = delay_of(static_cast<unsigned>(a));
+    if (delay && !delay_met(a, delay)) return;
 
     OutRecord record;
     record.k = static_cast<unsigned>(next_k_);
@@ -684,6 +744,25 @@ void Model::advance_outputs() {
     clamp_vector(record.out_settings, record.dx, record.dy);
     record.bottom = record.out_settings.out_interlaced &&
                     (record.out_settings.out_first_bottom != ((next_k_ & 1) != 0));
+
+    // ramp after a cut, counted in outputs from the last one that spanned it, and cleared
+    // where the time base reaches a picture without a predecessor
+    if (!single) {
+      const size_t sequence = pictures_[source].run_start;
+      record.spans_cut = pictures_[source + 1].decision.cut;
+      if (record.spans_cut) {
+        record.ramp = 64;
+      } else if (span_seen_ && span_sequence_ == sequence) {
+        const uint64_t distance = next_k_ - span_k_;
+        const unsigned step = record.out_settings.cad.ramp_step ? record.out_settings.cad.ramp_step : 64;
+        record.ramp = distance * step >= 64 ? 0 : static_cast<unsigned>(64 - distance * step);
+      }
+      if (record.spans_cut) {
+        span_seen_ = true;
+        span_k_ = next_k_;
+        span_sequence_ = sequence;
+      }
+    }
     queue_.push_back(records_.size());
     records_.push_back(record);
     ++next_k_;
@@ -700,13 +779,19 @@ void Model::advance_outputs() {
   }
 }
 
-// Picture later + delay is captured, or the sequence ends before it
-bool Model::delay_met(size_t later) const {
-  for (size_t pic = later; pic <= later + output_delay_; ++pic) {
-    if (pic >= pictures_.size()) return false;
-    if (pictures_[pic].new_sequence) return true;
+// Picture a + 1 + delay is captured, or a picture from a to a + delay is known to
+// have no successor in its sequence
+bool Model::delay_met(size_t a, unsigned delay) const {
+  for (size_t pic = a + 1; pic <= a + 1 + delay; ++pic) {
+    if (pic >= pictures_.size()) return gap_;
+    if (pictures_[pic].no_predecessor) return true;
   }
-  return complete(later + output_delay_);
+  return complete(a + 1 + delay);
+}
+
+unsigned Model::delay_of(unsigned pic) const {
+  if (output_delay_) return output_delay_;
+  return output_delay_of(settings_of(pic));
 }
 
 namespace {
@@ -720,11 +805,12 @@ BlockField Model::blocks_of(const OutRecord& record) const {
   const Settings& s = record.out_settings;
   const Frame& prev = frames_.at(record.a);
   if (!estimated_vectors(s, record.single))
-    return constant_blocks(prev.width, prev.height, record.alpha, record.dx, record.dy);
+    return constant_blocks(prev.width, prev.height, record.alpha, record.dx, record.dy,
+                           record.ramp);
   const ErodedField* field = eroded(static_cast<unsigned>(record.a + 1));
   if (!field)
     throw std::logic_error("make_output: no E field of picture " + std::to_string(record.a + 1));
-  return estimated_blocks(*field, record.alpha, s.median_threshold, s.median_slope);
+  return estimated_blocks(*field, record.alpha, s.median_threshold, s.median_slope, record.ramp);
 }
 
 OutPicture Model::make_output(const OutRecord& record) const {
@@ -733,7 +819,7 @@ OutPicture Model::make_output(const OutRecord& record) const {
   const Settings& s = record.out_settings;
 
   std::vector<int> luma, chroma;
-  if (estimated_vectors(s, record.single))
+  if (estimated_vectors(s, record.single) || record.ramp)
     render_blocks<int>(prev, *next, record.alpha, blocks_of(record), s.guard_left, s.guard_right,
                        s.out_interlaced, record.bottom, luma, chroma);
   else
@@ -756,6 +842,8 @@ OutPicture Model::make_output(const OutRecord& record) const {
   out.guard_right = s.guard_right;
   out.frame_width = prev.width;
   out.frame_height = prev.height;
+  out.ramp = record.ramp;
+  out.spans_cut = record.spans_cut;
 
   // beats
   const unsigned per_line = out.width / 4;
@@ -803,7 +891,7 @@ OutDouble Model::output_double(unsigned k, bool exact_positions) const {
   out.interlaced = s.out_interlaced;
   out.width = prev->second.width - s.guard_left - s.guard_right;
   out.lines = s.out_interlaced ? prev->second.height / 2 : prev->second.height;
-  if (estimated_vectors(s, record.single))
+  if (estimated_vectors(s, record.single) || record.ramp)
     render_blocks<double>(prev->second, next->second, record.alpha, blocks_of(record),
                           s.guard_left, s.guard_right, s.out_interlaced, record.bottom, out.y,
                           out.c, exact_positions);
@@ -826,7 +914,8 @@ std::optional<BlockField> Model::output_blocks(unsigned k) const {
 // Keep what queued and future outputs read, and the last retain_ pictures
 void Model::evict() {
   const size_t count = pictures_.size();
-  const size_t window = count > retain_ ? count - retain_ : 0;
+  size_t window = count > retain_ ? count - retain_ : 0;
+  window = std::min(window, passes_next_ ? passes_next_ - 1 : size_t{0});
   size_t needed = time_a_;
   if (!queue_.empty()) needed = std::min(needed, records_[queue_.front()].a);
   const size_t frame_limit = std::min(needed, window);
@@ -869,9 +958,9 @@ bool Model::has_predecessor(unsigned pic) const {
 std::vector<uint8_t> Model::tile_bytes(unsigned pic) const { return pack_tiles(stored(pic)); }
 
 // PROCESSING PASS
-// The pass of s runs when its capture completes, after the estimation and
+// The pass of s runs once s is captured and decided, after the estimation and
 // post-processing of s, with the settings of s. The weave is never asked for,
-// because the cadence decision is not connected.
+// because this build processes film pictures as video.
 void Model::process(size_t pic) {
   const Picture& picture = pictures_[pic];
   const Settings& s = picture.settings;
@@ -880,7 +969,7 @@ void Model::process(size_t pic) {
   job.height = s.height;
   job.interlaced = s.interlaced;
   job.bottom = picture.bottom;
-  job.first = picture.no_predecessor;
+  job.first = picture.no_predecessor || picture.decision.cut;
   job.nr_enable = s.nr_enable;
   job.vec_const = s.vec_const;
   job.vec_x = s.vec_x;

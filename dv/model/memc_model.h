@@ -40,6 +40,15 @@ struct ProcControls {
   unsigned nr_gain = 16, nr_slope = 8, nr_threshold = 96;
 };
 
+// CAD_CTRL, CAD_THRESH and CUT_THRESH fields. The register resets have both film
+// enables set; Settings clears them, so a test that does not ask for film runs with L = 0.
+struct CadControls {
+  bool film_32 = false, film_22 = false, cut = true;
+  unsigned lock_periods = 3, avg_shift = 3;
+  unsigned small = 4, large = 12, floor = 8, pair = 12;
+  unsigned ratio = 64, hist = 32, ramp_step = 16;
+};
+
 // SETTINGS
 struct Ring {
   uint64_t base = 0;
@@ -60,6 +69,7 @@ struct Settings {
   MePenalty penalty;
   unsigned median_threshold = 4, median_slope = 8;  // UPC_MEDIAN
   ProcControls proc;
+  CadControls cad;
   Ring rings[5];
 };
 
@@ -105,12 +115,15 @@ struct PicStats {
 
 constexpr unsigned StatsBits = 466;
 constexpr unsigned StatsBytes = (StatsBits + 7) / 8;
+constexpr unsigned LinkStatsBits = 467;  // link_stats_t: restart above pic_stats_t
 
 PicStats add_stats(const PicStats&, const PicStats&);
 std::vector<uint8_t> pack_stats(const PicStats&);       // 59 bytes, bit i in byte i/8
 PicStats unpack_stats(const std::vector<uint8_t>&);
 std::vector<uint32_t> pack_stats_words(const PicStats&);  // 15 words, bit i in word i/32
 PicStats unpack_stats_words(const std::vector<uint32_t>&);
+std::vector<uint8_t> pack_link_stats(const PicStats&, bool restart);  // 59 bytes
+PicStats unpack_link_stats(const std::vector<uint8_t>&, bool* restart = nullptr);
 
 struct ErrFlags {
   unsigned short_line = 0, long_line = 0, early_sop = 0, stray = 0;
@@ -132,6 +145,8 @@ struct OutPicture {
   bool estimated = false;    // block vectors from E(a+1), vec_x and vec_y unused
   unsigned guard_left = 0, guard_right = 0;
   unsigned frame_width = 0, frame_height = 0;
+  unsigned ramp = 0;  // wr, 1/64
+  bool spans_cut = false;  // P(a+1) is decided with cut
 };
 
 // Unrounded output of the double build over the pixels sent, row-major
@@ -459,6 +474,144 @@ int deint_mix(int intra, int pred, unsigned gain);
 unsigned nr_gain(unsigned m, const ProcControls&);  // K in 1/64 from the detector sum
 int nr_filter(int input, int pred, unsigned gain);
 
+// CADENCE
+enum CadenceKind : unsigned { CadVideo = 0, Cad32 = 1, Cad22 = 2 };
+
+// link_decision_t
+struct Decision {
+  uint16_t pic = 0;
+  unsigned cadence = CadVideo;
+  unsigned phase = 0;
+  bool weave_prev = false, repeat_pic = false, cut = false, restart = false;
+  uint16_t apply_pic = 0;
+  bool apply = false;
+  bool operator==(const Decision&) const;
+  bool operator!=(const Decision& other) const { return !(*this == other); }
+};
+
+constexpr unsigned DecisionBits = 42;
+uint64_t pack_decision(const Decision&);
+Decision unpack_decision(uint64_t bits);
+
+// Serial order of 16-bit picture numbers: a is before b
+inline bool pic_before(uint16_t a, uint16_t b) {
+  return static_cast<uint16_t>(a - b) >= 0x8000;
+}
+
+// cad_in_t: one record, or a flush with the other fields unused
+struct CadRecord {
+  bool flush = false, interlaced = false, bottom = false;
+  CadControls cfg;
+  PicStats stats;
+};
+
+// CAD_STATUS fields and the counters
+struct CadStatus {
+  unsigned cadence = CadVideo;
+  unsigned phase = 0;  // predicted for the next record while locked
+  unsigned run = 0;    // longest run among the hypotheses
+  uint16_t pic = 0;    // picture of the last record
+  uint32_t lock_count = 0, unlock_count = 0, cut_count = 0;
+  uint16_t cut_pic = 0;
+  uint32_t cad_status() const {
+    return (cadence & 3) | (phase & 7) << 4 | (run & 15) << 8 | uint32_t(pic) << 16;
+  }
+  bool operator==(const CadStatus&) const;
+
+  // PHASE is given only while locked, so a read in video ignores it
+  bool matches(uint32_t reg) const {
+    const uint32_t mask = cadence == CadVideo ? ~(7u << 4) : ~0u;
+    return (reg & mask) == (cad_status() & mask);
+  }
+};
+
+// IRQ_STATUS bits of the detector
+constexpr uint32_t IrqCadLock = 1u << 5, IrqCadUnlock = 1u << 6, IrqCut = 1u << 7;
+
+// Outcome of one record or flush
+struct CadStep {
+  bool flush = false;
+  uint16_t pic = 0;  // record's picture, unused for a flush
+  std::vector<Decision> decisions;  // released, in picture order
+  bool cut = false, locked = false, unlocked = false;  // lock_pulse, unlock_pulse, cut_pulse
+  CadStatus status;  // after the step
+  uint32_t irq() const {
+    return (locked ? IrqCadLock : 0u) | (unlocked ? IrqCadUnlock : 0u) | (cut ? IrqCut : 0u);
+  }
+};
+
+// Classes of a measure, in the order of the specification
+enum class CadClass : uint8_t { Still, Small, Large, Middle };
+
+// Measures and classes of the last record, for tests of the detector itself
+struct CadTrace {
+  uint32_t sample_count = 0, hist_change = 0;
+  bool cut = false, breaks = false;
+  bool p_usable = false, p_before_usable = false, s_usable = false;
+  CadClass class_p = CadClass::Still, class_s = CadClass::Still, class_pair = CadClass::Still;
+  unsigned q = 0;
+};
+
+class CadenceDetector {
+ public:
+  CadStep step(const CadRecord&);
+  CadStep flush();
+  const CadStatus& status() const { return status_; }
+  const CadTrace& trace() const { return trace_; }
+  unsigned waiting() const { return static_cast<unsigned>(waiting_.size()); }
+  bool locked() const { return mode_ != CadVideo; }
+  unsigned average_p(unsigned* count = nullptr) const;  // AP value, and w
+  unsigned average_s(unsigned* count = nullptr) const;
+
+ private:
+  struct Average {
+    uint32_t value = 0;
+    unsigned count = 0;
+    void take(uint32_t measure, unsigned shift);
+  };
+  struct Hypothesis {
+    unsigned run = 0;
+    bool small = false, large = false;
+  };
+  struct Waiting {
+    uint16_t pic;
+    unsigned phase;
+  };
+
+  void clear();  // video, averages empty, runs and bits cleared, nothing waiting
+  void release(CadStep&, bool film);
+  void end_lock(CadStep&);
+  unsigned longest_run() const;
+
+  unsigned mode_ = CadVideo;
+  bool mode_fields_ = false;  // pattern of the lock
+  unsigned predicted_ = 0;
+  unsigned q_ = 0;
+  bool any_record_ = false;  // since reset or the last flush
+  bool seen_record_ = false;  // since reset
+  Average ap_, as_;
+  Hypothesis h32_[5], h22_[2];
+  std::vector<Waiting> waiting_;
+
+  // picture before
+  uint32_t hist_before_[16] = {};
+  uint32_t p_before_ = 0;
+  bool p_before_usable_ = false;
+  bool cut_before_ = false;
+  bool bottom_before_ = false, interlaced_before_ = false;
+
+  CadStatus status_;
+  CadTrace trace_;
+};
+
+// Pattern tables: small, weave_prev and repeat_pic at a phase
+bool cad_small_at(unsigned cadence, bool fields, unsigned phase);
+bool cad_weave_at(unsigned cadence, bool fields, unsigned phase);
+bool cad_repeat_at(unsigned cadence, bool fields, unsigned phase);
+
+// L of a sequence with these settings
+unsigned output_delay_of(const Settings&);
+
 // MODEL
 class Model {
  public:
@@ -511,9 +664,7 @@ class Model {
   const GmfParams& params_of(unsigned pic) const;  // parametric model its estimation used
 
   // Post-processing and fitter of a picture with ME_ENABLE, null otherwise. A
-  // picture without a predecessor gets first records and zero statistics. The
-  // units are not connected in this build, so by default the fitted parameters
-  // do not reach the estimation. E fields are kept like decimated planes and
+  // picture without a predecessor gets first records and zero statistics. E fields are kept like decimated planes and
   // as long as an output may read them, the rest for every picture. The
   // controls apply to pictures captured after the call.
   const ErodedField* eroded(unsigned pic) const;
@@ -542,10 +693,57 @@ class Model {
   unsigned sequences() const { return sequences_; }
   void set_retain(unsigned pictures) { retain_ = std::max(3u, pictures); }  // default 6
 
-  // Output delay rule, off (0) by default. Output k then also waits until
-  // picture a_k + 1 + delay is captured or a new sequence starts before it.
+  // Output delay. Output k also waits until picture a_k + 1 + L is captured or the
+  // sequence of a_k ends before it. L comes from the film enables of the sequence
+  // (output_delay_of), unless set_output_delay gives a nonzero L for every sequence.
   void set_output_delay(unsigned pictures) { output_delay_ = pictures; }
   unsigned output_delay() const { return output_delay_; }
+  unsigned delay_of(unsigned pic) const;  // L that the outputs with a = pic wait for
+
+  // CADENCE AND DECISIONS
+  // A standalone picture goes to the model's own detector when its capture completes,
+  // and the detector is flushed at the end of every sequence as the sequencer does it.
+  // The passes of a picture run once it is decided, and outputs wait for the decisions
+  // of the pictures they use. In stripe mode the detector gets no record of its own:
+  // the leader's model takes the chain records (chain_record) and every instance takes
+  // the leader's link records (link_record).
+  const CadenceDetector& detector() const { return detector_; }
+  const std::vector<CadStep>& cad_steps() const { return cad_steps_; }  // records and flushes
+  const CadStatus& cad_status() const { return detector_.status(); }     // CAD_STATUS, counters
+  uint32_t cad_irq() const { return cad_irq_; }  // bits 5 to 7 set since reset or the last clear
+  void clear_cad_irq(uint32_t mask) { cad_irq_ &= ~mask; }
+  bool decided(unsigned pic) const;
+  const Decision& decision(unsigned pic) const;  // throws while pic is undecided
+  bool cut(unsigned pic) const { return decided(pic) && decision(pic).cut; }
+  uint16_t number_of(unsigned pic) const;  // picture number of the records and registers
+  int find_picture(uint16_t number) const;  // newest captured picture with that number, or -1
+  std::vector<Decision> decisions() const;  // of every decided picture, in capture order
+
+  // Stripe mode. chain_record feeds the leader's detector with the chain sum of one picture
+  // (a flush when restart is set) and returns the decisions it releases, which the harness
+  // passes to link_record of every instance, the leader's own included.
+  CadStep chain_record(const PicStats& sum, bool restart);
+  void link_record(const Decision&);
+
+  // A model outside the chain that follows the leader, such as the whole picture of the
+  // seam check: its own detector gets nothing, and link_record takes every decision of a
+  // picture it holds and every restart, whatever the order, and ignores applies.
+  void set_external_decisions(bool on) { external_ = on; }
+  bool restart_flag() const { return restart_flag_; }  // own records carry the restart bit
+  bool record_restart(unsigned pic) const;               // restart bit of the own record of pic
+  int cad_step_of(unsigned pic) const;  // index in cad_steps() of the picture's record, -1 if none
+  unsigned link_errors() const { return link_errors_; }  // records that set ERR_STATUS.LINK
+  unsigned restarts() const { return restarts_; }        // restarts taken
+
+  // Leader: the records it must send, each kind in its own order. The sender puts a
+  // waiting restart before a waiting apply before a decision, so only the order within
+  // a kind is fixed.
+  bool pop_sent_restart(Decision&);
+  bool pop_sent_apply(Decision&);
+  bool pop_sent_decision(Decision&);
+  bool sends_pending() const {
+    return restart_out_ || apply_out_ || !decisions_out_.empty();
+  }
 
   // Kernels
   static std::vector<uint8_t> decimate_frame(const Frame&);
@@ -581,6 +779,14 @@ class Model {
     bool processed = false;  // P made by the pass from R
     int raw_index = -1, proc_index = -1, dec_index = -1;
     PicStats stats;
+    uint16_t number = 0;
+    unsigned sequence = 0;
+    size_t run_start = 0;  // newest picture without a predecessor, up to this one
+    bool decided = false;
+    Decision decision;
+    bool restart_bit = false;  // own record flagged for a restart
+    int cad_step = -1;
+    bool chain_fed = false;    // leader: its chain record reached the detector
   };
 
   struct OutRecord {
@@ -591,6 +797,8 @@ class Model {
     Settings out_settings;
     int dx = 0, dy = 0;
     bool bottom = false;
+    unsigned ramp = 0;
+    bool spans_cut = false;
   };
 
   enum class InState { Idle, Open, Discard };
@@ -606,7 +814,14 @@ class Model {
   void evict();
   bool settings_known(size_t pic) const { return pic < pictures_.size(); }
   bool complete(size_t pic) const { return pic < pictures_.size() && pictures_[pic].complete; }
-  bool delay_met(size_t later) const;
+  bool delay_met(size_t a, unsigned delay) const;
+  bool ready(size_t pic) const { return pic < passes_next_; }  // decided and its passes run
+  void feed_detector(const CadRecord&);
+  void flush_detector();
+  void request_flush();
+  void take_decision(const Decision&);
+  void run_passes();
+  void take_restart();
   void estimate(size_t pic);
   void post_process(size_t pic);
   void process(size_t pic);
@@ -661,6 +876,40 @@ class Model {
 
   // PROCESSING
   std::map<size_t, ProcCounts> proc_counts_;
+
+  // CADENCE
+  CadenceDetector detector_;
+  std::vector<CadStep> cad_steps_;
+  uint32_t cad_irq_ = 0;
+  bool record_sent_ = false;  // since the last flush or reset
+  bool flush_due_ = false;    // after the record of the open picture
+  size_t passes_next_ = 0;
+  uint16_t next_number_ = 0;
+  bool span_seen_ = false;  // an output has spanned a cut in this sequence
+  uint64_t span_k_ = 0;
+  size_t span_sequence_ = 0;  // run_start of the pair that spanned it
+
+  // STRIPE LINK
+  bool restart_flag_ = false;
+  bool restart_held_ = false;
+  uint16_t restart_pic_ = 0;
+  bool apply_held_ = false;
+  uint16_t apply_pic_ = 0;
+  bool expecting_ = false;  // the next decision expected is known
+  uint16_t expected_pic_ = 0;
+  unsigned link_errors_ = 0;
+  unsigned restarts_ = 0;
+  bool external_ = false;
+  bool leader_dropping_ = false;  // left reset in stripe mode, no restart received yet
+  std::optional<Decision> restart_out_, apply_out_;
+  std::deque<Decision> decisions_out_;
+  bool restart_sent_ = false;      // a restart was sent and no decision of r or later since
+  uint16_t last_restart_ = 0;
+  void send_decision(const Decision&);
+  bool is_leader() const { return configured_ && current_.stripe_mode && current_.leader; }
+  bool detector_here() const {
+    return !external_ && (!configured_ || !current_.stripe_mode || current_.leader);
+  }
 
   // POST-PROCESSING
   PostControls post_controls_;

@@ -257,12 +257,15 @@ void Model::estimate(size_t pic) {
   PassGeometry backward_geometry = forward_geometry;
   std::swap(backward_geometry.grid_bottom, backward_geometry.ref_bottom);
 
+  // after a cut the estimation starts as if s-1 had no vectors, with the fitter cleared
+  const bool cut = picture.decided && picture.decision.cut;
+  if (cut) params_ = GmfParams();
   const auto forward_before = forward_.find(pic - 1);
   const auto backward_before = backward_.find(pic - 1);
   const VecField* temporal_forward =
-      forward_before == forward_.end() ? nullptr : &forward_before->second;
+      forward_before == forward_.end() || cut ? nullptr : &forward_before->second;
   const VecField* temporal_backward =
-      backward_before == backward_.end() ? nullptr : &backward_before->second;
+      backward_before == backward_.end() || cut ? nullptr : &backward_before->second;
 
   forward_[pic] = estimate_pass(grid_prev, grid_next, forward_geometry, temporal_forward,
                                 s.penalty, params_, false);

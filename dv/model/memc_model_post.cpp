@@ -295,7 +295,7 @@ GmfDouble gmf_fit_double(const std::vector<GmfSample>& samples) {
 void Model::post_process(size_t pic) {
   const Settings& s = pictures_[pic].settings;
   VecStats stats;
-  stats.pic = static_cast<uint16_t>(pic);
+  stats.pic = number_of(static_cast<unsigned>(pic));
   const VecField* f = forward(static_cast<unsigned>(pic));
   const VecField* b = backward(static_cast<unsigned>(pic));
   if (!f || !b) {
@@ -305,12 +305,14 @@ void Model::post_process(size_t pic) {
   }
 
   eroded_[pic] = erode_fields(*f, *b, s.width, s.height, post_controls_);
+  if (pictures_[pic].decision.cut)
+    for (ErodedRecord& record : eroded_[pic].records) record.cut = true;
   stats = vector_stats(*f, *b, post_controls_.occlusion);
-  stats.pic = static_cast<uint16_t>(pic);
+  stats.pic = number_of(static_cast<unsigned>(pic));
   vec_stats_[pic] = stats;
   samples_[pic] = sample_vectors(*f, s.width, s.height);
   GmfFit fit = fit_global_motion(samples_[pic], post_controls_);
-  fit.pic = static_cast<uint16_t>(pic);
+  fit.pic = number_of(static_cast<unsigned>(pic));
   fits_[pic] = fit;
   if (gmf_feedback_) params_ = fit.params;
 }

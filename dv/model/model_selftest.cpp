@@ -4085,6 +4085,476 @@ static void test_proc_model() {
         "progressive input after fields starts a sequence without the pass");
 }
 
+
+// CADENCE DETECTOR
+// Synthetic records of 1024 samples: measures well above FLOOR, and an even histogram
+static CadRecord cad_record(uint16_t pic, bool fields, bool bottom, bool prev, bool same,
+                            uint32_t sad_prev, uint32_t sad_same) {
+  CadRecord r;
+  r.interlaced = fields;
+  r.bottom = bottom;
+  r.cfg.film_32 = r.cfg.film_22 = true;
+  r.stats.pic = pic;
+  r.stats.prev_valid = prev;
+  r.stats.same_valid = same;
+  r.stats.sad_prev = prev ? sad_prev : 0;
+  r.stats.sad_same = same ? sad_same : 0;
+  for (unsigned bin = 0; bin < 16; ++bin) r.stats.hist[bin] = 64;
+  return r;
+}
+
+// 3:2 fields from record 0 at phase 0: phase 4 repeats phase 2, so S is small there
+static CadRecord film32_field(unsigned q) {
+  const bool repeat = q % 5 == 4;
+  return cad_record(static_cast<uint16_t>(q), true, q % 2 == 1, q >= 1, q >= 2, 3000,
+                    repeat ? 100 : 4000);
+}
+
+static void test_cadence_lock32() {
+  CadenceDetector det;
+  int locked_at = -1;
+  std::vector<CadStep> steps;
+  for (unsigned q = 0; q < 30; ++q) {
+    steps.push_back(det.step(film32_field(q)));
+    if (steps.back().locked && locked_at < 0) locked_at = static_cast<int>(q);
+  }
+  // runs count at records 4, 9 and 14, and LOCK_PERIODS is 3
+  check(locked_at == 14, "clean 3:2 fields lock at record 14, got " + std::to_string(locked_at));
+  check(steps[13].status.cadence == CadVideo && steps[14].status.cadence == Cad32 &&
+            steps[14].status.phase == 0 && steps[14].status.lock_count == 1,
+        "CAD_STATUS shows 3:2 at phase 0 after the locking record");
+  check(steps[14].decisions.size() == 1 && steps[14].decisions[0].pic == 14 &&
+            steps[14].decisions[0].cadence == CadVideo,
+        "the record that locks is decided as video");
+  check(steps[14].status.run == 3 && steps[4].status.run == 1, "RUN counts the periods");
+
+  bool waits = true;
+  for (unsigned q = 15; q < 19; ++q) waits &= steps[q].decisions.empty();
+  check(waits, "phases 0 to 3 wait for the repeat at phase 4");
+  const std::vector<Decision>& film = steps[19].decisions;
+  bool pattern = film.size() == 5;
+  for (unsigned i = 0; pattern && i < 5; ++i) {
+    const Decision& d = film[i];
+    pattern = d.pic == 15 + i && d.cadence == Cad32 && d.phase == i && !d.cut &&
+              d.weave_prev == (i == 1 || i == 3 || i == 4) && d.repeat_pic == (i == 4);
+  }
+  check(pattern, "the repeat releases phases 0 to 4 as film with weave at 1, 3, 4 and repeat at 4");
+  unsigned released = 0;
+  for (const CadStep& st : steps) released += static_cast<unsigned>(st.decisions.size());
+  check(released == 30 && det.waiting() == 0, "one decision per picture, in order");
+
+  // an edit: a repeat at phase 2 contradicts the lock
+  CadenceDetector edit;
+  std::vector<CadStep> run;
+  for (unsigned q = 0; q < 22; ++q) run.push_back(edit.step(film32_field(q)));
+  CadRecord wrong = cad_record(22, true, false, true, true, 3000, 100);
+  CadStep left = edit.step(wrong);
+  check(left.unlocked && !left.locked && left.status.cadence == CadVideo &&
+            left.status.unlock_count == 1 && left.irq() == IrqCadUnlock,
+        "an edit that repeats at phase 2 ends the lock");
+  bool video = left.decisions.size() == 3;
+  for (unsigned i = 0; video && i < 3; ++i)
+    video = left.decisions[i].pic == 20 + i && left.decisions[i].cadence == CadVideo &&
+            !left.decisions[i].weave_prev && !left.decisions[i].repeat_pic;
+  check(video, "the waiting pictures and the edit are decided as video");
+
+  // a flush decides the waiting pictures as video
+  CadenceDetector flushed;
+  for (unsigned q = 0; q < 18; ++q) flushed.step(film32_field(q));
+  check(flushed.waiting() == 3, "three fields wait at phase 2");
+  CadStep end = flushed.flush();
+  bool all_video = end.decisions.size() == 3;
+  for (unsigned i = 0; all_video && i < 3; ++i)
+    all_video = end.decisions[i].pic == 15 + i && end.decisions[i].cadence == CadVideo;
+  check(all_video && end.unlocked && end.status.cadence == CadVideo && end.status.run == 0 &&
+            end.status.pic == 17,
+        "a flush decides the waiting pictures as video and ends the lock");
+  check(flushed.flush().decisions.empty() && !flushed.locked(), "a second flush releases nothing");
+
+  // with FILM_32 clear nothing locks
+  CadenceDetector off;
+  bool never = true;
+  for (unsigned q = 0; q < 30; ++q) {
+    CadRecord r = film32_field(q);
+    r.cfg.film_32 = false;
+    CadStep st = off.step(r);
+    never &= !st.locked && st.decisions.size() == 1 && st.decisions[0].pic == q;
+  }
+  check(never, "FILM_32 clear: every field decided as video with its own record");
+}
+
+static void test_cadence_cut() {
+  CadenceDetector det;
+  for (unsigned q = 0; q < 6; ++q)
+    det.step(cad_record(static_cast<uint16_t>(q), false, false, q >= 1, q >= 2, 1000, 2000));
+  unsigned w = 0;
+  det.average_p(&w);
+  check(w == 4, "AP full after four measures");
+
+  // a jump of P to 4 AP with the histogram moved into other bins
+  CadRecord jump = cad_record(6, false, false, true, true, 4000, 5000);
+  for (unsigned bin = 0; bin < 16; ++bin) jump.stats.hist[bin] = bin < 8 ? 128 : 0;
+  CadStep st = det.step(jump);
+  unsigned wp = 9, ws = 9;
+  det.average_p(&wp);
+  det.average_s(&ws);
+  check(st.cut && st.decisions.size() == 1 && st.decisions[0].cut && st.decisions[0].pic == 6 &&
+            st.status.cut_count == 1 && st.status.cut_pic == 6 && st.irq() == IrqCut,
+        "P at four times AP with a histogram change is a cut");
+  check(wp == 0 && ws == 0, "a cut empties both averages");
+  check(det.trace().hist_change == 1024 && det.trace().sample_count == 1024,
+        "histogram change and sample count");
+
+  // no cut in the next four pictures, even at a jump, then one again
+  bool quiet = true;
+  for (unsigned q = 7; q < 11; ++q) {
+    CadRecord r = cad_record(static_cast<uint16_t>(q), false, false, true, true, 1000, 2000);
+    if (q == 10) r.stats.sad_prev = 100000;
+    quiet &= !det.step(r).cut;
+  }
+  check(quiet, "no cut in the four pictures after a cut");
+  // record 10 took its jump into AP through the maximum of the first measures
+  CadRecord again = cad_record(11, false, false, true, true, 500000, 2000);
+  for (unsigned bin = 0; bin < 16; ++bin) again.stats.hist[bin] = bin < 8 ? 0 : 128;
+  check(det.step(again).cut, "a cut is found again once AP holds four measures");
+
+  // HIST gates the cut, CUT clear disables it
+  CadenceDetector gated;
+  for (unsigned q = 0; q < 6; ++q)
+    gated.step(cad_record(static_cast<uint16_t>(q), false, false, q >= 1, q >= 2, 1000, 2000));
+  CadRecord same_hist = cad_record(6, false, false, true, true, 8000, 2000);
+  check(!gated.step(same_hist).cut, "no cut with an unchanged histogram and HIST 32");
+  CadenceDetector hist_off;
+  for (unsigned q = 0; q < 6; ++q)
+    hist_off.step(cad_record(static_cast<uint16_t>(q), false, false, q >= 1, q >= 2, 1000, 2000));
+  same_hist.cfg.hist = 0;
+  check(hist_off.step(same_hist).cut, "HIST 0 leaves the ratio and the floor");
+  CadenceDetector disabled;
+  for (unsigned q = 0; q < 6; ++q)
+    disabled.step(cad_record(static_cast<uint16_t>(q), false, false, q >= 1, q >= 2, 1000, 2000));
+  same_hist.cfg.cut = false;
+  check(!disabled.step(same_hist).cut, "CAD_CTRL.CUT clear finds no cut");
+
+  // a cut in a lock ends it
+  CadenceDetector film;
+  for (unsigned q = 0; q < 17; ++q) film.step(film32_field(q));
+  CadRecord cut = film32_field(17);
+  cut.stats.sad_prev = 60000;
+  for (unsigned bin = 0; bin < 16; ++bin) cut.stats.hist[bin] = bin == 0 ? 1024 : 0;
+  CadStep broke = film.step(cut);
+  check(broke.cut && broke.unlocked && broke.decisions.size() == 3 &&
+            broke.decisions.back().pic == 17 && broke.decisions.back().cut &&
+            !broke.decisions.front().cut && broke.status.run == 0,
+        "a cut ends a lock, decides the waiting fields as video and clears the runs");
+}
+
+// 2:2 frames lock on cP, 3:2 frames on cP with repeats at 1, 3, 4
+static void test_cadence_frames() {
+  CadenceDetector two;
+  int locked = -1;
+  CadStep last;
+  for (unsigned q = 0; q < 12; ++q) {
+    const uint32_t p = q % 2 == 1 ? 50 : 3000;
+    last = two.step(cad_record(static_cast<uint16_t>(q), false, false, q >= 1, q >= 2, p, 3000));
+    if (last.locked && locked < 0) locked = static_cast<int>(q);
+  }
+  // AP holds only the 50 of record 1 at record 2, below FLOOR, so the period ending at
+  // record 3 has no large class and the runs count at records 5, 7 and 9
+  check(locked == 9, "2:2 frames lock at record 9, got " + std::to_string(locked));
+  check(last.decisions.size() == 2 && last.decisions[0].cadence == Cad22 &&
+            last.decisions[1].repeat_pic && !last.decisions[0].repeat_pic &&
+            !last.decisions[1].weave_prev,
+        "2:2 frames: phase 0 waits for phase 1, which repeats");
+
+  CadenceDetector three;
+  locked = -1;
+  for (unsigned q = 0; q < 25; ++q) {
+    const unsigned phase = q % 5;
+    const uint32_t p = (phase == 1 || phase == 3 || phase == 4) ? 50 : 3000;
+    CadStep st = three.step(cad_record(static_cast<uint16_t>(q), false, false, q >= 1, q >= 2, p, 3000));
+    if (st.locked && locked < 0) locked = static_cast<int>(q);
+  }
+  // record 2 is still for the same reason, so the runs count at records 9, 14 and 19
+  check(locked == 19 && three.status().cadence == Cad32, "3:2 frames lock on cP at record 19");
+}
+
+// L, refusal rule 4, the wait of outputs and the film enables as a sequence setting
+static void test_cadence_delay() {
+  Settings s = small_settings(64, 16);
+  check(output_delay_of(s) == 0, "film enables clear: L is 0");
+  s.cad.film_22 = true;
+  check(output_delay_of(s) == 2 && refuse_cause(s) == RefuseRingCount,
+        "progressive film: L is 2 and four D and P buffers are refused");
+  s.rings[RingDec].count = 6;
+  s.rings[RingProc].count = 6;
+  check(refuse_cause(s) == 0, "six buffers meet L = 2");
+  s.interlaced = true;
+  s.rings[RingRaw] = {0x2000000, 0x100000, 8};
+  s.rings[RingDec].count = 8;
+  s.rings[RingProc].count = 7;
+  check(output_delay_of(s) == 4 && refuse_cause(s) == 0, "fields: L is 4, R and D need 8, P 7");
+  s.rings[RingProc].count = 6;
+  check(refuse_cause(s) == RefuseRingCount, "fields: six P buffers are too few");
+
+  std::mt19937 rng(71);
+  Settings film = small_settings(64, 16);
+  film.cad.film_32 = true;
+  film.rings[RingDec].count = 6;
+  film.rings[RingProc].count = 6;
+  Model model;
+  model.commit(film);
+  model.set_enable(true);
+  size_t made = 0;
+  bool waits = true;
+  for (unsigned pic = 0; pic < 6; ++pic) {
+    feed(model, beats_of(random_source(64, 16, rng)));
+    made += drain(model).size();
+    waits &= made == (pic >= 3 ? 2 * (pic - 2) : 0);
+  }
+  check(waits && model.delay_of(0) == 2, "film enabled: outputs of a wait for a + 3");
+
+  // clearing a film enable starts a new sequence, which ends the wait
+  Settings video = film;
+  video.cad.film_32 = false;
+  model.commit(video);
+  const std::vector<Beat> next = beats_of(random_source(64, 16, rng));
+  model.input_beat(next[0]);
+  check(model.sequences() == 2 && !model.has_predecessor(6) && drain(model).size() == 6,
+        "a change of FILM_32 starts a sequence and drains the old one");
+  for (size_t i = 1; i < next.size(); ++i) model.input_beat(next[i]);
+  check(model.delay_of(6) == 0, "L follows the sequence");
+}
+
+// The second shot of a cut is brighter, so its histogram moves
+static Source brighter(Source source, unsigned step) {
+  for (uint16_t& sample : source.y) sample = static_cast<uint16_t>(std::min(1023u, sample + step));
+  return source;
+}
+
+// A scene change in a picture stream: cut decision, ramp and the passes of the cut
+static void test_cadence_model_cut() {
+  const unsigned width = 64, height = 32;
+  Settings s = small_settings(width, height);
+  s.vec_const = false;
+  s.me_enable = true;
+  s.rings[RingVec] = {0x3000000, 0x10000, 3};
+  s.rings[RingEro] = {0x4000000, 0x10000, 3};
+  s.rate_in = 1;
+  s.rate_out = 4;
+  s.cad.ramp_step = 24;
+  Model model;
+  check(model.commit(s) == 0, "estimation settings accepted");
+  model.set_enable(true);
+  const Texture one(5), two(6);
+  std::vector<OutPicture> outs;
+  for (unsigned pic = 0; pic < 10; ++pic) {
+    const Source source = texture_source(pic < 6 ? one : two, width, height, 2.0 * pic, 0.0);
+    feed(model, beats_of(pic < 6 ? source : brighter(source, 300)));
+    for (OutPicture& o : drain(model)) outs.push_back(std::move(o));
+  }
+  bool only_six = true;
+  for (unsigned pic = 0; pic < 10; ++pic) only_six &= model.cut(pic) == (pic == 6);
+  check(only_six, "the change of texture at picture 6 is the only cut");
+  check(model.cad_status().cut_count == 1 && model.cad_status().cut_pic == 6 &&
+            (model.cad_irq() & IrqCut),
+        "CUT_COUNT, CUT_PIC and IRQ_STATUS.CUT");
+
+  const ErodedField* e6 = model.eroded(6);
+  const ErodedField* e5 = model.eroded(5);
+  bool flags = e6 && e5;
+  for (size_t i = 0; flags && i < e6->records.size(); ++i)
+    flags = e6->records[i].cut && !e5->records[i].cut;
+  check(flags, "the eroded records of the cut carry the flag");
+  const GmfParams& p6 = model.params_of(6);
+  check(p6.p1 == 0 && p6.p2 == 0 && p6.p3 == 0 && p6.p4 == 0,
+        "the estimation of the cut takes a zero parametric candidate");
+  const ProcCounts* counts = model.proc_counts(6);
+  check(counts == nullptr, "progressive input without noise reduction runs no pass");
+
+  // outputs between 5 and 6 repeat the nearer picture, the next ones ramp down by 24
+  bool ramp = true;
+  for (const OutPicture& o : outs) {
+    unsigned expected = 0;
+    if (o.alpha > 0 && o.a == 5) expected = 64;
+    const unsigned after = o.k >= 23 ? o.k - 23 : 0;
+    if (o.a >= 6 && o.alpha > 0 && after >= 1) expected = after * 24 >= 64 ? 0 : 64 - after * 24;
+    ramp &= o.ramp == expected;
+  }
+  check(ramp, "wr is 64 across the cut, then 16 at the second output after it and 0");
+  const OutPicture* spanning = nullptr;
+  for (const OutPicture& o : outs)
+    if (o.a == 5 && o.alpha == 48) spanning = &o;
+  bool repeats = spanning != nullptr;
+  if (repeats) {
+    const Frame& next = model.stored(6);
+    for (size_t i = 0; i < spanning->beats.size() && repeats; ++i)
+      for (unsigned j = 0; j < 4; ++j) {
+        const size_t pixel = 4 * i + j;
+        repeats &= spanning->beats[i].y[j] == (next.y[pixel] >> 2) &&
+                   spanning->beats[i].c[j] == (next.c[pixel] >> 2);
+      }
+  }
+  check(repeats, "the output at alpha 48 across the cut is P(6) itself");
+}
+
+// Interlaced input with noise reduction: the pass of the cut runs as for a first field
+static void test_cadence_model_fields() {
+  const unsigned width = 64, height = 32;
+  Settings s = small_settings(width, height);
+  s.interlaced = true;
+  s.rings[RingRaw] = {0x2000000, 0x10000, 4};
+  s.rings[RingProc].count = 3;
+  Model model;
+  check(model.commit(s) == 0, "field settings accepted");
+  model.set_enable(true);
+  const Texture one(8), two(9);
+  for (unsigned pic = 0; pic < 12; ++pic) {
+    const Source source = texture_source(pic < 7 ? one : two, width, height / 2, 1.0 * pic, 0.0);
+    std::vector<Beat> beats = beats_of(pic < 7 ? source : brighter(source, 300));
+    beats[0].bottom = pic % 2 == 1;
+    feed(model, beats);
+    drain(model);
+  }
+  check(model.cut(7), "the change of texture at field 7 is a cut");
+  const ProcCounts* counts = model.proc_counts(7);
+  const ProcCounts* before = model.proc_counts(6);
+  check(counts && before && counts->first == counts->missing && before->first == 0,
+        "the cut field is interpolated within the field alone");
+
+  // the detector goes through a flush at ENABLE low, with nothing waiting
+  const size_t steps = model.cad_steps().size();
+  model.set_enable(false);
+  check(model.cad_steps().size() == steps + 1 && model.cad_steps().back().flush,
+        "ENABLE low flushes the detector once");
+  model.set_enable(false);
+  check(model.cad_steps().size() == steps + 1, "no second flush without a record");
+}
+
+
+// Four stripe models and the leader's link, as the chain harness drives them
+static void test_cadence_stripes() {
+  std::mt19937 rng(83);
+  const unsigned width = 64, height = 16;
+  Model stripes[4];
+  Settings set[4];
+  for (int i = 0; i < 4; ++i) {
+    set[i] = small_settings(width, height);
+    set[i].stripe_mode = true;
+    set[i].chain_first = i == 0;
+    set[i].leader = i == 3;
+    check(stripes[i].commit(set[i]) == 0, "stripe settings accepted");
+    stripes[i].set_enable(true);
+  }
+  Model& leader = stripes[3];
+  std::vector<Decision> sent;
+  auto deliver = [&]() {
+    Decision d;
+    while (leader.pop_sent_restart(d) || leader.pop_sent_apply(d) || leader.pop_sent_decision(d)) {
+      sent.push_back(d);
+      for (Model& m : stripes) m.link_record(d);
+    }
+  };
+  auto picture = [&]() {
+    for (Model& m : stripes) feed(m, beats_of(random_source(width, height, rng)));
+    const unsigned newest = stripes[0].captured() - 1;
+    PicStats sum = stripes[0].stats(newest);
+    bool restart = stripes[0].record_restart(newest);
+    for (int i = 1; i < 4; ++i) {
+      sum = add_stats(sum, stripes[i].stats(newest));
+      restart |= stripes[i].record_restart(newest);
+    }
+    leader.chain_record(sum, restart);
+    deliver();
+  };
+
+  picture();
+  check(stripes[0].record_restart(0) && sent.size() == 1 && sent[0].restart && sent[0].pic == 8,
+        "leaving reset in stripe mode flags picture 0 and the leader sends restart 8");
+  picture();
+  bool renumbered = true;
+  for (Model& m : stripes)
+    renumbered &= m.restarts() == 1 && m.decided(0) && !m.decision(0).cut &&
+                  m.number_of(1) == 8 && !m.has_predecessor(1) && !m.record_restart(1);
+  check(renumbered, "the restart decides picture 0 as video and numbers the next picture 8");
+  for (unsigned n = 0; n < 6; ++n) picture();
+  bool same = true;
+  for (int i = 0; i < 3; ++i) same &= stripes[i].decisions() == leader.decisions();
+  check(same && leader.decisions().size() == 8 && leader.decisions().back().pic == 14,
+        "every stripe takes the leader's decisions of pictures 8 to 14");
+  check(leader.cad_status().pic == 14 && stripes[0].cad_status().pic == 0 &&
+            stripes[0].cad_steps().empty(),
+        "only the leader's detector gets records");
+
+  // a commit: three stripes first, the leader last, applied two pictures on
+  for (int i = 0; i < 4; ++i) {
+    set[i].rate_out = 180;
+    check(stripes[i].commit(set[i]) == 0, "new rate accepted");
+  }
+  deliver();
+  check(sent.back().apply && sent.back().apply_pic == 16, "the leader announces picture 16");
+  for (unsigned n = 0; n < 3; ++n) picture();
+  bool applied = true;
+  for (Model& m : stripes)
+    applied &= m.settings_of(8).rate_out == 120 && m.settings_of(9).rate_out == 180 &&
+               m.number_of(9) == 16 && !m.pending() && m.link_errors() == 0;
+  check(applied, "every stripe applies the set at picture 16");
+
+  // an early start of picture flags a restart in one stripe
+  std::vector<Beat> early = beats_of(random_source(width, height, rng));
+  early.resize(early.size() / 2);
+  feed(stripes[1], early);
+  for (int i = 0; i < 4; ++i)
+    if (i != 1) feed(stripes[i], beats_of(random_source(width, height, rng)));
+  for (Model& m : stripes) m.input_beat(beats_of(random_source(width, height, rng))[0]);
+  check(stripes[1].record_restart(11) && !stripes[0].record_restart(11),
+        "a padded picture flags the stripe's own record");
+  PicStats sum = stripes[0].stats(11);
+  for (int i = 1; i < 4; ++i) sum = add_stats(sum, stripes[i].stats(11));
+  const size_t before = sent.size();
+  leader.chain_record(sum, true);
+  deliver();
+  check(sent.size() > before && sent[before].restart && sent[before].pic == 26,
+        "the flagged chain record of picture 18 asks for restart 26");
+}
+
+
+// 3:2 fields of a panning texture: the lock holds fields back, and ENABLE low flushes them
+static void test_cadence_model_film() {
+  const unsigned width = 96, height = 64;
+  Settings s = small_settings(width, height);
+  s.interlaced = true;
+  s.out_interlaced = true;
+  s.rate_out = 60;
+  s.rings[RingRaw] = {0x2000000, 0x100000, 8};
+  s.rings[RingDec].count = 8;
+  s.rings[RingProc].count = 8;
+  s.cad.film_32 = true;
+  Model model;
+  check(model.commit(s) == 0 && output_delay_of(s) == 4, "3:2 field settings accepted");
+  model.set_enable(true);
+  const Texture texture(12);
+  unsigned outs = 0;
+  bool delayed = true;
+  for (unsigned n = 0; n < 24; ++n) {
+    const unsigned frame = n / 5 * 2 + (n % 5 >= 2 ? 1 : 0);
+    std::vector<Beat> beats = beats_of(texture_source(texture, width, height / 2, 3.0 * frame, 0.0));
+    beats[0].bottom = n % 2 == 1;
+    feed(model, beats);
+    outs += static_cast<unsigned>(drain(model).size());
+    delayed &= outs == (n >= 5 ? n - 4 : 0);
+  }
+  check(model.delay_of(0) == 4 && delayed, "fields with film: output a waits for field a + 5");
+  check(model.cad_status().cadence == Cad32 && model.detector().waiting() == 4 &&
+            !model.decided(20) && model.decided(19) && model.decision(19).cadence == Cad32 &&
+            model.decision(19).repeat_pic,
+        "locked to 3:2, fields 20 to 23 wait for the repeat at field 24");
+  model.set_enable(false);
+  outs += static_cast<unsigned>(drain(model).size());
+  check(outs == 24 && model.decided(23) && model.decision(23).cadence == CadVideo &&
+            model.cad_status().unlock_count == 1 && (model.cad_irq() & IrqCadUnlock),
+        "ENABLE low flushes the waiting fields as video and their outputs follow");
+}
+
 int main() {
   group("refusal rules", test_refusal);
   group("statistics link", test_stats_link);
@@ -4128,6 +4598,14 @@ int main() {
   group("processing arithmetic", test_proc_arithmetic);
   group("processing pass", test_proc_pass);
   group("processing in the model", test_proc_model);
+  group("cadence: 3:2 lock, edit and flush", test_cadence_lock32);
+  group("cadence: scene cuts", test_cadence_cut);
+  group("cadence: frame patterns", test_cadence_frames);
+  group("cadence: output delay", test_cadence_delay);
+  group("cadence: cut in the model", test_cadence_model_cut);
+  group("cadence: cut in fields", test_cadence_model_fields);
+  group("cadence: film fields in the model", test_cadence_model_film);
+  group("cadence: stripe link", test_cadence_stripes);
   group("run time", test_speed);
   std::printf("%u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
