@@ -158,33 +158,48 @@ MEMC_CHAIN_TEST(link, 878) {
     bench.dut(i).check_counters();
   }
 
-  // Every instance passes on the sum of its own and the earlier stripes
+  // Every instance passes on the sum of its own and the earlier stripes. Leaving reset in
+  // stripe mode flags the first records for a restart, so those carry timing-dependent sums
+  // and the pictures are numbered anew from the restart picture.
   for (int i = 0; i < 4; ++i) {
     Instance& dut = bench.dut(i);
-    check(dut.link_records.size() == dut.model->captured(),
-          "instance %d sent %zu link records for %u pictures", i, dut.link_records.size(),
-          dut.model->captured());
+    unsigned summed = 0;
     for (const auto& record : dut.link_records) {
-      unsigned pic = record_pic(record);
-      memc::PicStats sum = bench.dut(0).model->stats(pic);
-      for (int j = 1; j <= i; ++j) sum = memc::add_stats(sum, bench.dut(j).model->stats(pic));
+      bool restart = false;
+      std::vector<uint8_t> stats = memc::pack_stats(memc::unpack_link_stats(record, &restart));
+      if (restart) continue;
+      unsigned number = record_pic(record);
+      int pic = dut.model->find_picture(uint16_t(number));
+      check(pic >= 0, "instance %d sent a record of picture %u, which it never captured", i,
+            number);
+      memc::PicStats sum{};
+      for (int j = 0; j <= i; ++j) {
+        int own = bench.dut(j).model->find_picture(uint16_t(number));
+        check(own >= 0, "instance %d never captured picture %u", j, number);
+        sum = j == 0 ? bench.dut(0).model->stats(unsigned(own))
+                     : memc::add_stats(sum, bench.dut(j).model->stats(unsigned(own)));
+      }
       std::vector<uint8_t> expected = memc::pack_stats(sum);
-      expected.resize(record.size());
-      if (expected != record) {
+      expected.resize(stats.size());
+      stats.resize(expected.size());
+      if (expected != stats) {
         std::string seen_text, expected_text;
         char hex[4];
-        for (size_t b = record.size(); b-- > 0;) {
-          snprintf(hex, sizeof hex, "%02x", record[b]);
+        for (size_t b = stats.size(); b-- > 0;) {
+          snprintf(hex, sizeof hex, "%02x", stats[b]);
           seen_text += hex;
           snprintf(hex, sizeof hex, "%02x", expected[b]);
           expected_text += hex;
         }
-        fail("instance %d link record of picture %u: expected %s, seen %s", i, pic,
+        fail("instance %d link record of picture %u: expected %s, seen %s", i, number,
              expected_text.c_str(), seen_text.c_str());
       }
+      ++summed;
     }
+    check(summed > 0 && dut.model->restarts() > 0,
+          "instance %d: %u unflagged records, %u restarts", i, summed, dut.model->restarts());
   }
-  note("%zu records of the last instance equal the sums of four stripes",
+  note("%zu records of the last instance, the unflagged ones equal to the sums of four stripes",
        bench.dut(3).link_records.size());
 }
 
