@@ -1,7 +1,7 @@
 Cadence detector
 ================
 
-``memc_cadence`` decides for every captured picture whether it belongs to film carried by 3:2 or 2:2 pull-down and whether a scene cut lies before it. It reads one statistics record per picture and writes one ``link_decision_t`` per picture, both in picture order. The rules it implements are those of the interface specification (Cadence and scene cuts), and its types are in ``memc_pkg`` under ``CADENCE``. The unit is not connected in this build.
+``memc_cadence`` decides for every captured picture whether it belongs to film carried by 3:2 or 2:2 pull-down and whether a scene cut lies before it. It reads one statistics record per picture and writes one ``link_decision_t`` per picture, both in picture order. The rules it implements are those of the interface specification (Cadence and scene cuts), and its types are in ``memc_pkg`` under ``CADENCE``.
 
 The detector runs once per picture, so it is a small sequential datapath and not a pipeline. A record is taken in, its histogram is summed over 16 cycles, the seven threshold products are formed in one stage and compared in the next, and the decision logic updates the detector in one more cycle. The decisions that the record releases then leave one per cycle.
 
@@ -156,28 +156,14 @@ The unit testbench (``unit-declink``) chains four instances as the SoC does, wit
 Connecting the unit
 -------------------
 
-The detector belongs to the leader, or to a standalone instance, and its output goes to every instance through the decision link. The following must be added by the units that own them.
+The detector and ``memc_dec_link`` sit in ``memc_top`` of every instance. The decision side of the sequencer (``memc_seq_decide``) feeds the detector and takes the decisions.
 
-Sequencer:
+- Records. Every record that ``memc_stats_link`` sends on ``link_stats_o`` is offered to the detector when the instance is the leader or standalone. That is the chain sum in the leader and the own record standalone. ``interlaced``, ``bottom`` and ``cfg`` come from a table of 16 entries, indexed by the low bits of the picture number and written at each start of picture, because the chain record arrives long after its picture started. A queue of two holds records and flushes for ``in_ready``. A record with its restart bit set goes in as a flush and its picture goes to ``memc_dec_link`` as ``restart_req``.
+- Flushes. When the newest picture is known to have no successor (a new sequence, a drop, ``ENABLE`` low, a discarded start of picture), a flush is owed behind the record of that picture and is sent as soon as that record has gone in, even if the next sequence has started by then. A record that arrives in the cycle an owed flush goes in waits one cycle in a register of its own, because chain records of two pictures can leave the link on consecutive cycles. Taking a restart sends one at once. A flush is sent only when a record has gone in since the last one.
+- Decisions. Every decision offered by ``memc_dec_link`` is taken at once and written into the context of its picture (``decided``, ``cut``), except while a restart waits. A decision whose picture has no live context is dropped by the context table. When a restart is taken, the pictures from the one after the last decision taken up to the newest are decided as video without a cut, one per cycle, at most the 16 newest, and the next decision expected is that of *r*.
+- Settings. The capture side applies a pending set of an instance in stripe mode only at the apply picture, sends ``apply_req`` when a commit of the leader becomes pending, takes restarts between its tasks, and keeps the restart bit of the own records (``stats_restart``).
 
-- Feed one ``cad_in_t`` per captured picture in picture order. ``stats`` is the record that ``memc_stats_link`` sends on ``link_stats_o`` for that picture, which is the chain sum in the leader and the own record standalone. ``interlaced``, ``bottom`` and ``cfg`` come from the picture's context. The link has no ready, so the record must be queued until ``in_ready``.
-- A chain record with its restart bit set goes to the detector as a flush, and its picture to ``memc_dec_link`` as ``restart_req``.
-- Send a flush after the last picture of a sequence and as soon as the newest picture is known to have no successor in its sequence (a new sequence, a dropped picture, ``ENABLE`` low), before draining. Otherwise up to four decisions wait for pictures that never come, and the drain waits for them.
-- Take decisions, applies and restarts from ``memc_dec_link`` as the interface specification (Stripe decisions) gives. Schedule the processing and estimation of picture *n* only after its decision has been taken, and start output *k* only when the decision of every picture it uses has been taken. Decisions lag their pictures by at most four fields or one frame, within the output delay *L*.
-- In film mode, make the frame of a film frame from the field with ``weave_prev`` set and its predecessor, start no pass for a picture with ``repeat_pic`` set, and run the time base on the film timeline. A film field with ``weave_prev`` clear waits for its partner, which always follows in the same run of decisions.
-- On ``cut``, apply the Scene cuts rule of the output, clear the fitted model and the temporal candidates, restart the noise recursion and set ``cut`` in the eroded records of the picture.
-
-Registers:
-
-- Add ``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` as working registers, committed with the other settings and carried per picture into ``cad_cfg_t``. Their reset values are those of the register map.
-- Map ``CAD_STATUS`` and the four counters from ``status``.
-- Add the three interrupt causes ``CAD_LOCK``, ``CAD_UNLOCK`` and ``CUT`` to ``IRQ_STATUS`` and ``IRQ_ENABLE`` from the three pulses, and give them bit positions in the register map.
-
-Top level:
-
-- Instantiate ``memc_dec_link`` in every instance, with ``out_valid``, ``out_ready`` and ``out_dec`` of the detector on its detector port and its link ports on ``link_decision_*``. It sends in the leader and loops the records back inside when standalone.
-- Give ``memc_stats_link`` the restart bit of ``link_stats_t`` and its rules, and widen ``link_stats_i`` and ``link_stats_o`` to 467 bits.
-- Add ``rtl/memc_cadence.sv`` to ``rtl/memc.f``.
+``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` are committed into ``post_set_t.cad``, ``CAD_STATUS`` and the counters read ``status``, and the three pulses set bits 5 to 7 of ``IRQ_STATUS``. A film picture is processed like a video picture in this build. The decisions only hold up the passes and the outputs, and a cut acts on them as the interface specification gives. The unit testbench ``unit-decide`` checks the decision side alone against its own reading of these rules, with random records (two on consecutive cycles among them), sequence ends, restarts and decisions.
 
 Limits
 ------
@@ -187,4 +173,4 @@ Limits
 - A still scene, or one with too little motion against ``FLOOR``, gives no evidence, so film is neither found nor left there. The pictures of a lock held through such a scene are decided as video, because a still class at a phase expected small confirms nothing. A lock to the wrong cadence, such as 2:2 on 24-in-60 frames with ``FILM_32`` clear, therefore gives no false repeat or weave.
 - 2:2 fields are found only where the difference between the two fields of a frame is clearly below the difference across frames, by the ``PAIR`` fraction. Pictures with strong vertical detail and slow motion stay video.
 - Up to two periods of 3:2 fields also pass the 2:2 test. With ``LOCK_PERIODS`` below 3 the detector can lock to 2:2 on 3:2 film for a few pictures before 3:2 takes over.
-- The unit testbench (``unit-cadence``) checks the detector against its own reading of this document. The transaction model of the top-level tests does not hold the detector yet.
+- The unit testbench (``unit-cadence``) checks the detector against its own reading of this document.

@@ -57,6 +57,8 @@ The read client ports are ``*_rd_valid``, ``*_rd_ready``, ``*_rd_cmd``, ``*_rdat
 
 The shell accepts a command only when all three units are idle. It computes the field bases (F at the buffer base, B at ``base + BH*VP``) and the parity phase, passes the model parameters unchanged, counts the cycles of the pass and ORs the ``err`` bits of its read data and write acknowledgements into ``done.axi_err``.
 
+The sequencer clears ``temporal_valid`` when *s*-1 has no vectors and when *s* is decided with a cut, and the vector memory then offers zero temporal candidates without reading V(*s*-1). For a cut it also clears the fitter before the forward pass, so ``params`` is zero in both commands of *s*.
+
 ``memc_me_cand``
 ~~~~~~~~~~~~~~~~
 

@@ -176,17 +176,17 @@ Stripe link
      - in
      - statistics from the previous instance in the chain
    * - ``link_stats_i``
-     - 466
+     - 467
      - in
-     - ``pic_stats_t``
+     - ``link_stats_t``
    * - ``link_stats_valid_o``
      - 1
      - out
      - statistics passed on
    * - ``link_stats_o``
-     - 466
+     - 467
      - out
-     - ``pic_stats_t``
+     - ``link_stats_t``
    * - ``link_decision_valid_i``
      - 1
      - in
@@ -204,11 +204,11 @@ Stripe link
      - out
      - ``link_decision_t``
 
-The link has no ready. A valid is a one-cycle pulse that carries one picture's record. The layout of both structs is that of ``memc_pkg`` (``pic_stats_t`` from most to least significant bit: picture number 16, ``prev_valid``, ``same_valid``, ``sad_prev`` 32, ``sad_same`` 32, then the 16 histogram bins of 24 bits, bin 15 first).
+The link has no ready. A valid is a one-cycle pulse that carries one picture's record. The layout of both structs is that of ``memc_pkg``. ``link_stats_t`` is the ``restart`` bit (bit 466) above ``pic_stats_t``, which runs from most to least significant bit: picture number 16, ``prev_valid``, ``same_valid``, ``sad_prev`` 32, ``sad_same`` 32, then the 16 histogram bins of 24 bits, bin 15 first.
 
 For each captured picture *n* an instance sends on ``link_stats_o`` the sum of its own statistics of *n* and, in stripe mode when it is not first in the chain, of the record for *n* received on ``link_stats_i``. Sums saturate at the field width. The valid flags are ANDed. The record is sent one or more cycles after the capture of *n* has completed and the input record for *n* has arrived. Records arrive in picture order. An instance holds up to four input records for the next pictures it has still to send, so the upstream instance may run up to four pictures ahead. A record for any other picture is dropped and sets ``ERR_STATUS.LINK``. Standalone, and first in the chain, an instance sends its own statistics.
 
-The decision link is not in this build. ``link_decision_valid_o`` is held low and ``link_decision_i`` is ignored. Its records and rules are given in Stripe decisions under Not in this build.
+The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions. A standalone instance holds ``link_decision_valid_o`` low and ignores ``link_decision_i``.
 
 Reset
 -----
@@ -342,10 +342,31 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - W1C
      - 0
      - a bit of ``ERR_STATUS`` has been set
+   * - 
+     - 
+     - ``CAD_LOCK``
+     - 5
+     - W1C
+     - 0
+     - the cadence detector locked
+   * - 
+     - 
+     - ``CAD_UNLOCK``
+     - 6
+     - W1C
+     - 0
+     - a lock of the cadence detector ended
+   * - 
+     - 
+     - ``CUT``
+     - 7
+     - W1C
+     - 0
+     - the cadence detector found a scene cut
    * - 0x014
      - ``IRQ_ENABLE``
      - 
-     - 4:0
+     - 7:0
      - RW
      - 0
      - one enable per ``IRQ_STATUS`` bit
@@ -404,7 +425,7 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - 7
      - W1C
      - 0
-     - a stripe link record matched no pending picture
+     - a stripe link record was dropped in error, or an apply found no pending set
    * - 0x01C
      - ``AXI_ERR_CLIENT``
      - ``READ``
@@ -866,135 +887,142 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - 0
      - RW
      - 1
-     - detect 3:2 pull-down (not connected)
+     - detect 3:2 pull-down
    * - 
      - 
      - ``FILM_22``
      - 1
      - RW
      - 1
-     - detect 2:2 pull-down (not connected)
+     - detect 2:2 pull-down
    * - 
      - 
      - ``CUT``
      - 2
      - RW
      - 1
-     - detect scene cuts (not connected)
+     - detect scene cuts
    * - 
      - 
      - ``LOCK_PERIODS``
      - 11:8
      - RW
      - 3
-     - consistent cadence periods before a lock, 0 acts as 1 (not connected)
+     - consistent cadence periods before a lock, 0 acts as 1
    * - 
      - 
      - ``AVG_SHIFT``
      - 14:12
      - RW
      - 3
-     - shift of the running averages, 0 acts as 1 (not connected)
+     - shift of the running averages, 0 acts as 1
    * - 0x144
      - ``CAD_THRESH``
      - ``SMALL``
      - 7:0
      - RW
      - 4
-     - a measure is small up to this fraction of its average, 1/16 (not connected)
+     - a measure is small up to this fraction of its average, 1/16
    * - 
      - 
      - ``LARGE``
      - 15:8
      - RW
      - 12
-     - a measure is large from this fraction of its average, 1/16 (not connected)
+     - a measure is large from this fraction of its average, 1/16
    * - 
      - 
      - ``FLOOR``
      - 23:16
      - RW
      - 8
-     - average difference per decimated sample below which no class is given, 1/16 (not connected)
+     - average difference per decimated sample below which no class is given, 1/16
    * - 
      - 
      - ``PAIR``
      - 31:24
      - RW
      - 12
-     - ``sad_prev`` is small up to this fraction of the one before, 1/16 (not connected)
+     - ``sad_prev`` is small up to this fraction of the one before, 1/16
    * - 0x148
      - ``CUT_THRESH``
      - ``RATIO``
      - 7:0
      - RW
      - 64
-     - ``sad_prev`` of a cut is at least this multiple of its average, 1/16 (not connected)
+     - ``sad_prev`` of a cut is at least this multiple of its average, 1/16
    * - 
      - 
      - ``HIST``
      - 15:8
      - RW
      - 32
-     - histogram change of a cut is at least this fraction of the sample count, 1/256, 0 off (not connected)
+     - histogram change of a cut is at least this fraction of the sample count, 1/256, 0 off
+   * - 
+     - 
+     - ``RAMP_STEP``
+     - 23:16
+     - RW
+     - 16
+     - weight of the repeated picture lost per output after a cut, 1/64, 0 acts as 64
    * - 0x14C
      - ``CAD_STATUS``
      - ``CADENCE``
      - 1:0
      - RO
      - 0
-     - 0 video, 1 locked to 3:2, 2 locked to 2:2, after the last record (not connected)
+     - 0 video, 1 locked to 3:2, 2 locked to 2:2, after the last record
    * - 
      - 
      - ``PHASE``
      - 6:4
      - RO
      - 0
-     - phase predicted for the next picture while locked (not connected)
+     - phase predicted for the next picture while locked
    * - 
      - 
      - ``RUN``
      - 11:8
      - RO
      - 0
-     - longest run of consistent periods among the hypotheses (not connected)
+     - longest run of consistent periods among the hypotheses
    * - 
      - 
      - ``PIC``
      - 31:16
      - RO
      - 0
-     - picture of the last record (not connected)
+     - picture of the last record
    * - 0x150
      - ``CAD_LOCK_COUNT``
      - 
      - 31:0
      - RO
      - 0
-     - cadence locks (not connected)
+     - cadence locks
    * - 0x154
      - ``CAD_UNLOCK_COUNT``
      - 
      - 31:0
      - RO
      - 0
-     - broken locks (not connected)
+     - broken locks
    * - 0x158
      - ``CUT_COUNT``
      - 
      - 31:0
      - RO
      - 0
-     - scene cuts (not connected)
+     - scene cuts
    * - 0x15C
      - ``CUT_PIC``
      - 
      - 15:0
      - RO
      - 0
-     - picture after the last scene cut (not connected)
+     - picture after the last scene cut
 
-Ring *c* is 0 for R (raw), 1 for D (decimated), 2 for V (F and B vectors), 3 for E (eroded) and 4 for P (processed). The counters wrap. Registers from ``SIZE`` to ``RING_COUNT[4]``, ``ME_PENALTY``, ``ME_PENALTY_PARAM``, ``VPOST_CTRL``, ``GMF_CTRL``, ``DEINT_CTRL`` and ``NR_CTRL`` are working registers. They read back what was written. The design uses them only through a commit.
+Ring *c* is 0 for R (raw), 1 for D (decimated), 2 for V (F and B vectors), 3 for E (eroded) and 4 for P (processed). The counters wrap. Registers from ``SIZE`` to ``RING_COUNT[4]``, ``ME_PENALTY``, ``ME_PENALTY_PARAM``, ``VPOST_CTRL``, ``GMF_CTRL``, ``DEINT_CTRL``, ``NR_CTRL``, ``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` are working registers. They read back what was written. The design uses them only through a commit.
 
 Settings, commits and refusal
 -----------------------------
@@ -1004,7 +1032,7 @@ Software writes the working registers and then writes ``CTRL`` with ``COMMIT`` s
 - If a rule is broken, the commit is refused. ``IRQ_STATUS.REFUSED`` is set, ``REFUSE_CAUSE`` shows every broken rule, and the settings in use do not change. A commit that was already pending stays pending.
 - Otherwise the working set is copied into the pending set, which replaces any earlier pending set, and ``STATUS.PENDING`` is set. Later writes to working registers do not change the pending set.
 
-``CTRL.COMMIT`` reads 1 from the write until the commit is applied or refused. A pending set is applied when the capture of the next picture starts (``IRQ_STATUS.APPLIED``). That picture and everything after it use the new set. An APB write to a working register in the cycle a commit is applied only changes the working register. ``ENABLE`` is not shadowed and acts at once.
+``CTRL.COMMIT`` reads 1 from the write until the commit is applied or refused. A pending set is applied when the capture of the next picture starts (``IRQ_STATUS.APPLIED``). That picture and everything after it use the new set. In stripe mode (the set in use has ``STRIPE_MODE``) it waits for the apply picture that the leader announces, see Stripe decisions. An APB write to a working register in the cycle a commit is applied only changes the working register. ``ENABLE`` is not shadowed and acts at once.
 
 .. list-table:: Refusal rules
    :header-rows: 1
@@ -1032,14 +1060,14 @@ Software writes the working registers and then writes ``CTRL`` with ``COMMIT`` s
    * - 9
      - ``VEC_CONST`` is set, or ``ME_ENABLE`` is set
 
-The rings in use and their minimum counts are: D always (4), P always (4 when capture writes P, otherwise 3), R when the processing pass runs (4), V and E when ``ME_ENABLE`` is set (3 each). Capture writes P when the input is progressive and noise reduction is off. Otherwise it writes R, and the processing pass makes P. Buffer sizes in bytes, with *W* the width and *H* the frame height, are ``(W/32)*(H/4)*384`` for P and for R with progressive input, ``(W/32)*(H/8)*384`` for R with interlaced input, ``ceil(W/64)*(H/8)*128`` for D, ``2*ceil(H/16)*ceil(W/256)*64`` for V (see Vector fields), and ``W*H/2`` for E (see Vector post-processing). The rule on D uses the same size for fields and frames. Rings may overlap each other in memory, and software must avoid that.
+The rings in use and their minimum counts are: D always (4 + *L*), P always (4 + *L* when capture writes P, otherwise 3 + *L*), R when the processing pass runs (4 + *L*), V and E when ``ME_ENABLE`` is set (3 each). *L* is the output delay of the working set: 0 when ``CAD_CTRL.FILM_32`` and ``CAD_CTRL.FILM_22`` are both clear, otherwise 4 for interlaced and 2 for progressive input (see Output delay). Capture writes P when the input is progressive and noise reduction is off. Otherwise it writes R, and the processing pass makes P. Buffer sizes in bytes, with *W* the width and *H* the frame height, are ``(W/32)*(H/4)*384`` for P and for R with progressive input, ``(W/32)*(H/8)*384`` for R with interlaced input, ``ceil(W/64)*(H/8)*128`` for D, ``2*ceil(H/16)*ceil(W/256)*64`` for V (see Vector fields), and ``W*H/2`` for E (see Vector post-processing). The rule on D uses the same size for fields and frames. Rings may overlap each other in memory, and software must avoid that.
 
 Sequences
 ~~~~~~~~~
 
-A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting, ``ME_ENABLE`` and rings. When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
+A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting, ``ME_ENABLE``, rings and film enables (``CAD_CTRL.FILM_32`` and ``FILM_22``, which set the output delay and the ring minimums). When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
 
-A commit that changes only other settings (rates, guards, output format, vector, penalties, drop mode and link bits) takes effect with the picture that applies it and does not start a new sequence.
+A commit that changes only other settings (rates, guards, output format, vector, penalties, the other cadence fields, drop mode and link bits) takes effect with the picture that applies it and does not start a new sequence.
 
 Capture
 -------
@@ -1047,9 +1075,9 @@ Capture
 Numbering and the start of picture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Captured pictures are numbered 0, 1, 2 and so on from reset, in 16 bits, wrapping. Dropped and discarded pictures get no number.
+Captured pictures are numbered 0, 1, 2 and so on from reset, in 16 bits, wrapping. Dropped and discarded pictures get no number. After a restart (see Stripe decisions) the next captured picture is numbered *r*.
 
-While ``CTRL.ENABLE`` is 0, or no commit has been applied and none is pending, the input accepts and discards every beat without an error. Otherwise a start-of-picture beat is held (``s_vid_tready`` low) until the sequencer has given the picture its buffers, then accepted as the first beat of the picture. Clearing ``ENABLE`` takes effect at the next start of picture. A picture whose capture starts after ``ENABLE`` has been low in any cycle since the previous capture started, and a picture that follows a dropped picture, have no predecessor.
+While ``CTRL.ENABLE`` is 0, or no commit has been applied and none is pending, the input accepts and discards every beat without an error. Otherwise a start-of-picture beat is held (``s_vid_tready`` low) until the sequencer has given the picture its buffers, then accepted as the first beat of the picture. Clearing ``ENABLE`` takes effect at the next start of picture. A start-of-picture beat that is held while ``ENABLE`` goes low stays held until the sequencer would accept it, once its buffers are free. It is then discarded with its picture if ``ENABLE`` is still low, like every beat while ``ENABLE`` is 0, without a number, a count or an error, and a pending set stays pending. If ``ENABLE`` is high again by then, the picture is captured. A picture whose capture starts after ``ENABLE`` has been low in any cycle since the previous capture started, a picture that follows a dropped picture, and the first picture after a restart have no predecessor.
 
 The capture of a picture needs a free D buffer and a free P buffer, or a free R buffer when the processing pass runs. In stall mode the start-of-picture beat waits until both are free. In drop mode, if either is missing when the start of picture arrives, the picture is dropped: its beats are accepted and discarded up to the next start of picture, ``DROP_COUNT`` is incremented, ``ERR_STATUS.DROPPED`` and ``IRQ_STATUS.IN_DONE`` are set, and the next captured picture has no predecessor.
 
@@ -1180,7 +1208,7 @@ Each block evaluates nine candidates. The index gives the order for ties and is 
      - candidate 1 plus ``L[n mod 512]``
      - ``UPDATE``
 
-clamp(*c*) limits a block column to [0, *BW*-1]. The temporal candidates are zero when *s*-1 has no vectors (it had no predecessor). Every candidate, the sums of the updates and probes included, is clamped to [-512, 512] horizontally and [-256, 256] vertically before it is matched.
+clamp(*c*) limits a block column to [0, *BW*-1]. The temporal candidates are zero when *s*-1 has no vectors (it had no predecessor) and when *s* is decided with a cut. Every candidate, the sums of the updates and probes included, is clamped to [-512, 512] horizontally and [-256, 256] vertically before it is matched.
 
 The update set *U* holds quarter-pel, half-pel and whole-pel steps, in quarter pels:
 
@@ -1209,14 +1237,14 @@ The global motion model has four parameters: *p1* and *p2* in quarter pels with 
 
 ``P_x = (p1*4096 + p3*xc + 32768) >> 16`` and ``P_y = (p2*4096 + p4*yc + 32768) >> 16``,
 
-each clamped to the vector range. The backward pass uses (-*P_x*, -*P_y*) of the same block position. The parameters are zero after reset and at the start of every sequence. Otherwise they are those of the last fit of the global motion fitter (see Global motion fitter).
+each clamped to the vector range. The backward pass uses (-*P_x*, -*P_y*) of the same block position. The parameters are zero after reset, at the start of every sequence and for a picture decided with a cut. Otherwise they are those of the last fit of the global motion fitter (see Global motion fitter).
 
 Vector fields
 ~~~~~~~~~~~~~
 
 A block result is one 32-bit word: the match error in bits 31:21, *v_y* in bits 20:11 and *v_x* in bits 10:0, both two's complement (``block_vec_t``). A field is *BH* rows of *BW* words, word *bx* of a row at byte 4 *bx*, with rows ``VP = ceil(W/256)*64`` bytes apart. Words past *BW* in a row are zero. A V buffer holds F(*s*) from its base and B(*s*) from ``base + BH*VP``. Each row is written as one burst when its last block is estimated.
 
-V buffers are taken in ring order, one for each estimated picture. Picture *s* is estimated once its capture is complete, the estimation of *s*-1 has finished and the fit of *s*-1 has ended. The passes of *s* hold D(*s*-1), D(*s*) and V(*s*-1) as readers. V(*s*-1) is retired when both passes of *s* and the post-processing of *s*-1 have finished, when *s* turns out to have no predecessor (a gap or a drop) and the post-processing of *s*-1 has finished, or when its sequence ends. With ``VEC_CONST`` set, estimation and post-processing never delay an output picture. With it clear, an output waits for its E field (see Time base and phase). A D buffer that estimation still reads is not free for capture, so a slow estimation stalls the input in stall mode and drops pictures in drop mode.
+V buffers are taken in ring order, one for each estimated picture. Picture *s* is estimated once its capture is complete, its decision has been taken, the estimation of *s*-1 has finished and the fit of *s*-1 has ended. The passes of *s* hold D(*s*-1), D(*s*) and V(*s*-1) as readers, V(*s*-1) only when it is read. V(*s*-1) is retired when both passes of *s* and the post-processing of *s*-1 have finished, when *s* turns out to have no predecessor (a gap or a drop) and the post-processing of *s*-1 has finished, when the estimation of *s* starts and *s* is decided with a cut, or when its sequence ends. With ``VEC_CONST`` set, estimation and post-processing never delay an output picture. With it clear, an output waits for its E field (see Time base and phase). A D buffer that estimation still reads is not free for capture, so a slow estimation stalls the input in stall mode and drops pictures in drop mode.
 
 ``ME_CYCLES`` counts the cycles from the start of a pass to the acknowledgement of its last row write and is updated when each pass ends.
 
@@ -1240,7 +1268,7 @@ A record is one little-endian 64-bit word (``eroded_rec_t``). Vectors are in qua
      - Description
    * - 63
      - ``cut``
-     - the picture follows a decided scene cut (always 0 in this build)
+     - the picture is decided with a cut, see Scene cuts in the passes
    * - 62
      - ``covered``
      - background is being covered, see Occlusion
@@ -1337,7 +1365,7 @@ A picture without a predecessor has no V buffer. Its pass reads nothing and writ
 Scheduling
 ~~~~~~~~~~
 
-The pass of *s* starts when both estimation passes of *s* have finished (at once for a picture without a predecessor) and an E buffer is free. It holds V(*s*) as reader 8 and reads with AXI ID 7 and writes with ID 2. V(*s*) is retired when both estimation passes of *s*\+1 and the post-processing of *s* have finished, when *s*\+1 turns out to have no predecessor and the post-processing of *s* has finished, or when its sequence ends. The estimation of *s*\+1 starts after the fit of *s* has ended, so its parametric candidate always comes from the samples of *s*. E(*s*) is retired with P(*s*-1), when no later output can use the pair. The E ring needs at least 3 buffers of *W* *H*/2 bytes.
+The pass of *s* starts when both estimation passes of *s* have finished and an E buffer is free. For a picture without a predecessor it starts once the decision of *s* has been taken. It holds V(*s*) as reader 8 and reads with AXI ID 7 and writes with ID 2. V(*s*) is retired when both estimation passes of *s*\+1 and the post-processing of *s* have finished, when *s*\+1 turns out to have no predecessor and the post-processing of *s* has finished, when the estimation of *s*\+1 starts and *s*\+1 is decided with a cut, or when its sequence ends. The estimation of *s*\+1 starts after the fit of *s* has ended, so its parametric candidate comes from the samples of *s* unless *s*\+1 is decided with a cut. E(*s*) is retired with P(*s*-1), when no later output can use the pair. The E ring needs at least 3 buffers of *W* *H*/2 bytes.
 
 The pass must not take more than 0.6 M cycles for 3840x2160. An AXI error response is recorded as for every client, the data is used as returned and the pass completes.
 
@@ -1364,7 +1392,7 @@ Procedure
 2. Every sample is checked against the first fit. With ``P_x = (p1*4096 + p3*x + 32768) >> 16`` and ``P_y = (p2*4096 + p4*y + 32768) >> 16`` (the parametric candidate without its clamp), the residual is ``|dx - P_x| + |dy - P_y|`` quarter pels. A sample is kept when its residual is at most ``GMF_CTRL.BOUND``.
 3. The refit runs over the kept samples. If it is degenerate, the result is the first fit and ``GMF_STATUS.REFIT_DEGENERATE`` is set. Otherwise the result is the refit.
 
-The result replaces the parameters when the fit ends, and ``GMF_P1`` to ``GMF_P4`` and ``GMF_STATUS`` are updated with it. ``GMF_STATUS.ACCEPTED`` is the number of samples kept in step 2, and zero when step 2 did not run. The parameters are zero after reset, at the start of every sequence and after a decided cut. If the parameters are cleared while a fit runs, that fit ends without changing them or the registers.
+The result replaces the parameters when the fit ends, and ``GMF_P1`` to ``GMF_P4`` and ``GMF_STATUS`` are updated with it. ``GMF_STATUS.ACCEPTED`` is the number of samples kept in step 2, and zero when step 2 did not run. The parameters are zero after reset, at the start of every sequence and from the start of the estimation of a picture decided with a cut. If the parameters are cleared while a fit runs, that fit ends without changing them or the registers.
 
 Agreement with a double-precision fit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1415,7 +1443,7 @@ Reads and writes
 
 The pass writes P(*s*) with write ID 3, one six-beat write per tile in raster order of tiles, split where it crosses a 4 KB boundary. Tiles of R(*s*), of the partner and of P(*s*-1) may be read more than once, and their reads are in no fixed order. Every sample read is clamped to its picture: columns to [0, *W*-1], chroma indices to [0, *W*/2-1], frame lines of P(*s*-1) to [0, *H*-1] and field lines to [0, *H*/2-1]. The clamp of field lines gives the lines *u* and *l* at the top of a bottom field and at the bottom of a top field (see Intra-field interpolation).
 
-A picture without a predecessor reads neither P(*s*-1) nor E(*s*). Its missing lines use *F_i* alone and the noise reducer passes its samples unchanged. With ``VEC_CONST`` set E(*s*) is not read. The partner is read only for a woven field, and every other missing line is mixed.
+A picture without a predecessor reads neither P(*s*-1) nor E(*s*), and neither does a picture decided with a cut. Its missing lines use *F_i* alone and the noise reducer passes its samples unchanged. With ``VEC_CONST`` set E(*s*) is not read. The partner is read only for a woven field, and every other missing line is mixed.
 
 Scheduling
 ~~~~~~~~~~
@@ -1423,14 +1451,15 @@ Scheduling
 The sequencer starts the pass of *s* when all of these hold:
 
 - the capture of *s* is complete;
+- the decision of *s* has been taken;
 - the pass of *s*-1 has finished, unless *s* has no predecessor;
-- the post-processing of *s* has finished, when ``VEC_CONST`` is clear and *s* has a predecessor;
+- the post-processing of *s* has finished, when ``VEC_CONST`` is clear, *s* has a predecessor and *s* is not decided with a cut;
 - the capture of the partner is complete, for a woven field;
 - a P buffer is free.
 
 At the start the sequencer takes the P buffer for writing and holds R(*s*) as reader 9, the partner as reader 10, P(*s*-1) as reader 11 and E(*s*) as reader 12, each only when it is read. When the pass is done it releases them and completes P(*s*) with the number of *s*. R(*s*) is retired when the pass of *s*\+1 has finished, when *s*\+1 turns out to have no predecessor, or when its sequence ends, because the field *s*\+1 may weave with it. P(*s*-1) and E(*s*) are retired as their own sections give. Passes of one sequence run one at a time and in picture order. An output picture that needs P(*s*) waits until the pass of *s* is done, and a drain ends only after the pass of every captured picture of the old sequence.
 
-The weave decision comes from the cadence detector, which is not in this build, so ``weave`` is always 0, no field is woven and the partner is never read.
+Film fields are not woven in this build, so ``weave`` is always 0 and the partner is never read.
 
 ``PROC_CYCLES`` counts the cycles from the acceptance of the pass command to the acknowledgement of its last tile write and is updated when each pass ends.
 
@@ -1491,7 +1520,7 @@ Halves are rounded away from *F_mc*, so a difference that is symmetric about zer
 Pictures without a predecessor and woven fields
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A field without a predecessor has no P(*s*-1). Its missing lines use *P* = 256, that is *F_i* alone.
+A field without a predecessor has no P(*s*-1). Its missing lines use *P* = 256, that is *F_i* alone. A field decided with a cut is made in the same way.
 
 A field that is woven with its film partner (from the cadence decision, not in this build) takes its missing lines from the partner field, which holds exactly those lines, at zero vector. This is the mixer with *P* = 0 and *F_mc* replaced by the partner's sample at (*x*, *y*). The partner must have the opposite parity. A weave asked for with a partner of the same parity is not done, and the field is mixed as above.
 
@@ -1519,14 +1548,16 @@ The detector looks at the luma difference in a window of three pixels inside the
 
 Up to ``THRESHOLD`` the area is taken as still and filtered with *K* = ``GAIN``, which at the reset value of 16 leaves about a seventh of the noise power. Above it the gain rises by ``SLOPE``/64 per step of *m* until the filter passes its input.
 
-A picture without a predecessor uses *K* = 64 everywhere, so it passes its input unchanged and starts the recursion.
+A picture without a predecessor uses *K* = 64 everywhere, so it passes its input unchanged and starts the recursion. A picture decided with a cut does the same.
 
 ``DEINT_CTRL`` and ``NR_CTRL`` are working registers, used through a commit like ``SIZE``. Every pass takes them, with ``NR_ENABLE``, from the settings of its picture.
 
 Cadence and scene cuts
 ----------------------
 
-The cadence detector decides for every captured picture whether it is part of film carried by 3:2 or 2:2 pull-down, and whether a scene cut lies between it and its predecessor. It runs in the leader, or in a standalone instance, on the statistics record of each picture (see Statistics), which in stripe mode is the sum over the chain. The decisions drive the weave of film fields, the skipping of repeated pictures and the cut rules (see Not in this build). The detector, its registers and its interrupt causes are not connected in this build.
+The cadence detector decides for every captured picture whether it is part of film carried by 3:2 or 2:2 pull-down, and whether a scene cut lies between it and its predecessor. It runs in the leader, or in a standalone instance, on the statistics record of each picture (see Statistics), which in stripe mode is the sum over the chain. The sequencer waits for the decision of each picture before its passes and outputs, and a cut acts on the passes and the outputs of the picture. A film decision does not change how a picture is processed in this build (see Not in this build).
+
+The detector gets one record per captured picture, in picture order, and flushes. Standalone the record is the picture's own statistics, and in the leader it is the chain record sent on ``link_stats_o``. An instance in stripe mode that is not the leader gives its detector nothing. ``interlaced``, ``bottom`` and the ``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` fields of a record are those of the picture's settings in the instance. A chain record with its restart bit set goes to the detector as a flush. A flush is sent after the last picture of a sequence as soon as it is known, that is after the record of the newest picture once a new sequence starts, a picture is dropped or ``ENABLE`` is low in a cycle after a capture started, and at once when a restart is taken. No flush is sent when no record has been sent since the last flush or reset.
 
 All arithmetic is on unsigned integers without rounding, except the running averages, where ``>>`` is an arithmetic shift.
 
@@ -1672,9 +1703,22 @@ Reset clears the detector: video, averages empty, runs and evidence bits cleared
 Status and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
 
-``CAD_STATUS`` shows the detector after each record. ``CAD_LOCK_COUNT`` counts locks, ``CAD_UNLOCK_COUNT`` counts locks that end, ``CUT_COUNT`` counts cuts and ``CUT_PIC`` holds the picture of the last cut. The counters wrap and are cleared by reset only. Three interrupt causes of ``IRQ_STATUS`` are set by the detector: ``CAD_LOCK`` after a record that locks, ``CAD_UNLOCK`` after a record or flush that ends a lock, and ``CUT`` after a cut. Their bits are assigned when the detector is connected.
+``CAD_STATUS`` shows the detector after each record. ``CAD_LOCK_COUNT`` counts locks, ``CAD_UNLOCK_COUNT`` counts locks that end, ``CUT_COUNT`` counts cuts and ``CUT_PIC`` holds the picture of the last cut. The counters wrap and are cleared by reset only. Three interrupt causes of ``IRQ_STATUS`` are set by the detector: ``CAD_LOCK`` after a record that locks, ``CAD_UNLOCK`` after a record or flush that ends a lock, and ``CUT`` after a cut. They are bits 5 to 7. In a stripe instance that is not the leader the detector gets no record, so its status, counters and causes stay at their reset values.
 
-``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` are working registers, used through a commit, and every record is classified with the settings of its picture. They are not connected in this build, so their offsets are unmapped.
+``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` are working registers, used through a commit, and every record is classified with the settings of its picture. A change of ``FILM_32`` or ``FILM_22`` starts a new sequence. The other fields take effect with the picture that applies them.
+
+Scene cuts in the passes
+------------------------
+
+Every captured picture gets one decision (see Decisions), and the estimation, post-processing and processing passes of a picture start only after its decision has been taken. Capture never waits for a decision. A video picture is decided with its own record, and a picture that waits for a film confirmation holds its passes back by up to *L* pictures (see Output delay). The detector is flushed after the last picture of every sequence, so a drain waits for the decisions of the old sequence and then for its passes, and never for a decision that cannot come.
+
+A picture *c* decided with ``cut`` set follows a scene cut between *c*-1 and *c*. It keeps its predecessor for capture, statistics and the sequence, but its passes take nothing from the shot before the cut:
+
+- The estimation of *c* runs both passes as usual, with the temporal candidates zero as if *c*-1 had no vectors, and with the parametric candidate zero. The fitter is cleared when the estimation of *c* starts, before its first pass, and V(*c*-1) is retired then because it is not read.
+- The post-processing of *c* sets ``cut`` in every record of E(*c*). The fit of the samples of *c* feeds the estimation of *c*\+1 as usual.
+- The processing pass of *c* is made as for a picture without a predecessor: the missing lines use *F_i* alone and the noise reducer passes its input. It reads neither P(*c*-1) nor E(*c*) and does not wait for E(*c*). R(*c*-1) is still retired when the pass of *c* has finished.
+
+A cut decided for a picture without a predecessor only clears the fitter and sets ``cut`` in its records, because its passes read nothing before it anyway. A decision is taken once per picture, and a decision for a picture this instance does not hold is dropped.
 
 Output pictures
 ---------------
@@ -1691,9 +1735,22 @@ The phase is α = floor((128 *m_k* + ``RATE.OUT``) / (2 ``RATE.OUT``)), the frac
 
 If P(*a*+1) has no predecessor (it starts a new sequence, or follows a gap), every output picture with that *a* is made at α = 0 from P(*a*), with the output settings of picture *a*. Otherwise output *k* uses the output settings (guards, output format and vector) of picture *a*\+1, or of *a* when α is 0.
 
-Output *k* starts when P(*a*) is complete and, for α > 0, P(*a*+1) is complete or is known to have no predecessor. With ``VEC_CONST`` clear and α > 0 it also waits until E(*a*+1) is complete. P(*a*+1) is known to have no predecessor from the moment its start of picture begins a new sequence, or, when P(*a*) is the newest captured picture, from the moment a picture is dropped or ``ENABLE`` is low in a cycle after the capture of P(*a*) started. The outputs with that *a* are then made without waiting for another picture. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
+Output *k* starts when P(*a*) is complete and, for α > 0, P(*a*+1) is complete or is known to have no predecessor. With ``VEC_CONST`` clear and α > 0 it also waits until E(*a*+1) is complete. It waits for the decisions (see Decisions) of the pictures it reads: that of P(*a*), and that of P(*a*+1) when α > 0 and P(*a*+1) has a predecessor. It also waits for the output delay below. P(*a*+1) is known to have no predecessor from the moment its start of picture begins a new sequence, or, when P(*a*) is the newest captured picture, from the moment a picture is dropped, ``ENABLE`` is low in a cycle after the capture of P(*a*) started, or a restart is taken (see Stripe decisions). The outputs with that *a* are then made without waiting for another picture. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
+
+A restart numbers the next captured picture *r* instead of *n* + 1, where *n* is the last picture started before it. The time base takes *r* as the picture after *n* and is otherwise unchanged, so *a* + 1 above means *r* where *a* is *n*. A restart taken before the first picture after reset makes *r* the picture at *t_0*.
 
 A buffer of P is retired when no later output can use it, that is, once an output with a larger *a* has started or its sequence has ended.
+
+Output delay
+~~~~~~~~~~~~
+
+Film decisions need the statistics of later pictures, so while film detection is enabled the output runs a fixed number *L* of pictures behind the capture. *L* is 0 when both ``CAD_CTRL.FILM_32`` and ``CAD_CTRL.FILM_22`` are clear in the settings of the sequence, and otherwise 4 for interlaced input and 2 for progressive input. With *L* = 0 the conditions of Time base and phase are the only ones.
+
+With *L* above 0, output *k* also waits until the capture of picture *a_k* + 1 + *L* is complete, or until the sequence of *a_k* is known to end before that picture, that is, some picture from *a_k* to *a_k* + *L* is known to have no successor (by the events that make the next picture known to have no predecessor, see Time base and phase). *L* is that of the sequence of *a_k*, and *a_k* is the integer part of *t_k* also where α is 64. At the end of the input the outputs of the last *L* + 1 pictures are therefore made only once the sequence is known to end, for example when ``ENABLE`` goes low.
+
+A 3:2 film picture is confirmed by the record of a field up to four fields after it (see Decisions), so one fixed delay that covers film keeps the output running when the cadence locks or breaks, and the record that decides a picture an output reads is captured within the delay. The time base stays continuous across a lock or a break, because it is kept in input pictures in every mode.
+
+The capture runs up to *L* pictures further ahead of the output, so the minimum counts of the D, P and R rings grow by *L* (refusal rule 4).
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -1761,9 +1818,27 @@ The median weight follows "Motion-compensated video format conversion IC" (secti
 
 for a normal block at α above 0, with the fields of ``UPC_MEDIAN``, and *wm* = 0 otherwise. ``SLOPE`` = 0 turns the median off. Covered and uncovered blocks take no median, because their two compensated samples disagree by nature.
 
-The ramp weight *wr* moves the whole picture toward the nearer source picture at zero vector, so *wr* = 64 repeats P(*s*-1) for α below 32 and P(*s*) otherwise, as Scene cuts requires. It is set by the scene-cut decision, which is not in this build, so *wr* is 0. At α = 0 it is ignored.
+The ramp weight *wr* moves the whole picture toward the nearer source picture at zero vector, so *wr* = 64 repeats P(*s*-1) for α below 32 and P(*s*) otherwise. It is one value per output picture and comes from the cut decisions (see Scene cuts). An output whose pair spans a cut repeats the nearer picture in full, so the two shots are never blended, and the outputs after it ramp back to the compensated picture:
 
-``UPC_MEDIAN`` is a working register, used through a commit like ``SIZE``. It is an output setting and is taken with the vector, from the settings of picture *a*\+1 (or *a* when α is 0).
+.. list-table::
+   :header-rows: 1
+
+   * - Output *k*
+     - *wr*
+   * - α = 0, or P(*a*\+1) has no predecessor
+     - 0
+   * - P(*a*\+1) decided with ``cut`` (the pair spans the cut)
+     - 64
+   * - no output has spanned a cut since reset or since the time base reached the first picture of the sequence of *a_k*
+     - 0
+   * - any other
+     - max(0, 64 - *d* ``RAMP_STEP``)
+
+*d* is the number of outputs since the last output that spanned a cut, so the output after it has *d* = 1, and outputs at α = 0 count too. ``CUT_THRESH.RAMP_STEP`` comes from the settings of output *k*, and 0 acts as 64. A sequence here starts at every picture without a predecessor.
+
+There is no ramp before a cut. It would need the decision of the cut ahead of the outputs before it, and a picture that waits for a film confirmation can hold that decision back until the end of the output delay, so those outputs cannot learn of the cut in a fixed time. The repetition at every output that spans the cut keeps the two shots apart.
+
+``UPC_MEDIAN`` is a working register, used through a commit like ``SIZE``. ``UPC_MEDIAN`` and ``RAMP_STEP`` are output settings and are taken with the vector, from the settings of picture *a*\+1 (or *a* when α is 0).
 
 Vector and co-located reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1814,28 +1889,13 @@ Where two events meet
 - A retire racing a reader's release: the buffer becomes free after both, in either order.
 - A start-of-picture beat or an APB access in the first cycle after reset: not accepted before the second cycle.
 
-Not in this build
------------------
-
-The decision link, the weave of film fields, and cadence and scene-cut detection. Their registers and rules above are refused or unmapped as stated. The link endpoint ``memc_dec_link`` is built and tested as a unit (``unit-declink``) and listed in ``rtl/memc.f``, but ``memc_top`` does not instantiate it yet. The rules below are settled now so that the model and the tests can be written ahead of the units.
-
-Output delay
-~~~~~~~~~~~~
-
-In every mode an output picture *k* starts only when picture *a_k* + 1 + *L* has been captured, with *L* = 4 for interlaced input and 2 for progressive input. A 3:2 film pair is confirmed by the statistics of its last field, up to five fields after its first, so one fixed delay that covers film keeps the output running when the cadence locks or breaks. The time base stays continuous across a lock or a break, because it is kept in input pictures in every mode. At the end of a sequence, outputs whose later picture is known to start a new sequence do not wait for *L*. The minimum rings of D, P and R grow by *L* when this rule is in force.
-
-Scene cuts
-~~~~~~~~~~
-
-An output picture whose source pair spans a cut (a cut decided between *s*-1 and *s*) repeats the nearer picture in full: P(*s*-1) for α below 32 and P(*s*) otherwise. It never blends the two shots. The repetition weight ramps up over the outputs before the cut whose decision arrived in time and ramps down over the outputs after it.
-
 Stripe decisions
-~~~~~~~~~~~~~~~~
+----------------
 
 In stripe mode the four instances must take the same decision for every picture and change settings at the same picture. The leader runs the detector on the chain sums and sends every decision, every announcement of a commit and every restart on ``link_decision_o``, which the SoC wires to ``link_decision_i`` of all four, the leader included. A standalone instance is its own leader. It passes its records to its own receiver inside, holds ``link_decision_valid_o`` low and does not read ``link_decision_i``. The endpoint that sends and receives the records is ``memc_dec_link``.
 
 Records
-^^^^^^^
+~~~~~~~
 
 A record is one ``link_decision_t``, and its kind is given by ``restart`` and ``apply``.
 
@@ -1862,7 +1922,7 @@ A record is one ``link_decision_t``, and its kind is given by ``restart`` and ``
 A record with both bits set is never sent. Picture numbers are compared in serial order: *a* is before *b* when (*a* - *b*) mod 2^16 is 2^15 or more.
 
 Sending
-^^^^^^^
+~~~~~~~
 
 The leader sends at most one record per cycle. Each record is a one-cycle pulse of ``link_decision_valid_o``, and records may follow on consecutive cycles. The link has no ready, so every instance must take every record in the cycle it arrives. An instance that is not the leader sends nothing and ignores its detector and its requests.
 
@@ -1876,7 +1936,7 @@ The leader sends at most one record per cycle. Each record is a one-cycle pulse 
 The gap of 8 keeps *r* clear of every picture number in use. When the leader gets the chain record of *n*, the decision of *n* has not been sent, so every instance still holds the buffer of *n*, and an instance holds at most eight captured pictures. No instance can therefore have started picture *n* + 8.
 
 Receiving
-^^^^^^^^^
+~~~~~~~~~
 
 Every instance samples the link on every rising edge, and acts on a record on the following edge. For a record sent on edge *e*, the decision, apply or restart it carries is offered to the sequencer from edge *e* + 2, and a record in error is reported to ``ERR_STATUS.LINK`` on edge *e* + 2 like the other error causes. The leader receives its own records in the same way.
 
@@ -1900,36 +1960,42 @@ The instance expects the decisions in picture order. It queues up to eight of th
    * - both ``restart`` and ``apply`` set
      - dropped, ``ERR_STATUS.LINK``
 
-An instance in stripe mode that has left reset expects no picture. It drops decisions and applies without an error until it receives a restart. Standalone, an instance expects the decision of picture 0 after reset.
+An instance that has entered stripe mode since reset expects no picture. It drops decisions and applies without an error until it receives a restart. Standalone, an instance expects the decision of picture 0 after reset.
 
 The sequencer and the registers follow these rules:
 
 - The decision of picture *n* is taken before any pass of *n* is scheduled, and output *k* starts only when the decisions of all pictures it uses have been taken. The decision of *n* has arrived when the queue offers a decision with ``pic`` = *n*.
-- A held restart is taken before the next picture starts and before any decision queued after it. The instance then ends its sequence, retires every picture whose decision it has not taken, sends a flush to the detector when it is the leader, and numbers its next captured picture *r*, without a predecessor.
-- A held apply is taken at the start of the first picture that is not before ``apply_pic``, and the pending set is applied with that picture. An instance that has no pending set then sets ``ERR_STATUS.LINK``.
+- A held restart is taken before the next picture starts and before any decision queued after it. The instance then ends its sequence and decides every picture whose decision it has not taken as video without a cut, so those pictures are processed and output as at the end of a sequence. It sends a flush to the detector when it is the leader, and numbers its next captured picture *r*, without a predecessor. Decisions of pictures before *r* that arrive later are dropped without an error.
+- A held apply is taken at the start of the first picture that is not before ``apply_pic``, and the pending set is applied with that picture. An instance that has no pending set then sets ``ERR_STATUS.LINK``. A picture that is discarded because ``ENABLE`` is low does not take the apply.
+- The leader asks for an apply (``apply_pic`` = *n* + 2) when a commit becomes pending while no apply of its own is waiting to be taken. The first commit after reset, which puts an instance into stripe mode, is applied at the next start of picture as standalone.
 - A commit in an instance that is not the leader stays pending until an apply announces its picture. Software commits the three other instances first and the leader last, and commits a new set only after every instance has applied the one before, with ``STATUS.PENDING`` clear in all four. A commit that replaces the pending set of the leader after its apply was sent is applied at the announced picture without another apply.
 
 Restart requests
-^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~
 
-With the decision link the statistics record becomes ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance that drops or pads a picture, sees stray beats, or leaves reset in stripe mode sets the bit in its own record of every picture from then on until it takes a restart. The chain ORs the bit, and the rules of Stripe link change as follows:
+The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. So does an instance that has not taken a restart since it entered stripe mode, which includes every instance after reset. Standalone the bit is never set, and a set bit on ``link_stats_i`` is ignored. The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
 - An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends.
-- When the instance takes a restart, it drops the upstream records it holds and its own records of pictures before *r*, without an error.
+- When the instance takes a restart, it drops the upstream records it holds and its own records of pictures before *r*, without an error. Upstream records of pictures before *r* that arrive later are dropped without an error until it sends a record of *r* or later.
 
 The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
 
 Reset of one instance
-^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~
 
-An instance that is reset in stripe mode drops the records it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record until the leader's first flagged chain record has arrived and its restart has been sent.
+An instance that is reset and brought back into stripe mode drops the records it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record until the leader's first flagged chain record has arrived and its restart has been sent.
 
 Checks and limits
-^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~
 
 The message model of the link (``dv/unit/declink/declink.m``, run by ``make model``) has the leader and one other instance, 16 picture numbers, a gap of 3 and a queue of 2, with resets of either instance, restarts and applies at any time. It found that a restart must be taken before the next picture starts, and that the leader must drop stale decisions by serial order. It takes the statistics chain, the detector, the buffer bound and the software rule for commits as given and does not check them.
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.
 - After a reset of the leader, *r* is counted from the leader's new numbering, so the other instances may still be reading pictures of that number. The sequencer keeps the pictures of the old and the new sequence apart.
+
+Not in this build
+-----------------
+
+Film processing. A picture decided as film is processed and output exactly like a video picture: film fields are not woven, repeated pictures are not skipped, and the time base is kept in input pictures. Film decisions are taken, counted and reported (see Cadence and scene cuts), and they reach the pictures only through the waits for decisions and the output delay.

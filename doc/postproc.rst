@@ -9,7 +9,7 @@ Post-processing is two units. ``memc_vpost`` is the pass that turns the block fi
                         |    ^                  ^
           AXI rd 7 <----+    +----> AXI wr 2    +---- gmf_cmd, clear from seq
 
-The sequencer sends the fit command of *s* together with the pass command of *s*, because the pass does not end before the fitter has taken its samples. It sends no fit command for a picture without a predecessor.
+The sequencer sends the fit command of *s* together with the pass command of *s*, because the pass does not end before the fitter has taken its samples. It sends no fit command for a picture without a predecessor. It pulses ``clear`` at the start of every sequence and when the estimation of a picture decided with a cut starts. No fit runs at that point, because the estimation of a picture waits for the fit of the one before.
 
 Vector post-processing
 ----------------------
@@ -65,7 +65,7 @@ A picture without a predecessor skips the fetch and the feeder, and the pipeline
      - 
      - no pass open and no read outstanding
 
-The command carries the picture number, the size, ``first`` (no predecessor), ``cut``, the two bounds of ``VPOST_CTRL``, the V buffer base and the E buffer base. The pass finds B at ``vec_base + BH*VP`` itself. ``done.axi_err`` is the OR of the ``err`` bits of the read data and the write acknowledgements, and ``done.cycles`` counts from the accepted command to done, saturating. ``done.stats`` holds the values of the ``VEC_*`` registers.
+The command carries the picture number, the size, ``first`` (no predecessor), ``cut`` (the picture is decided with a cut, copied into every record), the two bounds of ``VPOST_CTRL``, the V buffer base and the E buffer base. The pass finds B at ``vec_base + BH*VP`` itself. ``done.axi_err`` is the OR of the ``err`` bits of the read data and the write acknowledgements, and ``done.cycles`` counts from the accepted command to done, saturating. ``done.stats`` holds the values of the ``VEC_*`` registers.
 
 Global motion fitter
 --------------------

@@ -66,7 +66,7 @@ Samples are ``store_t``, 12 bits (10.2). ``proc_data_t`` is four ``proc_pixel_t`
      - the line is a missing line taken from the partner field, which ``upper`` holds
    * - ``first``
      - 1
-     - the picture has no predecessor
+     - the picture has no predecessor or is decided with a cut
    * - ``last``
      - 1
      - carried to the output
@@ -98,7 +98,7 @@ Samples are ``store_t``, 12 bits (10.2). ``proc_data_t`` is four ``proc_pixel_t`
      - prediction *F_mc* of the same pixels
    * - ``first``
      - 1
-     - the picture has no predecessor, or noise reduction is off
+     - the picture has no predecessor or is decided with a cut, or noise reduction is off
    * - ``last``
      - 1
      - carried to the output
@@ -354,7 +354,7 @@ Ports
      - 
      - a pass runs
 
-Parameters are ``Cfg``, ``Sets`` (``Cfg.CacheSets``), ``PrevWays`` (``Cfg.CacheWays``), ``FieldWays`` (4, the fewest ways the cache accepts) and the types ``cmd_t``, ``rdata_t`` and ``wdata_t``. The fields of ``proc_cmd_t`` are those of the picture's context: sizes, ``interlaced`` and ``bottom`` of *s*, ``first``, ``weave``, ``nr_enable``, ``vec_const`` and ``const_vec``, ``deint_cfg_t`` and ``nr_cfg_t``, and the bases of R(*s*), the partner, P(*s*-1), E(*s*) and P(*s*). ``weave`` is set only for a field whose partner has the opposite parity. Bases that the pass does not read are ignored.
+Parameters are ``Cfg``, ``Sets`` (``Cfg.CacheSets``), ``PrevWays`` (``Cfg.CacheWays``), ``FieldWays`` (4, the fewest ways the cache accepts) and the types ``cmd_t``, ``rdata_t`` and ``wdata_t``. The fields of ``proc_cmd_t`` are those of the picture's context: sizes, ``interlaced`` and ``bottom`` of *s*, ``first``, ``weave``, ``nr_enable``, ``vec_const`` and ``const_vec``, ``deint_cfg_t`` and ``nr_cfg_t``, and the bases of R(*s*), the partner, P(*s*-1), E(*s*) and P(*s*). ``first`` is set for a picture without a predecessor and for one decided with a cut, and then P(*s*-1) and E(*s*) are not read. ``weave`` is set only for a field whose partner has the opposite parity. Bases that the pass does not read are ignored.
 
 The shell reads its command into a register, so the sequencer may change ``cmd`` after the handshake. A command is accepted only while no pass runs, and the caches start empty. ``rst_n`` clears the pass, every cache and FIFO and the write count, so a pass stopped by reset is started again from its command. An AXI error response sets ``done.axi_err``, and the data is used as returned.
 
