@@ -16,17 +16,17 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Noise reduction is switched off and committed while picture *s* is captured. The processing pass of *s* starts later, reads "off" and is skipped, so P(*s*) is never written and the output waits forever. A size change in the middle of the chain reads old buffers with the new geometry.
      - high
      - Every pass of a picture takes the settings of that picture's context, snapshotted at its start of picture. A change of size, format or bypass starts a new sequence.
-     - ``commits`` for size and ring changes, ``nr_exact`` (``NR_CTRL`` and ``DEINT_CTRL`` committed within a sequence of frames and of fields, every P(*s*) against the model); a commit that turns noise reduction off within a running chain is not tested at the top level
+     - ``commits`` for size and ring changes, ``nr_exact`` (``NR_CTRL`` and ``DEINT_CTRL`` committed within a sequence of frames and of fields, every P(*s*) against the model), ``seq_change_pass`` (noise reduction, size, format and ``ME_ENABLE`` changed with the new sequence offered at every stage of the pass chain, outputs and buffers against the model, no hang), ``nr_off_running`` (noise reduction off and on in a running chain)
    * - 2
      - Four stripes of 3:2 film with a changing logo in one stripe. Three stripes lock to film and one stays in video, so objects crossing a seam show at two times.
      - high
      - Statistics are summed along a stripe link and the leader decides for all four. Drop mode is refused in stripe mode.
-     - ``link`` for the statistics chain, ``refusals`` for drop mode; the decision and the seam check are not yet built
+     - ``link`` for the statistics chain, ``refusals`` for drop mode, ``seam`` (four instances against one whole-picture model with a logo in one stripe and a cut seen only in the chain sums: band vectors and PSNR, the cut repeated in all four); film is detected from the chain sums but not yet woven
    * - 3
      - 3:2 film is locked and an edit replaces a field. The new field was already woven into the old frame before its statistics existed, so two shots are mixed.
      - high
      - Every field is captured on its own. The weave is decided only after the second field's statistics.
-     - not yet built
+     - ``film_edit`` (3:2 fields cut inside a period and joined to another scene: the lock ends at the cut or at the first contradicting record, and no picture from the join on is decided film with a partner of the other shot), ``unit-cadence``; the weave itself is not built, so no field is woven yet
    * - 4
      - An object moves 32 lines vertically over a static background. A direct-mapped cache aliases within one block row, the prefetcher stalls on the background and the output waits a DRAM round trip at every object edge.
      - high
@@ -41,7 +41,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Inconsistent blocks need the non-compensated average at their own position. Fetching it through the cache can alias two tags in one slot, and fetching it everywhere takes 89% of the read port.
      - high
      - A separate co-located reader per picture feeds a small FIFO, only for blocks whose median or ramp weight is nonzero.
-     - ``coloc`` (inconsistent fields, outputs against the model, co-located read beats reported); ramped blocks wait for the scene-cut decision
+     - ``coloc`` (inconsistent fields, outputs against the model, co-located read beats reported), ``cut_ramp`` (ramped outputs with estimated vectors against the model)
    * - 7
      - In a static 1080i scene opposite-parity fields are half a decimated row apart, not a quarter, so field vectors settle half a line off and the de-interlacer falls back to intra.
      - medium
@@ -66,19 +66,19 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - 1080i input locks to 3:2 film. The first output after the lock needs a film frame whose pair is confirmed five fields after its first field, so the output stops for about six pictures.
      - high
      - The output runs with one fixed delay in every mode, long enough for 3:2 film, and the time base stays continuous across a lock or a break.
-     - rule in the specification (Output delay); not yet built
+     - ``output_delay`` (each output waits for picture *a* + 1 + *L* with film detection on, none without, refusal rule 4 at the grown minimums), ``film_lock`` (lock and unlock on 3:2 and 2:2 clips with the delay in force, outputs against the model); the film time base is not built, so locked film is converted as video
    * - 12
      - Software commits a new source rate in each of the four stripes through its own APB port, and an output picture starts between the writes. From then on the stripes' time bases stay 0.3 of a picture apart and moving objects break at the seams.
      - high
      - In stripe mode the leader announces on the decision link the picture at which every instance applies its committed settings.
-     - rule in the specification (Stripe decisions); the link endpoint is tested in ``unit-declink`` (four chained instances apply at the announced picture) but not connected
+     - ``stripe_commit`` (one apply record at *n* + 2, all four apply at the same picture, ``ERR_STATUS.LINK`` for an apply with no pending set), ``unit-declink``
    * - 13
      - One stripe loses a start of picture and counts every later picture one ahead, or one instance is reset and the other three wait forever for its statistics.
      - high
      - A lost or padded picture or a reset in stripe mode requests a restart, and the leader restarts all four at one picture number.
-     - rule in the specification (Stripe decisions); the restart of the link endpoint is tested in ``unit-declink`` (flagged records, stray records, reset of one instance), and ``model-declink`` checks the message rules outside CI, but the endpoint is not connected and the statistics record does not carry the request yet
+     - ``stripe_restart`` (a padded picture, stray beats, a reset of one instance and of the leader: restart *r* = *n* + 8, all four go on from *r* without a predecessor), ``unit-declink``, ``unit-decide``, and ``model-declink`` outside CI
    * - 14
      - At a scene cut both vector fields are zero and agree, so the outputs between the shots are blends of two unrelated pictures while the cut ramp is only part of the way to repetition.
      - medium
-     - Every output whose source pair spans a cut repeats the nearer picture in full. The ramp runs before and after the cut.
-     - rule in the specification (Scene cuts); not yet built
+     - Every output whose source pair spans a cut repeats the nearer picture in full, and the outputs after it ramp back. There is no ramp before the cut, because its decision can be held by a film confirmation until the end of the output delay.
+     - ``cut_ramp`` and ``cut_film`` (a cut in video and in locked 3:2 film, estimated and constant vectors: every output spanning the cut equals the nearer stored picture, the ramp after it, the cut flag in E of the cut picture alone)

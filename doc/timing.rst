@@ -43,11 +43,11 @@ and load, as the flow adds them at placement). Only data pins are timed.
      - ``req`` -> ``rsp_addr_q``
    * - ``memc_regs``
      - full
-     - 7,680
-     - 1,821
-     - 216
-     - 522
-     - 522
+     - 8,289
+     - 1,958
+     - 54
+     - 472
+     - 472
      - ``apb_psel`` -> ``apb_prdata``
    * - ``memc_seq``
      - full
@@ -195,7 +195,7 @@ path after load repair.
 
 The estimator, post-processing, processing, cadence and decision link rows were timed after those units were written. The up-converter was timed again with its four read clients, so its vector and co-located readers are in its row. Its netlist as synthesized fails on the nets of the macro field as before, and meets the clock after load repair, where the worst path is now the multiply of the picture's tile count from the command. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is.
 
-The ``memc_seq`` and ``memc_regs`` rows were timed again after the processing side, the context table of 16 entries and the processing registers were added. The ``memc_top`` row was timed last with every unit that this build connects, the estimator, post-processing, the up-converter's readers and the processing pass with its three full-size caches of 128 sets included. The cadence detector and the decision link are not in it, because they are not connected yet. As synthesized, 4,608 endpoints fail, all on the nets of the macro fields as in the up-converter's row, and after load repair every endpoint meets the clock. The worst paths are then the fitter's divider (454 ps) and the APB read mux (481 ps).
+The ``memc_seq`` row was timed again after the processing side and the context table of 16 entries were added. The ``memc_regs`` row was timed last with the processing and cadence registers, the three interrupt causes of the detector and refusal rule 4 with the output delay. Its synthesis estimate is now worst on the pixel count of the refusal check (54 ps). The ``memc_top`` row was timed last with every unit that this build connects, the estimator, post-processing, the up-converter's readers and the processing pass with its three full-size caches of 128 sets included. The cadence detector and the decision link are not in it, because they are not connected yet. As synthesized, 4,608 endpoints fail, all on the nets of the macro fields as in the up-converter's row, and after load repair every endpoint meets the clock. The worst paths are then the fitter's divider (454 ps) and the APB read mux (481 ps).
 
 The synthesizer gives spare time back as area, so an estimate of a few ps
 means the clock is met and not that the unit is marginal. The netlist slack is
