@@ -179,23 +179,23 @@ and load, as the flow adds them at placement). Only data pins are timed.
      - ``cad_dec`` -> ``link_decision_o`` (stale-decision compare)
    * - ``memc_top``
      - full
-     - 1,091,943
-     - 218,436
-     - -4
-     - -674
-     - 454
-     - ``u_gmf/u_div/divisor`` -> ``u_gmf/u_div/remainder``
+     - 1,126,033
+     - 224,959
+     - -70
+     - -681
+     - 483
+     - ``apb_psel`` -> ``apb_prdata``
 
 The ``memc_tile_cache`` row was timed again after the cache fill and raster
 addresses were copied per macro group, and its cell and register counts are
 those of the first run. In ``memc_top`` the synthesis estimate is negative only
-at the boundary of the kept tag module (``look_two_cols``), where the estimate
-splits the budget between the modules. The flat netlist meets the clock on that
-path after load repair.
+at the boundaries of the kept tag modules (the look-ahead set of the processing
+pass's caches, -70 ps), where the estimate splits the budget between the
+modules. The flat netlist meets the clock on those paths after load repair.
 
 The estimator, post-processing, processing, cadence and decision link rows were timed after those units were written. The up-converter was timed again with its four read clients, so its vector and co-located readers are in its row. Its netlist as synthesized fails on the nets of the macro field as before, and meets the clock after load repair, where the worst path is now the multiply of the picture's tile count from the command. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is.
 
-The ``memc_seq`` row was timed again after the processing side and the context table of 16 entries were added. The ``memc_regs`` row was timed last with the processing and cadence registers, the three interrupt causes of the detector and refusal rule 4 with the output delay. Its synthesis estimate is now worst on the pixel count of the refusal check (54 ps). The ``memc_top`` row was timed last with every unit that this build connects, the estimator, post-processing, the up-converter's readers and the processing pass with its three full-size caches of 128 sets included. The cadence detector and the decision link are not in it, because they are not connected yet. As synthesized, 4,608 endpoints fail, all on the nets of the macro fields as in the up-converter's row, and after load repair every endpoint meets the clock. The worst paths are then the fitter's divider (454 ps) and the APB read mux (481 ps).
+The ``memc_seq`` row was timed again after the processing side and the context table of 16 entries were added. The ``memc_regs`` row was timed last with the processing and cadence registers, the three interrupt causes of the detector and refusal rule 4 with the output delay. Its synthesis estimate is now worst on the pixel count of the refusal check (54 ps). The ``memc_top`` row was timed last with every unit of the converter, the estimator, post-processing, the up-converter's readers, the processing pass with its three full-size caches of 128 sets, the cadence detector and the decision link included. As synthesized, 4,608 endpoints fail, all on the nets of the macro fields as in the up-converter's row, and after load repair every endpoint meets the clock. The worst path is then the APB read mux (483 ps).
 
 The synthesizer gives spare time back as area, so an estimate of a few ps
 means the clock is met and not that the unit is marginal. The netlist slack is
