@@ -295,7 +295,7 @@ GmfDouble gmf_fit_double(const std::vector<GmfSample>& samples) {
 void Model::post_process(size_t pic) {
   const Settings& s = pictures_[pic].settings;
   VecStats stats;
-  stats.pic = number_of(static_cast<unsigned>(pic));
+  stats.pic = pictures_[pic].number;
   const VecField* f = forward(static_cast<unsigned>(pic));
   const VecField* b = backward(static_cast<unsigned>(pic));
   if (!f || !b) {
@@ -308,11 +308,11 @@ void Model::post_process(size_t pic) {
   if (pictures_[pic].decision.cut)
     for (ErodedRecord& record : eroded_[pic].records) record.cut = true;
   stats = vector_stats(*f, *b, post_controls_.occlusion);
-  stats.pic = number_of(static_cast<unsigned>(pic));
+  stats.pic = pictures_[pic].number;
   vec_stats_[pic] = stats;
   samples_[pic] = sample_vectors(*f, s.width, s.height);
   GmfFit fit = fit_global_motion(samples_[pic], post_controls_);
-  fit.pic = number_of(static_cast<unsigned>(pic));
+  fit.pic = pictures_[pic].number;
   fits_[pic] = fit;
   if (gmf_feedback_) params_ = fit.params;
 }
