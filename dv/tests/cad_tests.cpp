@@ -419,40 +419,6 @@ void check_decision_wait(Instance& dut, const PassStarts& passes, const CadWatch
   note("%s: %u pictures waited for a later record before their pass", name, waited);
 }
 
-// PICTURES AND BUFFERS
-memc::Frame unpack_tiles(const std::vector<uint8_t>& bytes, unsigned width, unsigned lines) {
-  memc::Frame frame;
-  frame.width = width;
-  frame.height = lines;
-  frame.y.assign(size_t(width) * lines, 0);
-  frame.c.assign(size_t(width) * lines, 0);
-  const unsigned columns = width / 32;
-  for (unsigned ty = 0; ty < lines / 4; ++ty) {
-    for (unsigned tx = 0; tx < columns; ++tx) {
-      const uint8_t* tile = bytes.data() + (size_t(ty) * columns + tx) * 384;
-      for (unsigned part = 0; part < 2; ++part) {
-        std::vector<uint16_t>& plane = part ? frame.c : frame.y;
-        for (unsigned i = 0; i < 128; ++i) {
-          const unsigned bit = 12 * i;
-          const uint8_t* at = tile + 192 * part + bit / 8;
-          const unsigned value = ((unsigned(at[0]) | unsigned(at[1]) << 8) >> (bit % 8)) & 0xFFF;
-          plane[size_t(4 * ty + i / 32) * width + 32 * tx + i % 32] = uint16_t(value);
-        }
-      }
-    }
-  }
-  return frame;
-}
-
-memc::Frame stored_frame(const Image& image) {
-  memc::Frame frame;
-  frame.width = image.width;
-  frame.height = image.height;
-  for (uint16_t sample : image.y) frame.y.push_back(uint16_t(sample << 2));
-  for (uint16_t sample : image.c) frame.c.push_back(uint16_t(sample << 2));
-  return frame;
-}
-
 // An output that repeats a stored picture in full is that picture rounded to ten bits
 void check_repeat(const memc::OutPicture& out, const std::vector<memc::Beat>& beats,
                   const memc::Frame& stored, unsigned pic, const char* name) {

@@ -120,17 +120,17 @@ inline uint64_t buffer_base(const memc::Settings& s, unsigned ring, unsigned slo
 // false matches, so the pans are band-limited well below that edge.
 inline constexpr double kPanCutoff = 0.08;
 
-// Runs dv/scripts/textures.py into its own folder and checks that scene.json describes it.
-inline std::vector<Image> pan_pictures(Bench& bench, unsigned width, unsigned height, int vx,
-                                       int vy, unsigned pictures, unsigned seed) {
-  char name[96];
-  snprintf(name, sizeof name, "pan_%ux%u_%d_%d", width, height, vx, vy);
+// Runs dv/scripts/textures.py into a folder of the test's own, with the true midpoints when
+// asked, checks that scene.json describes the scene and returns the folder.
+inline std::string render_pan(Bench& bench, const std::string& name, unsigned width,
+                              unsigned height, int vx, int vy, unsigned pictures, unsigned seed,
+                              bool midpoints = false) {
   std::string folder = bench.option("workdir", "build/dv/work/" + test_name()) + "/" + name;
   std::ostringstream command;
   command << "python3 dv/scripts/textures.py " << folder << " --scene translate --width " << width
           << " --height " << height << " --pictures " << pictures << " --vx " << vx << " --vy "
-          << vy << " --seed " << seed << " --cutoff " << kPanCutoff << " > " << folder
-          << ".log 2>&1";
+          << vy << " --seed " << seed << " --cutoff " << kPanCutoff
+          << (midpoints ? " --midpoints" : "") << " > " << folder << ".log 2>&1";
   std::system(("mkdir -p " + folder).c_str());
   int status = std::system(command.str().c_str());
   check(status == 0, "texture generator failed (status %d): %s", status, command.str().c_str());
@@ -147,13 +147,73 @@ inline std::vector<Image> pan_pictures(Bench& bench, unsigned width, unsigned he
   check(field("width") == long(width) && field("height") == long(height) &&
             field("vx_quarter_pels") == vx && field("vy_quarter_pels") == vy,
         "%s/scene.json does not describe the scene asked for", folder.c_str());
+  return folder;
+}
 
+inline std::vector<Image> pan_pictures(Bench& bench, unsigned width, unsigned height, int vx,
+                                       int vy, unsigned pictures, unsigned seed) {
+  char name[96];
+  snprintf(name, sizeof name, "pan_%ux%u_%d_%d", width, height, vx, vy);
+  const std::string folder = render_pan(bench, name, width, height, vx, vy, pictures, seed);
   std::vector<Image> images;
   for (unsigned n = 0; n < pictures; ++n) {
     snprintf(name, sizeof name, "/picture_%04u.yuv", n);
     images.push_back(load_yuv(folder + name, width, height));
   }
   return images;
+}
+
+// A picture as capture stores it, 10-bit samples in 12 bits
+inline memc::Frame stored_frame(const Image& image) {
+  memc::Frame frame;
+  frame.width = image.width;
+  frame.height = image.height;
+  frame.y.resize(image.y.size());
+  frame.c.resize(image.c.size());
+  for (size_t i = 0; i < image.y.size(); ++i) {
+    frame.y[i] = uint16_t(image.y[i] << 2);
+    frame.c[i] = uint16_t(image.c[i] << 2);
+  }
+  return frame;
+}
+
+// Tiles of 32x4 as the interface specification lays them out, luma part then chroma part
+inline memc::Frame unpack_tiles(const std::vector<uint8_t>& bytes, unsigned width, unsigned lines) {
+  memc::Frame frame;
+  frame.width = width;
+  frame.height = lines;
+  frame.y.assign(size_t(width) * lines, 0);
+  frame.c.assign(size_t(width) * lines, 0);
+  const unsigned columns = width / 32;
+  for (unsigned ty = 0; ty < lines / 4; ++ty) {
+    for (unsigned tx = 0; tx < columns; ++tx) {
+      const uint8_t* tile = bytes.data() + (size_t(ty) * columns + tx) * 384;
+      for (unsigned part = 0; part < 2; ++part) {
+        std::vector<uint16_t>& plane = part ? frame.c : frame.y;
+        for (unsigned i = 0; i < 128; ++i) {
+          unsigned bit = 12 * i;
+          const uint8_t* at = tile + 192 * part + bit / 8;
+          unsigned value = ((unsigned(at[0]) | unsigned(at[1]) << 8) >> (bit % 8)) & 0xFFF;
+          plane[size_t(4 * ty + i / 32) * width + 32 * tx + i % 32] = uint16_t(value);
+        }
+      }
+    }
+  }
+  return frame;
+}
+
+// The lines of one parity of a frame
+inline Image field_of(const Image& frame, bool bottom) {
+  Image field;
+  field.width = frame.width;
+  field.height = frame.height / 2;
+  for (unsigned row = bottom ? 1 : 0; row < frame.height; row += 2) {
+    field.y.insert(field.y.end(), frame.y.begin() + long(row) * frame.width,
+                   frame.y.begin() + long(row + 1) * frame.width);
+    field.c.insert(field.c.end(), frame.c.begin() + long(row) * frame.width,
+                   frame.c.begin() + long(row + 1) * frame.width);
+  }
+  return field;
 }
 
 }  // namespace tb

@@ -61,20 +61,6 @@ std::string describe(const memc::Settings& s) {
   return text;
 }
 
-// PICTURES
-Image field_of(const Image& frame, bool bottom) {
-  Image field;
-  field.width = frame.width;
-  field.height = frame.height / 2;
-  for (unsigned row = bottom ? 1 : 0; row < frame.height; row += 2) {
-    field.y.insert(field.y.end(), frame.y.begin() + long(row) * frame.width,
-                   frame.y.begin() + long(row + 1) * frame.width);
-    field.c.insert(field.c.end(), frame.c.begin() + long(row) * frame.width,
-                   frame.c.begin() + long(row + 1) * frame.width);
-  }
-  return field;
-}
-
 // Picture n of a texture that moves by (3, -1) per picture. Fields alternate in parity.
 void send_picture(Instance& dut, const memc::Settings& s, unsigned n, uint64_t seed) {
   Image frame = texture_image(s.width, s.height, 3 * int(n), -int(n), seed);

@@ -39,58 +39,6 @@ memc::Settings proc_settings(unsigned width, unsigned height, bool interlaced, b
   return s;
 }
 
-// PICTURES
-memc::Frame stored_frame(const Image& image) {
-  memc::Frame frame;
-  frame.width = image.width;
-  frame.height = image.height;
-  frame.y.resize(image.y.size());
-  frame.c.resize(image.c.size());
-  for (size_t i = 0; i < image.y.size(); ++i) {
-    frame.y[i] = uint16_t(image.y[i] << 2);
-    frame.c[i] = uint16_t(image.c[i] << 2);
-  }
-  return frame;
-}
-
-// Tiles of 32x4 as the interface specification lays them out, luma part then chroma part
-memc::Frame unpack_tiles(const std::vector<uint8_t>& bytes, unsigned width, unsigned lines) {
-  memc::Frame frame;
-  frame.width = width;
-  frame.height = lines;
-  frame.y.assign(size_t(width) * lines, 0);
-  frame.c.assign(size_t(width) * lines, 0);
-  const unsigned columns = width / 32;
-  for (unsigned ty = 0; ty < lines / 4; ++ty) {
-    for (unsigned tx = 0; tx < columns; ++tx) {
-      const uint8_t* tile = bytes.data() + (size_t(ty) * columns + tx) * 384;
-      for (unsigned part = 0; part < 2; ++part) {
-        std::vector<uint16_t>& plane = part ? frame.c : frame.y;
-        for (unsigned i = 0; i < 128; ++i) {
-          unsigned bit = 12 * i;
-          const uint8_t* at = tile + 192 * part + bit / 8;
-          unsigned value = ((unsigned(at[0]) | unsigned(at[1]) << 8) >> (bit % 8)) & 0xFFF;
-          plane[size_t(4 * ty + i / 32) * width + 32 * tx + i % 32] = uint16_t(value);
-        }
-      }
-    }
-  }
-  return frame;
-}
-
-Image field_of(const Image& frame, bool bottom) {
-  Image field;
-  field.width = frame.width;
-  field.height = frame.height / 2;
-  for (unsigned row = bottom ? 1 : 0; row < frame.height; row += 2) {
-    field.y.insert(field.y.end(), frame.y.begin() + long(row) * frame.width,
-                   frame.y.begin() + long(row + 1) * frame.width);
-    field.c.insert(field.c.end(), frame.c.begin() + long(row) * frame.width,
-                   frame.c.begin() + long(row + 1) * frame.width);
-  }
-  return field;
-}
-
 constexpr double kTwoPi = 6.283185307179586;
 
 // Box-Muller on the bench generator, so the noise is the same on every platform

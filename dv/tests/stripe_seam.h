@@ -17,29 +17,8 @@ struct SeamScene {
 
 inline SeamScene seam_scene(Bench& bench, const char* name, unsigned width, unsigned height,
                             int vx, int vy, unsigned pictures, unsigned seed, bool midpoints) {
-  const std::string folder = bench.option("workdir", "build/dv/work/" + test_name()) + "/" + name;
-  std::ostringstream command;
-  command << "python3 dv/scripts/textures.py " << folder << " --scene translate --width " << width
-          << " --height " << height << " --pictures " << pictures << " --vx " << vx << " --vy "
-          << vy << " --seed " << seed << " --cutoff " << kPanCutoff
-          << (midpoints ? " --midpoints" : "") << " > " << folder << ".log 2>&1";
-  std::system(("mkdir -p " + folder).c_str());
-  int status = std::system(command.str().c_str());
-  check(status == 0, "texture generator failed (status %d): %s", status, command.str().c_str());
-
-  std::ifstream json(folder + "/scene.json");
-  std::stringstream text;
-  text << json.rdbuf();
-  auto field = [&](const char* key) {
-    std::string all = text.str(), tag = std::string("\"") + key + "\": ";
-    size_t at = all.find(tag);
-    check(at != std::string::npos, "%s/scene.json has no %s", folder.c_str(), key);
-    return std::atol(all.c_str() + at + tag.size());
-  };
-  check(field("width") == long(width) && field("height") == long(height) &&
-            field("vx_quarter_pels") == vx && field("vy_quarter_pels") == vy,
-        "%s/scene.json does not describe the scene asked for", folder.c_str());
-
+  const std::string folder =
+      render_pan(bench, name, width, height, vx, vy, pictures, seed, midpoints);
   SeamScene scene;
   char file[64];
   for (unsigned n = 0; n < pictures; ++n) {
