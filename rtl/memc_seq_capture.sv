@@ -259,6 +259,7 @@ module memc_seq_capture
   logic                        apply_wait_q;   // apply requested, not yet taken
   logic                        synced_q;       // a restart taken since stripe mode began
   logic                        flagged_q;      // own records ask for a restart
+  logic                        back_q;         // start of picture given back for a restart
   pic_t                        next_pic_q;
   logic                        got_p_q;
   idx_t                        p_idx_q;
@@ -671,6 +672,7 @@ module memc_seq_capture
       apply_wait_q    <= 1'b0;
       synced_q        <= 1'b0;
       flagged_q       <= 1'b0;
+      back_q          <= 1'b0;
       next_pic_q      <= '0;
       got_p_q         <= 1'b0;
       p_idx_q         <= '0;
@@ -839,7 +841,9 @@ module memc_seq_capture
           if (op_exit) begin
             d_idx_q  <= fbm_rsp.idx;
             d_addr_q <= fbm_rsp.addr;
-            state_q  <= !fbm_rsp.ok ? CapSopAbort : ctrl_enable ? CapSopSame : CapSopDiscardP;
+            back_q   <= link_restart_valid;
+            state_q  <= !fbm_rsp.ok ? CapSopAbort
+                        : ctrl_enable && !link_restart_valid ? CapSopSame : CapSopDiscardP;
           end
         end
         CapSopAbort: begin
@@ -867,8 +871,10 @@ module memc_seq_capture
         end
         // ENABLE fell while the start of picture was held. The picture gives
         // its buffers back and is taken in and thrown away without a number.
+        // A restart that came meanwhile is taken first, and the start of
+        // picture is made again.
         CapSopDiscardP: if (op_exit) state_q <= CapSopDiscardD;
-        CapSopDiscardD: if (op_exit) state_q <= CapSopDiscard;
+        CapSopDiscardD: if (op_exit) state_q <= back_q ? CapIdle : CapSopDiscard;
         CapSopDiscard: begin
           cap_cmd_valid_q <= 1'b1;
           cap_cmd_q       <= new_cmd;
