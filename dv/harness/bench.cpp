@@ -1138,6 +1138,7 @@ void Bench::reset_instance(int i, unsigned cycles) {
   own_rst_n_[i] = false;
   drive_own_resets(top, own_rst_n_);
   top->eval();
+  before_reset_[i] = std::move(instances_[i]->model);
   instances_[i]->reset_state();
   note("instance %d reset at cycle %" PRIu64, i, cycle_);
   run(cycles);
@@ -1153,7 +1154,9 @@ void Bench::chain_stats(int i, const std::vector<uint8_t>& bits) {
   if (check_chain_sums && !restart) {
     memc::PicStats sum;
     for (int j = 0; j <= i; ++j) {
-      const memc::Model& model = *instances_[j]->model;
+      // a picture captured before the own reset of instance j is in its model from then
+      const bool gone = instances_[j]->model->find_picture(got.pic) < 0 && before_reset_[j];
+      const memc::Model& model = gone ? *before_reset_[j] : *instances_[j]->model;
       const int pic = model.find_picture(got.pic);
       check(pic >= 0, "instance %d sends the chain record of picture %u, but the model of "
             "instance %d holds no such picture", i, got.pic, j);
@@ -1291,6 +1294,7 @@ void Bench::reset(unsigned cycles, bool mid_traffic) {
   top->rst_n = 0;
   top->eval();
   for (auto& instance : instances_) instance->reset_state();
+  for (auto& model : before_reset_) model.reset();
   link_due_.clear();
   if (mid_traffic) note("reset asserted at cycle %" PRIu64, cycle_);
   run(cycles);

@@ -523,6 +523,7 @@ class Bench {
   std::deque<LinkDelivery> link_due_;
   bool own_rst_n_[4] = {true, true, true, true};
   uint64_t own_release_[4] = {};
+  std::unique_ptr<memc::Model> before_reset_[4];  // model of an instance up to its own reset
   void leader_record(const memc::Decision&, uint64_t cycle);
   void chain_stats(int instance, const std::vector<uint8_t>& bits);
   bool out_of_reset(int instance) const;

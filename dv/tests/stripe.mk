@@ -1,9 +1,10 @@
 # Stripe decisions and the seam, four instances in the chain build
 DV_TESTS += stripe_commit stripe_restart seam
 DV_CHAIN_TESTS += stripe_commit stripe_restart seam
-# stripe_restart: after the third restart (stray beats in the leader) an output at alpha 0 of
-# one instance differs from its model (output 13, seed 4020). Not yet diagnosed, in design or
-# model. The resets of one instance come after that point, so they have not run.
+# stripe_restart: the padded picture, the stray beats and the reset of instance 1 pass. After
+# the reset of the leader one instance is turned away for lack of buffers, takes the restart a
+# picture later than the others and then starts no picture (watchdog, seed 4020). Not yet
+# diagnosed.
 DV_KNOWN_ISSUES += stripe_restart
 
 # The chain simulates four instances, about a quarter of the speed of one. seam runs about

@@ -218,14 +218,15 @@ inline uint16_t expect_restart(Bench& bench, const LinkMonitor& link, const Link
 
 // The first unflagged record every instance sends after the restart is of picture r and has
 // no predecessor. Flagged records of older pictures may still leave before the restart is
-// taken.
+// taken, and with older set, from is before the restart and every record of an older
+// picture is passed over.
 inline void check_restarted(const LinkMonitor& link, const LinkMonitor::Mark& from, uint16_t r,
-                            const char* what) {
+                            const char* what, bool older = false) {
   for (int i = 0; i < 4; ++i) {
     const StatsSeen* first = nullptr;
     for (size_t n = from.stats[i]; n < link.stats[i].size() && !first; ++n) {
       const StatsSeen& seen = link.stats[i][n];
-      if (seen.restart() && memc::pic_before(uint16_t(seen.pic()), r)) continue;
+      if ((older || seen.restart()) && memc::pic_before(uint16_t(seen.pic()), r)) continue;
       first = &seen;
     }
     if (!first) {

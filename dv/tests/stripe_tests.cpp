@@ -181,12 +181,14 @@ MEMC_CHAIN_TEST(stripe_restart, 4020) {
     wait_accepted(bench);
     ++number;
   };
-  auto go_on = [&](uint16_t restart, const char* what) {
-    LinkMonitor::Mark from = link.mark();
-    number = uint16_t(restart - 1);
+  // A restart that comes while a start of picture is held numbers that picture r.
+  auto go_on = [&](uint16_t restart, const LinkMonitor::Mark& since, const char* what) {
+    const bool taken = bench.dut(Bench::kLeader).model->find_picture(restart) >= 0;
+    LinkMonitor::Mark from = taken ? since : link.mark();
+    number = uint16_t(taken ? restart : restart - 1);
     send_next();
     send_next();
-    check_restarted(link, from, restart, what);
+    check_restarted(link, from, restart, what, taken);
   };
   send_next();
   send_next();
@@ -205,7 +207,7 @@ MEMC_CHAIN_TEST(stripe_restart, 4020) {
   const uint16_t padded = number;
   send_next();
   r = expect_restart(bench, link, from, padded, uint16_t(padded + 1), "padded picture");
-  go_on(r, "padded picture");
+  go_on(r, from, "padded picture");
 
   // Stray beats in the leader after a picture
   from = link.mark();
@@ -218,7 +220,7 @@ MEMC_CHAIN_TEST(stripe_restart, 4020) {
   const uint16_t after_stray = uint16_t(number + 1);
   send_next();
   r = expect_restart(bench, link, from, uint16_t(after_stray - 1), after_stray, "stray beats");
-  go_on(r, "stray beats");
+  go_on(r, from, "stray beats");
 
   // Reset of instance 1 halfway through a picture, then of the leader
   LinkMonitor::Mark leader_model = link.mark();  // decisions the leader's model still holds
@@ -244,7 +246,7 @@ MEMC_CHAIN_TEST(stripe_restart, 4020) {
     else
       r = expect_restart(bench, link, from, interrupted, uint16_t(interrupted + 1), what);
     if (reset == 3) leader_model = link.mark();
-    go_on(r, what);
+    go_on(r, from, what);
   }
 
   // What a reset instance makes of records that arrive before its first commit is applied is
