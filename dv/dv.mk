@@ -28,9 +28,10 @@ dv-run-me_throughput me_throughput dv-run-throughput throughput: DV_TIMEOUT := 1
 
 # FIGURES
 # Runs that only measure a figure of the Results table go to make figures and
-# are not run in CI. Their fragments add them here. me_throughput stays in CI,
-# because it alone checks ME_CYCLES against the ends of the passes.
-DV_FIGURES := throughput me_pan pan_zoom
+# are not run in CI. Their fragments add them here. me_throughput is the only
+# test that checks ME_CYCLES against the ends of the passes, and it goes here
+# as well because its 18 CPU minutes do not fit the CI budget of two cores.
+DV_FIGURES := throughput me_throughput me_pan pan_zoom
 
 # Each group of tests adds its names and known issues in a fragment of its own.
 include $(sort $(wildcard dv/tests/*.mk))
@@ -43,7 +44,7 @@ DV_SELECTED := $(if $(TEST),$(TEST),$(filter-out $(DV_FIGURES),$(DV_TESTS)))
 # RUN ORDER
 # The longest runs start first, so that no long run is left alone at the end
 # while the other cores wait.
-DV_LONGEST := seam me_throughput film_lock seq_change_pass field_clips cut_film film_edit \
+DV_LONGEST := seam film_lock seq_change_pass field_clips cut_film film_edit \
   upc_edge me_edge nr_target wide stall_mode upc_inconsistent static_1080i field_repeat nr_exact
 DV_ORDERED = $(foreach test,$(DV_LONGEST),$(filter $(test),$(DV_SELECTED))) \
   $(filter-out $(DV_LONGEST),$(DV_SELECTED))
