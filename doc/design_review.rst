@@ -76,7 +76,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - One stripe loses a start of picture and counts every later picture one ahead, or one instance is reset and the other three wait forever for its statistics.
      - high
      - A lost or padded picture or a reset in stripe mode requests a restart, and the leader restarts all four at one picture number.
-     - ``stripe_restart`` (a padded picture, stray beats, a reset of one instance and of the leader: restart *r* = *n* + 8, all four go on from *r* without a predecessor), ``unit-declink``, ``unit-decide``, and ``model-declink`` outside CI
+     - ``stripe_restart`` (a padded picture, stray beats and a reset of one instance: restart *r* = *n* + 8, all four go on from *r* without a predecessor; the reset of the leader that follows fails, so the test is a known issue), ``unit-declink``, ``unit-decide``, and ``model-declink`` outside CI
    * - 14
      - At a scene cut both vector fields are zero and agree, so the outputs between the shots are blends of two unrelated pictures while the cut ramp is only part of the way to repetition.
      - medium
