@@ -818,6 +818,7 @@ class Model {
   bool ready(size_t pic) const { return pic < passes_next_; }  // decided and its passes run
   void feed_detector(const CadRecord&);
   void flush_detector();
+  void take_step(CadStep);
   void request_flush();
   void take_decision(const Decision&);
   void run_passes();

@@ -361,25 +361,21 @@ namespace memc {
 
 // MODEL: DETECTOR FEED
 void Model::feed_detector(const CadRecord& record) {
-  CadStep step = detector_.step(record);
   record_sent_ = true;
-  cad_irq_ |= step.irq();
-  for (const Decision& d : step.decisions) {
-    if (is_leader())
-      send_decision(d);
-    else
-      take_decision(d);
-  }
-  cad_steps_.push_back(std::move(step));
-  run_passes();
+  take_step(detector_.step(record));
 }
 
 // At most one flush per end of a sequence, none without a record since the last
 void Model::flush_detector() {
   flush_due_ = false;
   if (!record_sent_ || !detector_here()) return;
-  CadStep step = detector_.flush();
   record_sent_ = false;
+  take_step(detector_.flush());
+}
+
+// Interrupt causes and decisions of one detector step, sent by the leader and taken here
+// otherwise, then the passes they release
+void Model::take_step(CadStep step) {
   cad_irq_ |= step.irq();
   for (const Decision& d : step.decisions) {
     if (is_leader())
