@@ -215,8 +215,8 @@ Processing-pass shell
 
    * - Module
      - Job
-   * - ``memc_proc_vecread``
-     - ``bwd`` of every record of E(*s*) in block order, read as bursts of 16 beats into a 32-beat landing FIFO, or one fixed vector per block (-``CONST_VEC`` clamped, zero without a predecessor)
+   * - ``memc_eroded_read``
+     - records of E(*s*) in block order, read as bursts of 16 beats into a 32-beat landing FIFO, or constant records of ``CONST_VEC`` clamped to the range (zero without a predecessor). The shell takes ``bwd`` of each record, and the up-converter reads E through the same module
    * - ``memc_proc_blocks``
      - cache block positions of every block, one item per cycle, forked to the caches in use
    * - ``memc_tile_cache``
@@ -372,7 +372,7 @@ The shell and its modules check their handshakes (commands, cache blocks, vector
 
 - ``memc_proc``: caches that the pass does not use stay quiet, every cache is idle when a pass starts, ``weave`` comes only with a field, and ``done_valid`` is a single pulse;
 - ``memc_proc_gather``: a push into the output FIFO always has room, reserved and held beats never exceed its depth, window rows arrive in slot order and every prediction belongs to the window row of its slot;
-- ``memc_proc_vecread``: read data always has landing space and arrives only for an issued read, and a picture is a whole number of record beats;
+- ``memc_eroded_read``: read data always has landing space and arrives only for an issued read, and a picture is a whole number of tiles;
 - ``memc_proc_writer``: write data follows its accepted command, every acknowledgement belongs to the pass, and the ``last`` flag of every beat marks row 3 of its block.
 
 Testbenches

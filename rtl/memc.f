@@ -36,7 +36,7 @@ rtl/memc_upconv_blocks.sv
 rtl/memc_upconv_bilinear.sv
 rtl/memc_upconv_blend.sv
 rtl/memc_out_raster.sv
-rtl/memc_upconv_vecread.sv
+rtl/memc_eroded_read.sv
 rtl/memc_upconv_records.sv
 rtl/memc_upconv_coloc.sv
 rtl/memc_upconv.sv
@@ -44,7 +44,6 @@ rtl/memc_deint_recip.sv
 rtl/memc_deint.sv
 rtl/memc_nr.sv
 rtl/memc_proc_bilinear.sv
-rtl/memc_proc_vecread.sv
 rtl/memc_proc_blocks.sv
 rtl/memc_proc_gather.sv
 rtl/memc_proc_writer.sv

@@ -39,8 +39,8 @@ module memc_proc
   localparam int unsigned Partner = 1;
   localparam int unsigned Prev = 2;
   localparam int unsigned VecClient = 3;
-  localparam logic signed [VecXWidth-1:0] XMax = VecXWidth'(VecXMax);
-  localparam logic signed [VecYWidth-1:0] YMax = VecYWidth'(VecYMax);
+  localparam int unsigned RecordWidth = $clog2(RecordsPerBeat);
+  localparam logic [RecordWidth-1:0] LastRecord = RecordWidth'(RecordsPerBeat - 1);
 
   if (int'(RdProcVec) - int'(RdProcCur) != VecClient || int'(RdProcPrev) - int'(RdProcCur) != Prev
       || int'(RdProcPartner) - int'(RdProcCur) != Partner) begin : g_check_ids
@@ -53,7 +53,6 @@ module memc_proc
   logic      active;
   logic      launch;
   logic      started;
-  vec_t      fixed_vec;
 
   assign cmd_ready = !active;
   assign cmd_fire  = cmd_valid && cmd_ready;
@@ -61,17 +60,6 @@ module memc_proc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cmd_q <= '0;
     else if (cmd_fire) cmd_q <= cmd;
-  end
-
-  // -CONST_VEC with the vector range applied, or zero without a predecessor
-  always_comb begin
-    fixed_vec = '0;
-    if (!cmd_q.first) begin
-      fixed_vec.x = (cmd_q.const_vec.x > XMax) ? -XMax
-          : ((cmd_q.const_vec.x < -XMax) ? XMax : -cmd_q.const_vec.x);
-      fixed_vec.y = (cmd_q.const_vec.y > YMax) ? -YMax
-          : ((cmd_q.const_vec.y < -YMax) ? YMax : -cmd_q.const_vec.y);
-    end
   end
 
   // CACHES
@@ -140,27 +128,33 @@ module memc_proc
   end
 
   // VECTORS
-  logic vec_valid;
-  logic vec_ready;
-  vec_t vec;
-  logic vec_err;
-  logic vec_busy;
+  // The backward vectors of E(s), or of its stand-in for the constant vector,
+  // which is zero without a predecessor.
+  logic                             vec_valid;
+  logic                             vec_ready;
+  vec_t                             vec;
+  logic                             vec_err;
+  logic                             vec_busy;
+  logic                             ero_valid;
+  logic                             ero_ready;
+  eroded_rec_t [RecordsPerBeat-1:0] ero_records;
+  logic        [   RecordWidth-1:0] record;
 
-  memc_proc_vecread #(
+  memc_eroded_read #(
       .cmd_t  (cmd_t),
       .rdata_t(rdata_t)
   ) u_vecread (
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (launch),
-      .read           (!cmd_q.first && !cmd_q.vec_const),
-      .fixed_vec      (fixed_vec),
+      .vec_const      (cmd_q.first || cmd_q.vec_const),
+      .const_vec      (cmd_q.first ? vec_t'('0) : cmd_q.const_vec),
       .base           (cmd_q.ero_base),
       .width          (cmd_q.width),
       .height         (cmd_q.height),
-      .vec_valid      (vec_valid),
-      .vec_ready      (vec_ready),
-      .vec            (vec),
+      .beat_valid     (ero_valid),
+      .beat_ready     (ero_ready),
+      .beat           (ero_records),
       .mem_valid      (rd_valid[VecClient]),
       .mem_ready      (rd_ready[VecClient]),
       .mem_cmd        (rd_cmd[VecClient]),
@@ -169,6 +163,16 @@ module memc_proc
       .axi_err        (vec_err),
       .busy           (vec_busy)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) record <= '0;
+    else if (launch) record <= '0;
+    else if (vec_valid && vec_ready) record <= record + 1'b1;
+  end
+
+  assign vec_valid = ero_valid;
+  assign vec       = ero_records[record].bwd;
+  assign ero_ready = vec_ready && (record == LastRecord);
 
   // BLOCKS
   logic blocks_busy;
@@ -339,6 +343,10 @@ module memc_proc
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd
+  ));
+  vec_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_valid && !vec_ready |=> vec_valid && $stable(
+      vec
   ));
   caches_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n) launch |-> pass_ready == '1);

@@ -121,7 +121,7 @@ module memc_upconv
   up_block_t                   block;
   logic                        records_busy;
 
-  memc_upconv_vecread #(
+  memc_eroded_read #(
       .cmd_t  (cmd_t),
       .rdata_t(rdata_t)
   ) u_vecread (

@@ -8,7 +8,7 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,rtl/memc_pkg.sv rtl/memc_fifo.sv
   rtl/memc_tile_cache_reach.sv rtl/memc_tile_cache_tags.sv rtl/memc_tile_cache_issue.sv \
   rtl/memc_tile_cache_fill.sv rtl/memc_tile_cache_data.sv rtl/memc_tile_cache.sv \
   rtl/memc_deint_recip.sv rtl/memc_deint.sv rtl/memc_nr.sv \
-  rtl/memc_proc_bilinear.sv rtl/memc_proc_vecread.sv rtl/memc_proc_blocks.sv \
+  rtl/memc_proc_bilinear.sv rtl/memc_eroded_read.sv rtl/memc_proc_blocks.sv \
   rtl/memc_proc_gather.sv rtl/memc_proc_writer.sv rtl/memc_proc.sv)
 
 # Sixteen of the 128 sets keep the three caches near the size of the cache

@@ -8,7 +8,7 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,rtl/memc_pkg.sv rtl/memc_fifo.sv
   rtl/memc_tile_cache_reach.sv rtl/memc_tile_cache_tags.sv rtl/memc_tile_cache_issue.sv \
   rtl/memc_tile_cache_fill.sv rtl/memc_tile_cache_data.sv rtl/memc_tile_cache.sv \
   rtl/memc_upconv_blocks.sv rtl/memc_upconv_bilinear.sv rtl/memc_upconv_blend.sv \
-  rtl/memc_out_raster.sv rtl/memc_upconv_vecread.sv rtl/memc_upconv_records.sv \
+  rtl/memc_out_raster.sv rtl/memc_eroded_read.sv rtl/memc_upconv_records.sv \
   rtl/memc_upconv_coloc.sv rtl/memc_upconv.sv)
 
 # Four read clients as in memc_top, so the vector and co-located readers are

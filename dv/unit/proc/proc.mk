@@ -17,6 +17,7 @@ unit_nr_SUMMARY := beats|latency|gains
 unit_proc_DPI := dv/unit/proc/tb_memc_proc_pass_dpi.cpp \
   $(filter-out %selftest.cpp,$(sort $(wildcard dv/model/memc_model*.cpp)))
 unit_proc_RTL := $(UNIT_PROC_RTL) $(sort $(wildcard rtl/memc_tile_cache*.sv rtl/memc_proc*.sv)) \
+  rtl/memc_eroded_read.sv \
   $(UNIT_MACRO_MODELS)
 unit_proc_TB := dv/unit/proc/tb_memc_proc_pass.sv $(unit_proc_DPI)
 unit_proc_DUT := memc_proc

@@ -64,7 +64,7 @@ module tb_memc_upconv_readers;
   always #5 clk = ~clk;
 
   // The up-converter reads no field at alpha 0, as memc_upconv wires it.
-  memc_upconv_vecread u_vecread (
+  memc_eroded_read u_vecread (
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (start),

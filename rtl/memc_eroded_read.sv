@@ -1,5 +1,5 @@
-// Reader of the eroded field E(s) in record order, or its constant stand-in.
-module memc_upconv_vecread
+// Burst reader of the eroded field E(s) in record order, or its constant stand-in.
+module memc_eroded_read
   import memc_pkg::*;
 #(
     parameter type cmd_t   = mem_cmd_t,
@@ -8,7 +8,7 @@ module memc_upconv_vecread
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic                   start,
-    input  logic                   vec_const,
+    input  logic                   vec_const,        // constant records of const_vec
     input  vec_t                   const_vec,
     input  logic   [AddrWidth-1:0] base,
     input  logic   [   XWidth-1:0] width,
@@ -167,6 +167,8 @@ module memc_upconv_vecread
   assert property (@(posedge clk) disable iff (!rst_n) synth |-> !mem_valid && in_flight == '0);
   start_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+  whole_tiles_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> width[4:0] == '0 && height[1:0] == '0);
   mem_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) mem_valid && !mem_ready |=> mem_valid
       && $stable(
