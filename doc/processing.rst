@@ -356,7 +356,7 @@ Ports
 
 Parameters are ``Cfg``, ``Sets`` (``Cfg.CacheSets``), ``PrevWays`` (``Cfg.CacheWays``), ``FieldWays`` (4, the fewest ways the cache accepts) and the types ``cmd_t``, ``rdata_t`` and ``wdata_t``. The fields of ``proc_cmd_t`` are those of the picture's context: sizes, ``interlaced`` and ``bottom`` of *s*, ``first``, ``weave``, ``nr_enable``, ``vec_const`` and ``const_vec``, ``deint_cfg_t`` and ``nr_cfg_t``, and the bases of R(*s*), the partner, P(*s*-1), E(*s*) and P(*s*). ``first`` is set for a picture without a predecessor and for one decided with a cut, and then P(*s*-1) and E(*s*) are not read. ``weave`` is set only for a field whose partner has the opposite parity. Bases that the pass does not read are ignored.
 
-The shell reads its command into a register, so the sequencer may change ``cmd`` after the handshake. A command is accepted only while no pass runs, and the caches start empty. ``rst_n`` clears the pass, every cache and FIFO and the write count, so a pass stopped by reset is started again from its command. An AXI error response sets ``done.axi_err``, and the data is used as returned.
+The shell reads its command into a register, so the sequencer may change ``cmd`` after the handshake. A command is accepted only while no pass runs, and never in reset or in the first cycle after it. The caches start empty. ``rst_n`` clears the pass, every cache and FIFO and the write count, so a pass stopped by reset is started again from its command. An AXI error response sets ``done.axi_err``, and the data is used as returned.
 
 Checks
 ------
@@ -387,7 +387,7 @@ The pass testbench ``tb_memc_proc_pass`` runs whole passes of ``memc_proc`` agai
 - it returns error responses on the clients and acknowledgements a case names, with the stored data, so the tiles still match the model only if that data is used;
 - it places the buffers in random order with free pages between them, so a read outside the buffer of its client is seen.
 
-Per pass it also checks that the clients the pass does not use stay silent, that E(*s*) is read in address order as bursts of 16 beats, that P(*s*) is written as one six-beat write per tile in raster order, that ``done`` carries the picture number, an ``axi_err`` equal to whether any error response was seen and ``cycles`` within one cycle of the pass, and that ``busy`` and ``cmd_ready`` follow the pass. The command is overwritten with random bits right after its handshake.
+Per pass it also checks that the clients the pass does not use stay silent, that E(*s*) is read in address order as bursts of 16 beats, that P(*s*) is written as one six-beat write per tile in raster order, that ``done`` carries the picture number, an ``axi_err`` equal to whether any error response was seen and ``cycles`` within one cycle of the pass, and that ``busy`` and ``cmd_ready`` follow the pass, with ``cmd_ready`` low in the first cycle after reset. The command is overwritten with random bits right after its handshake.
 
 The cases of ``make unit-proc`` are these: progressive pictures with noise reduction, with and without a predecessor; fields of both parities, with and without a predecessor; woven fields; constant vectors, some with register values beyond the vector range; E(*s*) vectors at the ends of the range, far past the picture edges, and random 64-bit records; widths of 64 and 3840; error responses on each read client in turn, on all of them and on the acknowledgements; a reset inside a pass with the same command again zero to two cycles after reset; heavy backpressure with a few reads outstanding; random mixes of all of these. Two cases report the cycles per block at DRAM latency 250 with every ready high. ``make unit-proc-long`` adds a 3840x2160 progressive pass and a 1920x1080 frame from fields and checks them against their budgets.
 

@@ -658,11 +658,20 @@ module memc_gmf
     endcase
   end
 
-  assign cmd_ready    = (state == GmfIdle);
+  logic live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign cmd_ready    = live && (state == GmfIdle);
   assign sample_ready = (state == GmfLoad);
   assign idle         = (state == GmfIdle);
 
   // CHECKS
+  ready_in_reset_a :
+  assert property (@(posedge clk) !rst_n |=> !cmd_ready);
   sample_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       sample_take && count == GmfSampleCountWidth'(GmfSamples - 1) |-> sample.last);

@@ -79,8 +79,15 @@ module memc_me
   logic                         mem_done_err;
 
   assign units_idle = cand_idle && match_idle && mem_idle;
-  assign cmd_ready  = (state == StIdle) && units_idle;
-  assign cmd_take   = cmd_valid && cmd_ready;
+  logic live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign cmd_ready = live && (state == StIdle) && units_idle;
+  assign cmd_take  = cmd_valid && cmd_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,6 +315,8 @@ module memc_me
   );
 
   // CHECKS
+  ready_in_reset_a :
+  assert property (@(posedge clk) !rst_n |=> !cmd_ready);
   cmd_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_take |-> !$isunknown(cmd));
   cmd_when_idle_a :

@@ -54,7 +54,14 @@ module memc_proc
   logic      launch;
   logic      started;
 
-  assign cmd_ready = !active;
+  logic      live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign cmd_ready = live && !active;
   assign cmd_fire  = cmd_valid && cmd_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,6 +346,8 @@ module memc_proc
   assign busy         = active;
 
   // CHECKS
+  ready_in_reset_a :
+  assert property (@(posedge clk) !rst_n |=> !cmd_ready);
   cmd_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(

@@ -85,7 +85,14 @@ module memc_tile_cache
   logic [TileColWidth-1:0] tiles_per_row_q;
   logic                    pass_take;
 
-  assign pass_ready = idle;
+  logic                    live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign pass_ready = live && idle;
   assign pass_take  = pass_valid && pass_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -353,6 +360,8 @@ module memc_tile_cache
       && !issue_busy && !fill_busy;
 
   // CHECKS
+  ready_in_reset_a :
+  assert property (@(posedge clk) !rst_n |=> !pass_ready);
   read_filled_a :
   assert property (@(posedge clk) disable iff (!rst_n) (read_slots & ~head_filled) == '0);
   desc_bound_a :

@@ -74,7 +74,7 @@ module memc_upconv
   logic [     PicWidth-1:0] out_pic;
   logic [   AlphaWidth-1:0] alpha;
   logic [   AlphaWidth-1:0] ramp;
-  logic [    AddrWidth-1:0] base             [Pictures];
+  logic [    AddrWidth-1:0] base                                               [Pictures];
   logic [       XWidth-1:0] width;
   logic [       YWidth-1:0] height;
   logic [     ColWidth-1:0] last_col;
@@ -87,7 +87,14 @@ module memc_upconv
   logic                     axi_err;
   logic                     raster_busy;
 
-  assign cmd_ready = !active && raster_pic_ready;
+  logic                     live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign cmd_ready = live && !active && raster_pic_ready;
   assign cmd_fire  = cmd_valid && cmd_ready;
 
   always_ff @(posedge clk) begin
@@ -552,6 +559,8 @@ module memc_upconv
       || raster_busy || vecread_busy || records_busy || coloc_busy;
 
   // CHECKS
+  ready_in_reset_a :
+  assert property (@(posedge clk) !rst_n |=> !cmd_ready);
   alpha_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_fire |-> cmd.alpha < AlphaFull);
   ramp_range_a :

@@ -126,7 +126,14 @@ module memc_vpost
     end
   end
 
-  assign cmd_ready = (state == PassIdle);
+  logic live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign cmd_ready = live && (state == PassIdle);
   assign idle      = (state == PassIdle);
 
   // FETCH
@@ -238,6 +245,8 @@ module memc_vpost
   );
 
   // CHECKS
+  ready_in_reset_a :
+  assert property (@(posedge clk) !rst_n |=> !cmd_ready);
   cmd_size_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_ready |-> cmd.width[4:0] == '0 && cmd.width >= XWidth'(64)

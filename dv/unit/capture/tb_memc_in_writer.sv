@@ -46,6 +46,9 @@ module tb_memc_in_writer;
   mem_cmd_t rd_cmd;
   logic rd_rdata_valid = 1'b0;
   mem_rdata_t rd_rdata = '0;
+  logic link_restart_flag = 1'b0;
+  logic link_restart_valid = 1'b0;
+  logic [PicWidth-1:0] link_restart_pic = '0;
   logic link_stats_valid_i = 1'b0;
   pic_stats_t link_stats_i = '0;
   logic link_stats_valid_o;
@@ -87,6 +90,9 @@ module tb_memc_in_writer;
       .rd_cmd            (rd_cmd),
       .rd_rdata_valid    (rd_rdata_valid),
       .rd_rdata          (rd_rdata),
+      .link_restart_flag (link_restart_flag),
+      .link_restart_valid(link_restart_valid),
+      .link_restart_pic  (link_restart_pic),
       .link_stats_valid_i(link_stats_valid_i),
       .link_stats_i      (link_stats_i),
       .link_stats_valid_o(link_stats_valid_o),

@@ -807,6 +807,8 @@ module tb_memc_proc_pass;
   endfunction
 
   // MAIN LOOP
+  bit rst_n_seen = 1'b0;  // rst_n at the previous edge
+
   always @(posedge clk) begin
     bit rd_fire[Clients];
     bit any_read;
@@ -822,7 +824,11 @@ module tb_memc_proc_pass;
     bit [511:0] beat;
     logic [AddrWidth-1:0] addr;
     logic [$bits(proc_cmd_t)-1:0] junk;
+    bit out_of_reset;
 
+    // cmd_ready stays low in the first cycle after reset
+    out_of_reset = rst_n_seen;
+    rst_n_seen = rst_n;
     cycle <= cycle + 1;
     if (reset_left > 0) begin
       // reset inside a pass: nothing is sampled, the DRAM forgets its queues
@@ -868,8 +874,9 @@ module tb_memc_proc_pass;
         fail("request while no pass is open");
       if (busy !== pass_open) fail($sformatf("busy %b while the pass is %s", busy,
                                              pass_open ? "open" : "closed"));
-      if (cmd_ready !== !pass_open) fail($sformatf("cmd_ready %b while the pass is %s", cmd_ready,
-                                                   pass_open ? "open" : "closed"));
+      if (cmd_ready !== (!pass_open && out_of_reset))
+        fail($sformatf("cmd_ready %b while the pass is %s", cmd_ready,
+                       pass_open ? "open" : "closed"));
 
       // error responses as the DUT samples them at this edge
       for (int k = 0; k < Clients; k++) begin

@@ -943,6 +943,8 @@ module tb_memc_vpost;
     #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    // cmd_ready stays low in the first cycle after reset
+    pass_closed_at = cycle;
   end
 
 endmodule
