@@ -341,11 +341,17 @@ per macro group: every bank of the cache has its own write enable and address
 and addresses (15 macros). Their paths have more than 2 ns of slack before
 buffering.
 
-One such net is left. The read address of the cache's data banks comes from
-the descriptor head through the per-bank read multiplexers and reaches 96
-macro pins per bit, 32 nets in ``memc_upconv`` at -614 ps before buffering.
-Load repair meets the clock on it, but after placement it spans the macro
-field, so it is the first place to look if the layout misses the clock.
+The read address of the cache's data banks came from the descriptor head
+through the per-bank read multiplexers and reached 96 macro pins per bit, 32
+nets in ``memc_upconv`` at -614 ps before buffering. Every bank now takes its
+read address from a register of its own (24 macro pins per bit). The head
+descriptor is held in a register in front of the descriptor FIFO, so the head
+and window row of the next cycle are known and the bank addresses are loaded
+one cycle ahead. The cache's timing at its ports and its window latency are
+unchanged, and the unit testbenches give the same cycle counts as before. The
+new paths end at the address registers and start at the descriptor FIFO, the
+head register and the tag lookup. ``memc_upconv`` has not been timed again
+since this change.
 
 Full design
 -----------

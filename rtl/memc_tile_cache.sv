@@ -46,8 +46,8 @@ module memc_tile_cache
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam logic [1:0] LastRow = 2'd3;
 
-  if (Ways < 4 || Sets < 2 || (Sets & (Sets - 1)) != 0) begin : g_check_params
-    $error("memc_tile_cache needs at least four ways and a power-of-two number of sets");
+  if (Ways < 4 || Sets < 2 || (Sets & (Sets - 1)) != 0 || Lookahead < 2) begin : g_check_params
+    $error("memc_tile_cache needs four ways, a power-of-two number of sets and a lookahead of two");
   end
 
   // Window geometry relative to the tile pair at (column, tile row).
@@ -259,10 +259,25 @@ module memc_tile_cache
   );
 
   // DESCRIPTORS
-  desc_t                      desc_in;
-  logic                       head_valid;
-  logic                       head_pop;
-  logic  [DescCountWidth-1:0] desc_count;
+  // The head descriptor sits in a register of its own in front of the queue,
+  // so that the head of the next cycle is known and the data banks can
+  // register their read addresses. Queue and head together hold Lookahead
+  // descriptors.
+  localparam int unsigned QueueDepth = Lookahead - 1;
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+
+  desc_t                       desc_in;
+  desc_t                       queue_out;
+  desc_t                       next_head;
+  logic                        queue_push;
+  logic                        queue_in_ready;
+  logic                        queue_valid;
+  logic                        queue_pop;
+  logic  [QueueCountWidth-1:0] queue_count;
+  logic                        head_valid;
+  logic                        head_load;
+  logic                        head_pop;
+  logic  [ DescCountWidth-1:0] desc_count;
 
   always_comb begin
     desc_in.set      = look.set;
@@ -272,20 +287,36 @@ module memc_tile_cache
     desc_in.geom     = look.geom;
   end
 
+  assign head_load  = !head_valid || head_pop;
+  assign queue_push = look_commit && (queue_valid || !head_load);
+  assign queue_pop  = head_load && queue_valid;
+  assign next_head  = !head_load ? head : (queue_valid ? queue_out : desc_in);
+  assign desc_count = DescCountWidth'(queue_count) + DescCountWidth'(head_valid);
+  assign desc_ready = (desc_count != DescCountWidth'(Lookahead));
+
   memc_fifo #(
       .T    (desc_t),
-      .Depth(Lookahead)
+      .Depth(QueueDepth)
   ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (look_commit),
-      .in_ready (desc_ready),
+      .in_valid (queue_push),
+      .in_ready (queue_in_ready),
       .in_data  (desc_in),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head),
-      .count    (desc_count)
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_out),
+      .count    (queue_count)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_valid <= 1'b0;
+    else if (head_load) head_valid <= queue_valid || look_commit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) head <= next_head;
+  end
 
   // CONSUMER
   // Reads are issued only with space for them in the output FIFO, counting
@@ -335,6 +366,10 @@ module memc_tile_cache
       .read_way    (head.way),
       .read_geom   (head.geom),
       .read_row    (row_q),
+      .next_set    (next_head.set),
+      .next_way    (next_head.way),
+      .next_geom   (next_head.geom),
+      .next_row    (row_q + 2'(read_valid)),
       .win_valid   (read_pending),
       .win         (read_win),
       .read_slots  (read_slots)
@@ -364,6 +399,10 @@ module memc_tile_cache
   assert property (@(posedge clk) !rst_n |=> !pass_ready);
   read_filled_a :
   assert property (@(posedge clk) disable iff (!rst_n) (read_slots & ~head_filled) == '0);
+  queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_in_ready);
+  queue_behind_head_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid |-> head_valid);
   desc_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) desc_count <= DescCountWidth'(Lookahead));
   out_no_overflow_a :

@@ -23,6 +23,11 @@ module memc_tile_cache_data
     input logic [1:0][1:0][WayWidth-1:0] read_way,  // [column][row]
     input geom_t read_geom,
     input logic [1:0] read_row,
+    // Window of the next cycle, for the registered bank addresses
+    input logic [1:0][SetWidth-1:0] next_set,
+    input logic [1:0][1:0][WayWidth-1:0] next_way,
+    input geom_t next_geom,
+    input logic [1:0] next_row,
     output logic win_valid,
     output cache_win_t win,
     output logic [1:0][1:0] read_slots  // [column][row] tiles read, checks only
@@ -42,37 +47,73 @@ module memc_tile_cache_data
   // covers at most two adjacent halves, which differ in half bank, so a
   // window reads every bank at most once. A fill writes each bank once per
   // part, on the separate write port, so fills never collide with reads.
-  logic [1:0][LineWidth:0]                     pair_line;  // [window row]
-  logic [1:0][  Banks-1:0]                     read_enable;  // [luma, chroma]
-  logic [1:0][  Banks-1:0][EntryAddrWidth-1:0] read_addr;
-  logic [1:0][  Banks-1:0][    EntryWidth-1:0] read_data;
-  logic [1:0][        1:0][               1:0] unit;  // [part][first, last] column and half
+  typedef struct packed {
+    logic read;  // bank holds part of the window row
+    logic col;
+    logic row;
+  } bank_use_t;
+
+  typedef bank_use_t [1:0][Banks-1:0] window_use_t;  // [luma, chroma][bank]
+
+  // The fractions of the geometry play no part in the banks.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic window_use_t window_use(geom_t geom, logic [1:0] row);
+    logic [1:0][LineWidth:0] pair_line;  // [window row]
+    logic [1:0][1:0][1:0] unit;  // [part][first, last] column and half
+    window_use_t use_of;
+    pair_line[0] = geom.line[row];
+    pair_line[1] = geom.line[RowIndexWidth'(row)+1'b1];
+    unit[0][0]   = geom.luma_col[0][OffsetWidth+:2];
+    unit[0][1]   = geom.luma_col[WinLuma-1][OffsetWidth+:2];
+    unit[1][0]   = geom.chroma_col[0][OffsetWidth-1+:2];
+    unit[1][1]   = geom.chroma_col[WinChroma-1][OffsetWidth-1+:2];
+    for (int part = 0; part < 2; part++) begin
+      for (int b = 0; b < Banks; b++) begin
+        logic line_a;
+        logic line_b;
+        line_a = (pair_line[0][LineWidth-1:0] == LineWidth'(b >> 1));
+        line_b = (pair_line[1][LineWidth-1:0] == LineWidth'(b >> 1));
+        use_of[part][b].read = (line_a || line_b)
+            && ((unit[part][0][0] == b[0]) || (unit[part][1][0] == b[0]));
+        use_of[part][b].row = line_a ? pair_line[0][LineWidth] : pair_line[1][LineWidth];
+        use_of[part][b].col = (unit[part][0][0] == b[0]) ? unit[part][0][1] : unit[part][1][1];
+      end
+    end
+    return use_of;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic        [1:0][LineWidth:0]                     pair_line;  // [window row]
+  window_use_t                                        read_use;
+  window_use_t                                        next_use;
+  logic        [1:0][  Banks-1:0]                     read_enable;  // [luma, chroma]
+  logic        [1:0][  Banks-1:0][EntryAddrWidth-1:0] read_addr;
+  logic        [1:0][  Banks-1:0][    EntryWidth-1:0] read_data;
 
   assign pair_line[0] = read_geom.line[read_row];
   assign pair_line[1] = read_geom.line[RowIndexWidth'(read_row)+1'b1];
-  assign unit[0][0]   = read_geom.luma_col[0][OffsetWidth+:2];
-  assign unit[0][1]   = read_geom.luma_col[WinLuma-1][OffsetWidth+:2];
-  assign unit[1][0]   = read_geom.chroma_col[0][OffsetWidth-1+:2];
-  assign unit[1][1]   = read_geom.chroma_col[WinChroma-1][OffsetWidth-1+:2];
+  assign read_use     = window_use(read_geom, read_row);
+  assign next_use     = window_use(next_geom, next_row);
 
   always_comb begin
     read_slots = '0;
     for (int part = 0; part < 2; part++) begin
       for (int b = 0; b < Banks; b++) begin
-        logic line_a;
-        logic line_b;
-        logic row_slot;
-        logic has_half;
-        logic col_slot;
-        line_a = (pair_line[0][LineWidth-1:0] == LineWidth'(b >> 1));
-        line_b = (pair_line[1][LineWidth-1:0] == LineWidth'(b >> 1));
-        row_slot = line_a ? pair_line[0][LineWidth] : pair_line[1][LineWidth];
-        has_half = (unit[part][0][0] == b[0]) || (unit[part][1][0] == b[0]);
-        col_slot = (unit[part][0][0] == b[0]) ? unit[part][0][1] : unit[part][1][1];
-        read_enable[part][b] = read_valid && (line_a || line_b) && has_half;
-        if (read_enable[part][b]) read_slots[col_slot][row_slot] = 1'b1;
-        read_addr[part][b] = EntryAddrWidth'(read_set[col_slot]) * EntryAddrWidth'(Ways)
-            + EntryAddrWidth'(read_way[col_slot][row_slot]);
+        read_enable[part][b] = read_valid && read_use[part][b].read;
+        if (read_enable[part][b]) read_slots[read_use[part][b].col][read_use[part][b].row] = 1'b1;
+      end
+    end
+  end
+
+  // Every bank takes its read address from a register of its own, loaded
+  // with the address of the next cycle's window. A shared address would
+  // reach every macro of the cache.
+  always_ff @(posedge clk) begin
+    for (int part = 0; part < 2; part++) begin
+      for (int b = 0; b < Banks; b++) begin
+        read_addr[part][b] <= EntryAddrWidth'(next_set[next_use[part][b].col])
+            * EntryAddrWidth'(Ways)
+            + EntryAddrWidth'(next_way[next_use[part][b].col][next_use[part][b].row]);
       end
     end
   end
@@ -152,6 +193,15 @@ module memc_tile_cache_data
     write_single_part_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(write_enable[0][b] && write_enable[1][b]));
+  end
+  for (genvar part = 0; part < 2; part++) begin : g_check_addr
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      read_addr_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_enable[part][b] |-> read_addr[part][b] ==
+          EntryAddrWidth'(read_set[read_use[part][b].col]) * EntryAddrWidth'(Ways)
+          + EntryAddrWidth'(read_way[read_use[part][b].col][read_use[part][b].row]));
+    end
   end
   line_pair_a :
   assert property (@(posedge clk) disable iff (!rst_n)
