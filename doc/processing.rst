@@ -380,7 +380,7 @@ Testbenches
 
 ``memc_deint`` and ``memc_nr`` each have a unit testbench (``make unit-deint``, ``make unit-nr``) that drives random beats under random backpressure and compares every output sample with its own reading of the arithmetic in the DPI source.
 
-The pass testbench ``tb_memc_proc_pass`` runs whole passes of ``memc_proc`` against a DRAM responder and compares every tile of P(*s*) bit for bit with ``process_picture`` of the reference model. The responder does the following:
+The pass testbench ``tb_memc_proc_pass`` runs whole passes of ``memc_proc`` against a DRAM responder and compares every tile of P(*s*) bit for bit with ``process_picture`` of the reference model. The responder is ``memc_tb_dram`` of ``dv/unit/common/memc_tb_pkg.sv``, which the estimator, post-processor and up-converter reader testbenches use as well. It holds the bursts, their latencies and the acknowledgements, and the testbench supplies the data and the rates of its case. With it the pass testbench does the following:
 
 - it answers the four read clients after 1 to 250 cycles, in order per client and one beat per cycle over all of them, with at most 40 reads outstanding;
 - it drops every ready at random (reads, tile writes, write beats) and delays every acknowledgement;

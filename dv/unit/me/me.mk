@@ -4,7 +4,7 @@
 unit_me_DPI := dv/unit/me/tb_memc_me_dpi.cpp dv/model/memc_model_me.cpp
 unit_me_RTL := $(UNIT_COMMON_RTL) \
   $(sort $(wildcard rtl/memc_me*.sv rtl/memc_match*.sv rtl/memc_vec_mem*.sv)) $(UNIT_MACRO_MODELS)
-unit_me_TB := dv/unit/me/tb_memc_me.sv $(unit_me_DPI)
+unit_me_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/me/tb_memc_me.sv $(unit_me_DPI)
 unit_me_DUT := memc_me
 unit_me_SUMMARY := cycles per block|passes|parametric results|error beats
 

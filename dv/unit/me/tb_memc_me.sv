@@ -1,5 +1,6 @@
 module tb_memc_me;
   import memc_pkg::*;
+  import memc_tb_pkg::*;
 
   localparam int unsigned ProgressLimit = 20_000;
   localparam int unsigned QuietCycles = 300;  // after the last pass, nothing may move
@@ -119,28 +120,6 @@ module tb_memc_me;
   localparam int RegionGridCur = 1;  // D(s)
   localparam int RegionVecPrev = 2;  // V(s-1)
   localparam int RegionVecCur = 3;  // V(s)
-
-  // RANDOM NUMBERS
-  int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
-
-  function automatic int between(int low, int high);
-    return low + int'(below(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return below(100) < percent;
-  endfunction
 
   // CASE PLAN
   // Kept in step with TextureKind of the DPI shim
@@ -535,23 +514,10 @@ module tb_memc_me;
   endfunction
 
   // DRAM RESPONDER
-  typedef struct {
-    logic [AddrWidth-1:0] addr;
-    int beats;
-    int sent;
-    longint due;
-  } read_t;
+  localparam int WinClient = 0;
+  localparam int VecClient = 1;
 
-  typedef struct {
-    logic [AddrWidth-1:0] addr;
-    int beats;
-    int got;
-  } write_t;
-
-  read_t win_reads[$];
-  read_t vec_reads[$];
-  write_t writes[$];
-  longint acks[$];  // due cycles
+  memc_tb_dram #(2) dram = new();
 
   bit win_hold = 1'b0;
   mem_cmd_t win_hold_cmd;
@@ -708,12 +674,12 @@ module tb_memc_me;
     if (rows_written != rows || rows_acked != rows)
       fail($sformatf("done with %0d of %0d rows written and %0d acknowledged", rows_written, rows,
                      rows_acked));
-    if (writes.size() != 0 || acks.size() != 0)
-      fail($sformatf("done with %0d row writes open and %0d acknowledgements due", writes.size(),
-                     acks.size()));
-    if (win_reads.size() != 0 || vec_reads.size() != 0)
-      fail($sformatf("done with %0d window and %0d vector reads outstanding", win_reads.size(),
-                     vec_reads.size()));
+    if (dram.writes_open() != 0 || dram.acks_open() != 0)
+      fail($sformatf("done with %0d row writes open and %0d acknowledgements due",
+                     dram.writes_open(), dram.acks_open()));
+    if (dram.reads_open_all() != 0)
+      fail($sformatf("done with %0d window and %0d vector reads outstanding",
+                     dram.reads_open(WinClient), dram.reads_open(VecClient)));
     if (done.axi_err !== pass_err)
       fail($sformatf("done.axi_err %b, error responses in the pass %b", done.axi_err, pass_err));
 
@@ -833,34 +799,28 @@ module tb_memc_me;
       // read commands
       if (win_fire) begin
         check_read(1'b0, win_rd_cmd);
-        win_reads.push_back('{win_rd_cmd.addr, int'(win_rd_cmd.beats), 0,
-                              cycle + between(cur.latency_low, cur.latency_high)});
+        dram.push_read(WinClient, win_rd_cmd, cycle, cur.latency_low, cur.latency_high);
       end
       if (vec_fire) begin
         check_read(1'b1, vec_rd_cmd);
-        vec_reads.push_back('{vec_rd_cmd.addr, int'(vec_rd_cmd.beats), 0,
-                              cycle + between(cur.latency_low, cur.latency_high)});
+        dram.push_read(VecClient, vec_rd_cmd, cycle, cur.latency_low, cur.latency_high);
       end
 
       // row writes and their beats
       if (wr_fire) begin
         check_write(vec_wr_cmd);
-        writes.push_back('{vec_wr_cmd.addr, int'(vec_wr_cmd.beats), 0});
+        dram.push_write(vec_wr_cmd);
       end
       if (wdata_fire) begin
-        if (writes.size() == 0) fail("write beat without a command");
+        if (dram.writes_open() == 0) fail("write beat without a command");
         else begin
-          addr = writes[0].addr + AddrWidth'(BeatBytes * writes[0].got);
+          addr = dram.write_addr();
           if (me_write(longint'(addr), vec_wdata.data) != 0)
             fail($sformatf("write beat at %h outside V(s)", addr));
-          if (vec_wdata.last !== (writes[0].got == writes[0].beats - 1))
-            fail($sformatf("write beat %0d of %0d has last %b", writes[0].got, writes[0].beats,
-                           vec_wdata.last));
-          writes[0].got++;
-          if (writes[0].got == writes[0].beats) begin
-            void'(writes.pop_front());
-            acks.push_back(cycle + between(cur.ack_low, cur.ack_high));
-          end
+          if (vec_wdata.last !== dram.write_last())
+            fail($sformatf("write beat %0d of %0d has last %b", dram.write_got(),
+                           dram.write_beats(), vec_wdata.last));
+          dram.take_write(cycle, cur.ack_low, cur.ack_high);
         end
       end
 
@@ -885,55 +845,46 @@ module tb_memc_me;
       if (!case_set && case_index < plan.size()) setup_case();
 
       // read data, in order per client, interleaved between them
-      win_due = win_reads.size() > 0 && win_reads[0].due <= cycle && chance(cur.beat_pct);
-      vec_due = vec_reads.size() > 0 && vec_reads[0].due <= cycle && chance(cur.beat_pct);
+      win_due = dram.due(WinClient, cycle) && chance(cur.beat_pct);
+      vec_due = dram.due(VecClient, cycle) && chance(cur.beat_pct);
       take_win = win_due && !(vec_due && cur.shared_r && chance(50));
       win_rdata_valid <= 1'b0;
       vec_rdata_valid <= 1'b0;
-      win_rdata <= '{data: {16{next_random()}}, last: 1'(below(2)), err: 1'(below(2))};
-      vec_rdata <= '{data: {16{next_random()}}, last: 1'(below(2)), err: 1'(below(2))};
+      win_rdata <= idle_rdata();
+      vec_rdata <= idle_rdata();
       if (take_win) begin
-        addr = win_reads[0].addr + AddrWidth'(BeatBytes * win_reads[0].sent);
+        addr = dram.beat_addr(WinClient);
         void'(me_read(longint'(addr), beat));
         win_rdata_valid <= 1'b1;
-        win_rdata.data <= beat;
-        win_rdata.last <= win_reads[0].sent == win_reads[0].beats - 1;
-        win_rdata.err <= chance(cur.win_err_pct);
-        win_reads[0].sent++;
-        if (win_reads[0].sent == win_reads[0].beats) void'(win_reads.pop_front());
+        win_rdata <= dram.send_beat(WinClient, beat, cur.win_err_pct);
         read_beats++;
       end
       if (vec_due && !(take_win && cur.shared_r)) begin
-        addr = vec_reads[0].addr + AddrWidth'(BeatBytes * vec_reads[0].sent);
+        addr = dram.beat_addr(VecClient);
         void'(me_read(longint'(addr), beat));
         vec_rdata_valid <= 1'b1;
-        vec_rdata.data <= beat;
-        vec_rdata.last <= vec_reads[0].sent == vec_reads[0].beats - 1;
-        vec_rdata.err <= chance(cur.vec_err_pct);
-        vec_reads[0].sent++;
-        if (vec_reads[0].sent == vec_reads[0].beats) void'(vec_reads.pop_front());
+        vec_rdata <= dram.send_beat(VecClient, beat, cur.vec_err_pct);
         read_beats++;
       end
 
       // acknowledgements, in order
       vec_wr_done_valid <= 1'b0;
       vec_wr_done_err <= 1'(below(2));
-      if (acks.size() > 0 && acks[0] <= cycle) begin
+      if (dram.ack(cycle)) begin
         vec_wr_done_valid <= 1'b1;
         vec_wr_done_err <= chance(cur.ack_err_pct);
-        void'(acks.pop_front());
         rows_acked++;
       end
 
       // ready for the next cycle
       // Two reads can be taken in one cycle, so the last free slot goes to
       // one client only.
-      room = int'(cur.max_reads) - win_reads.size() - vec_reads.size();
+      room = int'(cur.max_reads) - dram.reads_open_all();
       last_slot_win = chance(50);
       win_rd_ready <= (room > 1 || (room == 1 && last_slot_win)) && chance(cur.rd_ready_pct);
       vec_rd_ready <= (room > 1 || (room == 1 && !last_slot_win)) && chance(cur.rd_ready_pct);
-      vec_wr_ready <= writes.size() < 4 && chance(cur.wr_ready_pct);
-      vec_wdata_ready <= writes.size() > 0 && chance(cur.wdata_pct);
+      vec_wr_ready <= dram.writes_open() < 4 && chance(cur.wr_ready_pct);
+      vec_wdata_ready <= dram.writes_open() > 0 && chance(cur.wdata_pct);
 
       if (win_fire || vec_fire || wr_fire || wdata_fire || cmd_fire || done_valid ||
           win_rdata_valid || vec_rdata_valid)
@@ -974,8 +925,7 @@ module tb_memc_me;
     static bit long_run = 1'b0;
     void'($value$plusargs("seed=%d", seed));
     long_run = $test$plusargs("long");
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
     plan_cases(long_run);
     cur = plan[0];
     // The flops start random, and an asynchronous reset acts on its edge only.

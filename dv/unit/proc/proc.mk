@@ -19,7 +19,7 @@ unit_proc_DPI := dv/unit/proc/tb_memc_proc_pass_dpi.cpp \
 unit_proc_RTL := $(UNIT_PROC_RTL) $(sort $(wildcard rtl/memc_tile_cache*.sv rtl/memc_proc*.sv)) \
   rtl/memc_eroded_read.sv \
   $(UNIT_MACRO_MODELS)
-unit_proc_TB := dv/unit/proc/tb_memc_proc_pass.sv $(unit_proc_DPI)
+unit_proc_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/proc/tb_memc_proc_pass.sv $(unit_proc_DPI)
 unit_proc_DUT := memc_proc
 unit_proc_SUMMARY := passes|pass cycles|cycles per block|error beats|resets|samples|noise power down|mean drift
 

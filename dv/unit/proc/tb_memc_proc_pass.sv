@@ -1,5 +1,6 @@
 module tb_memc_proc_pass;
   import memc_pkg::*;
+  import memc_tb_pkg::*;
 
   localparam int unsigned Clients = 4;  // RdProcCur to RdProcVec
   localparam int unsigned ProgressLimit = 20_000;
@@ -112,28 +113,6 @@ module tb_memc_proc_pass;
   localparam int RegionEro = 3;
   localparam int RegionOut = 4;
   localparam int Regions = 5;
-
-  // RANDOM NUMBERS
-  int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
-
-  function automatic int between(int low, int high);
-    return low + int'(below(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return below(100) < percent;
-  endfunction
 
   // CASE PLAN
   // Kept in step with TextureKind and VectorKind of the DPI source
@@ -510,22 +489,7 @@ module tb_memc_proc_pass;
   endfunction
 
   // DRAM RESPONDER
-  typedef struct {
-    logic [AddrWidth-1:0] addr;
-    int beats;
-    int sent;
-    longint due;
-  } read_t;
-
-  typedef struct {
-    logic [AddrWidth-1:0] addr;
-    int beats;
-    int got;
-  } write_t;
-
-  read_t reads[Clients][$];
-  write_t writes[$];
-  longint acks[$];  // due cycles
+  memc_tb_dram #(Clients) dram = new();
 
   bit rd_hold[Clients];
   mem_cmd_t rd_hold_cmd[Clients];
@@ -534,19 +498,11 @@ module tb_memc_proc_pass;
   bit wdata_hold = 1'b0;
   mem_wdata_t wdata_hold_beat;
 
-  function automatic int outstanding();
-    int n = 0;
-    for (int k = 0; k < Clients; k++) n += reads[k].size();
-    return n;
-  endfunction
-
   function automatic void clear_dram();
     for (int k = 0; k < Clients; k++) begin
-      reads[k].delete();
       rd_hold[k] = 1'b0;
     end
-    writes.delete();
-    acks.delete();
+    dram.clear();
     wr_hold = 1'b0;
     wdata_hold = 1'b0;
   endfunction
@@ -722,10 +678,11 @@ module tb_memc_proc_pass;
     if (tiles_written != tiles || tiles_acked != tiles)
       fail($sformatf("done with %0d of %0d tiles written and %0d acknowledged", tiles_written,
                      tiles, tiles_acked));
-    if (writes.size() != 0 || acks.size() != 0)
-      fail($sformatf("done with %0d tile writes open and %0d acknowledgements due", writes.size(),
-                     acks.size()));
-    if (outstanding() != 0) fail($sformatf("done with %0d reads outstanding", outstanding()));
+    if (dram.writes_open() != 0 || dram.acks_open() != 0)
+      fail($sformatf("done with %0d tile writes open and %0d acknowledgements due",
+                     dram.writes_open(), dram.acks_open()));
+    if (dram.reads_open_all() != 0)
+      fail($sformatf("done with %0d reads outstanding", dram.reads_open_all()));
     if (vec_issued != vec_beats)
       fail($sformatf("done after %0d of %0d beats of E(s)", vec_issued, vec_beats));
     if (done.axi_err !== pass_err)
@@ -815,11 +772,9 @@ module tb_memc_proc_pass;
     bit wr_fire;
     bit wdata_fire;
     bit cmd_fire;
-    bit due[Clients];
     int pick;
     int n;
     bit give;
-    int candidates;
     int room;
     bit [511:0] beat;
     logic [AddrWidth-1:0] addr;
@@ -897,30 +852,25 @@ module tb_memc_proc_pass;
       for (int k = 0; k < Clients; k++) begin
         if (rd_fire[k]) begin
           check_read(k, rd_cmd[k]);
-          reads[k].push_back('{rd_cmd[k].addr, int'(rd_cmd[k].beats), 0,
-                               cycle + between(cur.latency_low, cur.latency_high)});
+          dram.push_read(k, rd_cmd[k], cycle, cur.latency_low, cur.latency_high);
         end
       end
 
       // tile writes and their beats
       if (wr_fire) begin
         check_write(wr_cmd);
-        writes.push_back('{wr_cmd.addr, int'(wr_cmd.beats), 0});
+        dram.push_write(wr_cmd);
       end
       if (wdata_fire) begin
-        if (writes.size() == 0) fail("write beat without a command");
+        if (dram.writes_open() == 0) fail("write beat without a command");
         else begin
-          addr = writes[0].addr + AddrWidth'(BeatBytes * writes[0].got);
+          addr = dram.write_addr();
           if (proc_write(longint'(addr), wdata.data) != 0)
             fail($sformatf("write beat at %h outside P(s)", addr));
-          if (wdata.last !== (writes[0].got == writes[0].beats - 1))
-            fail($sformatf("write beat %0d of %0d has last %b", writes[0].got, writes[0].beats,
-                           wdata.last));
-          writes[0].got++;
-          if (writes[0].got == writes[0].beats) begin
-            void'(writes.pop_front());
-            acks.push_back(cycle + between(cur.ack_low, cur.ack_high));
-          end
+          if (wdata.last !== dram.write_last())
+            fail($sformatf("write beat %0d of %0d has last %b", dram.write_got(),
+                           dram.write_beats(), wdata.last));
+          dram.take_write(cycle, cur.ack_low, cur.ack_high);
         end
       end
 
@@ -965,60 +915,41 @@ module tb_memc_proc_pass;
         if (!case_set && case_index < plan.size()) setup_case();
 
         // read data, in order per client, one beat per cycle over all
-        candidates = 0;
-        for (int k = 0; k < Clients; k++) begin
-          due[k] = reads[k].size() > 0 && reads[k][0].due <= cycle;
-          if (due[k]) candidates++;
-        end
-        pick = -1;
-        if (candidates > 0 && chance(cur.beat_pct)) begin
-          n = int'(below(candidates));
-          for (int k = 0; k < Clients; k++) begin
-            if (due[k]) begin
-              if (n == 0) pick = k;
-              n--;
-            end
-          end
-        end
+        pick = dram.pick(cycle, cur.beat_pct);
         rd_rdata_valid <= '0;
-        rd_rdata <= '{data: {16{next_random()}}, last: 1'(below(2)), err: 1'(below(2))};
+        rd_rdata <= idle_rdata();
         if (pick >= 0) begin
           int region;
-          addr = reads[pick][0].addr + AddrWidth'(BeatBytes * reads[pick][0].sent);
+          addr = dram.beat_addr(pick);
           region = proc_read(longint'(addr), beat);
           if (region != pick) fail($sformatf("client %0d read beat at %h outside its buffer", pick,
                                              addr));
           rd_rdata_valid[pick] <= 1'b1;
-          rd_rdata.data <= beat;
-          rd_rdata.last <= reads[pick][0].sent == reads[pick][0].beats - 1;
-          rd_rdata.err <= chance(cur.rd_err_pct[pick]);
-          reads[pick][0].sent++;
-          if (reads[pick][0].sent == reads[pick][0].beats) void'(reads[pick].pop_front());
+          rd_rdata <= dram.send_beat(pick, beat, cur.rd_err_pct[pick]);
           read_beats++;
         end
 
         // acknowledgements, in order
         wr_done_valid <= 1'b0;
         wr_done_err <= 1'(below(2));
-        if (acks.size() > 0 && acks[0] <= cycle) begin
+        if (dram.ack(cycle)) begin
           wr_done_valid <= 1'b1;
           wr_done_err <= chance(cur.ack_err_pct);
-          void'(acks.pop_front());
           tiles_acked++;
         end
 
         // ready for the next cycle
         // Several reads can be taken in one cycle, so each free slot goes to
         // one client only, starting at a random one so that none starves.
-        room = int'(cur.max_reads) - outstanding();
+        room = int'(cur.max_reads) - dram.reads_open_all();
         n = int'(below(Clients));
         for (int k = 0; k < Clients; k++) begin
           give = room > 0 && chance(cur.rd_ready_pct);
           rd_ready[(n+k)%Clients] <= give;
           if (give) room--;
         end
-        wr_ready <= writes.size() < 4 && chance(cur.wr_ready_pct);
-        wdata_ready <= writes.size() > 0 && chance(cur.wdata_pct);
+        wr_ready <= dram.writes_open() < 4 && chance(cur.wr_ready_pct);
+        wdata_ready <= dram.writes_open() > 0 && chance(cur.wdata_pct);
       end
 
       if (any_read || wr_fire || wdata_fire || cmd_fire || done_valid || rd_rdata_valid != '0)
@@ -1044,8 +975,8 @@ module tb_memc_proc_pass;
   // Where a stalled pass waits
   function automatic void report_stall();
     $display("stall: tiles written %0d acknowledged %0d of %0d, reads outstanding %0d %0d %0d %0d",
-             tiles_written, tiles_acked, tiles, reads[0].size(), reads[1].size(), reads[2].size(),
-             reads[3].size());
+             tiles_written, tiles_acked, tiles, dram.reads_open(0), dram.reads_open(1),
+             dram.reads_open(2), dram.reads_open(3));
     $display("stall: cache idle %b, vectors busy %b, blocks busy %b, gather busy %b, deint idle %b, nr idle %b, writer busy %b",
              dut.cache_idle, dut.vec_busy, dut.blocks_busy, dut.gather_busy, dut.deint_idle,
              dut.nr_idle, dut.writer_busy);
@@ -1099,8 +1030,7 @@ module tb_memc_proc_pass;
     void'($value$plusargs("seed=%d", seed));
     long_run = $test$plusargs("long");
     noise_mode = $test$plusargs("noise");
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
     if (noise_mode) plan_noise_run();
     else plan_cases(long_run);
     cur = plan[0];

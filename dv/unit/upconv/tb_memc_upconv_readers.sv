@@ -1,5 +1,6 @@
 module tb_memc_upconv_readers;
   import memc_pkg::*;
+  import memc_tb_pkg::*;
 
   localparam longint CyclesPerCase = 100_000;
   localparam int ProgressLimit = 20_000;  // cycles without a block or row taken
@@ -128,28 +129,6 @@ module tb_memc_upconv_readers;
       .axi_err        (col_err),
       .busy           (col_busy)
   );
-
-  // RANDOM NUMBERS
-  int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
-
-  function automatic int between(int low, int high);
-    return low + int'(below(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return below(100) < percent;
-  endfunction
 
   // ERRORS
   int errors = 0;
@@ -310,15 +289,10 @@ module tb_memc_upconv_readers;
   // READ RESPONDER
   // One data bus for both clients with a valid each, beats of one client in
   // order, as the AXI master returns them.
-  typedef struct {
-    logic [AddrWidth-1:0] addr;
-    int beats;
-    int sent;
-    longint due;
-  } read_t;
+  localparam int VecClient = 0;
+  localparam int ColClient = 1;
 
-  read_t vec_reads[$];
-  read_t col_reads[$];
+  memc_tb_dram #(2) dram = new();
   int latency_low;
   int latency_high;
   int beat_pct;
@@ -671,7 +645,6 @@ module tb_memc_upconv_readers;
     int tile;
     int part;
     int reserved;
-    read_t rd;
     store_t want;
 
     cycle <= cycle + 1;
@@ -682,8 +655,7 @@ module tb_memc_upconv_readers;
 
     if (!rst_n) begin
       // RESET
-      vec_reads.delete();
-      col_reads.delete();
+      dram.clear();
       block_queue.delete();
       sample_pipe[0].valid = 1'b0;
       sample_pipe[1].valid = 1'b0;
@@ -745,8 +717,7 @@ module tb_memc_upconv_readers;
             fail($sformatf("field burst of %0d beats with %0d left", vec_mem_cmd.beats,
                            tiles_total - vec_issued));
           vec_issued += int'(vec_mem_cmd.beats);
-          vec_reads.push_back('{vec_mem_cmd.addr, int'(vec_mem_cmd.beats), 0,
-                                cycle + between(latency_low, latency_high)});
+          dram.push_read(VecClient, vec_mem_cmd, cycle, latency_low, latency_high);
         end
         if (beat_fire) vec_taken++;
         if (vec_issued - vec_taken > VecDepth)
@@ -780,8 +751,7 @@ module tb_memc_upconv_readers;
           if (col_commands / 2 >= col_tiles_requested) fail("co-located read before its request");
           col_commands++;
           if (part == 1) tiles_read++;
-          col_reads.push_back('{col_mem_cmd.addr, int'(col_mem_cmd.beats), 0,
-                                cycle + between(latency_low, latency_high)});
+          dram.push_read(ColClient, col_mem_cmd, cycle, latency_low, latency_high);
         end
         if (read_pop) col_released++;
         reserved = (col_commands + 1) / 2 - col_released;
@@ -893,28 +863,17 @@ module tb_memc_upconv_readers;
       col_rdata_valid <= 1'b0;
       pick = -1;
       if (chance(beat_pct)) begin
-        vec_due = vec_reads.size() > 0 && vec_reads[0].due <= cycle;
-        col_due = col_reads.size() > 0 && col_reads[0].due <= cycle;
+        vec_due = dram.due(VecClient, cycle);
+        col_due = dram.due(ColClient, cycle);
         if (vec_due && col_due) pick = below(2);
         else if (vec_due) pick = 0;
         else if (col_due) pick = 1;
       end
       if (pick >= 0) begin
-        rd = (pick == 0) ? vec_reads[0] : col_reads[0];
-        rdata.data <= (pick == 0) ? field_beat(rd.addr + AddrWidth'(64 * rd.sent))
-            : picture_beat(rd.addr + AddrWidth'(64 * rd.sent));
-        rdata.last <= (rd.sent + 1 == rd.beats);
-        rdata.err <= chance(err_pct);
-        if (pick == 0) vec_rdata_valid <= 1'b1;
+        rdata <= dram.send_beat(pick, (pick == VecClient) ? field_beat(dram.beat_addr(pick))
+                                : picture_beat(dram.beat_addr(pick)), err_pct);
+        if (pick == VecClient) vec_rdata_valid <= 1'b1;
         else col_rdata_valid <= 1'b1;
-        rd.sent++;
-        if (pick == 0) begin
-          if (rd.sent == rd.beats) void'(vec_reads.pop_front());
-          else vec_reads[0] = rd;
-        end else begin
-          if (rd.sent == rd.beats) void'(col_reads.pop_front());
-          else col_reads[0] = rd;
-        end
       end
       vec_mem_ready <= chance(ready_pct);
       col_mem_ready <= chance(ready_pct);
@@ -953,8 +912,7 @@ module tb_memc_upconv_readers;
     void'($value$plusargs("seed=%d", seed));
     if ($test$plusargs("long")) case_count = 150;
     void'($value$plusargs("cases=%d", case_count));
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
     salt = seed;
     for (int s = 0; s <= BlendLatency; s++) blend_valid[s] = 1'b0;
     reset_hold = 3;

@@ -1,5 +1,6 @@
 module tb_memc_vpost;
   import memc_pkg::*;
+  import memc_tb_pkg::*;
 
   localparam int unsigned ProgressLimit = 20_000;
   localparam int unsigned QuietCycles = 300;  // after the last pass, nothing may move
@@ -115,28 +116,6 @@ module tb_memc_vpost;
 
   localparam int RegionVec = 0;  // V(s), F then B
   localparam int RegionEro = 1;  // E(s)
-
-  // RANDOM NUMBERS
-  int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
-
-  function automatic int between(int low, int high);
-    return low + int'(below(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return below(100) < percent;
-  endfunction
 
   // CASE PLAN
   // Kept in step with FieldKind and ErrKind of the DPI shim
@@ -421,22 +400,7 @@ module tb_memc_vpost;
   endfunction
 
   // DRAM RESPONDER
-  typedef struct {
-    logic [AddrWidth-1:0] addr;
-    int beats;
-    int sent;
-    longint due;
-  } read_t;
-
-  typedef struct {
-    logic [AddrWidth-1:0] addr;
-    int beats;
-    int got;
-  } write_t;
-
-  read_t reads[$];
-  write_t writes[$];
-  longint acks[$];  // due cycles
+  memc_tb_dram #(1) dram = new();
 
   bit rd_hold = 1'b0;
   mem_cmd_t rd_hold_cmd;
@@ -648,10 +612,11 @@ module tb_memc_vpost;
     if (beats_issued != ero_beats || acks_seen != write_commands)
       fail($sformatf("done with %0d of %0d beats in commands, %0d of %0d commands acknowledged",
                      beats_issued, ero_beats, acks_seen, write_commands));
-    if (writes.size() != 0 || acks.size() != 0)
-      fail($sformatf("done with %0d writes open and %0d acknowledgements due", writes.size(),
-                     acks.size()));
-    if (reads.size() != 0) fail($sformatf("done with %0d reads outstanding", reads.size()));
+    if (dram.writes_open() != 0 || dram.acks_open() != 0)
+      fail($sformatf("done with %0d writes open and %0d acknowledgements due",
+                     dram.writes_open(), dram.acks_open()));
+    if (dram.reads_open(0) != 0)
+      fail($sformatf("done with %0d reads outstanding", dram.reads_open(0)));
     if (samples_seen != want_samples)
       fail($sformatf("done after %0d samples, expected %0d", samples_seen, want_samples));
     if (done.axi_err !== pass_err)
@@ -718,9 +683,7 @@ module tb_memc_vpost;
 
   // Drops every request in flight, as the memory system is reset with the unit.
   function automatic void flush_responder();
-    reads.delete();
-    writes.delete();
-    acks.delete();
+    dram.clear();
     rd_hold = 1'b0;
     wr_hold = 1'b0;
     wdata_hold = 1'b0;
@@ -799,7 +762,7 @@ module tb_memc_vpost;
       // The pass ends with its done pulse, so idle may rise in that cycle.
       if (pass_open && idle && done_valid !== 1'b1 && cycle > pass_start + 1)
         fail("idle during a pass");
-      if (!pass_open && !cmd_valid && reads.size() == 0 && cycle > pass_closed_at + 2 && !idle)
+      if (!pass_open && !cmd_valid && dram.reads_open(0) == 0 && cycle > pass_closed_at + 2 && !idle)
         fail("not idle with no pass open and no read outstanding");
       if (!pass_open && !cmd_valid && cycle > pass_closed_at + 2 && !cmd_ready)
         fail("cmd_ready low with no pass open");
@@ -816,30 +779,25 @@ module tb_memc_vpost;
 
       if (rd_fire) begin
         check_read(rd_cmd);
-        reads.push_back('{rd_cmd.addr, int'(rd_cmd.beats), 0,
-                          cycle + between(cur.latency_low, cur.latency_high)});
+        dram.push_read(0, rd_cmd, cycle, cur.latency_low, cur.latency_high);
       end
 
       // E writes and their beats
       if (wr_fire) begin
         check_write(wr_cmd);
-        writes.push_back('{wr_cmd.addr, int'(wr_cmd.beats), 0});
+        dram.push_write(wr_cmd);
       end
       if (wdata_fire) begin
-        if (writes.size() == 0) fail("write beat without a command");
+        if (dram.writes_open() == 0) fail("write beat without a command");
         else begin
-          addr = writes[0].addr + AddrWidth'(BeatBytes * writes[0].got);
+          addr = dram.write_addr();
           count = vp_write(longint'(addr), wdata.data);
           if (count < 0) fail($sformatf("write beat at %h outside E", addr));
           else if (count > 1) fail($sformatf("E beat at %h written %0d times", addr, count));
-          if (wdata.last !== (writes[0].got == writes[0].beats - 1))
-            fail($sformatf("write beat %0d of %0d has last %b", writes[0].got, writes[0].beats,
-                           wdata.last));
-          writes[0].got++;
-          if (writes[0].got == writes[0].beats) begin
-            void'(writes.pop_front());
-            acks.push_back(cycle + between(cur.ack_low, cur.ack_high));
-          end
+          if (wdata.last !== dram.write_last())
+            fail($sformatf("write beat %0d of %0d has last %b", dram.write_got(),
+                           dram.write_beats(), wdata.last));
+          dram.take_write(cycle, cur.ack_low, cur.ack_high);
         end
       end
 
@@ -861,35 +819,30 @@ module tb_memc_vpost;
 
       // read data, in order
       rdata_valid <= 1'b0;
-      rdata <= '{data: {16{next_random()}}, last: 1'(below(2)), err: 1'(below(2))};
-      if (reads.size() > 0 && reads[0].due <= cycle && chance(cur.beat_pct)) begin
-        addr = reads[0].addr + AddrWidth'(BeatBytes * reads[0].sent);
+      rdata <= idle_rdata();
+      if (dram.due(0, cycle) && chance(cur.beat_pct)) begin
+        addr = dram.beat_addr(0);
         count = vp_read(longint'(addr), beat);
         if (count < 0) fail($sformatf("read beat at %h outside V", addr));
         else if (count > 1) fail($sformatf("V beat at %h read %0d times", addr, count));
         rdata_valid <= 1'b1;
-        rdata.data <= beat;
-        rdata.last <= reads[0].sent == reads[0].beats - 1;
-        rdata.err <= chance(cur.rd_err_pct);
-        reads[0].sent++;
-        if (reads[0].sent == reads[0].beats) void'(reads.pop_front());
+        rdata <= dram.send_beat(0, beat, cur.rd_err_pct);
         read_beats++;
       end
 
       // acknowledgements, in order
       wr_done_valid <= 1'b0;
       wr_done_err <= 1'(below(2));
-      if (acks.size() > 0 && acks[0] <= cycle) begin
+      if (dram.ack(cycle)) begin
         wr_done_valid <= 1'b1;
         wr_done_err <= chance(cur.ack_err_pct);
-        void'(acks.pop_front());
         acks_seen++;
       end
 
       // ready for the next cycle
-      rd_ready <= reads.size() < cur.max_reads && chance(cur.rd_ready_pct);
-      wr_ready <= writes.size() < 4 && chance(cur.wr_ready_pct);
-      wdata_ready <= writes.size() > 0 && chance(cur.wdata_pct);
+      rd_ready <= dram.reads_open(0) < cur.max_reads && chance(cur.rd_ready_pct);
+      wr_ready <= dram.writes_open() < 4 && chance(cur.wr_ready_pct);
+      wdata_ready <= dram.writes_open() > 0 && chance(cur.wdata_pct);
       sample_ready <= chance(cur.sample_pct);
 
       if (rd_fire || wr_fire || wdata_fire || sample_fire || cmd_fire || done_valid ||
@@ -935,8 +888,7 @@ module tb_memc_vpost;
     static bit long_run = 1'b0;
     void'($value$plusargs("seed=%d", seed));
     long_run = $test$plusargs("long");
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
     plan_cases(long_run);
     cur = plan[0];
     // The flops start random, and an asynchronous reset acts on its edge only.

@@ -5,7 +5,7 @@
 unit_vpost_DPI := dv/unit/vpost/tb_memc_vpost_dpi.cpp dv/model/memc_model_post.cpp \
   dv/model/memc_model_me.cpp
 unit_vpost_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_vpost*.sv)) $(UNIT_MACRO_MODELS)
-unit_vpost_TB := dv/unit/vpost/tb_memc_vpost.sv $(unit_vpost_DPI)
+unit_vpost_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/vpost/tb_memc_vpost.sv $(unit_vpost_DPI)
 unit_vpost_DUT := memc_vpost
 unit_vpost_SUMMARY := pass cycles|cycles per record|passes|records covered|error beats
 
