@@ -30,11 +30,11 @@ UNIT_COMMON_RTL := rtl/memc_pkg.sv rtl/memc_fifo.sv rtl/memc_ram_sp.sv rtl/memc_
 UNIT_MACRO_MODELS := $(shell cat rtl/memc_macros.f 2>/dev/null)
 
 unit_fbm_RTL := $(UNIT_COMMON_RTL) rtl/memc_fbm.sv
-unit_fbm_TB := dv/unit/fbm/tb_memc_fbm.sv
+unit_fbm_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/fbm/tb_memc_fbm.sv
 unit_fbm_DUT := memc_fbm
 
 unit_cache_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_tile_cache*.sv)) $(UNIT_MACRO_MODELS)
-unit_cache_TB := dv/unit/cache/tb_memc_tile_cache.sv
+unit_cache_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/cache/tb_memc_tile_cache.sv
 unit_cache_DUT := memc_tile_cache
 
 unit_capture_RTL := $(UNIT_COMMON_RTL) rtl/memc_in_protocol.sv rtl/memc_in_decimate.sv \
@@ -43,11 +43,11 @@ unit_capture_TB := dv/unit/capture/tb_memc_in_writer.sv
 unit_capture_DUT := memc_in_writer
 
 unit_match_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_match*.sv)) $(UNIT_MACRO_MODELS)
-unit_match_TB := dv/unit/match/tb_memc_match.sv
+unit_match_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/match/tb_memc_match.sv
 unit_match_DUT := memc_match
 
 unit_gmf_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_gmf*.sv)) $(UNIT_MACRO_MODELS)
-unit_gmf_TB := dv/unit/gmf/tb_memc_gmf.sv
+unit_gmf_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/gmf/tb_memc_gmf.sv
 unit_gmf_DUT := memc_gmf
 
 # Summary METRIC lines, echoed to the console. The logs keep every line.

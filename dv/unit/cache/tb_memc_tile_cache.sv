@@ -4,6 +4,7 @@ module tb_memc_tile_cache #(
     parameter int unsigned Lookahead = memc_pkg::MemcCfg.CacheLookahead
 );
   import memc_pkg::*;
+  import memc_tb_pkg::*;
 
   localparam int unsigned TileW = MemcCfg.TileWidth;
   localparam int unsigned TileH = MemcCfg.TileHeight;
@@ -57,24 +58,6 @@ module tb_memc_tile_cache #(
       .mem_rdata      (mem_rdata),
       .idle           (idle)
   );
-
-  // RANDOM NUMBERS
-  int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
-
-  function automatic int between(int low, int high);
-    return low + int'(below(high - low + 1));
-  endfunction
 
   // PASS PLAN
   typedef enum int {
@@ -557,8 +540,7 @@ module tb_memc_tile_cache #(
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("passes=%d", passes));
     void'($value$plusargs("mode=%s", mode));
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
 
     if (mode == "nostall") begin
       no_stall_mode = 1'b1;

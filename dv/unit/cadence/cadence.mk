@@ -1,6 +1,6 @@
 # DESIGN FILES
 unit_cadence_RTL := $(UNIT_COMMON_RTL) rtl/memc_cadence.sv
-unit_cadence_TB := dv/unit/cadence/tb_memc_cadence.sv
+unit_cadence_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/cadence/tb_memc_cadence.sv
 unit_cadence_DUT := memc_cadence
 unit_cadence_SUMMARY := decisions|locks|cuts|lag|pulse delay|false repeats|disabled
 

@@ -1,5 +1,6 @@
 module tb_memc_cadence;
   import memc_pkg::*;
+  import memc_tb_pkg::*;
 
   localparam longint CycleLimit = 4_000_000;
   localparam int BusyLimit = 40;  // cycles busy without backpressure
@@ -41,27 +42,6 @@ module tb_memc_cadence;
   );
 
   // RANDOM NUMBERS
-  int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
-
-  function automatic int between(int low, int high);
-    return low + int'(below(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return below(100) < percent;
-  endfunction
-
   function automatic real uniform(real low, real high);
     return low + (high - low) * real'(next_random()) / 4294967296.0;
   endfunction
@@ -1512,8 +1492,7 @@ module tb_memc_cadence;
     void'($value$plusargs("sequences=%d", count));
     if ($test$plusargs("long")) count = 400;
     strict_truth = $test$plusargs("strict_truth");
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
     ref_reset();
     next_pic = PicWidth'(65536 - between(30, 40));
     scene_bottom = 1'b0;

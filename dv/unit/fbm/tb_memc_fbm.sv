@@ -2,6 +2,7 @@ module tb_memc_fbm #(
     parameter bit Lenient = 1'b0  // DUT built without its misuse assertions, illegal ops driven
 );
   import memc_pkg::*;
+  import memc_tb_pkg::*;
 
   localparam int unsigned Classes = NumBufClasses;
   localparam int unsigned RingMax = MemcCfg.RingMax;
@@ -37,21 +38,6 @@ module tb_memc_fbm #(
       .rsp       (rsp),
       .class_idle(class_idle)
   );
-
-  // RANDOM NUMBERS
-  // Own generator so both simulators see the same stimulus for a seed.
-  int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
 
   // REFERENCE MODEL
   buf_state_e                   state  [Classes] [RingMax];
@@ -635,8 +621,7 @@ module tb_memc_fbm #(
     static int unsigned ops = 40000;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("ops=%d", ops));
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
     model_reset();
     req_valid = 1'b0;
     req = '0;

@@ -1,5 +1,6 @@
 module tb_memc_gmf;
   import memc_pkg::*;
+  import memc_tb_pkg::*;
 
   localparam int unsigned CycleLimit = 3_000_000;
   localparam int unsigned FitLimit = 20_000;  // cycles from the last sample to done
@@ -42,27 +43,6 @@ module tb_memc_gmf;
   );
 
   // RANDOM NUMBERS
-  int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
-
-  function automatic int between(int low, int high);
-    return low + int'(below(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return below(100) < percent;
-  endfunction
-
   function automatic real uniform(real low, real high);
     return low + (high - low) * real'(next_random()) / 4294967296.0;
   endfunction
@@ -748,8 +728,7 @@ module tb_memc_gmf;
     static int unsigned count = 150;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("fits=%d", count));
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
     plan_fits(count);
 
     // The reset starts with an edge, because the flops reset asynchronously.

@@ -1,5 +1,6 @@
 module tb_memc_match;
   import memc_pkg::*;
+  import memc_tb_pkg::*;
 
   localparam int unsigned CycleLimit = 6_000_000;
   localparam int unsigned ProgressLimit = 20_000;
@@ -55,27 +56,6 @@ module tb_memc_match;
   );
 
   // RANDOM NUMBERS
-  int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
-
-  function automatic int between(int low, int high);
-    return low + int'(below(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return below(100) < percent;
-  endfunction
-
   function automatic int clamp(int v, int low, int high);
     return v < low ? low : (v > high ? high : v);
   endfunction
@@ -946,8 +926,7 @@ module tb_memc_match;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("passes=%d", passes));
     long_passes = $test$plusargs("long");
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
     plan_random(passes, long_passes);
     cur = plan[0];
 

@@ -1,6 +1,6 @@
 # DESIGN FILES
 UNIT_PROC_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_deint*.sv rtl/memc_nr*.sv))
-UNIT_PROC_TB := dv/unit/proc/tb_memc_proc.sv dv/unit/proc/tb_memc_proc_dpi.cpp
+UNIT_PROC_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/proc/tb_memc_proc.sv dv/unit/proc/tb_memc_proc_dpi.cpp
 
 unit_deint_RTL := $(UNIT_PROC_RTL)
 unit_deint_TB := $(UNIT_PROC_TB)

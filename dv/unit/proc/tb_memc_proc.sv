@@ -1,4 +1,5 @@
 package tb_memc_proc_pkg;
+  import memc_tb_pkg::*;
 
   // REFERENCE AND STIMULUS
   // Field orders are those of the DPI sources.
@@ -35,28 +36,6 @@ package tb_memc_proc_pkg;
   import "DPI-C" function int deint_report();
   import "DPI-C" function int nr_report();
 
-  // RANDOM NUMBERS
-  int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
-
-  function automatic int between(int low, int high);
-    return low + int'(below(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return below(100) < percent;
-  endfunction
-
   // PHASES
   typedef enum int {
     PhaseFlow,   // random gaps on both sides
@@ -86,8 +65,7 @@ package tb_memc_proc_pkg;
   function automatic int seed_from_plusargs();
     int seed = 1;
     void'($value$plusargs("seed=%d", seed));
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
     proc_seed(seed);
     return seed;
   endfunction
@@ -96,6 +74,7 @@ endpackage
 
 module tb_memc_deint;
   import memc_pkg::*;
+  import memc_tb_pkg::*;
   import tb_memc_proc_pkg::*;
 
   localparam int Latency = 11;  // rising edges from acceptance to the earliest output
@@ -420,6 +399,7 @@ endmodule
 
 module tb_memc_nr;
   import memc_pkg::*;
+  import memc_tb_pkg::*;
   import tb_memc_proc_pkg::*;
 
   localparam int Latency = 7;
