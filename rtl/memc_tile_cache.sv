@@ -47,7 +47,7 @@ module memc_tile_cache
   localparam logic [1:0] LastRow = 2'd3;
 
   if (Ways < 4 || Sets < 2 || (Sets & (Sets - 1)) != 0 || Lookahead < 2) begin : g_check_params
-    $error("memc_tile_cache needs four ways, a power-of-two number of sets and a lookahead of two");
+    $error("memc_tile_cache needs four ways or more, lookahead of two or more, power-of-two sets");
   end
 
   // Window geometry relative to the tile pair at (column, tile row).
