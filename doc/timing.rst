@@ -91,12 +91,12 @@ and load, as the flow adds them at placement). Only data pins are timed.
      - ``u_link/u_own`` read pointer -> ``u_link/link_stats_o``
    * - ``memc_upconv``
      - full, four read clients
-     - 427,004
-     - 73,495
-     - 9
-     - -609
-     - 409
-     - ``cmd`` -> ``u_vecread/deliver_left`` (tile count of the picture)
+     - 432,607
+     - 71,890
+     - 2
+     - -115
+     - 488
+     - ``cmd`` -> ``u_vecread/issue_left`` (tile count of the picture)
    * - ``memc_match``
      - full
      - 75,733
@@ -193,7 +193,7 @@ at the boundaries of the kept tag modules (the look-ahead set of the processing
 pass's caches, -70 ps), where the estimate splits the budget between the
 modules. The flat netlist meets the clock on those paths after load repair.
 
-The estimator, post-processing, processing, cadence and decision link rows were timed after those units were written. The up-converter was timed again with its four read clients, so its vector and co-located readers are in its row. Its netlist as synthesized fails on the nets of the macro field as before, and meets the clock after load repair, where the worst path is now the multiply of the picture's tile count from the command. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is.
+The estimator, post-processing, processing, cadence and decision link rows were timed after those units were written. The up-converter was timed again with its four read clients, so its vector and co-located readers are in its row, and again after the read addresses of the cache banks were given registers of their own. Its netlist as synthesized fails only on those address nets into the macro field, and meets the clock after load repair, where the worst path is the multiply of the picture's tile count from the command. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is.
 
 The ``memc_seq`` row was timed again after the processing side and the context table of 16 entries were added. The ``memc_regs`` row was timed last with the processing and cadence registers, the three interrupt causes of the detector and refusal rule 4 with the output delay. Its synthesis estimate is now worst on the pixel count of the refusal check (54 ps). The ``memc_top`` row was timed last with every unit of the converter, the estimator, post-processing, the up-converter's readers, the processing pass with its three full-size caches of 128 sets, the cadence detector and the decision link included. As synthesized, 4,608 endpoints fail, all on the nets of the macro fields as in the up-converter's row, and after load repair every endpoint meets the clock. The worst path is then the APB read mux (483 ps).
 
@@ -348,10 +348,10 @@ read address from a register of its own (24 macro pins per bit). The head
 descriptor is held in a register in front of the descriptor FIFO, so the head
 and window row of the next cycle are known and the bank addresses are loaded
 one cycle ahead. The cache's timing at its ports and its window latency are
-unchanged, and the unit testbenches give the same cycle counts as before. The
-new paths end at the address registers and start at the descriptor FIFO, the
-head register and the tag lookup. ``memc_upconv`` has not been timed again
-since this change.
+unchanged, and the unit testbenches give the same cycle counts as before.
+``memc_upconv`` was timed again after this change. Its netlist as synthesized
+now fails only from these registers to their 24 macro pins, at -115 ps before
+buffering, and meets the clock after load repair.
 
 Full design
 -----------
