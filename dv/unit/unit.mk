@@ -39,7 +39,7 @@ unit_cache_DUT := memc_tile_cache
 
 unit_capture_RTL := $(UNIT_COMMON_RTL) rtl/memc_in_protocol.sv rtl/memc_in_decimate.sv \
   rtl/memc_in_tiler.sv rtl/memc_in_stats.sv rtl/memc_stats_link.sv rtl/memc_in_writer.sv $(UNIT_MACRO_MODELS)
-unit_capture_TB := dv/unit/capture/tb_memc_in_writer.sv
+unit_capture_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/capture/tb_memc_in_writer.sv
 unit_capture_DUT := memc_in_writer
 
 unit_match_RTL := $(UNIT_COMMON_RTL) $(sort $(wildcard rtl/memc_match*.sv)) $(UNIT_MACRO_MODELS)

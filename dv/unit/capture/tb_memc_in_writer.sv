@@ -1,5 +1,6 @@
 module tb_memc_in_writer;
   import memc_pkg::*;
+  import memc_tb_pkg::*;
 
   localparam int unsigned MaxW = 640;
   localparam int unsigned MaxLines = 32;  // stored lines of a frame or a field
@@ -100,24 +101,6 @@ module tb_memc_in_writer;
       .link_err_pulse    (link_err_pulse),
       .busy              (busy)
   );
-
-  // RANDOM NUMBERS
-  int unsigned rng = 32'h1234_5678;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return below(100) < percent;
-  endfunction
 
   // Second generator for the stand-ins, apart from the stimulus plan
   int unsigned rng_bus = 32'h8765_4321;
@@ -1395,8 +1378,7 @@ module tb_memc_in_writer;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("mode=%s", run_mode));
     late_links = $test$plusargs("late_links");
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
     rng_bus = 32'h7f4a_7c15 ^ (seed * 32'hc2b2_ae35);
     if (rng_bus == 0) rng_bus = 1;
 
