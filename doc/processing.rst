@@ -404,11 +404,11 @@ Each test has a Verilator twin with the suffix ``-vl``.
      - Make target
    * - Cycles of a 3840x2160 progressive pass, DRAM latency 250
      - at most 2.1 M
-     - 2,074,429
+     - 2,074,423
      - ``make unit-proc-long``
    * - Cycles of a 1920x1080 frame from fields, DRAM latency 250
      - at most 1.1 M
-     - 1,037,636
+     - 1,037,637
      - ``make unit-proc-long``
    * - Cycles per block at 3840x64 and of a 1920x128 frame from fields, the same settings
      - 
