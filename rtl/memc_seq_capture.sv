@@ -446,11 +446,18 @@ module memc_seq_capture
   assign op_exit = op_step && (!op_need || op_done);
 
   // TASKS
+  logic flush_request;
+
   // A drain waits for the output, estimation and processing sides to go quiet as well.
   assign drain_request = draining_q && !slot0_q.valid && output_quiet && est_quiet && proc_quiet
-                         && !cap_cmd_valid_q;
+                         && !cap_cmd_valid_q || flush_request;
   // After a restart the numbers jump, so the context slot of the next picture
   // can still hold a picture of the old numbering until its output retires it.
+  // If that is the last picture before the jump, only the output of the next
+  // picture would retire it, so it is retired here with the drain's first step.
+  assign flush_request = !captured_q && sop_valid && slot_busy && ret_valid && !draining_q
+                         && !slot0_q.valid && output_quiet && est_quiet && proc_quiet
+                         && !cap_cmd_valid_q;
   assign slot_pic      = next_pic_q;
   assign sop_request   = sop_valid && !draining_q && !cap_cmd_valid_q && !slot1_q.valid
                          && retry_armed_q && est_room && !link_restart_valid && !slot_busy;
@@ -759,7 +766,7 @@ module memc_seq_capture
         end
 
         // DRAIN
-        CapDrainRetP: if (op_exit) state_q <= CapDrainRetD2;
+        CapDrainRetP: if (op_exit) state_q <= draining_q ? CapDrainRetD2 : CapIdle;
         CapDrainRetD2: begin
           if (op_exit) begin
             dec2_q.valid <= 1'b0;
@@ -1002,6 +1009,11 @@ module memc_seq_capture
   grant_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_grant || drain_grant || sop_grant |-> state_q == CapIdle);
+
+  // A flush after a restart retires the held P and nothing else.
+  flush_after_restart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapDrainRetP && !draining_q |-> !captured_q && ret_valid);
 
   // Once marked, the chain stays broken until the next capture starts.
   break_held_a :
