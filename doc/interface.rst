@@ -1977,7 +1977,7 @@ The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
 - An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends.
-- When the instance takes a restart, it drops the upstream records it holds and its own records of pictures before *r*, without an error. Upstream records of pictures before *r* that arrive later are dropped without an error until it sends a record of *r* or later.
+- When the instance takes a restart, it drops the upstream records it holds and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order. Upstream records of pictures before *r* that arrive later are dropped without an error until it sends a record of *r* or later.
 
 The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
 

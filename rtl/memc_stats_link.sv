@@ -39,7 +39,7 @@ module memc_stats_link
   own_t own_in;
   own_t head;
   logic head_valid;
-  logic head_stale;  // before the restart picture
+  logic head_stale;  // of the old numbering
   logic head_pop;
   logic send;
 
@@ -97,7 +97,8 @@ module memc_stats_link
 
   // RESTART
   // After a restart the own records of the old numbering are dropped, and
-  // the upstream records held belong to it as well.
+  // the upstream records held belong to it as well. Own records are dropped
+  // up to that of r, because after a reset of the leader r can lie before them.
   logic                in_flagged;
   logic                in_stale;
   logic                upstream_flag;
@@ -107,7 +108,7 @@ module memc_stats_link
 
   assign in_flagged = link_stats_valid_i && link_stats_i.restart;
   assign in_stale   = filter_on && pic_before(link_stats_i.stats.pic, filter_pic);
-  assign head_stale = filter_on && pic_before(head.stats.pic, filter_pic);
+  assign head_stale = filter_on && head.stats.pic != filter_pic;
   assign out_flag   = restart_flag || upstream_flag;
 
   assign have_match = |slot_match;
@@ -210,5 +211,8 @@ module memc_stats_link
       send && head.chain && !have_match |-> out_flag);
   own_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) own_valid |-> own_ready);
+  first_after_restart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send && filter_on |-> head.stats.pic == filter_pic);
 
 endmodule
