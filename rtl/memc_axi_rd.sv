@@ -386,4 +386,19 @@ module memc_axi_rd
   no_ar_first_cycle_a :
   assert property (@(posedge clk) disable iff (!rst_n) !live_q |-> !ar_out_valid);
 
+  // Bursts of the other clients in flight never take the output path's reserve.
+  logic [OutWidth-1:0] other_issued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      other_issued_q <= '0;
+    end else begin
+      other_issued_q <= other_issued_q + OutWidth'(ar_fire && !ar_out.qos[0])
+                        - OutWidth'(r_burst_done && !OutputSlots[r_client]);
+    end
+  end
+
+  reserve_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) other_issued_q <= OutWidth'(OtherMaxOut));
+
 endmodule

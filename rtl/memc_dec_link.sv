@@ -270,4 +270,15 @@ module memc_dec_link
   quiet_follower_a :
   assert property (@(posedge clk) disable iff (!rst_n) !sender |-> !send);
 
+  // No decision before the last restart sent, and none in stripe mode before
+  // the first restart has come back
+  no_stale_decision_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_decision |-> !(filter_on && pic_before(cad_dec.pic, filter_pic)));
+  synced_decision_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_decision && stripe_mode |-> synced);
+  restart_synced_a :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_valid |-> synced);
+
 endmodule
