@@ -118,10 +118,24 @@ mutant-proofs:
 	@if scripts/mutants/prove $(MUTANT_TABLE); then echo "PASS: mutant-proofs"; else echo "FAIL: mutant-proofs"; exit 1; fi
 
 # FORMAL
-# Not in CI yet. The buffer manager's ownership proof, unbounded, at reduced size.
+# Not in CI yet. The buffer manager's ownership proof, unbounded, at reduced
+# size. The bus rules of the read master (12 cycles) and the sequence rules of
+# the decision link (20 cycles) are bounded checks from reset. Their unbounded
+# proofs, in formal-unbounded, were undecided after 15 minutes each.
+.PHONY: formal-unbounded
 formal:
 	$(call check,formal-fbm,$(BUILD)/formal/fbm.log,\
 	  sby -f --prefix $(BUILD)/formal/fbm formal/fbm/memc_fbm.sby)
+	$(call check,formal-axi-rd-bmc,$(BUILD)/formal/axi_rd_bmc.log,\
+	  sby -f --prefix $(BUILD)/formal/axi_rd formal/axi/memc_axi_rd.sby bmc)
+	$(call check,formal-declink-bmc,$(BUILD)/formal/declink_bmc.log,\
+	  sby -f --prefix $(BUILD)/formal/declink formal/declink/memc_dec_link.sby bmc)
+
+formal-unbounded:
+	$(call check,formal-axi-rd,$(BUILD)/formal/axi_rd_prove.log,\
+	  sby -f --prefix $(BUILD)/formal/axi_rd formal/axi/memc_axi_rd.sby prove)
+	$(call check,formal-declink,$(BUILD)/formal/declink_prove.log,\
+	  sby -f --prefix $(BUILD)/formal/declink formal/declink/memc_dec_link.sby prove)
 
 # SYNTHESIS AND LAYOUT
 # Not run in CI. Both read syn/config.mk and need FLOW_HOME.

@@ -1,0 +1,29 @@
+# Run from the repository root. The decision link's sequence rules for one
+# endpoint with its records looped back, standalone or as the leader, at a
+# queue of two: the prove task is unbounded, the bmc task checks 20 cycles from
+# reset. The RTL is read without its own checks, after the check module,
+# because the front end takes no implication.
+[tasks]
+prove default
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 20
+
+[engines]
+prove: abc pdr
+bmc: smtbmc bitwuzla
+
+[script]
+plugin -i slang
+read_slang memc_pkg.sv memc_dec_link_check.sv --top memc_dec_link_check
+read_slang --ignore-assertions memc_pkg.sv memc_dec_link.sv memc_dec_link_formal.sv --top memc_dec_link_formal
+prep -top memc_dec_link_formal
+
+[files]
+rtl/memc_pkg.sv
+rtl/memc_dec_link.sv
+formal/declink/memc_dec_link_check.sv
+formal/declink/memc_dec_link_formal.sv

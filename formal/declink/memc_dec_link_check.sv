@@ -1,0 +1,137 @@
+// Sequence rules of the decision link, seen on the records one endpoint sends and offers.
+module memc_dec_link_check
+  import memc_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                stripe_mode,
+    input logic                leader,
+    input logic                restart_req,
+    input logic                link_valid,      // record sent, looped back to the input
+    input logic [PicWidth-1:0] link_pic,
+    input logic                link_restart,
+    input logic                link_apply,
+    input logic                dec_valid,
+    input logic                dec_ready,
+    input logic [PicWidth-1:0] dec_pic,
+    input logic                restart_valid,
+    input logic                restart_ready,
+    input logic [PicWidth-1:0] restart_pic
+);
+
+  function automatic logic pic_before(logic [PicWidth-1:0] a, logic [PicWidth-1:0] b);
+    logic [PicWidth-1:0] ahead;
+    ahead = a - b;
+    return ahead[PicWidth-1];
+  endfunction
+
+  // RESET
+  // The mode is set before reset ends and held.
+  logic init_q = 1'b1;
+  logic mode_q;
+  logic leader_q;
+
+  always_ff @(posedge clk) begin
+    init_q   <= 1'b0;
+    mode_q   <= stripe_mode;
+    leader_q <= leader;
+  end
+
+  always_comb begin
+    if (init_q) assume (!rst_n);
+    else assume (rst_n && stripe_mode == mode_q && leader == leader_q);
+    if (!stripe_mode) assume (!leader);
+  end
+
+  // SENT RECORDS
+  // Only a leader sends, and a standalone endpoint only loops back inside, so
+  // link_valid is the record of the sender in both modes.
+  logic                is_decision;
+  logic                is_restart;
+  logic                stale_on_q;     // a restart was sent, no decision of r or later since
+  logic [PicWidth-1:0] stale_pic_q;
+  logic                received_q;     // a restart has come back
+  logic                asked_q;        // a restart request since the last restart sent
+
+  assign is_decision = link_valid && !link_restart && !link_apply;
+  assign is_restart  = link_valid && link_restart;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_on_q  <= 1'b0;
+      stale_pic_q <= '0;
+      received_q  <= 1'b0;
+      asked_q     <= 1'b0;
+    end else begin
+      if (is_restart) begin
+        stale_on_q  <= 1'b1;
+        stale_pic_q <= link_pic;
+        received_q  <= 1'b1;
+      end else if (is_decision && !pic_before(link_pic, stale_pic_q)) begin
+        stale_on_q <= 1'b0;
+      end
+      if (restart_req) asked_q <= 1'b1;
+      else if (is_restart) asked_q <= 1'b0;
+    end
+  end
+
+  // OFFERED DECISIONS
+  // The receiver side, registered like the endpoint's input register
+  logic                in_valid_q;
+  logic                in_restart_q;
+  logic                in_apply_q;
+  logic [PicWidth-1:0] in_pic_q;
+  logic                expect_on_q;
+  logic [PicWidth-1:0] expect_q;
+  logic                restart_in;
+
+  assign restart_in = in_valid_q && in_restart_q && !in_apply_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q  <= 1'b0;
+      expect_on_q <= !stripe_mode;
+      expect_q    <= '0;
+    end else begin
+      in_valid_q <= link_valid;
+      if (restart_in) begin
+        expect_on_q <= 1'b1;
+        expect_q    <= in_pic_q;
+      end else if (dec_valid && dec_ready) begin
+        expect_q <= expect_q + 1'b1;
+      end
+    end
+    in_restart_q <= link_restart;
+    in_apply_q   <= link_apply;
+    in_pic_q     <= link_pic;
+  end
+
+  // PROPERTIES
+  one_kind_p :
+  assert property (@(posedge clk) !rst_n || !link_valid || !(link_restart && link_apply));
+  sender_only_p :
+  assert property (@(posedge clk) !rst_n || !link_valid || !stripe_mode || leader);
+
+  // A restart answers a request.
+  restart_asked_p :
+  assert property (@(posedge clk) !rst_n || !is_restart || asked_q);
+
+  // No decision of a picture before the last r until one of r or later,
+  // and none in stripe mode before the first restart has come back.
+  no_stale_p :
+  assert property (@(posedge clk) !rst_n || !is_decision || !stale_on_q
+      || !pic_before(link_pic, stale_pic_q));
+  synced_first_p :
+  assert property (@(posedge clk) !rst_n || !is_decision || !stripe_mode || received_q);
+
+  // Decisions are offered in picture order from r, or from 0 standalone.
+  offered_in_order_p :
+  assert property (@(posedge clk) !rst_n || !dec_valid || (expect_on_q && dec_pic == expect_q));
+  nothing_before_restart_p :
+  assert property (@(posedge clk) !rst_n || expect_on_q || !dec_valid);
+
+  // A restart is offered with the picture it carried, held until taken.
+  restart_offered_p :
+  assert property (@(posedge clk) !rst_n || !restart_valid || expect_on_q);
+
+endmodule

@@ -1,0 +1,104 @@
+// Decision link endpoint with its output looped to its input, as the leader is wired, and a queue of two.
+module memc_dec_link_formal
+  import memc_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                stripe_mode,
+    input logic                leader,
+    input logic                cad_valid,
+    input logic [PicWidth-1:0] cad_pic,
+    input logic                cad_cut,
+    input logic                apply_req,
+    input logic [PicWidth-1:0] apply_req_pic,
+    input logic                restart_req,
+    input logic [PicWidth-1:0] restart_req_pic,
+    input logic                dec_ready,
+    input logic                apply_ready,
+    input logic                restart_ready
+);
+
+  // Only the fields the endpoint reads, and the cut as a payload
+  typedef struct packed {
+    logic [PicWidth-1:0] pic;
+    logic                cut;
+    logic                restart;
+    logic [PicWidth-1:0] apply_pic;
+    logic                apply;
+  } dec_t;
+
+  dec_t                cad_dec;
+  logic                cad_ready;
+  logic                link_valid;
+  dec_t                link_dec;
+  logic                dec_valid;
+  dec_t                dec;
+  logic                apply_valid;
+  logic [PicWidth-1:0] apply_pic;
+  logic                restart_valid;
+  logic [PicWidth-1:0] restart_pic;
+  logic                err_pulse;
+
+  always_comb begin
+    cad_dec     = '0;
+    cad_dec.pic = cad_pic;
+    cad_dec.cut = cad_cut;
+  end
+
+  memc_dec_link #(
+      .dec_t(dec_t),
+      .Depth(2)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .stripe_mode          (stripe_mode),
+      .leader               (leader),
+      .cad_valid            (cad_valid),
+      .cad_ready            (cad_ready),
+      .cad_dec              (cad_dec),
+      .apply_req            (apply_req),
+      .apply_req_pic        (apply_req_pic),
+      .restart_req          (restart_req),
+      .restart_req_pic      (restart_req_pic),
+      .link_decision_valid_o(link_valid),
+      .link_decision_o      (link_dec),
+      .link_decision_valid_i(link_valid),
+      .link_decision_i      (link_dec),
+      .dec_valid            (dec_valid),
+      .dec_ready            (dec_ready),
+      .dec                  (dec),
+      .apply_valid          (apply_valid),
+      .apply_ready          (apply_ready),
+      .apply_pic            (apply_pic),
+      .restart_valid        (restart_valid),
+      .restart_ready        (restart_ready),
+      .restart_pic          (restart_pic),
+      .err_pulse            (err_pulse)
+  );
+
+  // Standalone the record loops back inside, and the port stays low.
+  logic                sent_valid;
+  dec_t                sent;
+
+  assign sent_valid = stripe_mode ? link_valid : dut.loop_valid;
+  assign sent       = link_dec;
+
+  memc_dec_link_check checks (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stripe_mode  (stripe_mode),
+      .leader       (leader),
+      .restart_req  (restart_req),
+      .link_valid   (sent_valid),
+      .link_pic     (sent.pic),
+      .link_restart (sent.restart),
+      .link_apply   (sent.apply),
+      .dec_valid    (dec_valid),
+      .dec_ready    (dec_ready),
+      .dec_pic      (dec.pic),
+      .restart_valid(restart_valid),
+      .restart_ready(restart_ready),
+      .restart_pic  (restart_pic)
+  );
+
+endmodule
