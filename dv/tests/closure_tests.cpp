@@ -22,7 +22,7 @@ Image panned(unsigned n, unsigned width, unsigned height, uint64_t seed) {
   return texture_image(width, height, 3 * int(n), -int(n), seed);
 }
 
-// A second scene: another texture at half the contrast, darker, so that the histogram moves
+// Half the contrast and darker, so that a second scene also moves the histogram
 Image darker(Image image) {
   for (uint16_t& luma : image.y) luma = uint16_t(std::clamp((int(luma) - 502) / 2 + 200, 0, 1023));
   return image;
