@@ -1136,7 +1136,7 @@ Sums saturate at 32 bits and counts at 24 bits. For fields, D(n-2) is the previo
 Motion estimation
 -----------------
 
-With ``ME_ENABLE`` set, every captured picture *s* that has a predecessor gets two block vector fields: the forward field F(*s*) on the block grid of *s*-1 with *s* as reference, and the backward field B(*s*) on the grid of *s* with *s*-1 as reference. For true motion *m* per picture, F is close to *m* and B to -*m*. Both are estimated by 3-D recursive search on the decimated planes D(*s*-1) and D(*s*). A picture without a predecessor is not estimated and its vectors are zero. It gets no V buffer.
+With ``ME_ENABLE`` set, every source picture *s* that has a predecessor gets two block vector fields: the forward field F(*s*) on the block grid of its source predecessor *s*' with *s* as reference, and the backward field B(*s*) on the grid of *s* with *s*' as reference. For true motion *m* per pair, F is close to *m* and B to -*m*. Both are estimated by 3-D recursive search on the decimated planes D(*s*') and D(*s*). In video every picture is a source picture and *s*' is *s*-1, and in film *s*' and *s* are the first pictures of two consecutive film frames (see Film in the passes). Below, *s*-1 stands for *s*' wherever it names the reference picture of *s*. A picture without a predecessor is not estimated and its vectors are zero. It gets no V buffer, and neither does a follower.
 
 Blocks and scan
 ~~~~~~~~~~~~~~~
@@ -1244,7 +1244,7 @@ Vector fields
 
 A block result is one 32-bit word: the match error in bits 31:21, *v_y* in bits 20:11 and *v_x* in bits 10:0, both two's complement (``block_vec_t``). A field is *BH* rows of *BW* words, word *bx* of a row at byte 4 *bx*, with rows ``VP = ceil(W/256)*64`` bytes apart. Words past *BW* in a row are zero. A V buffer holds F(*s*) from its base and B(*s*) from ``base + BH*VP``. Each row is written as one burst when its last block is estimated.
 
-V buffers are taken in ring order, one for each estimated picture. Picture *s* is estimated once its capture is complete, its decision has been taken, the estimation of *s*-1 has finished and the fit of *s*-1 has ended. The passes of *s* hold D(*s*-1), D(*s*) and V(*s*-1) as readers, V(*s*-1) only when it is read. V(*s*-1) is retired when both passes of *s* and the post-processing of *s*-1 have finished, when *s* turns out to have no predecessor (a gap or a drop) and the post-processing of *s*-1 has finished, when the estimation of *s* starts and *s* is decided with a cut, or when its sequence ends. With ``VEC_CONST`` set, estimation and post-processing never delay an output picture. With it clear, an output waits for its E field (see Time base and phase). A D buffer that estimation still reads is not free for capture, so a slow estimation stalls the input in stall mode and drops pictures in drop mode.
+V buffers are taken in ring order, one for each estimated picture. Source picture *s* is estimated once its capture is complete, its decision has been taken, the estimation of *s*' has finished and the fit of *s*' has ended. The passes of *s* hold D(*s*'), D(*s*) and V(*s*') as readers, V(*s*') only when it is read. V(*s*') is retired when both passes of *s* and the post-processing of *s*' have finished, when the picture after the last follower of *s*' turns out to have no predecessor (a gap or a drop) and the post-processing of *s*' has finished, when the estimation of *s* starts and *s* is decided with a cut, or when its sequence ends. For fields, the half-row phase of Matching follows the parities of *s*' and *s*. With ``VEC_CONST`` set, estimation and post-processing never delay an output picture. With it clear, an output waits for its E field (see Time base and phase). A D buffer that estimation still reads is not free for capture, so a slow estimation stalls the input in stall mode and drops pictures in drop mode.
 
 ``ME_CYCLES`` counts the cycles from the start of a pass to the acknowledgement of its last row write and is updated when each pass ends.
 
@@ -1365,7 +1365,7 @@ A picture without a predecessor has no V buffer. Its pass reads nothing and writ
 Scheduling
 ~~~~~~~~~~
 
-The pass of *s* starts when both estimation passes of *s* have finished and an E buffer is free. For a picture without a predecessor it starts once the decision of *s* has been taken. It holds V(*s*) as reader 8 and reads with AXI ID 7 and writes with ID 2. V(*s*) is retired when both estimation passes of *s*\+1 and the post-processing of *s* have finished, when *s*\+1 turns out to have no predecessor and the post-processing of *s* has finished, when the estimation of *s*\+1 starts and *s*\+1 is decided with a cut, or when its sequence ends. The estimation of *s*\+1 starts after the fit of *s* has ended, so its parametric candidate comes from the samples of *s* unless *s*\+1 is decided with a cut. E(*s*) is retired with P(*s*-1), when no later output can use the pair. The E ring needs at least 3 buffers of *W* *H*/2 bytes.
+The pass of *s* starts when both estimation passes of *s* have finished and an E buffer is free. For a picture without a predecessor it starts once the decision of *s* has been taken. It holds V(*s*) as reader 8 and reads with AXI ID 7 and writes with ID 2. V(*s*) is retired as Vector fields gives, with the next source picture in place of *s*\+1. The estimation of the next source picture starts after the fit of *s* has ended, so its parametric candidate comes from the samples of *s* unless it is decided with a cut. Only source pictures are post-processed. E(*s*) is retired with P(*s*'), when no later output can use the pair. The E ring needs at least 3 buffers of *W* *H*/2 bytes.
 
 The pass must not take more than 0.6 M cycles for 3840x2160. An AXI error response is recorded as for every client, the data is used as returned and the pass completes.
 
@@ -1402,7 +1402,7 @@ Agreement with a double-precision fit
 Processing pass
 ---------------
 
-The processing pass makes the frame P(*s*) of every source picture *s* when the input is interlaced or ``NR_ENABLE`` is set. It reads R(*s*), runs the de-interlacer on fields and then the noise reducer, and writes P(*s*) as tiles of a frame (see Picture buffers). With progressive input and noise reduction off the pass never runs, because capture writes P(*s*) itself.
+The processing pass makes the frame P(*s*) of every source picture *s* when the input is interlaced or ``NR_ENABLE`` is set. It reads R(*s*), runs the de-interlacer on fields and then the noise reducer, and writes P(*s*) as tiles of a frame (see Picture buffers). With progressive input and noise reduction off the pass never runs, because capture writes P(*s*) itself. Followers get no pass and no P. In this section *s*-1 stands for the source predecessor *s*', so P(*s*-1) is P(*s*'), the frame made before P(*s*).
 
 Vectors
 ~~~~~~~
@@ -1428,7 +1428,7 @@ Reads and writes
      - 8
      - 9
      - every sample of the picture or field
-   * - partner R
+   * - partner R(*s*\+1)
      - 9
      - 10
      - for a woven field, the missing lines of every block at zero vector
@@ -1452,14 +1452,14 @@ The sequencer starts the pass of *s* when all of these hold:
 
 - the capture of *s* is complete;
 - the decision of *s* has been taken;
-- the pass of *s*-1 has finished, unless *s* has no predecessor;
+- the pass of *s*' has finished, unless *s* has no predecessor;
 - the post-processing of *s* has finished, when ``VEC_CONST`` is clear, *s* has a predecessor and *s* is not decided with a cut;
-- the capture of the partner is complete, for a woven field;
+- the capture of the partner *s*\+1 is complete and its decision has been taken, for a woven field;
 - a P buffer is free.
 
-At the start the sequencer takes the P buffer for writing and holds R(*s*) as reader 9, the partner as reader 10, P(*s*-1) as reader 11 and E(*s*) as reader 12, each only when it is read. When the pass is done it releases them and completes P(*s*) with the number of *s*. R(*s*) is retired when the pass of *s*\+1 has finished, when *s*\+1 turns out to have no predecessor, or when its sequence ends, because the field *s*\+1 may weave with it. P(*s*-1) and E(*s*) are retired as their own sections give. Passes of one sequence run one at a time and in picture order. An output picture that needs P(*s*) waits until the pass of *s* is done, and a drain ends only after the pass of every captured picture of the old sequence.
+At the start the sequencer takes the P buffer for writing and holds R(*s*) as reader 9, the partner as reader 10, P(*s*') as reader 11 and E(*s*) as reader 12, each only when it is read. When the pass is done it releases them and completes P(*s*) with the number of *s*. R(*s*) and the partner R(*s*\+1) are retired when the pass has finished. R of a follower that no pass reads (the third field of a 3:2 frame, or any follower of a progressive film frame) is retired when its decision has been taken. P(*s*') and E(*s*) are retired as their own sections give. Every R buffer is also retired when its sequence ends. Passes of one sequence run one at a time and in picture order. An output picture that needs P(*s*) waits until the pass of *s* is done, and a drain ends only after the pass of every source picture of the old sequence.
 
-Film fields are not woven in this build, so ``weave`` is always 0 and the partner is never read.
+The command's ``weave`` bit is set exactly for a woven field (see Film in the passes), and the partner is read only then.
 
 ``PROC_CYCLES`` counts the cycles from the acceptance of the pass command to the acknowledgement of its last tile write and is updated when each pass ends.
 
@@ -1522,7 +1522,7 @@ Pictures without a predecessor and woven fields
 
 A field without a predecessor has no P(*s*-1). Its missing lines use *P* = 256, that is *F_i* alone. A field decided with a cut is made in the same way.
 
-A field that is woven with its film partner (from the cadence decision, not in this build) takes its missing lines from the partner field, which holds exactly those lines, at zero vector. This is the mixer with *P* = 0 and *F_mc* replaced by the partner's sample at (*x*, *y*). The partner must have the opposite parity. A weave asked for with a partner of the same parity is not done, and the field is mixed as above.
+A field that is woven with its film partner (see Film in the passes) takes its missing lines from the partner field, which holds exactly those lines, at zero vector. This is the mixer with *P* = 0 and *F_mc* replaced by the partner's sample at (*x*, *y*). The partner must have the opposite parity. A weave asked for with a partner of the same parity is not done, and the field is mixed as above.
 
 Fields of one parity in a row
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1555,7 +1555,7 @@ A picture without a predecessor uses *K* = 64 everywhere, so it passes its input
 Cadence and scene cuts
 ----------------------
 
-The cadence detector decides for every captured picture whether it is part of film carried by 3:2 or 2:2 pull-down, and whether a scene cut lies between it and its predecessor. It runs in the leader, or in a standalone instance, on the statistics record of each picture (see Statistics), which in stripe mode is the sum over the chain. The sequencer waits for the decision of each picture before its passes and outputs, and a cut acts on the passes and the outputs of the picture. A film decision does not change how a picture is processed in this build (see Not in this build).
+The cadence detector decides for every captured picture whether it is part of film carried by 3:2 or 2:2 pull-down, and whether a scene cut lies between it and its predecessor. It runs in the leader, or in a standalone instance, on the statistics record of each picture (see Statistics), which in stripe mode is the sum over the chain. The sequencer waits for the decision of each picture before its passes and outputs, and a cut acts on the passes and the outputs of the picture. A film decision sets which pictures are processed, how fields are woven and where the output phase is taken (see Film in the passes).
 
 The detector gets one record per captured picture, in picture order, and flushes. Standalone the record is the picture's own statistics, and in the leader it is the chain record sent on ``link_stats_o``. An instance in stripe mode that is not the leader gives its detector nothing. ``interlaced``, ``bottom`` and the ``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` fields of a record are those of the picture's settings in the instance. A chain record with its restart bit set goes to the detector as a flush. A flush is sent after the last picture of a sequence as soon as it is known, that is after the record of the newest picture once a new sequence starts, a picture is dropped or ``ENABLE`` is low in a cycle after a capture started, and at once when a restart is taken. No flush is sent when no record has been sent since the last flush or reset.
 
@@ -1714,11 +1714,132 @@ Every captured picture gets one decision (see Decisions), and the estimation, po
 
 A picture *c* decided with ``cut`` set follows a scene cut between *c*-1 and *c*. It keeps its predecessor for capture, statistics and the sequence, but its passes take nothing from the shot before the cut:
 
-- The estimation of *c* runs both passes as usual, with the temporal candidates zero as if *c*-1 had no vectors, and with the parametric candidate zero. The fitter is cleared when the estimation of *c* starts, before its first pass, and V(*c*-1) is retired then because it is not read.
-- The post-processing of *c* sets ``cut`` in every record of E(*c*). The fit of the samples of *c* feeds the estimation of *c*\+1 as usual.
-- The processing pass of *c* is made as for a picture without a predecessor: the missing lines use *F_i* alone and the noise reducer passes its input. It reads neither P(*c*-1) nor E(*c*) and does not wait for E(*c*). R(*c*-1) is still retired when the pass of *c* has finished.
+- The estimation of *c* runs both passes as usual on D(*c*') and D(*c*), with the temporal candidates zero as if *c*' had no vectors, and with the parametric candidate zero. The fitter is cleared when the estimation of *c* starts, before its first pass, and V(*c*') is retired then because it is not read.
+- The post-processing of *c* sets ``cut`` in every record of E(*c*). The fit of the samples of *c* feeds the estimation of the next source picture as usual.
+- The processing pass of *c* is made as for a picture without a predecessor: the missing lines use *F_i* alone and the noise reducer passes its input. It reads neither P(*c*') nor E(*c*) and does not wait for E(*c*).
+
+A film decision never carries a cut, so *c* is always video in the passes and a source picture, and *c*' is its source predecessor (see Film in the passes).
 
 A cut decided for a picture without a predecessor only clears the fitter and sets ``cut`` in its records, because its passes read nothing before it anyway. A decision is taken once per picture, and a decision for a picture this instance does not hold is dropped.
+
+Film in the passes
+------------------
+
+The sequencer turns the film decisions into film frames. Each film frame is made once, from its first picture, and the pictures that only repeat it or complete it start no pass. The outputs are interpolated between consecutive frames on a timeline where the frames of a cadence are evenly spaced, so locked film is shown without judder. A picture decided as video is a frame of its own, as before.
+
+Film frames
+~~~~~~~~~~~
+
+The first phases of a cadence are 0 and 2 for ``Cad32`` and 0 for ``Cad22``. Picture *n* is *film in the passes* when its decision has a film cadence and either its phase is a first phase, or *n* has a predecessor and *n*-1 is film in the passes with the same cadence at the phase before. Every other picture is *video in the passes*, whatever its decision.
+
+A picture that is film in the passes at a first phase starts a film frame, and every later one of the run joins that frame until the next first phase. A frame started at phase 0 can hold phases 0 and 1, and one started at phase 2 can hold phases 2 to 4. With fields, and with 2:2 frames, the detector decides every picture of a period with one record, so a frame holds all its pictures. With 3:2 frames, phase 4 is decided on its own record and may be video while phases 2 and 3 are film, and the frame then ends at phase 3.
+
+The first picture of every film frame and every picture that is video in the passes is a *source picture*. Every other picture is a *follower* of the frame it joins. The *source predecessor* *s*' of a source picture *s* that has a predecessor is the last source picture before *s* in its sequence. It is *s*-1 unless a frame with followers lies just before *s*. The first picture of every sequence is video, because the detector starts in video.
+
+Passes
+~~~~~~
+
+Only source pictures are estimated, post-processed and processed, each with its source predecessor in place of the picture before it:
+
+- The estimation of *s* runs between D(*s*') and D(*s*), so in film it pairs the first pictures of two consecutive frames. For fields that is the decimated plane of each frame's first field. The temporal candidates come from V(*s*'), the pair before.
+- The post-processing of *s* reads V(*s*) as for any picture, and its samples feed the fit for the next source picture.
+- The processing pass of *s* reads P(*s*') and E(*s*).
+
+With interlaced input, the first field *s* of a film frame that has a follower is *woven*. Its follower *s*\+1 is the *partner*. The pass keeps the lines of *s*, takes every missing line from R(*s*\+1) at zero vector (see Pictures without a predecessor and woven fields) and then runs the noise reducer on the woven frame with *F_mc* from P(*s*') at the vector of E(*s*). The two fields always have opposite parities, because a field with the parity of the field before it breaks the cadence. A picture that is video in the passes is never woven, so a field whose pair is not confirmed is de-interlaced on its own and no frame holds fields of two shots. With progressive input, a film frame is the picture of its first picture, processed as any picture.
+
+Followers start no estimation, post-processing or processing pass and get no V, E or P. Their buffers are retired as soon as nothing reads them:
+
+- R of a partner is read by the pass of the woven field and retired when that pass has finished. R of any other follower is retired when its decision has been taken.
+- P that capture wrote for a follower (progressive input with noise reduction off) is retired when its decision has been taken.
+- D(*n*) of every picture is read by the statistics of *n*\+1 and *n*\+2. D of a follower is retired once its decision has been taken and the capture of *n*\+2 is complete, or *n*\+2 is known not to follow it in the sequence. D of a source picture is also read by the estimation of the next source picture, and it is retired once that estimation has finished as well, or that picture is known not to exist in the sequence.
+
+Every buffer is also retired when its sequence ends. Passes of one kind run in picture order over the source pictures.
+
+Stripes, cuts and edits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every instance derives the film frames from the decisions it receives alone, so the four instances of a stripe chain make the same frames, weave the same fields and take the same pairs and phases. The decisions carry ``cadence``, ``phase``, ``weave_prev`` and ``repeat_pic``, and the rules above use ``cadence`` and ``phase``. ``weave_prev`` and ``repeat_pic`` agree with them and are not needed.
+
+A record that leaves the lock decides the pictures that wait for a confirmation, and its own, as video (see Decisions), so an edit or a cut ends film processing at the latest at the first field that contradicts the cadence. Fields before it that were never confirmed are de-interlaced as video. An output whose pair spans a cut repeats the nearer picture, as Block vectors and weights gives.
+
+Example
+~~~~~~~
+
+1080i film with 3:2 pull-down enters at 60 fields per second and is converted to 120 pictures per second (``RATE.IN`` 1, ``RATE.OUT`` 2, so *t_k* = *k*/2). The detector is locked and every picture from 55 to 120 is decided as film, with phase 0 at every multiple of 5. Pictures 60 to 64 are decided with the record of 64, and the period repeats every five fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Picture
+     - Phase
+     - Role
+     - Passes and reads
+     - Retired
+   * - 60
+     - 0
+     - first picture of frame A, shown at 61.5
+     - estimation on D(57) and D(60) with V(57), post-processing to E(60), processing of R(60) woven with R(61), P(57) and E(60) into P(60)
+     - R(60) after its pass, D(60) after the estimation of 62
+   * - 61
+     - 1
+     - partner of 60
+     - none
+     - R(61) after the pass of 60, D(61) at its decision and the capture of 63
+   * - 62
+     - 2
+     - first picture of frame B, shown at 64
+     - estimation on D(60) and D(62) with V(60), post-processing to E(62), processing of R(62) woven with R(63), P(60) and E(62) into P(62)
+     - R(62) after its pass, D(62) after the estimation of 65
+   * - 63
+     - 3
+     - partner of 62
+     - none
+     - R(63) after the pass of 62
+   * - 64
+     - 4
+     - repeat of frame B
+     - none
+     - R(64) at its decision, D(64) at its decision and the capture of 66
+
+The outputs around these frames are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - *k*
+     - *t_k*
+     - Pair (*b*, *e*)
+     - α
+   * - 118
+     - 59
+     - (57, 60)
+     - 0, P(57) alone
+   * - 119 to 122
+     - 59.5 to 61
+     - (57, 60)
+     - 13, 26, 38, 51
+   * - 123
+     - 61.5
+     - (60, 62)
+     - 0, P(60) alone
+   * - 124 to 127
+     - 62 to 63.5
+     - (60, 62)
+     - 13, 26, 38, 51
+   * - 128
+     - 64
+     - (62, 65)
+     - 0, P(62) alone
+   * - 129 to 132
+     - 64.5 to 66
+     - (62, 65)
+     - 13, 26, 38, 51
+
+For output 119, *X* = 2 and *G* = 10 (see Time base and phase), so α = floor(266/20) = 13. Output 123 is the first with *b* = 60, and when it starts P(57) and E(60) are retired. Output 119 waits for the capture of picture 64 (output delay 4) and for the decision of 61, the last picture of frame A, which both come with the record of 64.
+
+If instead the record of 107 leaves the lock, pictures 105 to 107 are decided as video with it. Frame B of the period at 100 is then followed by source picture 105, shown at its own time. Output 208 (*t* = 104) is P(102) alone, output 209 (*t* = 104.5) is (102, 105) at α = 32, and output 210 is P(105) alone. Picture 105 is estimated against D(102) and de-interlaced with P(102) as its prediction. No output is repeated or skipped. When the detector locks again, the first film frame is shown 3/2 after its first picture, and the outputs before it are interpolated toward it from the last video picture.
+
+With 2:2 film in 60 progressive frames per second (``RATE.IN`` 1, ``RATE.OUT`` 2) the frames are two pictures apart and every frame is shown four times, at α 0, 16, 32 and 48.
 
 Output pictures
 ---------------
@@ -1726,29 +1847,44 @@ Output pictures
 Time base and phase
 ~~~~~~~~~~~~~~~~~~~
 
-Output pictures are numbered *k* = 0, 1, 2 and so on from reset. Each has a time *t_k* on the source timeline, an exact fraction kept as an integer part *a_k* (a source picture number) and a numerator *m_k* over ``RATE.OUT``:
+Output pictures are numbered *k* = 0, 1, 2 and so on from reset. Each has a time *t_k* on the source timeline, an exact fraction kept as an integer part *a_k* (a picture number) and a numerator *m_k* over ``RATE.OUT``:
 
 - *t_0* = 0, the time of picture 0;
 - *t_{k+1}* = *t_k* + ``RATE.IN``/``RATE.OUT``, with the rates of the settings of picture *a_k*. If the settings of picture *a_{k+1}* have different rates from those of *a_k*, *m_{k+1}* is set to 0 (the time snaps to the start of that picture). Only the rates in the commit count, so re-committing the same rates changes nothing.
 
-The phase is α = floor((128 *m_k* + ``RATE.OUT``) / (2 ``RATE.OUT``)), the fraction rounded to the nearest 1/64 with halves up. If α is 64, the picture is made as α = 0 of *a_k* + 1, and the rules below apply to it with *a* = *a_k* + 1. Output *k* is interpolated between P(*s*-1) = P(*a*) and P(*s*) = P(*a*+1) at phase α. With α = 0 only P(*a*) is used.
+The time advances by input pictures in every mode, film included. The decisions choose only the pair and the phase of each output, so every *k* is made once, and no output is repeated or skipped when a cadence locks or breaks.
 
-If P(*a*+1) has no predecessor (it starts a new sequence, or follows a gap), every output picture with that *a* is made at α = 0 from P(*a*), with the output settings of picture *a*. Otherwise output *k* uses the output settings (guards, output format and vector) of picture *a*\+1, or of *a* when α is 0.
+Every source picture *s* (see Film in the passes) is shown at a time τ(*s*), a multiple of 1/2, and *h*(*s*) = 2 τ(*s*):
 
-Output *k* starts when P(*a*) is complete and, for α > 0, P(*a*+1) is complete or is known to have no predecessor. With ``VEC_CONST`` clear and α > 0 it also waits until E(*a*+1) is complete. It waits for the decisions (see Decisions) of the pictures it reads: that of P(*a*), and that of P(*a*+1) when α > 0 and P(*a*+1) has a predecessor. It also waits for the output delay below. P(*a*+1) is known to have no predecessor from the moment its start of picture begins a new sequence, or, when P(*a*) is the newest captured picture, from the moment a picture is dropped, ``ENABLE`` is low in a cycle after the capture of P(*a*) started, or a restart is taken (see Stripe decisions). The outputs with that *a* are then made without waiting for another picture. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
+- a picture that is video in the passes is shown at its own time, τ(*s*) = *s*;
+- the first picture of a 3:2 frame started at phase 0 is shown at *s* + 3/2, and that of a frame started at phase 2 at *s* + 2, so the two frames of a period are 5/2 apart;
+- the first picture of a 2:2 frame is shown at *s* + 3/2;
+- where this would not place *s* before the next source picture *u* of its sequence, τ(*s*) is *u* - 1/2. That happens only to a 3:2 frame of progressive pictures started at phase 2 whose phase 4 is video, which is then shown at *s* + 3/2.
 
-A restart numbers the next captured picture *r* instead of *n* + 1, where *n* is the last picture started before it. The time base takes *r* as the picture after *n* and is otherwise unchanged, so *a* + 1 above means *r* where *a* is *n*. A restart taken before the first picture after reset makes *r* the picture at *t_0*.
+Display times increase with the picture number. Frames are shown later than their first pictures so that every decision an output needs is taken within the output delay (see Output delay).
 
-A buffer of P is retired when no later output can use it, that is, once an output with a larger *a* has started or its sequence has ended.
+Output *k* is interpolated between the source pictures *b* and *e*. *b* is the last source picture of the sequence of *a_k* with τ(*b*) at most *t_k*, and *e* is the next source picture after *b* in that sequence, if there is one. With *R* = ``RATE.OUT`` of the rates that gave *t_k*,
+
+``X = 2 m_k + R (2 a_k - h(b))`` and ``G = R (h(e) - h(b))``,
+
+and the phase is α = floor((128 *X* + *G*) / (2 *G*)), the fraction (*t_k* - τ(*b*)) / (τ(*e*) - τ(*b*)) rounded to the nearest 1/64 with halves up. Between two video pictures this is floor((128 *m_k* + *R*) / (2 *R*)). If α is 64, the output is made as α = 0 with *e* in place of *b*. Output *k* uses P(*b*) as P(*s*-1) and P(*e*) as P(*s*) of Interpolation, and E(*e*) as E(*s*). With α = 0 only P(*b*) is used.
+
+If *b* is the last source picture of its sequence, every output with that *b* is made at α = 0 from P(*b*), with the output settings of *b*. Otherwise output *k* uses the output settings (guards, output format and vector) of *e*, or of *b* when α is 0.
+
+Output *k* starts when P(*b*) is complete and, for α > 0, P(*e*) is complete. With ``VEC_CONST`` clear and α > 0 it also waits until E(*e*) is complete. Before that, *b*, *e* and their display times must be known. Decisions come in picture order, and the output waits until every picture up to the last one that the frame of *e* can hold has been decided: *e* itself when it is video in the passes, phase 1 for a frame started at phase 0, and phase 4 for a 3:2 frame started at phase 2. When the sequence of *a_k* is known to end after picture *n*, the output waits for the decisions up to *n* at most. It also waits for the output delay below. The sequence is known to end after *n* from the moment the start of picture of *n* + 1 begins a new sequence, or, when *n* is the newest captured picture, from the moment a picture is dropped, ``ENABLE`` is low in a cycle after the capture of *n* started, or a restart is taken (see Stripe decisions). The outputs are then made without waiting for another picture. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
+
+A restart numbers the next captured picture *r* instead of *n* + 1, where *n* is the last picture started before it. The time base takes *r* as the picture after *n* and is otherwise unchanged, so *a* + 1 above means *r* where *a* is *n*. A restart taken before the first picture after reset makes *r* the picture at *t_0*. Picture numbers in display times are counted in the same way.
+
+A buffer of P is retired when no later output can use it, that is, once an output with a later *b* has started or its sequence has ended. A P buffer of a follower is retired as Film in the passes gives.
 
 Output delay
 ~~~~~~~~~~~~
 
 Film decisions need the statistics of later pictures, so while film detection is enabled the output runs a fixed number *L* of pictures behind the capture. *L* is 0 when both ``CAD_CTRL.FILM_32`` and ``CAD_CTRL.FILM_22`` are clear in the settings of the sequence, and otherwise 4 for interlaced input and 2 for progressive input. With *L* = 0 the conditions of Time base and phase are the only ones.
 
-With *L* above 0, output *k* also waits until the capture of picture *a_k* + 1 + *L* is complete, or until the sequence of *a_k* is known to end before that picture, that is, some picture from *a_k* to *a_k* + *L* is known to have no successor (by the events that make the next picture known to have no predecessor, see Time base and phase). *L* is that of the sequence of *a_k*, and *a_k* is the integer part of *t_k* also where α is 64. At the end of the input the outputs of the last *L* + 1 pictures are therefore made only once the sequence is known to end, for example when ``ENABLE`` goes low.
+With *L* above 0, output *k* also waits until the capture of picture *a_k* + 1 + *L* is complete, or until the sequence of *a_k* is known to end before that picture, that is, some picture from *a_k* to *a_k* + *L* is known to have no successor (by the events of Time base and phase). *L* is that of the sequence of *a_k*, and *a_k* is the integer part of *t_k* also where α is 64. At the end of the input the outputs of the last *L* + 1 pictures are therefore made only once the sequence is known to end, for example when ``ENABLE`` goes low.
 
-A 3:2 film picture is confirmed by the record of a field up to four fields after it (see Decisions), so one fixed delay that covers film keeps the output running when the cadence locks or breaks, and the record that decides a picture an output reads is captured within the delay. The time base stays continuous across a lock or a break, because it is kept in input pictures in every mode.
+A 3:2 film picture is confirmed by the record of a field up to four fields after it (see Decisions), and every film frame is shown at least 3/2 after its first picture. The last picture that the frame of *e* can hold is therefore decided by a record captured within the delay for every output, in video, in film and where a cadence locks or breaks. The output keeps its fixed lag behind the input, and the time base stays continuous because it is kept in input pictures in every mode.
 
 The capture runs up to *L* pictures further ahead of the output, so the minimum counts of the D, P and R rings grow by *L* (refusal rule 4).
 
@@ -1785,7 +1921,7 @@ The accuracy targets compare this output with a double-precision evaluation of t
 Block vectors and weights
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``VEC_CONST`` clear and α above 0, output *k* between P(*s*-1) and P(*s*) takes its block vectors from E(*s*), record (*c*, *r*) for block (*c*, *r*). With ``VEC_CONST`` set, or at α = 0, E is not read. The flags ``first`` and ``cut`` and the match error ``err`` are not used.
+With ``VEC_CONST`` clear and α above 0, output *k* between P(*s*-1) = P(*b*) and P(*s*) = P(*e*) takes its block vectors from E(*s*) = E(*e*), record (*c*, *r*) for block (*c*, *r*). With ``VEC_CONST`` set, or at α = 0, E is not read. The flags ``first`` and ``cut`` and the match error ``err`` are not used.
 
 Both vectors of the record are clamped to [-512, 512] and [-256, 256]: *F* = ``fwd`` clamped, and *Bv* = -``bwd`` clamped, negated before the clamp. The mode of the block and its vector *D* are:
 
@@ -1825,9 +1961,9 @@ The ramp weight *wr* moves the whole picture toward the nearer source picture at
 
    * - Output *k*
      - *wr*
-   * - α = 0, or P(*a*\+1) has no predecessor
+   * - α = 0, or output *k* has no *e*
      - 0
-   * - P(*a*\+1) decided with ``cut`` (the pair spans the cut)
+   * - *e* decided with ``cut`` (the pair spans the cut)
      - 64
    * - no output has spanned a cut since reset or since the time base reached the first picture of the sequence of *a_k*
      - 0
@@ -1838,7 +1974,7 @@ The ramp weight *wr* moves the whole picture toward the nearer source picture at
 
 There is no ramp before a cut. It would need the decision of the cut ahead of the outputs before it, and a picture that waits for a film confirmation can hold that decision back until the end of the output delay, so those outputs cannot learn of the cut in a fixed time. The repetition at every output that spans the cut keeps the two shots apart.
 
-``UPC_MEDIAN`` is a working register, used through a commit like ``SIZE``. ``UPC_MEDIAN`` and ``RAMP_STEP`` are output settings and are taken with the vector, from the settings of picture *a*\+1 (or *a* when α is 0).
+``UPC_MEDIAN`` is a working register, used through a commit like ``SIZE``. ``UPC_MEDIAN`` and ``RAMP_STEP`` are output settings and are taken with the vector, from the settings of picture *e* (or *b* when α is 0).
 
 Vector and co-located reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1995,7 +2131,3 @@ The message model of the link (``dv/unit/declink/declink.m``, run by ``make mode
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.
 - After a reset of the leader, *r* is counted from the leader's new numbering, so the other instances may still be reading pictures of that number. The sequencer keeps the pictures of the old and the new sequence apart.
 
-Not in this build
------------------
-
-Film processing. A picture decided as film is processed and output exactly like a video picture: film fields are not woven, repeated pictures are not skipped, and the time base is kept in input pictures. Film decisions are taken, counted and reported (see Cadence and scene cuts), and they reach the pictures only through the waits for decisions and the output delay.
