@@ -9,7 +9,10 @@ import tempfile
 
 import numpy as np
 
-SOURCES = ("testsrc2", "mandelbrot", "sierpinski")
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import textures  # noqa: E402
+
+SOURCES = ("testsrc2", "mandelbrot", "sierpinski", "texture")
 
 
 def ffmpeg_path():
@@ -21,7 +24,28 @@ def ffmpeg_path():
 
 # SOURCE FRAMES
 # A frame is a (2, lines, width) array: luma, and chroma with Cb and Cr alternating by pixel.
-def render(source, width, lines, rate, count):
+def texture_scene(args, width, lines, seed):
+    """Translating texture of textures.py at its own default band, moving per film frame."""
+    options = textures.parse(["unused", "--width", str(width), "--height", str(lines),
+                              "--vx", str(args.vx), "--vy", str(args.vy), "--seed", str(seed)])
+    return textures.Scene(options)
+
+
+def texture_frame(scene, time):
+    luma, cb, cr = scene.render(time)
+    chroma = np.empty(luma.shape, dtype=np.uint16)
+    chroma[:, 0::2] = cb
+    chroma[:, 1::2] = cr
+    return np.stack([luma.astype(np.uint16), chroma])
+
+
+def render(source, width, lines, rate, count, args=None, second=False):
+    if source == "texture":
+        # a second texture scene takes the next seed, so the two scenes differ
+        seed = args.seed + (1 if second else 0)
+        scene = texture_scene(args, width, lines, seed)
+        graph = f"texture vx={args.vx} vy={args.vy} seed={seed} per film frame"
+        return [texture_frame(scene, float(n)) for n in range(count)], graph
     graph = f"{source}=size={width}x{lines}:rate={rate}"
     command = [ffmpeg_path(), "-v", "error", "-nostdin", "-f", "lavfi", "-i", graph,
                "-frames:v", str(count), "-f", "rawvideo", "-pix_fmt", "yuv422p10le", "-"]
@@ -122,11 +146,12 @@ def identify(sample, bottom, scenes, scan):
 def make_clip(args):
     wanted = args.pictures
     count = frames_needed(args, wanted)
-    first, graph_a = render(args.source, args.width, args.height, args.rate, count)
+    first, graph_a = render(args.source, args.width, args.height, args.rate, count, args)
     scenes = [first]
     graphs = [graph_a]
     if args.join or args.splice:
-        second, graph_b = render(args.second, args.width, args.height, args.rate, count)
+        second, graph_b = render(args.second, args.width, args.height, args.rate, count, args,
+                                 second=True)
         scenes.append(second)
         graphs.append(graph_b)
 
@@ -176,6 +201,20 @@ def write_clip(args, out, listed, graphs, command):
         "pictures": listed,
     }
     (args.folder / "clip.json").write_text(json.dumps(info, indent=1) + "\n")
+    if args.truth:
+        write_truth(args)
+
+
+# Film frame n of the texture rendered at n + j/64 for every j asked for, the position that an
+# output at alpha j between frames n and n + 1 shows
+def write_truth(args):
+    scene = texture_scene(args, args.width, args.height, args.seed)
+    frames = frames_needed(args, args.pictures)
+    for n in range(frames):
+        for step in args.truth:
+            name = f"truth_{n:04d}_{step:02d}.yuv"
+            (args.folder / name).write_bytes(np.ascontiguousarray(
+                to_planar(texture_frame(scene, n + step / 64.0)), dtype="<u2").tobytes())
 
 
 def parse(argv):
@@ -200,11 +239,22 @@ def parse(argv):
     p.add_argument("--splice", type=int, nargs=2, default=None, metavar=("AT", "FROM"),
                    help="pictures from AT on are those from FROM on of the second scene's "
                         "pull-down")
+    p.add_argument("--vx", type=int, default=8,
+                   help="texture motion per film frame, quarter pels horizontally")
+    p.add_argument("--vy", type=int, default=0,
+                   help="texture motion per film frame, quarter pels vertically")
+    p.add_argument("--seed", type=int, default=1, help="texture seed")
+    p.add_argument("--truth", type=lambda text: [int(j) for j in text.split(",")], default=[],
+                   metavar="J,J", help="texture only: also write every film frame n at n + J/64 "
+                                       "as truth_NNNN_JJ.yuv")
     args = p.parse_args(argv)
     if args.width % 32 or args.height % 16 or args.width <= 0 or args.height <= 0:
         p.error("width must be a multiple of 32 and height a multiple of 16")
     if args.join and args.splice:
         p.error("a clip has a join or a splice, not both")
+    if args.truth and (args.source != "texture" or args.join or args.splice or
+                       any(not 0 <= j < 64 for j in args.truth)):
+        p.error("--truth needs the texture source alone and steps from 0 to 63")
     if args.splice and args.scan == "fields" and (args.splice[0] - args.splice[1]) % 2:
         p.error("a splice of fields keeps the parity order, so AT and FROM must be both even or "
                 "both odd")
@@ -235,6 +285,8 @@ def self_check():
         _, video = clip("video", "--pattern", "video", "--rate", "60")
         _, joined = clip("join", "--join", "3")
         _, spliced = clip("splice", "--splice", "6", "2")
+        texture_out, texture = clip("texture", "--source", "texture", "--vx", "8", "--vy", "4",
+                                    "--truth", "32")
 
         counts = [0] * 8
         for scene, frame in frames_of(fields32):
@@ -257,6 +309,19 @@ def self_check():
             failures.append("the join does not start the second scene at film frame 3")
         if frames_of(spliced)[5][0] != 0 or frames_of(spliced)[6] != (1, 1):
             failures.append("the splice does not take the second scene from its picture 2 on")
+
+        # 2 pels right and 1 line down per film frame, top field first
+        if [f for _, f in frames_of(texture)][:5] != [0, 0, 1, 1, 1]:
+            failures.append("3:2 texture fields do not repeat the film frames 2 and 3 times")
+        top0, top1 = texture_out[0][1], texture_out[2][1]
+        if not np.array_equal(top1[:, 1:, 2:], texture_out[1][1][:, :-1, :-2]):
+            failures.append("texture frame 1 is not frame 0 moved by (2, 1)")
+        if np.array_equal(top0, top1):
+            failures.append("texture frames 0 and 1 are the same")
+        half = np.fromfile(root / "texture" / "truth_0000_32.yuv", dtype="<u2")
+        if half.size != 128 * 64 * 2 or np.array_equal(half, to_planar(np.stack(
+                [np.zeros((64, 128)), np.zeros((64, 128))]))):
+            failures.append("no truth picture at frame 0 plus one half")
     for failure in failures:
         print("FAIL", failure)
     print("PASS: pulldown_check" if not failures else "FAIL: pulldown_check")
