@@ -541,7 +541,7 @@ void Model::start_picture(const Beat& beat) {
   if (new_sequence) {
     flush_detector();
     ++sequences_;
-    vec_taken_ = raw_taken_ = proc_taken_ = dec_taken_ = 0;
+    vec_taken_ = raw_taken_ = proc_taken_ = dec_taken_ = ero_taken_ = 0;
     params_ = GmfParams();
   }
 
@@ -647,7 +647,8 @@ void Model::finish_picture() {
   picture.dec_index = static_cast<int>(dec_taken_++ % picture.settings.rings[RingDec].count);
   if (picture.processed)
     picture.raw_index = static_cast<int>(raw_taken_++ % picture.settings.rings[RingRaw].count);
-  picture.proc_index = static_cast<int>(proc_taken_++ % picture.settings.rings[RingProc].count);
+  if (!picture.processed)
+    picture.proc_index = static_cast<int>(proc_taken_++ % picture.settings.rings[RingProc].count);
   ++captured_;
   open_frame_ = nullptr;
   in_state_ = InState::Idle;
@@ -696,10 +697,14 @@ void Model::drop_open_picture() {
 void Model::end_of_input() { ended_ = true; }
 
 // OUTPUT SEQUENCER
+// Output k is made between the source pictures b and e around its time on the display
+// timeline, once b, e and their display times are known, their passes have run and the
+// output delay is met.
 void Model::advance_outputs() {
+  run_passes();
   for (;;) {
     const size_t a = time_a_;
-    if (!ready(a)) return;
+    if (a >= pictures_.size()) return;
     const Settings& settings_a = pictures_[a].settings;
 
     // snap to the picture start on a rate change
@@ -707,30 +712,63 @@ void Model::advance_outputs() {
       if (settings_a.rate_in != step_in_ || settings_a.rate_out != step_out_) time_m_ = 0;
       snap_check_ = false;
     }
+    const uint64_t rate = settings_a.rate_out;
+    const uint64_t twice_time = 2 * (uint64_t(a) * rate + time_m_);  // 2 t_k R
 
-    unsigned alpha = phase(time_m_, settings_a.rate_out);
+    // b, the last source picture of the sequence of a shown by t_k
+    const size_t run = pictures_[a].run_start;
     size_t source = a;
-    if (alpha == 64) {
-      source = a + 1;
-      alpha = 0;
-      if (!ready(source)) return;
+    uint64_t half_b = 0;
+    for (size_t n = a + 1; n-- > run;) {
+      if (!pictures_[n].role) return;
+      if (!pictures_[n].source) continue;
+      if (!half_of(n, half_b)) return;
+      if (half_b * rate <= twice_time) {
+        source = n;
+        break;
+      }
+      if (n == run) throw std::logic_error("advance_outputs: no source picture shown by t_k");
     }
 
-    bool single = alpha == 0;
-    if (!single) {
-      const size_t next = source + 1;
-      if (next < pictures_.size()) {
-        if (pictures_[next].no_predecessor)
-          single = true;
-        else if (!ready(next))
-          return;
-      } else if (gap_) {
-        single = true;
-      } else {
-        return;
+    // e, the next source picture, with the decisions its frame can hold
+    bool has_next = false;
+    size_t next = source + 1;
+    for (;; ++next) {
+      if (next == pictures_.size()) {
+        if (!gap_) return;
+        break;
       }
-      if (single) alpha = 0;
+      if (pictures_[next].no_predecessor) break;
+      if (!pictures_[next].role) return;
+      if (pictures_[next].source) {
+        has_next = true;
+        break;
+      }
     }
+    uint64_t half_e = 0;
+    if (has_next) {
+      for (size_t n = next + 1; n <= frame_last(next); ++n) {
+        if (n == pictures_.size()) {
+          if (!gap_) return;
+          break;
+        }
+        if (pictures_[n].no_predecessor) break;
+        if (!pictures_[n].role) return;
+      }
+      if (!half_of(next, half_e)) return;
+    }
+
+    unsigned alpha = 0;
+    if (has_next) {
+      const uint64_t x = twice_time - rate * half_b, g = rate * (half_e - half_b);
+      alpha = static_cast<unsigned>((128 * x + g) / (2 * g));
+    }
+    if (alpha == 64) {
+      source = next;
+      alpha = 0;
+    }
+    const bool single = alpha == 0;
+    if (!ready(source) || (!single && !ready(next))) return;
 
     const unsigned delay = delay_of(static_cast<unsigned>(a));
     if (delay && !delay_met(a, delay)) return;
@@ -738,9 +776,10 @@ void Model::advance_outputs() {
     OutRecord record;
     record.k = static_cast<unsigned>(next_k_);
     record.a = source;
+    record.next = single ? source : next;
     record.alpha = alpha;
     record.single = single;
-    record.out_settings = single ? pictures_[source].settings : pictures_[source + 1].settings;
+    record.out_settings = single ? pictures_[source].settings : pictures_[next].settings;
     clamp_vector(record.out_settings, record.dx, record.dy);
     record.bottom = record.out_settings.out_interlaced &&
                     (record.out_settings.out_first_bottom != ((next_k_ & 1) != 0));
@@ -749,7 +788,7 @@ void Model::advance_outputs() {
     // where the time base reaches a picture without a predecessor
     if (!single) {
       const size_t sequence = pictures_[source].run_start;
-      record.spans_cut = pictures_[source + 1].decision.cut;
+      record.spans_cut = pictures_[next].decision.cut;
       if (record.spans_cut) {
         record.ramp = 64;
       } else if (span_seen_ && span_sequence_ == sequence) {
@@ -765,6 +804,7 @@ void Model::advance_outputs() {
     }
     queue_.push_back(records_.size());
     records_.push_back(record);
+    last_b_ = source;
     ++next_k_;
 
     // time step with the rates of picture a
@@ -807,15 +847,15 @@ BlockField Model::blocks_of(const OutRecord& record) const {
   if (!estimated_vectors(s, record.single))
     return constant_blocks(prev.width, prev.height, record.alpha, record.dx, record.dy,
                            record.ramp);
-  const ErodedField* field = eroded(static_cast<unsigned>(record.a + 1));
+  const ErodedField* field = eroded(static_cast<unsigned>(record.next));
   if (!field)
-    throw std::logic_error("make_output: no E field of picture " + std::to_string(record.a + 1));
+    throw std::logic_error("make_output: no E field of picture " + std::to_string(record.next));
   return estimated_blocks(*field, record.alpha, s.median_threshold, s.median_slope, record.ramp);
 }
 
 OutPicture Model::make_output(const OutRecord& record) const {
   const Frame& prev = frames_.at(record.a);
-  const Frame* next = record.single ? nullptr : &frames_.at(record.a + 1);
+  const Frame* next = record.single ? nullptr : &frames_.at(record.next);
   const Settings& s = record.out_settings;
 
   std::vector<int> luma, chroma;
@@ -829,6 +869,7 @@ OutPicture Model::make_output(const OutRecord& record) const {
   OutPicture out;
   out.k = record.k;
   out.a = static_cast<unsigned>(record.a);
+  out.next = static_cast<unsigned>(record.next);
   out.alpha = record.alpha;
   out.bottom = record.bottom;
   out.interlaced = s.out_interlaced;
@@ -878,7 +919,7 @@ OutDouble Model::output_double(unsigned k, bool exact_positions) const {
   if (k >= records_.size()) throw std::out_of_range("output_double: output not made yet");
   const OutRecord& record = records_[k];
   const auto prev = frames_.find(record.a);
-  const auto next = record.single ? frames_.end() : frames_.find(record.a + 1);
+  const auto next = record.single ? frames_.end() : frames_.find(record.next);
   if (prev == frames_.end() || (!record.single && next == frames_.end()))
     throw std::out_of_range("output_double: source picture no longer held");
   const Settings& s = record.out_settings;
@@ -911,12 +952,15 @@ std::optional<BlockField> Model::output_blocks(unsigned k) const {
   return blocks_of(record);
 }
 
-// Keep what queued and future outputs read, and the last retain_ pictures
+// Keep what queued and future outputs read, what the next passes read (the source
+// predecessor and the planes before it), and the last retain_ pictures. A future output
+// never shows a source picture before the b of the last output made.
 void Model::evict() {
   const size_t count = pictures_.size();
   size_t window = count > retain_ ? count - retain_ : 0;
   window = std::min(window, passes_next_ ? passes_next_ - 1 : size_t{0});
-  size_t needed = time_a_;
+  if (any_source_) window = std::min(window, last_source_);
+  size_t needed = std::min(time_a_, last_b_);
   if (!queue_.empty()) needed = std::min(needed, records_[queue_.front()].a);
   const size_t frame_limit = std::min(needed, window);
   while (!frames_.empty() && frames_.begin()->first < frame_limit) frames_.erase(frames_.begin());
@@ -958,11 +1002,11 @@ bool Model::has_predecessor(unsigned pic) const {
 std::vector<uint8_t> Model::tile_bytes(unsigned pic) const { return pack_tiles(stored(pic)); }
 
 // PROCESSING PASS
-// The pass of s runs once s is captured and decided, after the estimation and
-// post-processing of s, with the settings of s. The weave is never asked for,
-// because this build processes film pictures as video.
-void Model::process(size_t pic) {
-  const Picture& picture = pictures_[pic];
+// The pass of a source picture s runs once s is captured and decided, after the estimation
+// and post-processing of s, with the settings of s. P(s') is its previous picture, and a
+// woven field takes its missing lines from R(s + 1).
+void Model::process(size_t pic, bool weave) {
+  Picture& picture = pictures_[pic];
   const Settings& s = picture.settings;
   ProcJob job;
   job.width = s.width;
@@ -976,8 +1020,15 @@ void Model::process(size_t pic) {
   job.vec_y = s.vec_y;
   job.controls = s.proc;
   job.cur = &raws_.at(pic);
+  job.weave = weave;
+  if (weave) {
+    job.partner = &raws_.at(pic + 1);
+    job.partner_bottom = pictures_[pic + 1].bottom;
+  }
   if (!job.first) {
-    job.prev = &frames_.at(pic - 1);
+    if (picture.source_before < 0)
+      throw std::logic_error("process: no source predecessor of picture " + std::to_string(pic));
+    job.prev = &frames_.at(static_cast<size_t>(picture.source_before));
     if (!s.vec_const) {
       job.ero = eroded(static_cast<unsigned>(pic));
       if (!job.ero) throw std::logic_error("process: no E field of picture " + std::to_string(pic));
@@ -986,6 +1037,7 @@ void Model::process(size_t pic) {
   ProcCounts counts;
   frames_[pic] = process_picture(job, counts);
   proc_counts_[pic] = counts;
+  picture.proc_index = static_cast<int>(proc_taken_++ % s.rings[RingProc].count);
 }
 
 bool Model::processed(unsigned pic) const {

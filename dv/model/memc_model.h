@@ -136,7 +136,8 @@ struct Frame {
 };
 
 struct OutPicture {
-  unsigned k = 0, a = 0, alpha = 0;
+  unsigned k = 0, a = 0, alpha = 0;  // a is the picture b of P(s-1)
+  unsigned next = 0;                  // the picture e of P(s), unused when single
   bool bottom = false, interlaced = false;
   unsigned width = 0, lines = 0;  // pixels per sent line, lines sent
   std::vector<Beat> beats;
@@ -146,7 +147,7 @@ struct OutPicture {
   unsigned guard_left = 0, guard_right = 0;
   unsigned frame_width = 0, frame_height = 0;
   unsigned ramp = 0;  // wr, 1/64
-  bool spans_cut = false;  // P(a+1) is decided with cut
+  bool spans_cut = false;  // P(e) is decided with cut
 };
 
 // Unrounded output of the double build over the pixels sent, row-major
@@ -650,10 +651,24 @@ class Model {
   const ProcCounts* proc_counts(unsigned pic) const;   // null without the pass
   bool bottom_field(unsigned pic) const;                // parity, false for progressive input
 
-  // Buffers in ring order from buffer 0 of each ring load, -1 when the picture takes none
+  // Buffers in ring order from buffer 0 of each ring load, -1 when the picture takes none.
+  // The pass takes its P buffer when it starts, capture when the picture starts.
   int raw_buffer_index(unsigned pic) const;
   int proc_buffer_index(unsigned pic) const;
   int dec_buffer_index(unsigned pic) const;
+  int ero_buffer_index(unsigned pic) const;  // -1 when not post-processed
+
+  // FILM IN THE PASSES
+  // Roles of a decided picture. A source picture is video in the passes or the first picture
+  // of a film frame, and every other picture is a follower of its frame. Each throws while
+  // the role is not known yet.
+  bool role_known(unsigned pic) const;
+  bool film_in_passes(unsigned pic) const;
+  bool source_picture(unsigned pic) const;
+  int frame_of(unsigned pic) const;         // source picture of the frame the picture is in
+  int source_before(unsigned pic) const;    // s' of a source picture, -1 without a predecessor
+  bool woven(unsigned pic) const;           // field whose pass took R(pic + 1) as partner
+  unsigned display_half(unsigned pic) const;  // h = 2 tau of a source picture, once final
 
   // Vector fields of an estimated picture, null when pic was not estimated.
   // The fields of every picture are kept, whatever set_retain says.
@@ -787,11 +802,20 @@ class Model {
     bool restart_bit = false;  // own record flagged for a restart
     int cad_step = -1;
     bool chain_fed = false;    // leader: its chain record reached the detector
+    int ero_index = -1;
+
+    // film in the passes, known once the picture is decided
+    bool role = false;
+    bool film = false;         // film in the passes
+    bool source = true;
+    size_t frame = 0;          // first picture of its frame
+    int source_before = -1;    // s'
   };
 
   struct OutRecord {
     unsigned k = 0;
-    size_t a = 0;
+    size_t a = 0;     // b
+    size_t next = 0;  // e
     unsigned alpha = 0;
     bool single = true;
     Settings out_settings;
@@ -816,6 +840,12 @@ class Model {
   bool complete(size_t pic) const { return pic < pictures_.size() && pictures_[pic].complete; }
   bool delay_met(size_t a, unsigned delay) const;
   bool ready(size_t pic) const { return pic < passes_next_; }  // decided and its passes run
+  void assign_roles();
+  bool known_end_after(size_t pic) const;  // the sequence of pic is known to end after it
+  size_t frame_last(size_t source) const;  // last picture the frame of a source can hold
+  bool weave_of(size_t source, bool& weave) const;     // false while not known
+  bool half_of(size_t source, uint64_t& half) const;  // h = 2 tau, false while not final
+  void estimate_from(size_t pic, size_t before);
   void feed_detector(const CadRecord&);
   void flush_detector();
   void take_step(CadStep);
@@ -825,7 +855,7 @@ class Model {
   void take_restart();
   void estimate(size_t pic);
   void post_process(size_t pic);
-  void process(size_t pic);
+  void process(size_t pic, bool weave);
 
   // CONTROL
   bool enable_ = false;
@@ -885,6 +915,11 @@ class Model {
   bool record_sent_ = false;  // since the last flush or reset
   bool flush_due_ = false;    // after the record of the open picture
   size_t passes_next_ = 0;
+  size_t roles_next_ = 0;       // pictures before it have their roles
+  size_t last_source_ = 0;      // newest source picture whose passes have run
+  bool any_source_ = false;
+  size_t last_b_ = 0;           // b of the newest output made
+  unsigned ero_taken_ = 0;      // E buffers given since the ring load
   uint16_t next_number_ = 0;
   bool span_seen_ = false;  // an output has spanned a cut in this sequence
   uint64_t span_k_ = 0;

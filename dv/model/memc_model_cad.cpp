@@ -418,14 +418,23 @@ void Model::take_decision(const Decision& d) {
   }
 }
 
+// Source pictures run their passes in picture order with their source predecessor, and
+// followers run none. A woven field waits for the role of its partner.
 void Model::run_passes() {
-  while (passes_next_ < pictures_.size()) {
+  assign_roles();
+  while (passes_next_ < roles_next_) {
     const size_t pic = passes_next_;
     const Picture& picture = pictures_[pic];
-    if (!picture.complete || !picture.decided) break;
-    if (picture.settings.me_enable && !picture.no_predecessor) estimate(pic);
-    if (picture.settings.me_enable) post_process(pic);
-    if (picture.processed) process(pic);
+    if (picture.source) {
+      bool weave = false;
+      if (picture.processed && !weave_of(pic, weave)) break;
+      if (picture.settings.me_enable && picture.source_before >= 0)
+        estimate_from(pic, static_cast<size_t>(picture.source_before));
+      if (picture.settings.me_enable) post_process(pic);
+      if (picture.processed) process(pic, weave);
+      last_source_ = pic;
+      any_source_ = true;
+    }
     ++passes_next_;
   }
 }

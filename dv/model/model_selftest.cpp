@@ -729,20 +729,18 @@ static std::vector<Expected> expected_phases(unsigned in1, unsigned out1, unsign
     (void)rate_out;
     unsigned a = static_cast<unsigned>(std::floor(t));
     unsigned alpha = static_cast<unsigned>(std::floor((t - a) * 64 + 0.5L));
+
+    // e is a + 1, unknown at the end of the input, and absent when a + 1 starts a sequence
+    if (a + 1 >= pictures) break;
+    if (no_pred[a + 1]) {
+      list.push_back({a, 0, true});
+      continue;
+    }
     if (alpha == 64) {
       ++a;
       alpha = 0;
     }
-    if (a >= pictures) break;
-    bool single = alpha == 0;
-    if (!single) {
-      if (a + 1 >= pictures) break;
-      if (no_pred[a + 1]) {
-        single = true;
-        alpha = 0;
-      }
-    }
-    list.push_back({a, alpha, single});
+    list.push_back({a, alpha, alpha == 0});
   }
   return list;
 }
@@ -836,8 +834,9 @@ static void test_outputs() {
     feed(model, beats_of(sources.back()));
   }
   std::vector<OutPicture> outs = drain(model);
-  check(outs.size() == 5, "five outputs known from three pictures");
-  if (outs.size() < 5) return;
+  // The output at t = 2 waits for the decision of picture 3, its e
+  check(outs.size() == 4, "four outputs known from three pictures");
+  if (outs.size() < 4) return;
 
   // structure of every output
   for (const OutPicture& out : outs) {
@@ -855,7 +854,7 @@ static void test_outputs() {
 
     // every pixel against the independent evaluation
     const Frame& prev = model.stored(out.a);
-    const Frame* next = out.single ? nullptr : &model.stored(out.a + 1);
+    const Frame* next = out.single ? nullptr : &model.stored(out.next);
     bool pixels = true;
     for (unsigned line = 0; pixels && line < out.lines; ++line) {
       const unsigned frame_line = out.interlaced ? 2 * line + out.bottom : line;
@@ -882,7 +881,6 @@ static void test_outputs() {
             outs[3].vec_x == -512 && outs[3].vec_y == 256 && outs[3].interlaced &&
             outs[3].bottom == false,
         "output between 1 and 2 uses picture 2's settings, parity of k = 3");
-  check(outs[4].a == 2 && outs[4].alpha == 0 && outs[4].bottom, "parity of k = 4");
 
   // alpha 0 output is the input, cropped
   bool copy = true;
@@ -901,6 +899,10 @@ static void test_outputs() {
   const std::vector<Beat> stream = beats_of(fourth);
   model.input_beat(stream[0]);
   outs = drain(model);
+  check(outs.size() == 2 && outs[0].k == 4 && outs[0].a == 2 && outs[0].alpha == 0 &&
+            outs[0].bottom,
+        "parity of k = 4");
+  if (!outs.empty()) outs.erase(outs.begin());
   check(outs.size() == 1 && outs[0].k == 5 && outs[0].a == 2 && outs[0].single &&
             outs[0].alpha == 0,
         "drain at a new sequence repeats the last picture");
@@ -915,9 +917,13 @@ static void test_outputs() {
   }
   for (size_t i = 1; i < stream.size(); ++i) model.input_beat(stream[i]);
   model.end_of_input();
+  check(drain(model).empty(), "the alpha 0 output of the last picture waits for its e");
+  model.set_enable(false);
   outs = drain(model);
-  check(outs.size() == 1 && outs[0].a == 3 && outs[0].alpha == 0,
-        "only the alpha 0 output of the last picture is known at the end");
+  check(outs.size() == 2 && outs[0].a == 3 && outs[0].alpha == 0 && outs[1].a == 3 &&
+            outs[1].single,
+        "ENABLE low ends the sequence and releases the outputs of the last picture");
+  if (outs.empty()) return;
 
   // double build of the same output
   const OutDouble real = model.output_double(outs[0].k);
@@ -944,7 +950,8 @@ static void test_gaps() {
       feed(model, beats_of(sources.back()));
     }
     std::vector<OutPicture> outs = drain(model);
-    const bool before = outs.size() == 3 && outs[2].a == 1 && outs[2].alpha == 0;
+    // the output at t = 1 waits for the decision of picture 2
+    const bool before = outs.size() == 2 && outs[1].a == 0 && outs[1].alpha == 32;
 
     const std::vector<Beat> lost = beats_of(random_source(width, height, rng));
     if (drop == 1) {
@@ -958,16 +965,17 @@ static void test_gaps() {
       model.input_beat(lost[0]);
     }
     outs = drain(model);
-    bool released = outs.size() == 1 && outs[0].k == 3 && outs[0].a == 1 && outs[0].single &&
-                    outs[0].alpha == 0;
-    if (released)
-      for (size_t i = 0; i < outs[0].beats.size(); ++i)
-        released &= outs[0].beats[i].y[0] == sources[1].y[4 * i];
+    bool released = outs.size() == 2 && outs[0].k == 2 && outs[1].k == 3;
+    for (size_t n = 0; released && n < 2; ++n) {
+      released &= outs[n].a == 1 && outs[n].single && outs[n].alpha == 0;
+      for (size_t i = 0; i < outs[n].beats.size(); ++i)
+        released &= outs[n].beats[i].y[0] == sources[1].y[4 * i];
+    }
     for (size_t i = 1; i < lost.size(); ++i) model.input_beat(lost[i]);
     model.set_enable(true);
     feed(model, beats_of(random_source(width, height, rng)));
     outs = drain(model);
-    const bool after = outs.size() == 1 && outs[0].a == 2 && !model.has_predecessor(2);
+    const bool after = outs.empty() && !model.has_predecessor(2);
     check(before && released && after,
           drop == 0   ? "a disabled start of picture releases the repeat of the last picture"
           : drop == 1 ? "a drop releases the repeat of the last picture"
@@ -976,7 +984,8 @@ static void test_gaps() {
   }
 }
 
-// An output at alpha 64 waits for the next picture across a drop, a gap or a new sequence
+// An output at alpha 64 has no e across a drop, a gap or a new sequence, so it repeats the
+// last picture of its sequence at alpha 0, as does the output at t = 0 before it
 static void test_alpha64_breaks() {
   std::mt19937 rng(31);
   const unsigned width = 64, height = 8;
@@ -989,9 +998,10 @@ static void test_alpha64_breaks() {
     Model model;
     model.commit(settings);
     model.set_enable(true);
-    feed(model, beats_of(random_source(width, height, rng)));
+    const Source first_source = random_source(width, height, rng);
+    feed(model, beats_of(first_source));
     std::vector<OutPicture> outs = drain(model);
-    const bool first = outs.size() == 1 && outs[0].a == 0;
+    const bool first = outs.empty();
 
     // Output 1 is t = 127/128, alpha 64 of picture 0
     const std::vector<Beat> lost = beats_of(random_source(width, height, rng));
@@ -1006,18 +1016,21 @@ static void test_alpha64_breaks() {
       settings.rings[RingDec].base += 0x1000;
       model.commit(settings);
     }
-    const bool held = drain(model).empty();
+    outs = drain(model);
+    const bool held = outs.size() == (kind == 2 ? 0u : 2u);
 
     const Source next = random_source(width, height, rng);
     feed(model, beats_of(next));
-    outs = drain(model);
-    bool made = outs.size() == 1 && outs[0].k == 1 && outs[0].a == 1 && outs[0].alpha == 0 &&
-                outs[0].single && !model.has_predecessor(1);
-    if (made)
-      for (size_t i = 0; i < outs[0].beats.size(); ++i)
-        made &= outs[0].beats[i].y[0] == next.y[4 * i] && outs[0].beats[i].c[3] == next.c[4 * i + 3];
+    for (const OutPicture& out : drain(model)) outs.push_back(out);
+    bool made = outs.size() == 2 && !model.has_predecessor(1);
+    for (size_t n = 0; made && n < 2; ++n) {
+      made &= outs[n].k == n && outs[n].a == 0 && outs[n].alpha == 0 && outs[n].single;
+      for (size_t i = 0; i < outs[n].beats.size(); ++i)
+        made &= outs[n].beats[i].y[0] == first_source.y[4 * i] &&
+                outs[n].beats[i].c[3] == first_source.c[4 * i + 3];
+    }
     char name[120];
-    std::snprintf(name, sizeof name, "alpha 64 before a %s is the next picture at alpha 0",
+    std::snprintf(name, sizeof name, "alpha 64 before a %s is the last picture at alpha 0",
                   names[kind]);
     check(first && held && made, name);
   }
@@ -2673,12 +2686,12 @@ static void test_speed() {
       beats += out.beats.size();
     }
   }
-  // the last picture's repeats need a successor that never comes
+  // the last picture's outputs need a successor that never comes
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
   char name[128];
   std::snprintf(name, sizeof name, "3840x64, 10 inputs, %zu outputs in %.3f s", outputs, seconds);
-  check(outputs >= 46 && seconds < 1.0, name);
+  check(outputs >= 45 && seconds < 1.0, name);
   std::printf("%s %s\n", seconds < 1.0 ? "ok" : "FAILED", name);
 }
 
@@ -4555,6 +4568,88 @@ static void test_cadence_model_film() {
         "ENABLE low flushes the waiting fields as video and their outputs follow");
 }
 
+// Film in the passes: 3:2 fields of a texture moving 2 pels per film frame, telecined from
+// whole frames. The example of the specification in small: sources at phases 0 and 2, woven
+// frames equal to the film frames, followers without passes and phases 0, 13, 26, 38 and 51
+// per film frame at 60 to 120.
+static void test_film_passes() {
+  const unsigned width = 96, height = 64;
+  Settings s = small_settings(width, height);
+  s.interlaced = true;
+  s.out_interlaced = true;
+  s.rate_in = 60;
+  s.rate_out = 120;
+  s.vec_x = 8;
+  s.rings[RingRaw] = {0x2000000, 0x100000, 8};
+  s.rings[RingDec].count = 8;
+  s.rings[RingProc].count = 8;
+  s.cad.film_32 = true;
+  s.cad.lock_periods = 1;
+  Model model;
+  model.set_retain(64);
+  check(model.commit(s) == 0, "film settings accepted");
+  model.set_enable(true);
+  const Texture texture(21);
+  std::vector<Source> frames;
+  const unsigned fields = 30;
+  for (unsigned f = 0; f < fields / 2; ++f)
+    frames.push_back(texture_source(texture, width, height, 2.0 * f, 0.0));
+  std::vector<unsigned> frame_of_field;
+  for (unsigned n = 0; n < fields; ++n) {
+    const unsigned frame = n / 5 * 2 + (n % 5 >= 2 ? 1 : 0);
+    frame_of_field.push_back(frame);
+    const bool bottom = n % 2 == 1;
+    Source field;
+    field.width = width;
+    field.height = height / 2;
+    for (unsigned line = bottom ? 1 : 0; line < height; line += 2) {
+      field.y.insert(field.y.end(), frames[frame].y.begin() + line * width,
+                     frames[frame].y.begin() + (line + 1) * width);
+      field.c.insert(field.c.end(), frames[frame].c.begin() + line * width,
+                     frames[frame].c.begin() + (line + 1) * width);
+    }
+    std::vector<Beat> beats = beats_of(field);
+    beats[0].bottom = bottom;
+    feed(model, beats);
+  }
+  model.set_enable(false);
+  std::vector<OutPicture> outs = drain(model);
+
+  // Roles from the decisions, and the woven frames
+  bool roles = true, woven = true, film_seen = false;
+  for (unsigned n = 0; n < fields; ++n) {
+    const Decision& d = model.decision(n);
+    const bool film = d.cadence == Cad32;
+    film_seen |= film;
+    const bool source = !film || d.phase == 0 || d.phase == 2;
+    roles &= model.source_picture(n) == source && model.film_in_passes(n) == film;
+    roles &= (model.proc_buffer_index(n) >= 0) == source;
+    if (film && source) {
+      roles &= model.woven(n) && model.display_half(n) == 2 * n + (d.phase == 0 ? 3 : 4);
+      woven &= frame_equals(model.stored(n), frames[frame_of_field[n]]);
+    }
+    if (film && !source) roles &= model.frame_of(n) == int(n - (d.phase == 1 || d.phase == 3 ? 1 : 2));
+  }
+  check(film_seen && roles, "sources at phases 0 and 2, followers without P, shown 3/2 and 2 "
+        "after their first field");
+  check(woven, "woven frames equal the film frames");
+
+  // Between two film frames the phases step by 64/5
+  const unsigned steps[5] = {0, 13, 26, 38, 51};
+  unsigned uniform = 0, at = 0;
+  bool in_step = true;
+  for (const OutPicture& out : outs) {
+    if (!model.film_in_passes(out.a) || (!out.single && !model.film_in_passes(out.next)))
+      continue;
+    if (out.single && out.alpha == 0) at = 0;
+    in_step &= out.alpha == steps[at % 5];
+    ++at;
+    ++uniform;
+  }
+  check(uniform >= 10 && in_step, "outputs between film frames at alpha 0, 13, 26, 38 and 51");
+  check(outs.size() == 2 * fields, "every output of the time base made once");
+}
+
 int main() {
   group("refusal rules", test_refusal);
   group("statistics link", test_stats_link);
@@ -4606,6 +4701,7 @@ int main() {
   group("cadence: cut in fields", test_cadence_model_fields);
   group("cadence: film fields in the model", test_cadence_model_film);
   group("cadence: stripe link", test_cadence_stripes);
+  group("film in the passes", test_film_passes);
   group("run time", test_speed);
   std::printf("%u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
