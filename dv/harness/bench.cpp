@@ -697,7 +697,8 @@ unsigned Instance::check_vectors() {
   for (unsigned pic = 0; pic < captured; ++pic) {
     const memc::Settings& s = model->settings_of(pic);
     int slot = model->vec_buffer_index(pic);
-    bool estimated = s.me_enable && model->has_predecessor(pic);
+    bool estimated = s.me_enable && model->has_predecessor(pic) &&
+                     (!model->role_known(pic) || model->source_picture(pic));
     check((slot >= 0) == estimated, "model gives picture %u V buffer %d, but it %s estimated",
           pic, slot, estimated ? "is" : "is not");
     if (slot < 0) continue;
@@ -816,6 +817,10 @@ unsigned Instance::check_proc_buffers() {
       if (raw && !model->processed(pic)) continue;
       const unsigned ring = raw ? memc::RingRaw : memc::RingProc;
       const int slot = raw ? model->raw_buffer_index(pic) : model->proc_buffer_index(pic);
+      // a follower of a film frame gets no P from the pass
+      if (!raw && slot < 0 && model->processed(pic) && model->role_known(pic) &&
+          !model->source_picture(pic))
+        continue;
       check(slot >= 0 && unsigned(slot) < s.rings[ring].count,
             "model gives picture %u %s buffer %d of %u", pic, raw ? "R" : "P", slot,
             s.rings[ring].count);
