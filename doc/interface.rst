@@ -1869,9 +1869,11 @@ Output *k* is interpolated between the source pictures *b* and *e*. *b* is the l
 
 and the phase is α = floor((128 *X* + *G*) / (2 *G*)), the fraction (*t_k* - τ(*b*)) / (τ(*e*) - τ(*b*)) rounded to the nearest 1/64 with halves up. Between two video pictures this is floor((128 *m_k* + *R*) / (2 *R*)). If α is 64, the output is made as α = 0 with *e* in place of *b*. Output *k* uses P(*b*) as P(*s*-1) and P(*e*) as P(*s*) of Interpolation, and E(*e*) as E(*s*). With α = 0 only P(*b*) is used.
 
-If *b* is the last source picture of its sequence, every output with that *b* is made at α = 0 from P(*b*), with the output settings of *b*. Otherwise output *k* uses the output settings (guards, output format and vector) of *e*, or of *b* when α is 0.
+If *b* is the last source picture of its sequence, every output with that *b* is made at α = 0 from P(*b*), with the output settings of *b*. The one exception is an output whose video phase floor((128 *m_k* + *R*) / (2 *R*)) is 64: it is made as α = 0 from picture *a_k* + 1, the first picture of the next sequence, with its settings, once that picture is complete and decided. Otherwise output *k* uses the output settings (guards, output format and vector) of *e*, or of *b* when α is 0.
 
-Output *k* starts when P(*b*) is complete and, for α > 0, P(*e*) is complete. With ``VEC_CONST`` clear and α > 0 it also waits until E(*e*) is complete. Before that, *b*, *e* and their display times must be known. Decisions come in picture order, and the output waits until every picture up to the last one that the frame of *e* can hold has been decided: *e* itself when it is video in the passes, phase 1 for a frame started at phase 0, and phase 4 for a 3:2 frame started at phase 2. When the sequence of *a_k* is known to end after picture *n*, the output waits for the decisions up to *n* at most. It also waits for the output delay below. The sequence is known to end after *n* from the moment the start of picture of *n* + 1 begins a new sequence, or, when *n* is the newest captured picture, from the moment a picture is dropped, ``ENABLE`` is low in a cycle after the capture of *n* started, or a restart is taken (see Stripe decisions). The outputs are then made without waiting for another picture. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
+Output *k* starts when P(*b*) is complete and, for α > 0, P(*e*) is complete. With ``VEC_CONST`` clear and α > 0 it also waits until E(*e*) is complete. Before that, *b*, *e* and their display times must be known. Decisions come in picture order, and the output waits until picture *a_k* + 1 and every picture up to the last one that the frame of *e* can hold have been decided. That last picture is *e* itself when *e* is video in the passes, phase 1 for a frame started at phase 0, and phase 4 for a 3:2 frame started at phase 2. Pictures that are known to lie past the end of the sequence of *a_k* are not waited for. It also waits for the output delay below.
+
+With *L* = 0 no picture is film, *b* is *a_k* and *e* is *a_k* + 1, and the output waits only for the decisions of the pictures it reads: that of P(*a_k*), and that of P(*a_k* + 1) when α > 0 and *a_k* + 1 has a predecessor. The sequence is known to end after *n* from the moment the start of picture of *n* + 1 begins a new sequence, or, when *n* is the newest captured picture, from the moment a picture is dropped, ``ENABLE`` is low in a cycle after the capture of *n* started, or a restart is taken (see Stripe decisions). The outputs are then made without waiting for another picture. Output pictures are made and sent strictly in order. The block does not keep real time: the pace is set by the input and by ``m_vid_tready``.
 
 A restart numbers the next captured picture *r* instead of *n* + 1, where *n* is the last picture started before it. The time base takes *r* as the picture after *n* and is otherwise unchanged, so *a* + 1 above means *r* where *a* is *n*. A restart taken before the first picture after reset makes *r* the picture at *t_0*. Picture numbers in display times are counted in the same way.
 
