@@ -713,64 +713,98 @@ void Model::advance_outputs() {
       snap_check_ = false;
     }
     const uint64_t rate = settings_a.rate_out;
-    const uint64_t twice_time = 2 * (uint64_t(a) * rate + time_m_);  // 2 t_k R
+    const unsigned delay = delay_of(static_cast<unsigned>(a));
+    const unsigned video_alpha = phase(time_m_, settings_a.rate_out);
+    size_t source = a, next = a + 1;
+    unsigned alpha = video_alpha;
+    if (!delay) {
+      // No film: b is a and e is a + 1, and only the pictures read are waited for
+      if (!ready(a)) return;
+      if (alpha == 64) {
+        source = a + 1;
+        alpha = 0;
+        if (!ready(source)) return;
+      }
+      next = source + 1;
+      if (alpha) {
+        bool single = false;
+        if (next < pictures_.size()) {
+          if (pictures_[next].no_predecessor)
+            single = true;
+          else if (!ready(next))
+            return;
+        } else if (gap_) {
+          single = true;
+        } else {
+          return;
+        }
+        if (single) alpha = 0;
+      }
+    } else {
+      // Picture a + 1 is decided first, unless it lies past the end of the sequence
+      if (a + 1 < pictures_.size()) {
+        if (!pictures_[a + 1].no_predecessor && !pictures_[a + 1].role) return;
+      } else if (!gap_) {
+        return;
+      }
 
-    // b, the last source picture of the sequence of a shown by t_k
-    const size_t run = pictures_[a].run_start;
-    size_t source = a;
-    uint64_t half_b = 0;
-    for (size_t n = a + 1; n-- > run;) {
-      if (!pictures_[n].role) return;
-      if (!pictures_[n].source) continue;
-      if (!half_of(n, half_b)) return;
-      if (half_b * rate <= twice_time) {
-        source = n;
-        break;
+      // b, the last source picture of the sequence of a shown by t_k
+      const uint64_t twice_time = 2 * (uint64_t(a) * rate + time_m_);  // 2 t_k R
+      const size_t run = pictures_[a].run_start;
+      uint64_t half_b = 0;
+      for (size_t n = a + 1; n-- > run;) {
+        if (!pictures_[n].role) return;
+        if (!pictures_[n].source) continue;
+        if (!half_of(n, half_b)) return;
+        if (half_b * rate <= twice_time) {
+          source = n;
+          break;
+        }
+        if (n == run) throw std::logic_error("advance_outputs: no source picture shown by t_k");
       }
-      if (n == run) throw std::logic_error("advance_outputs: no source picture shown by t_k");
-    }
 
-    // e, the next source picture, with the decisions its frame can hold
-    bool has_next = false;
-    size_t next = source + 1;
-    for (;; ++next) {
-      if (next == pictures_.size()) {
-        if (!gap_) return;
-        break;
-      }
-      if (pictures_[next].no_predecessor) break;
-      if (!pictures_[next].role) return;
-      if (pictures_[next].source) {
-        has_next = true;
-        break;
-      }
-    }
-    uint64_t half_e = 0;
-    if (has_next) {
-      for (size_t n = next + 1; n <= frame_last(next); ++n) {
-        if (n == pictures_.size()) {
+      // e, the next source picture, with the decisions its frame can hold
+      bool has_next = false;
+      for (next = source + 1;; ++next) {
+        if (next == pictures_.size()) {
           if (!gap_) return;
           break;
         }
-        if (pictures_[n].no_predecessor) break;
-        if (!pictures_[n].role) return;
+        if (pictures_[next].no_predecessor) break;
+        if (!pictures_[next].role) return;
+        if (pictures_[next].source) {
+          has_next = true;
+          break;
+        }
       }
-      if (!half_of(next, half_e)) return;
-    }
-
-    unsigned alpha = 0;
-    if (has_next) {
-      const uint64_t x = twice_time - rate * half_b, g = rate * (half_e - half_b);
-      alpha = static_cast<unsigned>((128 * x + g) / (2 * g));
-    }
-    if (alpha == 64) {
-      source = next;
-      alpha = 0;
+      uint64_t half_e = 0;
+      if (has_next) {
+        for (size_t n = next + 1; n <= frame_last(next); ++n) {
+          if (n == pictures_.size()) {
+            if (!gap_) return;
+            break;
+          }
+          if (pictures_[n].no_predecessor) break;
+          if (!pictures_[n].role) return;
+        }
+        if (!half_of(next, half_e)) return;
+        const uint64_t x = twice_time - rate * half_b, g = rate * (half_e - half_b);
+        alpha = static_cast<unsigned>((128 * x + g) / (2 * g));
+        if (alpha == 64) {
+          source = next;
+          alpha = 0;
+        }
+      } else if (video_alpha == 64 && a + 1 >= pictures_.size()) {
+        return;  // the first picture of the next sequence is not captured yet
+      } else if (video_alpha == 64 && pictures_[a + 1].no_predecessor) {
+        source = a + 1;  // the one exception: the next sequence's first picture
+        alpha = 0;
+      } else {
+        alpha = 0;
+      }
+      if (!ready(source) || (alpha && !ready(next))) return;
     }
     const bool single = alpha == 0;
-    if (!ready(source) || (!single && !ready(next))) return;
-
-    const unsigned delay = delay_of(static_cast<unsigned>(a));
     if (delay && !delay_met(a, delay)) return;
 
     OutRecord record;

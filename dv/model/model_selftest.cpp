@@ -729,18 +729,20 @@ static std::vector<Expected> expected_phases(unsigned in1, unsigned out1, unsign
     (void)rate_out;
     unsigned a = static_cast<unsigned>(std::floor(t));
     unsigned alpha = static_cast<unsigned>(std::floor((t - a) * 64 + 0.5L));
-
-    // e is a + 1, unknown at the end of the input, and absent when a + 1 starts a sequence
-    if (a + 1 >= pictures) break;
-    if (no_pred[a + 1]) {
-      list.push_back({a, 0, true});
-      continue;
-    }
     if (alpha == 64) {
       ++a;
       alpha = 0;
     }
-    list.push_back({a, alpha, alpha == 0});
+    if (a >= pictures) break;
+    bool single = alpha == 0;
+    if (!single) {
+      if (a + 1 >= pictures) break;
+      if (no_pred[a + 1]) {
+        single = true;
+        alpha = 0;
+      }
+    }
+    list.push_back({a, alpha, single});
   }
   return list;
 }
@@ -834,9 +836,8 @@ static void test_outputs() {
     feed(model, beats_of(sources.back()));
   }
   std::vector<OutPicture> outs = drain(model);
-  // The output at t = 2 waits for the decision of picture 3, its e
-  check(outs.size() == 4, "four outputs known from three pictures");
-  if (outs.size() < 4) return;
+  check(outs.size() == 5, "five outputs known from three pictures");
+  if (outs.size() < 5) return;
 
   // structure of every output
   for (const OutPicture& out : outs) {
@@ -881,6 +882,7 @@ static void test_outputs() {
             outs[3].vec_x == -512 && outs[3].vec_y == 256 && outs[3].interlaced &&
             outs[3].bottom == false,
         "output between 1 and 2 uses picture 2's settings, parity of k = 3");
+  check(outs[4].a == 2 && outs[4].alpha == 0 && outs[4].bottom, "parity of k = 4");
 
   // alpha 0 output is the input, cropped
   bool copy = true;
@@ -899,10 +901,6 @@ static void test_outputs() {
   const std::vector<Beat> stream = beats_of(fourth);
   model.input_beat(stream[0]);
   outs = drain(model);
-  check(outs.size() == 2 && outs[0].k == 4 && outs[0].a == 2 && outs[0].alpha == 0 &&
-            outs[0].bottom,
-        "parity of k = 4");
-  if (!outs.empty()) outs.erase(outs.begin());
   check(outs.size() == 1 && outs[0].k == 5 && outs[0].a == 2 && outs[0].single &&
             outs[0].alpha == 0,
         "drain at a new sequence repeats the last picture");
@@ -917,13 +915,9 @@ static void test_outputs() {
   }
   for (size_t i = 1; i < stream.size(); ++i) model.input_beat(stream[i]);
   model.end_of_input();
-  check(drain(model).empty(), "the alpha 0 output of the last picture waits for its e");
-  model.set_enable(false);
   outs = drain(model);
-  check(outs.size() == 2 && outs[0].a == 3 && outs[0].alpha == 0 && outs[1].a == 3 &&
-            outs[1].single,
-        "ENABLE low ends the sequence and releases the outputs of the last picture");
-  if (outs.empty()) return;
+  check(outs.size() == 1 && outs[0].a == 3 && outs[0].alpha == 0,
+        "only the alpha 0 output of the last picture is known at the end");
 
   // double build of the same output
   const OutDouble real = model.output_double(outs[0].k);
@@ -950,8 +944,7 @@ static void test_gaps() {
       feed(model, beats_of(sources.back()));
     }
     std::vector<OutPicture> outs = drain(model);
-    // the output at t = 1 waits for the decision of picture 2
-    const bool before = outs.size() == 2 && outs[1].a == 0 && outs[1].alpha == 32;
+    const bool before = outs.size() == 3 && outs[2].a == 1 && outs[2].alpha == 0;
 
     const std::vector<Beat> lost = beats_of(random_source(width, height, rng));
     if (drop == 1) {
@@ -965,17 +958,16 @@ static void test_gaps() {
       model.input_beat(lost[0]);
     }
     outs = drain(model);
-    bool released = outs.size() == 2 && outs[0].k == 2 && outs[1].k == 3;
-    for (size_t n = 0; released && n < 2; ++n) {
-      released &= outs[n].a == 1 && outs[n].single && outs[n].alpha == 0;
-      for (size_t i = 0; i < outs[n].beats.size(); ++i)
-        released &= outs[n].beats[i].y[0] == sources[1].y[4 * i];
-    }
+    bool released = outs.size() == 1 && outs[0].k == 3 && outs[0].a == 1 && outs[0].single &&
+                    outs[0].alpha == 0;
+    if (released)
+      for (size_t i = 0; i < outs[0].beats.size(); ++i)
+        released &= outs[0].beats[i].y[0] == sources[1].y[4 * i];
     for (size_t i = 1; i < lost.size(); ++i) model.input_beat(lost[i]);
     model.set_enable(true);
     feed(model, beats_of(random_source(width, height, rng)));
     outs = drain(model);
-    const bool after = outs.empty() && !model.has_predecessor(2);
+    const bool after = outs.size() == 1 && outs[0].a == 2 && !model.has_predecessor(2);
     check(before && released && after,
           drop == 0   ? "a disabled start of picture releases the repeat of the last picture"
           : drop == 1 ? "a drop releases the repeat of the last picture"
@@ -984,8 +976,7 @@ static void test_gaps() {
   }
 }
 
-// An output at alpha 64 has no e across a drop, a gap or a new sequence, so it repeats the
-// last picture of its sequence at alpha 0, as does the output at t = 0 before it
+// An output at alpha 64 waits for the next picture across a drop, a gap or a new sequence
 static void test_alpha64_breaks() {
   std::mt19937 rng(31);
   const unsigned width = 64, height = 8;
@@ -998,10 +989,9 @@ static void test_alpha64_breaks() {
     Model model;
     model.commit(settings);
     model.set_enable(true);
-    const Source first_source = random_source(width, height, rng);
-    feed(model, beats_of(first_source));
+    feed(model, beats_of(random_source(width, height, rng)));
     std::vector<OutPicture> outs = drain(model);
-    const bool first = outs.empty();
+    const bool first = outs.size() == 1 && outs[0].a == 0;
 
     // Output 1 is t = 127/128, alpha 64 of picture 0
     const std::vector<Beat> lost = beats_of(random_source(width, height, rng));
@@ -1016,21 +1006,18 @@ static void test_alpha64_breaks() {
       settings.rings[RingDec].base += 0x1000;
       model.commit(settings);
     }
-    outs = drain(model);
-    const bool held = outs.size() == (kind == 2 ? 0u : 2u);
+    const bool held = drain(model).empty();
 
     const Source next = random_source(width, height, rng);
     feed(model, beats_of(next));
-    for (const OutPicture& out : drain(model)) outs.push_back(out);
-    bool made = outs.size() == 2 && !model.has_predecessor(1);
-    for (size_t n = 0; made && n < 2; ++n) {
-      made &= outs[n].k == n && outs[n].a == 0 && outs[n].alpha == 0 && outs[n].single;
-      for (size_t i = 0; i < outs[n].beats.size(); ++i)
-        made &= outs[n].beats[i].y[0] == first_source.y[4 * i] &&
-                outs[n].beats[i].c[3] == first_source.c[4 * i + 3];
-    }
+    outs = drain(model);
+    bool made = outs.size() == 1 && outs[0].k == 1 && outs[0].a == 1 && outs[0].alpha == 0 &&
+                outs[0].single && !model.has_predecessor(1);
+    if (made)
+      for (size_t i = 0; i < outs[0].beats.size(); ++i)
+        made &= outs[0].beats[i].y[0] == next.y[4 * i] && outs[0].beats[i].c[3] == next.c[4 * i + 3];
     char name[120];
-    std::snprintf(name, sizeof name, "alpha 64 before a %s is the last picture at alpha 0",
+    std::snprintf(name, sizeof name, "alpha 64 before a %s is the next picture at alpha 0",
                   names[kind]);
     check(first && held && made, name);
   }
@@ -1091,7 +1078,7 @@ static void test_phase_sweep() {
     bool ok = outs.size() == 26;
     for (const OutPicture& out : outs) {
       const Frame& prev = model.stored(out.a);
-      const Frame* next = out.single ? nullptr : &model.stored(out.a + 1);
+      const Frame* next = out.single ? nullptr : &model.stored(out.next);
       const unsigned per_line = out.width / 4;
       ok &= out.bottom == (settings.out_interlaced && (settings.out_first_bottom != (out.k & 1)));
       for (unsigned line = 0; ok && line < out.lines; ++line) {
@@ -2686,12 +2673,12 @@ static void test_speed() {
       beats += out.beats.size();
     }
   }
-  // the last picture's outputs need a successor that never comes
+  // the last picture's repeats need a successor that never comes
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
   char name[128];
   std::snprintf(name, sizeof name, "3840x64, 10 inputs, %zu outputs in %.3f s", outputs, seconds);
-  check(outputs >= 45 && seconds < 1.0, name);
+  check(outputs >= 46 && seconds < 1.0, name);
   std::printf("%s %s\n", seconds < 1.0 ? "ok" : "FAILED", name);
 }
 
