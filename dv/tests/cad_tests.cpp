@@ -10,6 +10,7 @@
 #include <string>
 
 using namespace tb;
+using namespace tb::pulldown;
 
 namespace {
 
@@ -42,174 +43,6 @@ memc::Settings cad_settings(unsigned width, unsigned height, bool interlaced, bo
   s.rings[memc::RingProc].count = 8;
   if (me) s.rings[memc::RingEro].count = 8;
   return s;
-}
-
-// SCRIPTS
-std::string work_folder(Bench& bench, const std::string& name) {
-  std::string folder = bench.option("workdir", "build/dv/work/" + test_name()) + "/" + name;
-  std::system(("mkdir -p " + folder).c_str());
-  return folder;
-}
-
-std::string read_text(const std::string& path) {
-  std::ifstream file(path);
-  check(file.good(), "cannot open %s", path.c_str());
-  std::stringstream text;
-  text << file.rdbuf();
-  return text.str();
-}
-
-long json_number(const std::string& text, const char* key, size_t& at, const std::string& where) {
-  std::string tag = std::string("\"") + key + "\": ";
-  at = text.find(tag, at);
-  check(at != std::string::npos, "%s has no %s", where.c_str(), key);
-  at += tag.size();
-  return std::atol(text.c_str() + at);
-}
-
-// CLIPS
-struct ClipPicture {
-  Image image;
-  bool bottom = false;
-  unsigned scene = 0, frame = 0;  // source frame the picture was taken from
-};
-
-struct Clip {
-  std::string name;
-  unsigned width = 0, lines = 0;
-  std::vector<ClipPicture> pictures;
-
-  // Same film frame of the same scene, and the same field of it
-  bool same(unsigned a, unsigned b) const {
-    const ClipPicture &x = pictures.at(a), &y = pictures.at(b);
-    return x.scene == y.scene && x.frame == y.frame && x.bottom == y.bottom;
-  }
-  bool same_frame(unsigned a, unsigned b) const {
-    const ClipPicture &x = pictures.at(a), &y = pictures.at(b);
-    return x.scene == y.scene && x.frame == y.frame;
-  }
-};
-
-// Pictures from dv/scripts/pulldown.py, which runs ffmpeg's telecine or interlace filter and
-// names the source frame of every picture after matching it exactly
-Clip pulldown_clip(Bench& bench, const std::string& name, const std::string& options,
-                   unsigned width, unsigned height, unsigned count) {
-  std::string folder = work_folder(bench, name);
-  std::ostringstream command;
-  command << "python3 dv/scripts/pulldown.py " << folder << " " << options << " --width " << width
-          << " --height " << height << " --pictures " << count << " > " << folder
-          << ".log 2>&1";
-  int status = std::system(command.str().c_str());
-  check(status == 0, "pulldown.py failed (status %d, log %s.log): %s", status, folder.c_str(),
-        command.str().c_str());
-
-  std::string info = read_text(folder + "/clip.json");
-  size_t at = 0;
-  Clip clip;
-  clip.name = name;
-  clip.width = unsigned(json_number(info, "width", at, folder));
-  clip.lines = unsigned(json_number(info, "lines", at, folder));
-  check(clip.width == width, "%s/clip.json gives width %u, %u asked for", folder.c_str(),
-        clip.width, width);
-  for (unsigned n = 0; n < count; ++n) {
-    ClipPicture picture;
-    picture.bottom = json_number(info, "bottom", at, folder) != 0;
-    picture.scene = unsigned(json_number(info, "scene", at, folder));
-    picture.frame = unsigned(json_number(info, "frame", at, folder));
-    char file[64];
-    snprintf(file, sizeof file, "/picture_%04u.yuv", n);
-    picture.image = load_yuv(folder + file, width, clip.lines);
-    clip.pictures.push_back(std::move(picture));
-  }
-  check(info.find("\"bottom\": ", at) == std::string::npos, "%s/clip.json lists more than %u "
-        "pictures", folder.c_str(), count);
-  return clip;
-}
-
-// PULL-DOWN PATTERNS
-// Small classes, weave_prev and repeat_pic by phase, as the cadence table gives them
-struct Pattern {
-  unsigned cadence;  // memc::Cad32 or memc::Cad22
-  bool fields;
-  unsigned period() const { return cadence == memc::Cad32 ? 5 : 2; }
-  bool small(unsigned phase) const {
-    if (cadence == memc::Cad22) return phase == 1;
-    return fields ? phase == 4 : (phase == 1 || phase == 3 || phase == 4);
-  }
-  bool weave(unsigned phase) const {
-    if (!fields) return false;
-    return cadence == memc::Cad22 ? phase == 1 : (phase == 1 || phase == 3 || phase == 4);
-  }
-  bool repeat(unsigned phase) const {
-    if (cadence == memc::Cad22) return !fields && phase == 1;
-    return fields ? phase == 4 : (phase == 1 || phase == 3 || phase == 4);
-  }
-};
-
-// Phase of every picture within its pull-down period, from the runs of pictures of one film
-// frame. Runs that may be cut short take the phase of their neighbours.
-std::vector<int> pulldown_phases(const Clip& clip, const Pattern& pattern) {
-  const unsigned count = unsigned(clip.pictures.size()), period = pattern.period();
-  std::vector<int> phase(count, -1);
-  unsigned start = 0;
-  while (start < count) {
-    unsigned end = start + 1;
-    while (end < count && clip.same_frame(start, end)) ++end;
-    // Runs next to the end of the clip or to the other scene may be cut short
-    const unsigned length = end - start;
-    const unsigned scene = clip.pictures[start].scene;
-    if (end < count && clip.pictures[end].scene == scene &&
-        (start == 0 || clip.pictures[start - 1].scene == scene)) {
-      int first = -1;
-      if (length == 2) first = 0;
-      if (pattern.cadence == memc::Cad32 && length == 3) first = 2;
-      for (unsigned n = start; first >= 0 && n < end; ++n) phase[n] = first + int(n - start);
-    }
-    start = end;
-  }
-  for (unsigned n = 1; n < count; ++n)
-    if (phase[n] < 0 && phase[n - 1] >= 0 && clip.pictures[n].scene == clip.pictures[n - 1].scene)
-      phase[n] = (phase[n - 1] + 1) % int(period);
-  for (unsigned n = count - 1; n-- > 0;)
-    if (phase[n] < 0 && phase[n + 1] >= 0 && clip.pictures[n].scene == clip.pictures[n + 1].scene)
-      phase[n] = (phase[n + 1] + int(period) - 1) % int(period);
-  return phase;
-}
-
-// Record that locks, from the definition of the hypotheses: the run of the true phase
-// counts every period in which a small and a large class were given, and the lock comes at
-// the end of the LOCK_PERIODS-th such period. A class is given once its measure is usable and
-// its average holds a measure of two different pictures (the first four are combined by their
-// maximum). Returns -1 when the clip gives no lock.
-int lock_from_definition(const Clip& clip, const Pattern& pattern, unsigned lock_periods) {
-  const std::vector<int> phase = pulldown_phases(clip, pattern);
-  const unsigned count = unsigned(clip.pictures.size()), period = pattern.period();
-  const bool same_class = pattern.cadence == memc::Cad32 && pattern.fields;  // cS
-
-  // Usable measure of the class, and the measure its average takes
-  auto usable = [&](unsigned n) {
-    if (same_class) return n >= 2;
-    return pattern.fields ? n >= 2 : n >= 1;  // cQ needs P and P', cP needs P
-  };
-  auto average_first = [&]() { return same_class ? 2u : 1u; };
-  auto moving = [&](unsigned n) {
-    if (same_class) return !clip.same(n, n - 2);
-    return pattern.fields || !clip.same(n, n - 1);
-  };
-
-  bool small = false, large = false, above_floor = false;
-  unsigned run = 0;
-  for (unsigned n = 0; n < count; ++n) {
-    if (phase[n] < 0) return -1;
-    if (usable(n) && above_floor) (pattern.small(unsigned(phase[n])) ? small : large) = true;
-    if (n >= average_first() && moving(n)) above_floor = true;
-    if (unsigned(phase[n]) == period - 1) {
-      if (small && large) ++run;
-      small = large = false;
-      if (run >= std::max(1u, lock_periods)) return int(n);
-    }
-  }
-  return -1;
 }
 
 // DETECTOR REGISTERS, PICTURE BY PICTURE
@@ -395,27 +228,43 @@ class PassStarts {
   std::function<void(unsigned, uint64_t, unsigned, uint64_t)> previous_issued_;
 };
 
-// The pass of every picture starts after the capture of the picture whose record decided it
+// Picture of pass number `pass`: passes run in picture order over the source pictures, and
+// followers of a film frame start none. -1 while the model has not given that many.
+int pass_picture(const Instance& dut, unsigned pass) {
+  unsigned seen = 0;
+  for (unsigned n = 0; n < dut.model->captured(); ++n) {
+    if (!dut.model->role_known(n)) return -1;
+    if (!dut.model->source_picture(n)) continue;
+    if (seen++ == pass) return int(n);
+  }
+  return -1;
+}
+
+// The pass of every source picture starts after the capture of the picture whose record
+// decided it
 void check_decision_wait(Instance& dut, const PassStarts& passes, const CadWatch& watch,
                          unsigned pictures, const char* name) {
   std::map<unsigned, int> decider;  // picture, record that released it (-1 for a flush)
   for (const memc::CadStep& step : dut.model->cad_steps())
     for (const memc::Decision& d : step.decisions) decider[d.pic] = step.flush ? -1 : int(step.pic);
-  check(passes.starts.size() >= pictures, "%s: %zu passes started, %u pictures", name,
-        passes.starts.size(), pictures);
-  unsigned waited = 0;
+  unsigned waited = 0, pass = 0;
   for (unsigned n = 0; n < pictures; ++n) {
     check(decider.count(n), "%s: the model released no decision of picture %u", name, n);
+    if (!dut.model->source_picture(n)) continue;
+    check(pass < passes.starts.size(), "%s: %zu passes started, picture %u is source picture "
+          "%u", name, passes.starts.size(), n, pass);
+    const uint64_t start = passes.starts[pass++];
     const int record = decider[n];
     if (record < 0 || unsigned(record) == n) continue;
     ++waited;
     check(watch.captured(unsigned(record)) != 0, "%s: end of capture of picture %d not seen",
           name, record);
-    check(passes.starts[n] > watch.captured(unsigned(record)), "%s: the pass of picture %u read "
-          "R(s) at edge %" PRIu64 ", before picture %d, whose record decides it, was captured "
-          "(edge %" PRIu64 ")", name, n, passes.starts[n], record,
-          watch.captured(unsigned(record)));
+    check(start > watch.captured(unsigned(record)), "%s: the pass of picture %u read R(s) at "
+          "edge %" PRIu64 ", before picture %d, whose record decides it, was captured (edge %"
+          PRIu64 ")", name, n, start, record, watch.captured(unsigned(record)));
   }
+  check(pass == passes.starts.size(), "%s: %zu passes started, %u source pictures", name,
+        passes.starts.size(), pass);
   note("%s: %u pictures waited for a later record before their pass", name, waited);
 }
 
@@ -597,6 +446,10 @@ MEMC_TEST(film_edit, 6020) {
 
     CadWatch watch(bench, dut);
     PassStarts passes(dut, s);
+    std::vector<memc::Frame> made;  // P of every pass, in pass order
+    passes.on_end = [&](unsigned, const std::vector<uint8_t>& buffer) {
+      made.push_back(unpack_tiles(buffer, width, height));
+    };
     for (const ClipPicture& picture : clip.pictures) watch.picture(picture.image, picture.bottom);
 
     // Where the specification ends the lock
@@ -645,6 +498,23 @@ MEMC_TEST(film_edit, 6020) {
             "%s: picture %u decided with cadence %u, film only from %d to %u expected", run.name,
             n, dut.model->decision(n).cadence, locked + 1, confirmed);
     check_decision_wait(dut, passes, watch, run.pictures, run.name);
+
+    // No P holds fields of two film frames, so none holds both scenes. From the field that
+    // ends the lock every field is de-interlaced on its own: its own lines exactly, and no
+    // missing line taken whole from another field.
+    for (size_t n = 0; n < made.size(); ++n)
+      check(!identify(made[n], clip).mixed, "%s: P of pass %zu holds fields of two film frames",
+            run.name, n);
+    const unsigned after = run.pictures - end;
+    check(made.size() >= after, "%s: %zu passes, %u pictures from the end of the lock", run.name,
+          made.size(), after);
+    for (unsigned i = 0; i < after; ++i) {
+      const unsigned n = end + i;
+      const memc::Frame& frame = made[made.size() - after + i];
+      check(lines_equal(frame, clip.pictures[n].bottom, clip.pictures[n].image) &&
+                !identify(frame, clip).whole,
+            "%s: P of picture %u is not its field de-interlaced on its own", run.name, n);
+    }
     note("%s: lock after picture %d, splice at %u, lock ended after picture %u, %u pictures "
          "decided film", run.name, locked, run.at, end, film);
   }
@@ -697,15 +567,17 @@ static void cut_runs(Bench& bench, const std::vector<CutRun>& runs) {
     if (run.fields) {
       passes.emplace(dut, s);
       passes->on_end = [&](unsigned pass, const std::vector<uint8_t>& buffer) {
-        stored[pass] = unpack_tiles(buffer, width, run.height);
+        const int pic = pass_picture(dut, pass);
+        check(pic >= 0, "%s: pass %u ended before the model gave its picture", run.name, pass);
+        stored[unsigned(pic)] = unpack_tiles(buffer, width, run.height);
       };
     } else {
       for (unsigned n = 0; n < run.pictures; ++n) stored[n] = stored_frame(clip.pictures[n].image);
     }
     unsigned spanning = 0;
     dut.sink.picture_done = [&](const memc::OutPicture& out, const std::vector<memc::Beat>& beats) {
-      if (out.single || out.a + 1 != run.cut_at) return;
-      const unsigned nearer = out.alpha < 32 ? out.a : out.a + 1;
+      if (out.single || out.next != run.cut_at) return;
+      const unsigned nearer = out.alpha < 32 ? out.a : out.next;
       check(stored.count(nearer), "%s: P(%u) was not read back before output %u", run.name,
             nearer, out.k);
       check_repeat(out, beats, stored[nearer], nearer, run.name);
@@ -741,11 +613,26 @@ static void cut_runs(Bench& bench, const std::vector<CutRun>& runs) {
       check(!dut.model->held(pic) || memc::Model::pack_tiles(frame) == dut.model->tile_bytes(pic),
             "%s: P(%u) read back differs from the model", run.name, pic);
 
+    // No P holds fields of two film frames, so none holds both shots, and the field of the
+    // cut is de-interlaced on its own
+    if (run.fields) {
+      for (const auto& [pic, frame] : stored)
+        check(!identify(frame, clip).mixed, "%s: P(%u) holds fields of two film frames",
+              run.name, pic);
+      check(stored.count(run.cut_at) &&
+                lines_equal(stored[run.cut_at], clip.pictures[run.cut_at].bottom,
+                            clip.pictures[run.cut_at].image) &&
+                !identify(stored[run.cut_at], clip).whole,
+            "%s: P(%u) of the cut is not its field de-interlaced on its own", run.name,
+            run.cut_at);
+    }
+
     // The eroded records of the cut picture alone carry the cut flag (bit 63)
     if (run.estimated) {
       const uint64_t size = memc::ring_buffer_bytes(s, memc::RingEro);
       for (unsigned pic = run.cut_at - 1; pic <= run.cut_at + 1; ++pic) {
-        const unsigned slot = pic % s.rings[memc::RingEro].count;
+        if (dut.model->ero_buffer_index(pic) < 0) continue;  // a follower has no E
+        const unsigned slot = unsigned(dut.model->ero_buffer_index(pic));
         std::vector<uint8_t> bytes = dut.dram.read_bytes(buffer_base(s, memc::RingEro, slot), size);
         std::vector<uint8_t> expected = dut.model->eroded_bytes(pic);
         check(expected.empty() || bytes == expected, "%s: E(%u) in buffer %u differs from the "
@@ -762,7 +649,7 @@ static void cut_runs(Bench& bench, const std::vector<CutRun>& runs) {
     unsigned ramped = 0;
     for (const memc::OutPicture& out : dut.outputs) {
       unsigned wr = 0;
-      if (!out.single && out.alpha > 0 && out.a + 1 == run.cut_at) {
+      if (!out.single && out.alpha > 0 && out.next == run.cut_at) {
         wr = 64;
         last_span = int(out.k);
       } else if (!out.single && out.alpha > 0 && last_span >= 0) {

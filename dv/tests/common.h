@@ -216,4 +216,214 @@ inline Image field_of(const Image& frame, bool bottom) {
   return field;
 }
 
+// PULL-DOWN CLIPS
+// Clips of dv/scripts/pulldown.py and the pull-down patterns, shared by the cadence and film
+// tests. They sit in a namespace of their own because other test files have a Clip too.
+namespace pulldown {
+
+// SCRIPTS
+inline std::string work_folder(Bench& bench, const std::string& name) {
+  std::string folder = bench.option("workdir", "build/dv/work/" + test_name()) + "/" + name;
+  std::system(("mkdir -p " + folder).c_str());
+  return folder;
+}
+
+inline std::string read_text(const std::string& path) {
+  std::ifstream file(path);
+  check(file.good(), "cannot open %s", path.c_str());
+  std::stringstream text;
+  text << file.rdbuf();
+  return text.str();
+}
+
+inline long json_number(const std::string& text, const char* key, size_t& at, const std::string& where) {
+  std::string tag = std::string("\"") + key + "\": ";
+  at = text.find(tag, at);
+  check(at != std::string::npos, "%s has no %s", where.c_str(), key);
+  at += tag.size();
+  return std::atol(text.c_str() + at);
+}
+
+// CLIPS
+struct ClipPicture {
+  Image image;
+  bool bottom = false;
+  unsigned scene = 0, frame = 0;  // source frame the picture was taken from
+};
+
+struct Clip {
+  std::string name;
+  unsigned width = 0, lines = 0;
+  std::vector<ClipPicture> pictures;
+
+  // Same film frame of the same scene, and the same field of it
+  bool same(unsigned a, unsigned b) const {
+    const ClipPicture &x = pictures.at(a), &y = pictures.at(b);
+    return x.scene == y.scene && x.frame == y.frame && x.bottom == y.bottom;
+  }
+  bool same_frame(unsigned a, unsigned b) const {
+    const ClipPicture &x = pictures.at(a), &y = pictures.at(b);
+    return x.scene == y.scene && x.frame == y.frame;
+  }
+};
+
+// Pictures from dv/scripts/pulldown.py, which runs ffmpeg's telecine or interlace filter and
+// names the source frame of every picture after matching it exactly
+inline Clip pulldown_clip(Bench& bench, const std::string& name, const std::string& options,
+                   unsigned width, unsigned height, unsigned count) {
+  std::string folder = work_folder(bench, name);
+  std::ostringstream command;
+  command << "python3 dv/scripts/pulldown.py " << folder << " " << options << " --width " << width
+          << " --height " << height << " --pictures " << count << " > " << folder
+          << ".log 2>&1";
+  int status = std::system(command.str().c_str());
+  check(status == 0, "pulldown.py failed (status %d, log %s.log): %s", status, folder.c_str(),
+        command.str().c_str());
+
+  std::string info = read_text(folder + "/clip.json");
+  size_t at = 0;
+  Clip clip;
+  clip.name = name;
+  clip.width = unsigned(json_number(info, "width", at, folder));
+  clip.lines = unsigned(json_number(info, "lines", at, folder));
+  check(clip.width == width, "%s/clip.json gives width %u, %u asked for", folder.c_str(),
+        clip.width, width);
+  for (unsigned n = 0; n < count; ++n) {
+    ClipPicture picture;
+    picture.bottom = json_number(info, "bottom", at, folder) != 0;
+    picture.scene = unsigned(json_number(info, "scene", at, folder));
+    picture.frame = unsigned(json_number(info, "frame", at, folder));
+    char file[64];
+    snprintf(file, sizeof file, "/picture_%04u.yuv", n);
+    picture.image = load_yuv(folder + file, width, clip.lines);
+    clip.pictures.push_back(std::move(picture));
+  }
+  check(info.find("\"bottom\": ", at) == std::string::npos, "%s/clip.json lists more than %u "
+        "pictures", folder.c_str(), count);
+  return clip;
+}
+
+// PULL-DOWN PATTERNS
+// Small classes, weave_prev and repeat_pic by phase, as the cadence table gives them
+struct Pattern {
+  unsigned cadence;  // memc::Cad32 or memc::Cad22
+  bool fields;
+  unsigned period() const { return cadence == memc::Cad32 ? 5 : 2; }
+  bool small(unsigned phase) const {
+    if (cadence == memc::Cad22) return phase == 1;
+    return fields ? phase == 4 : (phase == 1 || phase == 3 || phase == 4);
+  }
+  bool weave(unsigned phase) const {
+    if (!fields) return false;
+    return cadence == memc::Cad22 ? phase == 1 : (phase == 1 || phase == 3 || phase == 4);
+  }
+  bool repeat(unsigned phase) const {
+    if (cadence == memc::Cad22) return !fields && phase == 1;
+    return fields ? phase == 4 : (phase == 1 || phase == 3 || phase == 4);
+  }
+};
+
+// Phase of every picture within its pull-down period, from the runs of pictures of one film
+// frame. Runs that may be cut short take the phase of their neighbours.
+inline std::vector<int> pulldown_phases(const Clip& clip, const Pattern& pattern) {
+  const unsigned count = unsigned(clip.pictures.size()), period = pattern.period();
+  std::vector<int> phase(count, -1);
+  unsigned start = 0;
+  while (start < count) {
+    unsigned end = start + 1;
+    while (end < count && clip.same_frame(start, end)) ++end;
+    // Runs next to the end of the clip or to the other scene may be cut short
+    const unsigned length = end - start;
+    const unsigned scene = clip.pictures[start].scene;
+    if (end < count && clip.pictures[end].scene == scene &&
+        (start == 0 || clip.pictures[start - 1].scene == scene)) {
+      int first = -1;
+      if (length == 2) first = 0;
+      if (pattern.cadence == memc::Cad32 && length == 3) first = 2;
+      for (unsigned n = start; first >= 0 && n < end; ++n) phase[n] = first + int(n - start);
+    }
+    start = end;
+  }
+  for (unsigned n = 1; n < count; ++n)
+    if (phase[n] < 0 && phase[n - 1] >= 0 && clip.pictures[n].scene == clip.pictures[n - 1].scene)
+      phase[n] = (phase[n - 1] + 1) % int(period);
+  for (unsigned n = count - 1; n-- > 0;)
+    if (phase[n] < 0 && phase[n + 1] >= 0 && clip.pictures[n].scene == clip.pictures[n + 1].scene)
+      phase[n] = (phase[n + 1] + int(period) - 1) % int(period);
+  return phase;
+}
+
+// Record that locks, from the definition of the hypotheses: the run of the true phase
+// counts every period in which a small and a large class were given, and the lock comes at
+// the end of the LOCK_PERIODS-th such period. A class is given once its measure is usable and
+// its average holds a measure of two different pictures (the first four are combined by their
+// maximum). Returns -1 when the clip gives no lock.
+inline int lock_from_definition(const Clip& clip, const Pattern& pattern, unsigned lock_periods) {
+  const std::vector<int> phase = pulldown_phases(clip, pattern);
+  const unsigned count = unsigned(clip.pictures.size()), period = pattern.period();
+  const bool same_class = pattern.cadence == memc::Cad32 && pattern.fields;  // cS
+
+  // Usable measure of the class, and the measure its average takes
+  auto usable = [&](unsigned n) {
+    if (same_class) return n >= 2;
+    return pattern.fields ? n >= 2 : n >= 1;  // cQ needs P and P', cP needs P
+  };
+  auto average_first = [&]() { return same_class ? 2u : 1u; };
+  auto moving = [&](unsigned n) {
+    if (same_class) return !clip.same(n, n - 2);
+    return pattern.fields || !clip.same(n, n - 1);
+  };
+
+  bool small = false, large = false, above_floor = false;
+  unsigned run = 0;
+  for (unsigned n = 0; n < count; ++n) {
+    if (phase[n] < 0) return -1;
+    if (usable(n) && above_floor) (pattern.small(unsigned(phase[n])) ? small : large) = true;
+    if (n >= average_first() && moving(n)) above_floor = true;
+    if (unsigned(phase[n]) == period - 1) {
+      if (small && large) ++run;
+      small = large = false;
+      if (run >= std::max(1u, lock_periods)) return int(n);
+    }
+  }
+  return -1;
+}
+
+// Lines of one parity of a stored frame equal a clip field exactly
+inline bool lines_equal(const memc::Frame& frame, unsigned parity, const Image& field) {
+  if (field.width != frame.width || 2 * field.height != frame.height) return false;
+  for (unsigned row = 0; row < field.height; ++row)
+    for (unsigned x = 0; x < frame.width; ++x) {
+      const size_t at = size_t(2 * row + parity) * frame.width + x;
+      const size_t from = size_t(row) * field.width + x;
+      if (frame.y[at] != uint16_t(field.y[from] << 2) || frame.c[at] != uint16_t(field.c[from] << 2))
+        return false;
+    }
+  return true;
+}
+
+// What a frame of P holds, found from the clip alone
+struct Content {
+  bool whole = false;  // both parities come from one film frame of one scene
+  bool mixed = false;  // the parities come from two different film frames
+  unsigned scene = 0, frame = 0;
+};
+
+inline Content identify(const memc::Frame& frame, const Clip& clip) {
+  Content content;
+  const ClipPicture* found[2] = {nullptr, nullptr};
+  for (const ClipPicture& picture : clip.pictures)
+    for (unsigned parity = 0; parity < 2; ++parity)
+      if (!found[parity] && lines_equal(frame, parity, picture.image)) found[parity] = &picture;
+  if (!found[0] || !found[1]) return content;
+  const bool same = found[0]->scene == found[1]->scene && found[0]->frame == found[1]->frame;
+  content.whole = same;
+  content.mixed = !same;
+  content.scene = found[0]->scene;
+  content.frame = found[0]->frame;
+  return content;
+}
+
+}  // namespace pulldown
+
 }  // namespace tb
