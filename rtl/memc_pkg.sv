@@ -692,6 +692,15 @@ package memc_pkg;
     logic                apply;       // apply record, other fields zero
   } link_decision_t;
 
+  // Role of a picture in the passes once decided. A first picture of a film
+  // frame is shown 3/2 after its own time, or 2 for the second frame of 3:2.
+  typedef enum logic [1:0] {
+    RoleVideo    = 2'd0,
+    RoleFirst    = 2'd1,  // frame at phase 0, may hold one follower
+    RoleSecond   = 2'd2,  // 3:2 frame at phase 2, may hold two followers
+    RoleFollower = 2'd3
+  } film_role_e;
+
   // PROCESSING
   localparam int unsigned DeintDeltaWidth = 8;  // DEINT_CTRL.DELTA
   localparam int unsigned DeintGainWidth = 9;  // 0 to 256 in 1/256

@@ -507,6 +507,8 @@ module memc_seq_capture
     new_ctx.p_addr      = processing ? '0 : p_addr_q;
     new_ctx.has_pred    = has_pred_q;
     new_ctx.pass        = processing;
+    new_ctx.r_idx       = p_idx_q;
+    new_ctx.r_addr      = p_addr_q;
     new_ctx.set         = out_settings(use_set_q, use_post_q);
 
     new_cmd             = '0;

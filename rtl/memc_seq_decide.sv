@@ -41,7 +41,9 @@ module memc_seq_decide
     // context table
     output logic                decide_valid,
     output logic [PicWidth-1:0] decide_pic,
-    output logic                decide_cut
+    output logic                decide_cut,
+    output cadence_e            decide_cadence,
+    output logic [         2:0] decide_phase
 );
 
   localparam int unsigned SlotWidth = $clog2(Slots);
@@ -238,11 +240,12 @@ module memc_seq_decide
   assign decide_valid = take || walk_q;
   assign decide_pic   = walk_q ? walk_pic_q : dec.pic;
   assign decide_cut   = !walk_q && dec.cut;
+  assign decide_cadence = walk_q ? CadVideo : dec.cadence;
+  assign decide_phase = walk_q ? '0 : dec.phase;
 
-  // The decision fields beyond the cut matter only to film processing.
+  // The film frames follow from the cadence and phase alone.
   logic unused_dec;
-  assign unused_dec = ^{dec.cadence, dec.phase, dec.weave_prev, dec.repeat_pic, dec.restart,
-                        dec.apply_pic, dec.apply};
+  assign unused_dec = ^{dec.weave_prev, dec.repeat_pic, dec.restart, dec.apply_pic, dec.apply};
 
   // CHECKS
   record_room_a :
