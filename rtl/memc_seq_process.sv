@@ -12,13 +12,8 @@ module memc_seq_process
     // capture side
     input  logic                push_valid,      // capture of a picture written to R done
     input  proc_job_t           push_job,
-    input  logic                draining,
     input  logic                sequence_start,
-    output logic                quiet,           // nothing queued, running or held
-    input  logic                output_quiet,
-    input  logic                succ_valid,      // successor of succ_pic is known
-    input  logic [PicWidth-1:0] succ_pic,
-    input  logic                succ_nopred,
+    output logic                quiet,           // nothing queued or running
 
     // context table
     output logic [    PicWidth-1:0] look_pic,
@@ -26,6 +21,8 @@ module memc_seq_process
     // Only the E buffer, the decision and the successor flags are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_t                    look_ctx,
+    input  logic                    partner_hit,     // look_pic + 1
+    input  ctx_t                    partner_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                    p_valid,         // P of the head picture taken
     output logic [RingIdxWidth-1:0] p_idx,
@@ -63,19 +60,20 @@ module memc_seq_process
 
   typedef enum logic [3:0] {
     PrcIdle,
-    PrcRetStale,
     PrcAcqOut,
     PrcAcqCur,
+    PrcAcqPartner,
     PrcAcqPrev,
     PrcAcqVec,
     PrcRun,
     PrcComplete,
     PrcRelCur,
+    PrcRelPartner,
     PrcRelPrev,
     PrcRelVec,
-    PrcRetKeep,
+    PrcRetCur,
     PrcEnd,
-    PrcRetire
+    PrcFollower
   } proc_state_e;
 
   // PICTURE QUEUE
@@ -111,40 +109,53 @@ module memc_seq_process
   addr_t       ero_addr_q;
   logic        sent_q;
   logic        done_q;
-  logic        keep_valid_q;  // R of the last processed picture, kept for its successor
-  logic        keep_due_q;    // that picture has no successor in the sequence
-  pic_t        keep_pic_q;
-  idx_t        keep_idx_q;
-  logic        last_valid_q;  // P of the last processed picture of this sequence
+  logic        weave_q;
+  idx_t        partner_idx_q;  // R(s+1) of a woven field
+  addr_t       partner_addr_q;
+  logic        last_valid_q;   // P of the last processed picture of this sequence
+  pic_t        last_pic_q;
   idx_t        last_idx_q;
   addr_t       last_addr_q;
 
   // START CONDITIONS
-  // The pass of s follows the pass of s-1 through the queue and waits for the
-  // decision of s. With estimated vectors a picture with a predecessor also
-  // waits for E(s). A picture after a cut is made as one without a
-  // predecessor, so it reads neither P(s-1) nor E(s).
+  // The pass of a source picture s follows the pass of its source
+  // predecessor through the queue and waits for the decision of s. With
+  // estimated vectors a picture with a predecessor also waits for E(s). A
+  // picture after a cut is made as one without a predecessor, so it reads
+  // neither P(s') nor E(s). A follower only gives its R back.
   logic decided;
+  logic follower;
   logic job_cut;
   logic read_prev;
   logic read_vec;
   logic vectors_ready;
+  logic film_field;
+  logic partner_known;
+  logic weave;
   logic start_ready;
 
   assign look_pic      = job.pic;
-  assign decided       = look_hit && look_ctx.decided;
+  // A follower's context can be retired by the output side before its R
+  // goes, so its decision is read whatever the valid bit.
+  assign decided       = look_ctx.pic == job.pic && look_ctx.decided;
+  assign follower      = decided && look_ctx.role == RoleFollower;
   assign job_cut       = decided && look_ctx.cut;
   assign read_prev     = job.has_pred && !job_cut;
   assign read_vec      = read_prev && !job.vec_const;
   assign vectors_ready = !read_vec || (look_hit && look_ctx.ero_valid);
-  assign start_ready   = job_valid && armed_q && decided && vectors_ready;
 
-  // R RETIRE
-  // R(s) goes when the pass of s+1 has finished, when s+1 has no
-  // predecessor, or once the old sequence has nothing left to make.
-  logic keep_due;
-
-  assign keep_due = keep_valid_q && (keep_due_q || (draining && output_quiet && !job_valid));
+  // WEAVE
+  // The first field of a film frame weaves with the field after it once
+  // that field is decided as its follower. Both come with one record.
+  assign film_field    = job.interlaced && decided
+                         && (look_ctx.role == RoleFirst || look_ctx.role == RoleSecond);
+  assign partner_known = (partner_hit && partner_ctx.has_pred && partner_ctx.decided)
+                         || (look_ctx.succ_known && look_ctx.succ_nopred);
+  assign weave         = film_field && partner_hit && partner_ctx.has_pred
+                         && partner_ctx.decided && partner_ctx.role == RoleFollower;
+  assign start_ready   = job_valid && decided
+                         && (follower || (armed_q && vectors_ready
+                                          && (!film_field || partner_known)));
 
   // BUFFER REQUESTS
   logic op_exit;
@@ -155,11 +166,6 @@ module memc_seq_process
     op_req     = '0;
     op_req.cls = BufRaw;
     unique case (state_q)
-      PrcRetStale: begin
-        op_need    = keep_valid_q && !job.has_pred;
-        op_req.op  = FbmRetire;
-        op_req.idx = keep_idx_q;
-      end
       PrcAcqOut: begin
         op_need    = 1'b1;
         op_req.op  = FbmAcquireWrite;
@@ -170,6 +176,12 @@ module memc_seq_process
         op_req.op     = FbmAcquireRead;
         op_req.idx    = job.cur_idx;
         op_req.reader = ReaderProcCur;
+      end
+      PrcAcqPartner: begin
+        op_need       = weave;
+        op_req.op     = FbmAcquireRead;
+        op_req.idx    = partner_ctx.r_idx;
+        op_req.reader = ReaderProcPartner;
       end
       PrcAcqPrev: begin
         op_need       = read_prev;
@@ -198,6 +210,12 @@ module memc_seq_process
         op_req.idx    = job.cur_idx;
         op_req.reader = ReaderProcCur;
       end
+      PrcRelPartner: begin
+        op_need       = weave_q;
+        op_req.op     = FbmRelease;
+        op_req.idx    = partner_idx_q;
+        op_req.reader = ReaderProcPartner;
+      end
       PrcRelPrev: begin
         op_need       = read_prev;
         op_req.op     = FbmRelease;
@@ -212,15 +230,10 @@ module memc_seq_process
         op_req.idx    = ero_idx_q;
         op_req.reader = ReaderProcVec;
       end
-      PrcRetKeep: begin
-        op_need    = keep_valid_q;
-        op_req.op  = FbmRetire;
-        op_req.idx = keep_idx_q;
-      end
-      PrcRetire: begin
+      PrcRetCur, PrcFollower: begin
         op_need    = 1'b1;
         op_req.op  = FbmRetire;
-        op_req.idx = keep_idx_q;
+        op_req.idx = job.cur_idx;
       end
       default: op_step = 1'b0;
     endcase
@@ -230,10 +243,9 @@ module memc_seq_process
 
   // TASKS
   // The pass runs outside any task, like the estimation passes.
-  assign request = (state_q == PrcIdle && (keep_due || start_ready))
-                   || (state_q == PrcRun && done_q);
+  assign request = (state_q == PrcIdle && start_ready) || (state_q == PrcRun && done_q);
   assign active  = state_q != PrcIdle && state_q != PrcRun;
-  assign job_pop = state_q == PrcEnd;
+  assign job_pop = state_q == PrcEnd || (state_q == PrcFollower && op_exit);
 
   // CONTROLLER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,32 +256,25 @@ module memc_seq_process
       out_addr_q   <= '0;
       ero_idx_q    <= '0;
       ero_addr_q   <= '0;
-      sent_q       <= 1'b0;
-      done_q       <= 1'b0;
-      keep_valid_q <= 1'b0;
-      keep_due_q   <= 1'b0;
-      keep_pic_q   <= '0;
-      keep_idx_q   <= '0;
-      last_valid_q <= 1'b0;
-      last_idx_q   <= '0;
-      last_addr_q  <= '0;
+      sent_q         <= 1'b0;
+      done_q         <= 1'b0;
+      weave_q        <= 1'b0;
+      partner_idx_q  <= '0;
+      partner_addr_q <= '0;
+      last_valid_q   <= 1'b0;
+      last_pic_q     <= '0;
+      last_idx_q     <= '0;
+      last_addr_q    <= '0;
     end else begin
       if (freed || sequence_start) armed_q <= 1'b1;
       if (sequence_start) last_valid_q <= 1'b0;
-      if (succ_valid && succ_nopred && succ_pic == keep_pic_q) keep_due_q <= 1'b1;
 
       unique case (state_q)
         PrcIdle: begin
-          if (grant) state_q <= keep_due ? PrcRetire : PrcRetStale;
+          if (grant) state_q <= follower ? PrcFollower : PrcAcqOut;
         end
 
         // PASS START
-        PrcRetStale: begin
-          if (op_exit) begin
-            if (op_need) keep_valid_q <= 1'b0;
-            state_q <= PrcAcqOut;
-          end
-        end
         // Without a free P buffer the task ends and is asked for again once
         // a buffer has been released or retired.
         PrcAcqOut: begin
@@ -280,8 +285,16 @@ module memc_seq_process
             state_q    <= fbm_rsp.ok ? PrcAcqCur : PrcIdle;
           end
         end
-        PrcAcqCur:  if (op_exit) state_q <= PrcAcqPrev;
-        PrcAcqPrev: if (op_exit) state_q <= PrcAcqVec;
+        PrcAcqCur: begin
+          if (op_exit) begin
+            weave_q        <= weave;
+            partner_idx_q  <= partner_ctx.r_idx;
+            partner_addr_q <= partner_ctx.r_addr;
+            state_q        <= PrcAcqPartner;
+          end
+        end
+        PrcAcqPartner: if (op_exit) state_q <= PrcAcqPrev;
+        PrcAcqPrev:    if (op_exit) state_q <= PrcAcqVec;
         PrcAcqVec: begin
           if (op_exit) begin
             ero_idx_q  <= look_ctx.ero_idx;
@@ -299,38 +312,30 @@ module memc_seq_process
         end
 
         // PASS END
-        PrcComplete: if (op_exit) state_q <= PrcRelCur;
-        PrcRelCur:   if (op_exit) state_q <= PrcRelPrev;
-        PrcRelPrev:  if (op_exit) state_q <= PrcRelVec;
-        PrcRelVec:   if (op_exit) state_q <= PrcRetKeep;
-        PrcRetKeep:  if (op_exit) state_q <= PrcEnd;
+        PrcComplete:   if (op_exit) state_q <= PrcRelCur;
+        PrcRelCur:     if (op_exit) state_q <= PrcRelPartner;
+        PrcRelPartner: if (op_exit) state_q <= PrcRelPrev;
+        PrcRelPrev:    if (op_exit) state_q <= PrcRelVec;
+        PrcRelVec:     if (op_exit) state_q <= PrcRetCur;
+        PrcRetCur:     if (op_exit) state_q <= PrcEnd;
         PrcEnd: begin
-          keep_valid_q <= 1'b1;
-          keep_due_q   <= (look_hit && look_ctx.succ_known && look_ctx.succ_nopred)
-                          || (succ_valid && succ_nopred && succ_pic == job.pic);
-          keep_pic_q   <= job.pic;
-          keep_idx_q   <= job.cur_idx;
           last_valid_q <= 1'b1;
+          last_pic_q   <= job.pic;
           last_idx_q   <= out_idx_q;
           last_addr_q  <= out_addr_q;
           state_q      <= PrcIdle;
         end
 
-        // R WITHOUT A SUCCESSOR
-        PrcRetire: begin
-          if (op_exit) begin
-            keep_valid_q <= 1'b0;
-            keep_due_q   <= 1'b0;
-            state_q      <= PrcIdle;
-          end
-        end
+        // FOLLOWER
+        // Its R goes at once. A partner was read by the pass before it,
+        // which has finished because the queue runs in picture order.
+        PrcFollower: if (op_exit) state_q <= PrcIdle;
         default: state_q <= PrcIdle;
       endcase
     end
   end
 
   // PASS COMMAND
-  // Film fields are not woven in this build, so the partner is never read.
   always_comb begin
     cmd              = '0;
     cmd.pic          = job.pic;
@@ -339,14 +344,14 @@ module memc_seq_process
     cmd.interlaced   = job.interlaced;
     cmd.bottom       = job.bottom;
     cmd.first        = !read_prev;
-    cmd.weave        = 1'b0;
+    cmd.weave        = weave_q;
     cmd.nr_enable    = job.nr_enable;
     cmd.vec_const    = job.vec_const;
     cmd.const_vec    = job.const_vec;
     cmd.deint        = job.deint;
     cmd.nr           = job.nr;
     cmd.cur_base     = job.cur_addr;
-    cmd.partner_base = '0;
+    cmd.partner_base = weave_q ? partner_addr_q : '0;
     cmd.prev_base    = read_prev ? last_addr_q : '0;
     cmd.ero_base     = read_vec ? ero_addr_q : '0;
     cmd.out_base     = out_addr_q;
@@ -366,7 +371,7 @@ module memc_seq_process
   logic unused_rsp;
   assign unused_rsp = ^fbm_rsp.pic;
 
-  assign quiet     = state_q == PrcIdle && !job_valid && !keep_valid_q;
+  assign quiet     = state_q == PrcIdle && !job_valid;
   assign proc_busy = job_valid;
 
   // CHECKS
@@ -390,20 +395,26 @@ module memc_seq_process
 
   pass_has_job_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(state_q inside {PrcIdle, PrcRetire}) |-> job_valid);
+      state_q != PrcIdle |-> job_valid);
 
-  // P(s-1) is the last picture made, and R(s-1) the one kept. Both belong to
-  // the picture kept in keep_pic_q.
-  prev_is_predecessor_a :
+  // P(s') is the last picture made, at most three pictures back.
+  prev_is_source_predecessor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == PrcAcqPrev && read_prev |-> last_valid_q && keep_pic_q == job.pic - 1'b1);
-
-  kept_is_predecessor_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == PrcRetKeep && keep_valid_q |-> keep_pic_q == job.pic - 1'b1);
+      state_q == PrcAcqPrev && read_prev
+      |-> last_valid_q && job.pic - last_pic_q >= PicWidth'(1) && job.pic - last_pic_q <= PicWidth'(3));
 
   decided_before_start_a :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == PrcRetStale |-> decided);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q inside {PrcAcqOut, PrcFollower} |-> decided);
+
+  follower_without_pass_a :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == PrcAcqOut |-> !follower);
+
+  // The partner is the opposite field, captured and decided with the first.
+  weave_partner_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == PrcAcqPartner && weave |-> job.interlaced && partner_ctx.has_pred
+      && partner_ctx.decided);
 
   vectors_complete_a :
   assert property (@(posedge clk) disable iff (!rst_n)
