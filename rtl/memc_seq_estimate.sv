@@ -30,6 +30,7 @@ module memc_seq_estimate
     output logic [PicWidth-1:0] look_pic,    // the head picture
     input  logic                decided,
     input  logic                decided_cut,
+    input  film_role_e          decided_role,
 
     // arbiter
     output logic     request,
@@ -75,6 +76,9 @@ module memc_seq_estimate
 
   typedef enum logic [4:0] {
     EstIdle,
+    EstRelSource,
+    EstSkipCur,
+    EstSkipPrev,
     EstRetStale,
     EstAcqVec,
     EstAcqOut,
@@ -90,6 +94,7 @@ module memc_seq_estimate
     PostComplete,
     PostRelVec,
     EstEnd,
+    EstDrainRel,
     EstDrainRet,
     EroRetire
   } est_state_e;
@@ -97,13 +102,14 @@ module memc_seq_estimate
   typedef struct packed {
     logic valid;
     logic spent;  // no output reads it
-    pic_t pic;
+    pic_t prev;   // source predecessor, E goes with its P
   } ero_entry_t;
 
   // PICTURE QUEUE
   // Every queued picture with a predecessor holds its own D(s) as
-  // ReaderMeCur. Pictures without one hold nothing, so the capture side
-  // starts a picture only while the queue has room for it.
+  // ReaderMeCur and D(s-1) as ReaderMePrev. Pictures without one hold
+  // nothing, so the capture side starts a picture only while the queue has
+  // room for it.
   logic                           job_valid;
   logic                           job_pop;
   logic                           queue_ready;
@@ -134,7 +140,13 @@ module memc_seq_estimate
   pic_t vec_pic_q;
   idx_t vec_idx_q;
   addr_t vec_addr_q;
-  logic temporal_q;  // that V is V(s-1) and held as ReaderMeVec
+  logic temporal_q;  // that V is V(s') and held as ReaderMeVec
+  logic src_valid_q;  // D of the last estimated source picture, kept as ReaderMeCur
+  pic_t src_pic_q;
+  idx_t src_idx_q;
+  addr_t src_addr_q;
+  logic src_bottom_q;
+  pic_t pair_prev_q;  // s' of the head picture
   idx_t out_idx_q;  // V(s)
   addr_t out_addr_q;
   logic fwd_sent_q;
@@ -156,20 +168,33 @@ module memc_seq_estimate
 
   // DECISION
   logic job_cut;
+  logic follower;
 
   assign look_valid = job_valid;
   assign look_pic   = job.pic;
   assign job_cut    = decided && decided_cut;
+  assign follower   = decided && decided_role == RoleFollower;
 
-  // V(s-1) exists only when s-1 was estimated. Any older V has no successor
-  // left to read it and is retired before V(s) is taken. After a cut V(s-1)
+  // SOURCE PREDECESSOR
+  // A source picture pairs with the last estimated source picture, whose D
+  // is kept past its own passes. Without one, s' is s-1, the first picture
+  // of the sequence, whose D the head picture holds as ReaderMePrev.
+  addr_t prev_addr;
+  logic  prev_bottom;
+
+  assign prev_addr   = src_valid_q ? src_addr_q : job.prev_addr;
+  assign prev_bottom = src_valid_q ? src_bottom_q : job.prev_bottom;
+
+  // V(s') exists only when s' was estimated. Any older V has no successor
+  // left to read it and is retired before V(s) is taken. After a cut V(s')
   // is not read and goes at once.
   logic temporal_hit;
 
-  assign temporal_hit = job.estimate && !job_cut && vec_valid_q && vec_pic_q == job.pic - 1'b1;
+  assign temporal_hit = job.estimate && !job_cut && vec_valid_q && src_valid_q
+                        && vec_pic_q == src_pic_q;
 
   // E RETIRE
-  // E(s) goes with P(s-1). At the end of a sequence every E buffer goes
+  // E(s) goes with P(s'). At the end of a sequence every E buffer goes
   // once the output side has nothing left to start.
   logic [Slots-1:0] ero_due;
   logic             ero_any;
@@ -189,7 +214,7 @@ module memc_seq_estimate
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
       ero_due[i] = ero_q[i].valid && (ero_q[i].spent || ero_drain ||
-                                      (p_gone_valid_q && not_after(ero_q[i].pic - 1'b1, p_gone_q)));
+                                      (p_gone_valid_q && not_after(ero_q[i].prev, p_gone_q)));
     end
   end
 
@@ -211,6 +236,27 @@ module memc_seq_estimate
     op_req     = '0;
     op_req.cls = BufVec;
     unique case (state_q)
+      EstRelSource, EstDrainRel: begin
+        op_need       = src_valid_q && (state_q == EstDrainRel || !job.estimate);
+        op_req.op     = FbmRelease;
+        op_req.cls    = BufDec;
+        op_req.idx    = src_idx_q;
+        op_req.reader = ReaderMeCur;
+      end
+      EstSkipCur: begin
+        op_need       = job.estimate;
+        op_req.op     = FbmRelease;
+        op_req.cls    = BufDec;
+        op_req.idx    = job.cur_idx;
+        op_req.reader = ReaderMeCur;
+      end
+      EstSkipPrev: begin
+        op_need       = job.estimate;
+        op_req.op     = FbmRelease;
+        op_req.cls    = BufDec;
+        op_req.idx    = job.prev_idx;
+        op_req.reader = ReaderMePrev;
+      end
       EstRetStale: begin
         op_need    = vec_valid_q && !temporal_hit;
         op_req.op  = FbmRetire;
@@ -233,10 +279,10 @@ module memc_seq_estimate
         op_req.pic = job.pic;
       end
       EstRelCur: begin
-        op_need       = 1'b1;
+        op_need       = src_valid_q;
         op_req.op     = FbmRelease;
         op_req.cls    = BufDec;
-        op_req.idx    = job.cur_idx;
+        op_req.idx    = src_idx_q;
         op_req.reader = ReaderMeCur;
       end
       EstRelPrev: begin
@@ -314,12 +360,13 @@ module memc_seq_estimate
   assign post_finished = vpost_seen_q && (!job.estimate || gmf_seen_q);
   assign job_request   = (state_q == EstIdle && job_valid && decided
                           && (!post_phase_q || post_armed_q))
-                         || (state_q == EstIdle && !job_valid && draining && vec_valid_q)
+                         || (state_q == EstIdle && !job_valid && draining
+                             && (vec_valid_q || src_valid_q))
                          || (state_q == EstPass && dones_q == 2'd2)
                          || (state_q == PostRun && post_finished);
   assign request = ero_cut || job_request;
   assign active = !waiting;
-  assign job_pop = state_q == EstEnd;
+  assign job_pop = state_q == EstEnd || (state_q == EstSkipPrev && op_exit);
 
   // CONTROLLER
   logic me_accept;
@@ -341,6 +388,12 @@ module memc_seq_estimate
       vec_idx_q    <= '0;
       vec_addr_q   <= '0;
       temporal_q   <= 1'b0;
+      src_valid_q  <= 1'b0;
+      src_pic_q    <= '0;
+      src_idx_q    <= '0;
+      src_addr_q   <= '0;
+      src_bottom_q <= 1'b0;
+      pair_prev_q  <= '0;
       out_idx_q    <= '0;
       out_addr_q   <= '0;
       fwd_sent_q   <= 1'b0;
@@ -361,7 +414,8 @@ module memc_seq_estimate
       p_gone_q       <= '0;
     end else begin
       est_wait_q <= est_wait_q + QueueCountWidth'(push_valid && push_job.estimate)
-                    - QueueCountWidth'(est_finish);
+                    - QueueCountWidth'(est_finish)
+                    - QueueCountWidth'(state_q == EstSkipPrev && op_exit && job.estimate);
       if (freed) post_armed_q <= 1'b1;
       if (p_retire_valid) begin
         p_gone_valid_q <= 1'b1;
@@ -377,16 +431,32 @@ module memc_seq_estimate
               resume_q   <= EstIdle;
               state_q    <= EroRetire;
             end else if (!job_valid) begin
-              state_q <= EstDrainRet;
+              state_q <= EstDrainRel;
             end else if (post_phase_q) begin
               state_q <= PostAcqEro;
+            end else if (follower) begin
+              state_q <= EstSkipCur;
             end else begin
-              state_q <= EstRetStale;
+              pair_prev_q <= src_valid_q ? src_pic_q : job.pic - 1'b1;
+              state_q     <= EstRelSource;
             end
           end
         end
 
+        // FOLLOWER
+        // No pass. Its D holds go, and capture retires the buffer.
+        EstSkipCur:  if (op_exit) state_q <= EstSkipPrev;
+        EstSkipPrev: if (op_exit) state_q <= EstIdle;
+
         // ESTIMATION START
+        // A picture without a predecessor starts a sequence, and the kept D
+        // of the last one goes.
+        EstRelSource: begin
+          if (op_exit) begin
+            if (op_need) src_valid_q <= 1'b0;
+            state_q <= EstRetStale;
+          end
+        end
         EstRetStale: begin
           if (op_exit) begin
             if (op_need) vec_valid_q <= 1'b0;
@@ -428,7 +498,16 @@ module memc_seq_estimate
 
         // ESTIMATION END
         EstComplete: if (op_exit) state_q <= EstRelCur;
-        EstRelCur:   if (op_exit) state_q <= EstRelPrev;
+        EstRelCur: begin
+          if (op_exit) begin
+            src_valid_q  <= 1'b1;
+            src_pic_q    <= job.pic;
+            src_idx_q    <= job.cur_idx;
+            src_addr_q   <= job.cur_addr;
+            src_bottom_q <= job.cur_bottom;
+            state_q      <= EstRelPrev;
+          end
+        end
         EstRelPrev:  if (op_exit) state_q <= EstRelVec;
         EstRelVec:   if (op_exit) state_q <= EstRetVec;
         EstRetVec: begin
@@ -487,7 +566,7 @@ module memc_seq_estimate
           end
           ero_q[ero_idx_q].valid <= 1'b1;
           ero_q[ero_idx_q].spent <= !job.estimate;
-          ero_q[ero_idx_q].pic   <= job.pic;
+          ero_q[ero_idx_q].prev  <= pair_prev_q;
           post_phase_q           <= 1'b0;
           state_q                <= EstIdle;
         end
@@ -497,6 +576,12 @@ module memc_seq_estimate
           if (op_exit) begin
             ero_q[ero_pick_q].valid <= 1'b0;
             state_q                 <= resume_q;
+          end
+        end
+        EstDrainRel: begin
+          if (op_exit) begin
+            src_valid_q <= 1'b0;
+            state_q     <= vec_valid_q ? EstDrainRet : EstIdle;
           end
         end
         EstDrainRet: begin
@@ -524,10 +609,10 @@ module memc_seq_estimate
     me_cmd.width          = job.width;
     me_cmd.height         = job.height;
     me_cmd.interlaced     = job.interlaced;
-    me_cmd.grid_bottom    = fwd_sent_q ? job.cur_bottom : job.prev_bottom;
-    me_cmd.ref_bottom     = fwd_sent_q ? job.prev_bottom : job.cur_bottom;
-    me_cmd.grid_base      = fwd_sent_q ? job.cur_addr : job.prev_addr;
-    me_cmd.ref_base       = fwd_sent_q ? job.prev_addr : job.cur_addr;
+    me_cmd.grid_bottom    = fwd_sent_q ? job.cur_bottom : prev_bottom;
+    me_cmd.ref_bottom     = fwd_sent_q ? prev_bottom : job.cur_bottom;
+    me_cmd.grid_base      = fwd_sent_q ? job.cur_addr : prev_addr;
+    me_cmd.ref_base       = fwd_sent_q ? prev_addr : job.cur_addr;
     me_cmd.temporal_valid = temporal_q;
     me_cmd.temporal_base  = temporal_q ? vec_addr_q : '0;
     me_cmd.vec_base       = out_addr_q;
@@ -580,7 +665,7 @@ module memc_seq_estimate
     for (int i = 0; i < Slots; i++) ero_held |= ero_q[i].valid;
   end
 
-  assign quiet   = state_q == EstIdle && !job_valid && !vec_valid_q && !ero_held;
+  assign quiet   = state_q == EstIdle && !job_valid && !vec_valid_q && !src_valid_q && !ero_held;
   assign me_busy = est_wait_q != '0;
 
   // CHECKS
@@ -629,16 +714,25 @@ module memc_seq_estimate
       && (state_q == PostRun || (state_q == EroRetire && resume_q == PostRun)));
 
   pass_has_job_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(state_q inside {EstIdle, EstDrainRet,
-      EroRetire}) |-> job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !(state_q inside {EstIdle, EstDrainRel,
+      EstDrainRet, EroRetire}) |-> job_valid);
 
   drain_without_job_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == EstDrainRet |-> !job_valid && draining);
+      state_q inside {EstDrainRel, EstDrainRet} |-> !job_valid && draining);
 
   temporal_is_predecessor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == EstPass && temporal_q |-> vec_valid_q && vec_pic_q == job.pic - 1'b1);
+      state_q == EstPass && temporal_q |-> vec_valid_q && src_valid_q && vec_pic_q == src_pic_q);
+
+  // The source predecessor is at most three pictures back.
+  source_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == EstPass && src_valid_q |-> job.pic - src_pic_q >= PicWidth'(1)
+      && job.pic - src_pic_q <= PicWidth'(3));
+
+  follower_not_estimated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == EstRetStale |-> !follower);
 
   ero_slot_free_a :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == EstEnd |-> !ero_q[ero_idx_q].valid);
