@@ -140,11 +140,14 @@ module memc_seq
     logic [AddrWidth-1:0] p_addr;
     logic has_pred;
     logic pass;        // P made by the processing pass
+    logic [RingIdxWidth-1:0] r_idx;  // picture buffer taken by capture, R with the pass
+    logic [AddrWidth-1:0] r_addr;
     logic complete;
     logic succ_known;  // next picture started, or known to have no predecessor
     logic succ_nopred;
     logic decided;    // decision taken
     logic cut;        // decided with a cut before this picture
+    film_role_e role;
     logic ero_valid;  // E complete
     logic [RingIdxWidth-1:0] ero_idx;
     logic [AddrWidth-1:0] ero_addr;
@@ -224,10 +227,24 @@ module memc_seq
   logic ctx_decide_valid;
   pic_t ctx_decide_pic;
   logic ctx_decide_cut;
+  cadence_e ctx_decide_cadence;
+  logic [2:0] ctx_decide_phase;
+  logic ctx_role_valid;
+  pic_t ctx_role_pic;
+  film_role_e ctx_role;
+  logic ctx_partner_hit;
+  ctx_t ctx_partner;
+  pic_t ctx_b_pic;
+  logic ctx_b_hit;
+  ctx_t ctx_b;
+  pic_t ctx_e_pic;
+  logic ctx_e_hit;
+  ctx_t ctx_e;
   logic ctx_est_valid;
   pic_t ctx_est_pic;
   logic ctx_est_decided;
   logic ctx_est_cut;
+  film_role_e ctx_est_role;
 
   // Capture and processing complete P in tasks of their own, never together.
   assign ctx_complete_valid = cap_complete_valid || proc_complete_valid;
@@ -249,6 +266,11 @@ module memc_seq
       .decide_valid  (ctx_decide_valid),
       .decide_pic    (ctx_decide_pic),
       .decide_cut    (ctx_decide_cut),
+      .decide_cadence(ctx_decide_cadence),
+      .decide_phase  (ctx_decide_phase),
+      .role_valid    (ctx_role_valid),
+      .role_pic      (ctx_role_pic),
+      .role          (ctx_role),
       .p_valid       (ctx_p_valid),
       .p_pic         (ctx_proc_pic),
       .p_idx         (ctx_p_idx),
@@ -256,6 +278,8 @@ module memc_seq
       .proc_pic      (ctx_proc_pic),
       .proc_hit      (ctx_proc_hit),
       .proc_ctx      (ctx_proc),
+      .partner_hit   (ctx_partner_hit),
+      .partner_ctx   (ctx_partner),
       .retire_valid  (ctx_retire_valid),
       .retire_pic    (ctx_retire_pic),
       .ero_valid     (ctx_ero_valid),
@@ -266,11 +290,18 @@ module memc_seq
       .est_pic       (ctx_est_pic),
       .est_decided   (ctx_est_decided),
       .est_cut       (ctx_est_cut),
+      .est_role      (ctx_est_role),
       .look_pic      (ctx_look_pic),
       .look_hit      (ctx_look_hit),
       .look_ctx      (ctx_look),
       .next_hit      (ctx_next_hit),
       .next_ctx      (ctx_next),
+      .b_pic         (ctx_b_pic),
+      .b_hit         (ctx_b_hit),
+      .b_ctx         (ctx_b),
+      .e_pic         (ctx_e_pic),
+      .e_hit         (ctx_e_hit),
+      .e_ctx         (ctx_e),
       .slot_pic      (ctx_slot_pic),
       .slot_busy     (ctx_slot_busy)
   );
@@ -500,7 +531,9 @@ module memc_seq
       .dec             (dec),
       .decide_valid    (ctx_decide_valid),
       .decide_pic      (ctx_decide_pic),
-      .decide_cut      (ctx_decide_cut)
+      .decide_cut      (ctx_decide_cut),
+      .decide_cadence  (ctx_decide_cadence),
+      .decide_phase    (ctx_decide_phase)
   );
 
   // OUTPUT SIDE
@@ -517,6 +550,12 @@ module memc_seq
       .look_ctx       (ctx_look),
       .next_hit       (ctx_next_hit),
       .next_ctx       (ctx_next),
+      .b_pic          (ctx_b_pic),
+      .b_hit          (ctx_b_hit),
+      .b_ctx          (ctx_b),
+      .e_pic          (ctx_e_pic),
+      .e_hit          (ctx_e_hit),
+      .e_ctx          (ctx_e),
       .retire_valid   (ctx_retire_valid),
       .retire_pic     (ctx_retire_pic),
       .start_valid    (ctx_new_valid),
@@ -526,6 +565,11 @@ module memc_seq
       .captured_pic   (in_done_pic),
       .end_valid      (ctx_succ_valid && ctx_succ_nopred),
       .end_pic        (ctx_succ_pic),
+      .draining       (draining),
+      .proc_quiet     (proc_quiet),
+      .role_valid     (ctx_role_valid),
+      .role_pic       (ctx_role_pic),
+      .role           (ctx_role),
       .release_request(release_request),
       .output_request (output_request),
       .release_grant  (release_grant),
@@ -577,6 +621,7 @@ module memc_seq
       .look_pic        (ctx_est_pic),
       .decided         (ctx_est_decided),
       .decided_cut     (ctx_est_cut),
+      .decided_role    (ctx_est_role),
       .request         (estimate_request),
       .grant           (estimate_grant),
       .active          (estimate_active),
@@ -613,16 +658,13 @@ module memc_seq
       .rst_n         (rst_n),
       .push_valid    (proc_push_valid),
       .push_job      (proc_push),
-      .draining      (draining),
       .sequence_start(sequence_start),
       .quiet         (proc_quiet),
-      .output_quiet  (output_quiet),
-      .succ_valid    (ctx_succ_valid),
-      .succ_pic      (ctx_succ_pic),
-      .succ_nopred   (ctx_succ_nopred),
       .look_pic      (ctx_proc_pic),
       .look_hit      (ctx_proc_hit),
       .look_ctx      (ctx_proc),
+      .partner_hit   (ctx_partner_hit),
+      .partner_ctx   (ctx_partner),
       .p_valid       (ctx_p_valid),
       .p_idx         (ctx_p_idx),
       .p_addr        (ctx_p_addr),

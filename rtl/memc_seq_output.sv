@@ -19,6 +19,12 @@ module memc_seq_output
     input  ctx_t                look_ctx,
     input  logic                next_hit,
     input  ctx_t                next_ctx,
+    output logic [PicWidth-1:0] b_pic,         // pair of a film output, or a picture passed
+    input  logic                b_hit,
+    input  ctx_t                b_ctx,
+    output logic [PicWidth-1:0] e_pic,
+    input  logic                e_hit,
+    input  ctx_t                e_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                retire_valid,
     output logic [PicWidth-1:0] retire_pic,
@@ -31,6 +37,11 @@ module memc_seq_output
     input logic [PicWidth-1:0] captured_pic,
     input logic                end_valid,       // end_pic has no successor in its sequence
     input logic [PicWidth-1:0] end_pic,
+    input logic                draining,
+    input logic                proc_quiet,
+    input logic                role_valid,      // role_pic decided
+    input logic [PicWidth-1:0] role_pic,
+    input film_role_e          role,
 
     // arbiter
     output logic     release_request,
@@ -72,6 +83,11 @@ module memc_seq_output
   localparam int unsigned MaxDelay = 4;
   localparam int unsigned JumpDepth = 4;
   localparam logic [AlphaWidth-1:0] PhaseNext = AlphaWidth'(64);
+  localparam int unsigned Behind = 4;  // b is at most four pictures before a
+  localparam int unsigned Span = 8;  // film window a-4 to a+3
+  localparam int unsigned SpanWidth = $clog2(Span);
+  localparam int unsigned TimeWidth = RateWidth + 5;  // X and G
+  localparam int unsigned DivWidth = RateWidth + 12;  // 128 X + G
 
   typedef logic [RingIdxWidth-1:0] idx_t;
   typedef logic [AddrWidth-1:0] addr_t;
@@ -102,11 +118,20 @@ module memc_seq_output
   } out_cand_t;
 
   typedef struct packed {
-    pic_t pic;
-    logic has_pred;
-    logic captured;
-    logic ended;     // no successor in its sequence
+    pic_t       pic;
+    logic       has_pred;
+    logic       captured;
+    logic       ended;     // no successor in its sequence
+    logic       decided;
+    film_role_e role;
+    logic       passed;    // context retired by the walk
   } log_t;
+
+  typedef enum logic [1:0] {
+    FilmLook,
+    FilmDivide,
+    FilmHold
+  } film_state_e;
 
   typedef struct packed {
     pic_t last;   // newest picture before the numbers jump
@@ -122,6 +147,7 @@ module memc_seq_output
     OutNext,
     OutVec,
     OutRetire,
+    OutWalk,
     OutEnd
   } out_state_e;
 
@@ -148,6 +174,8 @@ module memc_seq_output
   logic       [  AlphaWidth-1:0] ramp_count_q;  // outputs since, saturating at 64
   logic                          base_seen_q;
   pic_t                          base_last_q;   // a_k of the last output
+  pic_t                          walk_pic_q;    // picture passed by the pair
+  logic                          trail_q;       // walk after the end of the sequence
 
   hold_t                         hold_head;
   assign hold_head = hold_q[hold_head_q];
@@ -210,6 +238,8 @@ module memc_seq_output
       .rate_out   (look_ctx.set.rate_out),
       .phase_valid(phase_valid),
       .phase      (phase),
+      .frac       (frac),
+      .rate       (rate),
       .step       (rate_step),
       .jump       (jump),
       .jump_pic   (jump_head.first)
@@ -275,6 +305,186 @@ module memc_seq_output
 
   assign delay_met = delay == '0 || delay_ended || delay_captured;
 
+  // FILM WINDOW
+  // With film detection enabled an output is made between the source
+  // pictures b and e around its time. Decisions come in picture order, so a
+  // decided picture has every earlier one decided too.
+  log_t [Span-1:0] film_win;
+  logic [Span-1:0] film_hit;
+  logic [Span-1:0] in_seq;
+  logic [Span-1:0] gone;  // known to lie past the end of the sequence of a
+  logic [Span-1:0] avail;
+  logic [Span-1:0] resolved;
+  logic [Span-1:0] source;
+
+  function automatic pic_t film_pic(input logic [SpanWidth-1:0] i);
+    return base_pic - PicWidth'(Behind) + PicWidth'(i);
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < Span; i++) begin
+      film_win[i] = log_q[slot_of(film_pic(SpanWidth'(i)))];
+      film_hit[i] = film_win[i].pic == film_pic(SpanWidth'(i));
+    end
+    in_seq         = '0;
+    gone           = '0;
+    in_seq[Behind] = film_hit[Behind];
+    for (int i = Behind - 1; i >= 0; i--) begin
+      in_seq[i] = in_seq[i+1] && film_win[i+1].has_pred && film_hit[i];
+    end
+    for (int i = Behind + 1; i < Span; i++) begin
+      in_seq[i] = in_seq[i-1] && film_hit[i] && film_win[i].has_pred;
+      gone[i]   = gone[i-1] || (film_hit[i] && !film_win[i].has_pred)
+                  || (in_seq[i-1] && film_win[i-1].ended)
+                  || (jump_valid && jump_head.last == film_pic(SpanWidth'(i - 1)));
+    end
+    for (int i = 0; i < Span; i++) begin
+      avail[i]    = in_seq[i] && film_win[i].decided;
+      resolved[i] = avail[i] || gone[i];
+      source[i]   = avail[i] && film_win[i].role != RoleFollower;
+    end
+  end
+
+  // DISPLAY TIMES
+  // shift is h(p) - 2p in half pictures. The second frame of 3:2 moves
+  // forward to 3 when the picture two after it is a source.
+  logic [Span-1:0][2:0] shift;
+
+  always_comb begin
+    for (int i = 0; i < Span; i++) begin
+      unique case (film_win[i].role)
+        RoleFirst:  shift[i] = 3'd3;
+        RoleSecond: shift[i] = (i + 2 < Span && source[(i+2)%Span]) ? 3'd3 : 3'd4;
+        default:    shift[i] = 3'd0;
+      endcase
+    end
+  end
+
+  // PAIR
+  // b is the newest source shown by t. Only a picture one before a can be
+  // shown at a half, so only there is m compared.
+  logic [RateWidth-1:0] frac;
+  logic [RateWidth-1:0] rate;
+  logic [Span-1:0]      shown;
+  logic                 pair_b_ok;
+  logic [SpanWidth-1:0] pair_b;
+  logic                 pair_e_ok;
+  logic [SpanWidth-1:0] pair_e;
+  logic [SpanWidth-1:0] pair_end;  // the frame of e reaches a+3 at most
+  logic                 pair_ready;
+
+  always_comb begin
+    for (int i = 0; i < Span; i++) begin
+      if (i < Behind - 1) shown[i] = 1'b1;
+      else if (i == Behind - 1)
+        shown[i] = shift[i] == '0
+                   || (shift[i] == 3'd3 && {1'b0, frac, 1'b0} >= {2'b0, rate});
+      else shown[i] = i == Behind && shift[i] == '0;
+    end
+    pair_b_ok = 1'b0;
+    pair_b    = '0;
+    for (int i = 0; i <= Behind; i++) begin
+      if (source[i] && shown[i]) begin
+        pair_b_ok = 1'b1;
+        pair_b    = SpanWidth'(i);
+      end
+    end
+    pair_e_ok = 1'b0;
+    pair_e    = '0;
+    for (int i = Behind + 1; i >= 1; i--) begin
+      if (32'(i) > 32'(pair_b) && source[i]) begin
+        pair_e_ok = 1'b1;
+        pair_e    = SpanWidth'(i);
+      end
+    end
+    unique case (film_win[pair_e].role)
+      RoleFirst:  pair_end = pair_e + 1'b1;
+      RoleSecond: pair_end = pair_e + 2'd2;
+      default:    pair_end = pair_e;
+    endcase
+    pair_ready = avail[Behind] && resolved[Behind+1] && pair_b_ok
+                 && (pair_e_ok ? resolved[pair_end] : gone[Behind+1]);
+  end
+
+  // PHASE ON THE FILM TIMELINE
+  // X = 2m + R (2(a-b) - shift(b)) and G = R (h(e) - h(b)), both multiples
+  // of 1/(2R) picture, and alpha = floor((128 X + G) / (2 G)).
+  logic signed [4:0]           x_scale;
+  logic        [3:0]           g_scale;
+  logic signed [TimeWidth-1:0] x_time;
+  logic        [TimeWidth-1:0] g_time;
+
+  assign x_scale = 5'(2 * (Behind - 32'(pair_b))) - 5'(shift[pair_b]);
+  assign g_scale = 4'(2 * (32'(pair_e) - 32'(pair_b))) + 4'(shift[pair_e]) - 4'(shift[pair_b]);
+  assign g_time  = TimeWidth'(rate) * TimeWidth'(g_scale);
+
+  always_comb begin
+    logic signed [TimeWidth-1:0] x_frac;
+    logic signed [TimeWidth-1:0] x_rate;
+    logic signed [TimeWidth-1:0] x_step;
+    x_frac = TimeWidth'({frac, 1'b0});
+    x_rate = TimeWidth'(rate);
+    x_step = TimeWidth'(x_scale);
+    x_time = x_frac + x_rate * x_step;
+  end
+
+  film_state_e                    film_state_q;
+  logic                           film_e_ok_q;
+  pic_t                           film_b_q;
+  pic_t                           film_e_q;
+  logic        [  DivWidth-1:0]   film_rem_q;
+  logic        [  DivWidth-1:0]   film_den_q;
+  logic        [AlphaWidth-1:0]   film_alpha_q;
+  logic        [$clog2(AlphaWidth)-1:0] film_count_q;
+  logic        [    DivWidth:0]   film_diff;
+  logic                           film_mode;
+  logic                           film_drop;
+
+  assign film_diff = {1'b0, film_rem_q} - {1'b0, film_den_q};
+  assign film_mode = delay != '0;
+  assign film_drop = rate_step || jump;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      film_state_q <= FilmLook;
+      film_e_ok_q  <= 1'b0;
+      film_b_q     <= '0;
+      film_e_q     <= '0;
+      film_rem_q   <= '0;
+      film_den_q   <= '0;
+      film_alpha_q <= '0;
+      film_count_q <= '0;
+    end else if (film_drop) begin
+      film_state_q <= FilmLook;
+    end else begin
+      unique case (film_state_q)
+        FilmLook: begin
+          if (phase_valid && film_mode && pair_ready && !cand_valid_q) begin
+            film_e_ok_q  <= pair_e_ok;
+            film_b_q     <= film_pic(pair_b);
+            film_e_q     <= film_pic(pair_e);
+            film_rem_q   <= DivWidth'({x_time, 7'd0}) + DivWidth'(g_time);
+            film_den_q   <= DivWidth'({g_time, 7'd0});
+            film_alpha_q <= '0;
+            film_count_q <= '0;
+            film_state_q <= pair_e_ok ? FilmDivide : FilmHold;
+          end
+        end
+        FilmDivide: begin
+          if (!film_diff[DivWidth]) film_rem_q <= film_diff[DivWidth-1:0];
+          film_alpha_q <= {film_alpha_q[AlphaWidth-2:0], !film_diff[DivWidth]};
+          film_den_q   <= film_den_q >> 1;
+          film_count_q <= film_count_q + 1'b1;
+          if (32'(film_count_q) == AlphaWidth - 1) film_state_q <= FilmHold;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign b_pic = state_q == OutWalk ? walk_pic_q : film_b_q;
+  assign e_pic = film_e_q;
+
   // CANDIDATE
   // An output waits for P(a) and, with a nonzero phase, for the next picture
   // to be complete or known to have no predecessor. The capture side marks
@@ -299,7 +509,51 @@ module memc_seq_output
     plan.prev_idx  = look_ctx.p_idx;
     plan.prev_addr = look_ctx.p_addr;
     plan.set       = look_ctx.set;
-    if (phase_valid && !cand_valid_q && !rate_step && !jump && delay_met) begin
+    if (film_mode) begin
+      if (phase_valid && !cand_valid_q && !rate_step && !jump && delay_met
+          && film_state_q == FilmHold) begin
+        if (!film_e_ok_q && phase == PhaseNext) begin
+          // The next sequence, as for video.
+          if (next_ready) begin
+            plan_ok        = 1'b1;
+            plan.a         = look_pic + 1'b1;
+            plan.a_idx     = next_ctx.p_idx;
+            plan.prev_idx  = next_ctx.p_idx;
+            plan.prev_addr = next_ctx.p_addr;
+            plan.set       = next_ctx.set;
+          end
+        end else if (film_e_ok_q && film_alpha_q == PhaseNext) begin
+          if (e_hit && e_ctx.complete && e_ctx.decided) begin
+            plan_ok        = 1'b1;
+            plan.a         = film_e_q;
+            plan.a_idx     = e_ctx.p_idx;
+            plan.prev_idx  = e_ctx.p_idx;
+            plan.prev_addr = e_ctx.p_addr;
+            plan.set       = e_ctx.set;
+          end
+        end else if (b_hit && b_ctx.complete && b_ctx.decided) begin
+          plan.a         = film_b_q;
+          plan.a_idx     = b_ctx.p_idx;
+          plan.prev_idx  = b_ctx.p_idx;
+          plan.prev_addr = b_ctx.p_addr;
+          plan.set       = b_ctx.set;
+          if (!film_e_ok_q || film_alpha_q == '0) begin
+            plan_ok = 1'b1;
+          end else if (e_hit && e_ctx.complete && e_ctx.decided
+                       && (e_ctx.set.vec_const || e_ctx.ero_valid)) begin
+            plan_ok        = 1'b1;
+            plan.alpha     = film_alpha_q;
+            plan.span      = e_ctx.cut;
+            plan.set       = e_ctx.set;
+            plan.next_idx  = e_ctx.p_idx;
+            plan.next_addr = e_ctx.p_addr;
+            plan.use_ero   = !e_ctx.set.vec_const;
+            plan.ero_idx   = e_ctx.ero_idx;
+            plan.ero_addr  = e_ctx.ero_addr;
+          end
+        end
+      end
+    end else if (phase_valid && !cand_valid_q && !rate_step && !jump && delay_met) begin
       if (phase == PhaseNext) begin
         if (next_ready) begin
           plan_ok        = 1'b1;
@@ -353,6 +607,22 @@ module memc_seq_output
     else ramp = PhaseNext - AlphaWidth'(ramp_loss);
   end
 
+  // PICTURES PASSED BY THE PAIR
+  // Followers and skipped sources between the last b and the new one lose
+  // their contexts, and their P buffers where they have one. After the end
+  // of a sequence the followers left after the last b go the same way.
+  logic walk_live;
+  logic trail_pending;
+
+  pic_t ret_next;
+  pic_t walk_ahead;
+
+  assign ret_next      = ret_pic_q + 1'b1;
+  assign walk_ahead    = walk_pic_q - cand_q.a;
+  assign walk_live     = b_hit && b_ctx.has_pred && (trail_q || walk_ahead[PicWidth-1]);
+  assign trail_pending = ret_valid_q && log_q[slot_of(ret_next)].pic == ret_next
+                         && log_q[slot_of(ret_next)].has_pred && !log_q[slot_of(ret_next)].passed;
+
   // BUFFER REQUESTS
   logic op_exit;
 
@@ -405,6 +675,11 @@ module memc_seq_output
         op_req.op  = FbmRetire;
         op_req.idx = ret_idx_q;
       end
+      OutWalk: begin
+        op_need    = walk_live && (b_ctx.role != RoleFollower || !b_ctx.pass);
+        op_req.op  = FbmRetire;
+        op_req.idx = b_ctx.p_idx;
+      end
       default: op_step = 1'b0;
     endcase
   end
@@ -413,8 +688,10 @@ module memc_seq_output
 
   // TASKS
   assign release_request = rel_pending_q != '0;
-  assign output_request  = cand_valid_q && !up_cmd_valid_q && 32'(hold_count_q) < MaxOutputs
-                           && 32'(unsent_q) < 2 * MaxOutputs;
+  logic trail_request;
+
+  assign output_request  = (cand_valid_q && !up_cmd_valid_q && 32'(hold_count_q) < MaxOutputs
+                            && 32'(unsent_q) < 2 * MaxOutputs) || trail_request;
   assign active = state_q != OutIdle;
 
   // CONTROLLER
@@ -444,6 +721,8 @@ module memc_seq_output
       ramp_count_q   <= '0;
       base_seen_q    <= 1'b0;
       base_last_q    <= '0;
+      walk_pic_q     <= '0;
+      trail_q        <= 1'b0;
     end else begin
       if (up_cmd_valid_q && up_cmd_ready) up_cmd_valid_q <= 1'b0;
       if (plan_ok) begin
@@ -457,8 +736,13 @@ module memc_seq_output
 
       unique case (state_q)
         OutIdle: begin
-          if (release_grant) state_q <= OutRelPrev;
-          else if (output_grant) state_q <= OutPrev;
+          if (release_grant) begin
+            state_q <= OutRelPrev;
+          end else if (output_grant) begin
+            walk_pic_q <= ret_pic_q + 1'b1;
+            trail_q    <= !cand_valid_q;
+            state_q    <= cand_valid_q ? OutPrev : OutWalk;
+          end
         end
 
         // RELEASE AFTER AN OUTPUT IS DONE
@@ -483,7 +767,17 @@ module memc_seq_output
         OutPrev:   if (op_exit) state_q <= OutNext;
         OutNext:   if (op_exit) state_q <= OutVec;
         OutVec:    if (op_exit) state_q <= OutRetire;
-        OutRetire: if (op_exit) state_q <= OutEnd;
+        OutRetire: begin
+          if (op_exit) begin
+            walk_pic_q <= ret_pic_q + 1'b1;
+            trail_q    <= 1'b0;
+            state_q    <= ret_valid_q && ret_pic_q != cand_q.a ? OutWalk : OutEnd;
+          end
+        end
+        OutWalk: begin
+          if (!walk_live) state_q <= trail_q ? OutIdle : OutEnd;
+          else if (op_exit) walk_pic_q <= walk_pic_q + 1'b1;
+        end
         OutEnd: begin
           up_cmd_valid_q               <= 1'b1;
           up_cmd_q.out_pic             <= out_k_q;
@@ -548,17 +842,28 @@ module memc_seq_output
       if (end_valid && log_q[slot_of(end_pic)].pic == end_pic) begin
         log_q[slot_of(end_pic)].ended <= 1'b1;
       end
+      if (role_valid && log_q[slot_of(role_pic)].pic == role_pic) begin
+        log_q[slot_of(role_pic)].decided <= 1'b1;
+        log_q[slot_of(role_pic)].role    <= role;
+      end
+      if (retire_valid && state_q == OutWalk) log_q[slot_of(walk_pic_q)].passed <= 1'b1;
       if (start_valid) begin
-        log_q[slot_of(start_pic)] <= '{pic: start_pic, has_pred: start_has_pred, default: '0};
-        newest_q                  <= start_pic;
+        log_q[slot_of(start_pic)] <= '{
+            pic: start_pic,
+            has_pred: start_has_pred,
+            role: RoleVideo,
+            default: '0
+        };
+        newest_q <= start_pic;
       end
     end
   end
 
   // CONTEXT RETIRE
   // The drain retires P(a) on this side's behalf while this side is idle.
-  assign retire_valid = (state_q == OutRetire && op_exit && op_need) || (ret_drop && ret_valid_q);
-  assign retire_pic = ret_pic_q;
+  assign retire_valid = (state_q == OutRetire && op_exit && op_need) || (ret_drop && ret_valid_q)
+                        || (state_q == OutWalk && walk_live && op_exit);
+  assign retire_pic = state_q == OutWalk ? walk_pic_q : ret_pic_q;
 
   // PORTS
   assign ret_valid = ret_valid_q;
@@ -572,7 +877,10 @@ module memc_seq_output
   assign sequence_done = !next_hit && (!look_hit || (phase_valid && phase == PhaseNext
                          && look_ctx.succ_known && look_ctx.succ_nopred));
   assign quiet         = sequence_done && !cand_valid_q && hold_count_q == '0 && unsent_q == '0
-                         && !up_cmd_valid_q;
+                         && !up_cmd_valid_q && !trail_pending;
+  // Followers left after the last pair go only in a drain, once every pass
+  // has finished, because a pass may still read its partner.
+  assign trail_request = draining && proc_quiet && sequence_done && trail_pending && !cand_valid_q;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) held[s] = ref_prev_q[s] != '0 || ref_next_q[s] != '0;
@@ -699,7 +1007,27 @@ module memc_seq_output
   // The drain retires only the P buffer of the last output.
   drain_frees_base_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      quiet && look_hit |-> ret_valid_q && ret_pic_q == base_pic);
+      quiet && look_hit && !film_mode |-> ret_valid_q && ret_pic_q == base_pic);
+
+  // A film output reads the pair it was planned with, b before e.
+  film_pair_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      film_state_q == FilmHold && film_e_ok_q |-> film_e_q - film_b_q >= PicWidth'(1)
+      && film_e_q - film_b_q <= PicWidth'(3));
+
+  film_alpha_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      film_state_q == FilmHold |-> film_alpha_q <= PhaseNext);
+
+  // Between two video pictures the film phase is the phase of the time base.
+  film_video_phase_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      film_state_q == FilmHold && film_e_ok_q && film_b_q == base_pic
+      && film_e_q == base_pic + 1'b1 && phase_valid |-> film_alpha_q == phase);
+
+  walk_behind_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == OutWalk && walk_live && !trail_q |-> cand_q.a - walk_pic_q <= PicWidth'(Span));
 
   drain_retire_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) ret_drop |-> state_q == OutIdle);

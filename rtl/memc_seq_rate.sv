@@ -10,6 +10,8 @@ module memc_seq_rate
     input  logic [ RateWidth-1:0] rate_out,
     output logic                  phase_valid,
     output logic [AlphaWidth-1:0] phase,        // 0 to 64
+    output logic [ RateWidth-1:0] frac,         // numerator m
+    output logic [ RateWidth-1:0] rate,         // its denominator, RATE.OUT
     input  logic                  step,         // output started, move to the next one
     input  logic                  jump,         // base_pic is followed by jump_pic instead
     input  logic [  PicWidth-1:0] jump_pic
@@ -137,6 +139,8 @@ module memc_seq_rate
   assign base_pic    = pic_q;
   assign phase_valid = state_q == RateHold;
   assign phase       = quot_q;
+  assign frac        = frac_q;
+  assign rate        = rate_out_q;
 
   // CHECKS
   frac_below_rate_a :
