@@ -1220,7 +1220,15 @@ void Bench::eval_half(bool clock) {
   drive_own_resets(top, own_rst_n_);
   top->eval();
   context_->timeInc(1);
-  if (context_->gotError()) fail("the RTL reported an error or assertion failure (cycle %" PRIu64 ")", cycle_);
+  if (context_->gotError()) {
+    std::string where;
+    for (auto& instance : instances_)
+      where += "; instance " + std::to_string(instance->index) + ": " +
+               std::to_string(instance->model->captured()) + " pictures captured, " +
+               std::to_string(instance->sink.pictures_seen()) + " outputs seen";
+    fail("the RTL reported an error or assertion failure (cycle %" PRIu64 "%s)", cycle_,
+         where.c_str());
+  }
 }
 
 void Bench::step() {
