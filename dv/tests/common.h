@@ -407,21 +407,35 @@ struct Content {
   bool whole = false;  // both parities come from one film frame of one scene
   bool mixed = false;  // the parities come from two different film frames
   unsigned scene = 0, frame = 0;
+  int picture[2] = {-1, -1};  // first clip picture whose field each parity equals
 };
 
 inline Content identify(const memc::Frame& frame, const Clip& clip) {
   Content content;
-  const ClipPicture* found[2] = {nullptr, nullptr};
-  for (const ClipPicture& picture : clip.pictures)
+  for (unsigned n = 0; n < clip.pictures.size(); ++n)
     for (unsigned parity = 0; parity < 2; ++parity)
-      if (!found[parity] && lines_equal(frame, parity, picture.image)) found[parity] = &picture;
-  if (!found[0] || !found[1]) return content;
-  const bool same = found[0]->scene == found[1]->scene && found[0]->frame == found[1]->frame;
+      if (content.picture[parity] < 0 && clip.pictures[n].bottom == (parity == 1) &&
+          lines_equal(frame, parity, clip.pictures[n].image))
+        content.picture[parity] = int(n);
+  if (content.picture[0] < 0 || content.picture[1] < 0) return content;
+  const ClipPicture& top = clip.pictures[unsigned(content.picture[0])];
+  const ClipPicture& bottom = clip.pictures[unsigned(content.picture[1])];
+  const bool same = top.scene == bottom.scene && top.frame == bottom.frame;
   content.whole = same;
   content.mixed = !same;
-  content.scene = found[0]->scene;
-  content.frame = found[0]->frame;
+  content.scene = top.scene;
+  content.frame = top.frame;
   return content;
+}
+
+// Parities of a P frame against the clip, for failure messages
+inline std::string describe(const Content& content) {
+  std::string text;
+  for (unsigned parity = 0; parity < 2; ++parity)
+    text += std::string(parity ? ", bottom " : "top ") +
+            (content.picture[parity] < 0 ? std::string("no field")
+                                         : "field " + std::to_string(content.picture[parity]));
+  return text;
 }
 
 }  // namespace pulldown

@@ -206,6 +206,15 @@ unsigned uniform_alpha(unsigned j, unsigned per_frame) {
   return (128 * j + per_frame) / (2 * per_frame);
 }
 
+// ENABLE goes low once every picture sent is captured, which ends the sequence after the
+// last one. Low any earlier, it would turn the pictures still queued away.
+void end_sequence(Bench& bench, Instance& dut, unsigned pictures) {
+  bench.run_until([&] { return dut.source.empty(); }, "pictures accepted");
+  bench.run_until([&] { return dut.link_records.size() >= pictures; },
+                  "statistics of the last picture");
+  dut.set_enable(false);
+}
+
 // PSNR
 double luma_psnr(const std::vector<memc::Beat>& beats, const Image& truth, bool interlaced,
                  bool bottom) {
@@ -279,7 +288,7 @@ MEMC_TEST(film_convert, 6110) {
       outputs.push_back({out, beats});
     };
     for (const ClipPicture& picture : clip.pictures) dut.send(picture.image, picture.bottom);
-    dut.set_enable(false);
+    end_sequence(bench, dut, run.pictures);
     drain_and_check(dut);
     dut.sink.picture_done = nullptr;
 
@@ -297,8 +306,15 @@ MEMC_TEST(film_convert, 6110) {
     std::string seen_list, expected_list;
     for (const auto& frame : woven) seen_list += " " + std::to_string(frame.second);
     for (const auto& frame : expected) expected_list += " " + std::to_string(frame.second);
-    check(woven == expected, "%s: woven film frames%s, the pull-down gives%s", run.name,
-          seen_list.c_str(), expected_list.c_str());
+    if (woven != expected) {
+      std::string contents;
+      for (size_t n = 0; n < writes.written.size(); ++n)
+        contents += "\n  P " + std::to_string(n) + " in buffer " +
+                    std::to_string(writes.written[n].slot) + ": " +
+                    describe(identify(writes.written[n].frame, clip));
+      fail("%s: woven film frames%s, the pull-down gives%s; P buffers written:%s", run.name,
+           seen_list.c_str(), expected_list.c_str(), contents.c_str());
+    }
 
     // Phases of the outputs made from two film frames
     std::vector<Measured> measured;
@@ -462,7 +478,7 @@ MEMC_TEST(film_relock, 6120) {
   std::vector<Sent> sent;
   collect(dut, sent);
   for (const ClipPicture& picture : clip.pictures) dut.send(picture.image, picture.bottom);
-  dut.set_enable(false);
+  end_sequence(bench, dut, pictures);
   drain_and_check(dut);
   dut.sink.picture_done = nullptr;
 
@@ -584,7 +600,7 @@ MEMC_TEST(film_passes, 6130) {
     PassWrites passes(dut, s);
     ProcWrites writes(dut, s);
     for (const ClipPicture& picture : clip.pictures) dut.send(picture.image, picture.bottom);
-    dut.set_enable(false);
+    end_sequence(bench, dut, run.pictures);
     drain_and_check(dut);
 
     // Source pictures from the clip: the film stretch from the definition of the lock, and
