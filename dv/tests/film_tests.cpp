@@ -654,3 +654,158 @@ MEMC_TEST(film_passes, 6130) {
          passes.proc.size());
   }
 }
+
+#ifdef MEMC_TB_CHAIN
+#include "stripe_link.h"
+#include "stripe_seam.h"
+
+// FILM IN FOUR STRIPES
+// A 3:2 field clip of one translating texture, cut into four stripes with guards. The leader
+// decides on the chain sums, so every stripe must take the same film decisions, weave the
+// same fields and step through the same phases. A whole-picture model follows the leader's
+// decisions, and the joined outputs must match it in the seam bands.
+MEMC_CHAIN_TEST(film_stripes, 6140) {
+  const StripeLayout layout{64, 32, 32};
+  const unsigned pictures = 22, band = 64;
+  const int vx = 8, vy = 4;
+  const double target_psnr = 38.0;
+  const unsigned width = layout.whole_width(), height = layout.height;
+  for (int i = 0; i < 4; ++i) bench.dut(i).retain = 40;
+
+  char options[160];
+  snprintf(options, sizeof options, "--pattern 23 --scan fields --source texture --vx %d --vy %d",
+           vx, vy);
+  const Clip clip = pulldown_clip(bench, "stripes", options, width, height, pictures);
+
+  // Settings of the stripes, strides of the widest stripe for all four
+  memc::Settings base = film_settings(layout.width(1), height, true, 60, 120), s[4];
+  base.cad.film_22 = false;
+  base.vec_x = vx;
+  base.vec_y = vy;
+  for (int i = 0; i < 4; ++i) s[i] = stripe_settings(base, layout, i);
+
+  // The whole picture in one model that takes the leader's decisions
+  memc::Settings whole_settings = film_settings(width, height, true, 60, 120);
+  whole_settings.cad = base.cad;
+  whole_settings.vec_x = vx;
+  whole_settings.vec_y = vy;
+  memc::Model whole;
+  whole.set_retain(40);
+  whole.set_external_decisions(true);
+  check(whole.commit(whole_settings) == 0, "whole-picture settings refused by the model");
+  whole.set_enable(true);
+  bench.link_followers.push_back(&whole);
+
+  // Outputs of the stripes by k
+  std::map<unsigned, std::vector<uint16_t>> joined;
+  std::map<unsigned, unsigned> parts;
+  for (int i = 0; i < 4; ++i)
+    bench.dut(i).sink.picture_done = [&, i](const memc::OutPicture& out,
+                                            const std::vector<memc::Beat>& beats) {
+      std::vector<uint16_t> luma = output_luma(beats);
+      check(luma.size() == size_t(layout.core) * height, "stripe %d output %u holds %zu pixels",
+            i, out.k, luma.size());
+      std::vector<uint16_t>& line = joined[out.k];
+      line.resize(size_t(width) * height);
+      for (unsigned row = 0; row < height; ++row)
+        for (unsigned x = 0; x < layout.core; ++x)
+          line[row * width + layout.core * unsigned(i) + x] = luma[row * layout.core + x];
+      ++parts[out.k];
+    };
+
+  // Leaving reset in stripe mode ends picture 0 in a restart; the sequence starts after it
+  LinkMonitor link;
+  bench.link_models = true;
+  bench.reset();
+  link.attach(bench);
+  for (int i = 0; i < 4; ++i) bring_up(bench.dut(i));
+  for (int i = 0; i < 4; ++i) traffic(bench.dut(i), 0.95, 0.98, 60, 40);
+  commit_stripes(bench, s);
+  LinkMonitor::Mark from = link.mark();
+  for (int i = 0; i < 4; ++i)
+    bench.dut(i).send(stripe_of(clip.pictures[0].image, layout, i), clip.pictures[0].bottom);
+  wait_accepted(bench);
+  const uint16_t r = expect_restart(bench, link, from, 0, 0, "leaving reset");
+  const LinkMonitor::Mark sequence = link.mark();
+
+  std::vector<std::unique_ptr<ProcWrites>> writes;
+  for (int i = 0; i < 4; ++i) writes.emplace_back(new ProcWrites(bench.dut(i), s[i]));
+  for (const ClipPicture& picture : clip.pictures) {
+    for (int i = 0; i < 4; ++i)
+      bench.dut(i).send(stripe_of(picture.image, layout, i), picture.bottom);
+    for (const memc::Beat& beat : picture_beats(picture.image, picture.bottom))
+      whole.input_beat(beat);
+  }
+  wait_accepted(bench);
+  bench.run_until([&] {
+    for (int i = 0; i < 4; ++i)
+      if (bench.dut(i).model->captured() < pictures + 1) return false;
+    return true;
+  }, "every stripe captured the clip");
+  bench.run(2000);
+  for (int i = 0; i < 4; ++i) bench.dut(i).set_enable(false);
+  whole.set_enable(false);
+  for (int i = 0; i < 4; ++i) bench.dut(i).finish_input();
+  for (int i = 0; i < 4; ++i) bench.dut(i).wait_outputs();
+  bench.check_link_sent();
+  for (int i = 0; i < 4; ++i) {
+    bench.dut(i).check_counters();
+    bench.dut(i).check_irq_steady();
+    bench.dut(i).sink.picture_done = nullptr;
+  }
+  bench.link_followers.clear();
+
+  // One film decision for every picture in all four and in the whole-picture model
+  const unsigned decisions = check_decisions(bench, link, sequence, "film_stripes");
+  check(decisions == pictures, "%u decisions for %u pictures", decisions, pictures);
+  unsigned film = 0;
+  for (unsigned t = 0; t < pictures; ++t) {
+    const uint16_t number = uint16_t(r + t);
+    const int leader_pic = bench.dut(3).model->find_picture(number);
+    check(leader_pic >= 0, "the leader holds no picture %u", number);
+    const memc::Decision& decided = bench.dut(3).model->decision(unsigned(leader_pic));
+    film += decided.cadence != memc::CadVideo;
+    for (int i = 0; i < 3; ++i) {
+      const int pic = bench.dut(i).model->find_picture(number);
+      check(pic >= 0 && bench.dut(i).model->decision(unsigned(pic)) == decided,
+            "stripe %d decided picture %u otherwise than the leader", i, number);
+    }
+    const int whole_pic = whole.find_picture(number);
+    check(whole_pic >= 0 && whole.decided(unsigned(whole_pic)) &&
+              whole.decision(unsigned(whole_pic)) == decided,
+          "the whole-picture model did not take the decision of picture %u", number);
+  }
+  check(film >= 10, "%u pictures decided film", film);
+
+  // Every stripe wove the same film frames, each exactly the stripe of the film frame
+  std::vector<std::pair<unsigned, unsigned>> woven[4];
+  for (int i = 0; i < 4; ++i) {
+    Clip part = clip;
+    for (ClipPicture& picture : part.pictures) picture.image = stripe_of(picture.image, layout, i);
+    char name[32];
+    snprintf(name, sizeof name, "stripe %d", i);
+    woven[i] = woven_frames(*writes[size_t(i)], part, film_frames(part, true), name);
+    check(woven[i].size() >= 4 && woven[i] == woven[0], "stripe %d wove %zu film frames, "
+          "stripe 0 %zu, not the same", i, woven[i].size(), woven[0].size());
+  }
+  writes.clear();
+
+  // Joined outputs against the whole-picture model in the seam bands
+  std::map<unsigned, std::vector<uint16_t>> whole_out;
+  for (memc::OutPicture out; whole.pop_output(out);) whole_out[out.k] = output_luma(out.beats);
+  check(whole_out.size() == joined.size(), "the whole-picture model made %zu outputs, the "
+        "stripes %zu", whole_out.size(), joined.size());
+  double worst = INFINITY;
+  for (const auto& [k, luma] : joined) {
+    check(parts[k] == 4, "%u stripes made output %u", parts[k], k);
+    check(whole_out.count(k), "the whole-picture model made no output %u", k);
+    worst = std::min(worst, band_psnr(luma, whole_out[k], layout, band));
+  }
+  printf("METRIC: film_stripes %ux%u fields in four stripes, %zu outputs: worst luma PSNR in the "
+         "seam bands %.2f dB against the whole-picture model (target >= %.0f dB)\n", width,
+         height, joined.size(), worst, target_psnr);
+  check(worst >= target_psnr, "seam bands at %.2f dB against the whole-picture model", worst);
+  note("film_stripes: %u pictures decided film in all four, %zu film frames woven in each",
+       film, woven[0].size());
+}
+#endif
