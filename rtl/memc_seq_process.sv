@@ -243,7 +243,8 @@ module memc_seq_process
 
   // TASKS
   // The pass runs outside any task, like the estimation passes.
-  assign request = (state_q == PrcIdle && start_ready) || (state_q == PrcRun && done_q);
+  assign request = (state_q == PrcIdle && start_ready)
+                   || (state_q == PrcRun && done_q);
   assign active  = state_q != PrcIdle && state_q != PrcRun;
   assign job_pop = state_q == PrcEnd || (state_q == PrcFollower && op_exit);
 
