@@ -21,12 +21,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Four stripes of 3:2 film with a changing logo in one stripe. Three stripes lock to film and one stays in video, so objects crossing a seam show at two times.
      - high
      - Statistics are summed along a stripe link and the leader decides for all four. Drop mode is refused in stripe mode.
-     - ``link`` for the statistics chain, ``refusals`` for drop mode, ``seam`` (four instances against one whole-picture model with a logo in one stripe and a cut seen only in the chain sums: band vectors and PSNR, the cut repeated in all four); film is detected from the chain sums but not yet woven
+     - ``link`` for the statistics chain, ``refusals`` for drop mode, ``seam`` (four instances against one whole-picture model with a logo in one stripe and a cut seen only in the chain sums: band vectors and PSNR, the cut repeated in all four). Every instance derives its film frames, weave and phases from the broadcast decisions alone, but no test runs film through the four-instance chain yet
    * - 3
      - 3:2 film is locked and an edit replaces a field. The new field was already woven into the old frame before its statistics existed, so two shots are mixed.
      - high
      - Every field is captured on its own. The weave is decided only after the second field's statistics.
-     - ``film_edit`` (3:2 fields cut inside a period and joined to another scene: the lock ends at the cut or at the first contradicting record, and no picture from the join on is decided film with a partner of the other shot), ``unit-cadence``; the weave itself is not built, so no field is woven yet
+     - ``film_edit`` (3:2 fields cut inside a period and joined to another scene: the lock ends at the cut or at the first contradicting record, and no picture from the join on is decided film with a partner of the other shot), ``unit-cadence``, ``film_relock`` (two scenes spliced inside a 3:2 period: no P holds fields of two film frames, outputs against the model), ``film_convert`` (woven frames equal the film frames of the clip), ``unit-proc`` for the partner read
    * - 4
      - An object moves 32 lines vertically over a static background. A direct-mapped cache aliases within one block row, the prefetcher stalls on the background and the output waits a DRAM round trip at every object edge.
      - high
@@ -66,7 +66,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - 1080i input locks to 3:2 film. The first output after the lock needs a film frame whose pair is confirmed five fields after its first field, so the output stops for about six pictures.
      - high
      - The output runs with one fixed delay in every mode, long enough for 3:2 film, and the time base stays continuous across a lock or a break.
-     - ``output_delay`` (each output waits for picture *a* + 1 + *L* with film detection on, none without, refusal rule 4 at the grown minimums), ``film_lock`` (lock and unlock on 3:2 and 2:2 clips with the delay in force, outputs against the model); the film time base is not built, so locked film is converted as video
+     - ``output_delay`` (each output waits for picture *a* + 1 + *L* with film detection on, none without, refusal rule 4 at the grown minimums), ``film_lock`` (lock and unlock on 3:2 and 2:2 clips with the delay in force, outputs against the model), ``film_convert`` (3:2 and 2:2 fields at 120 Hz: outputs step uniformly through every film frame), ``film_relock`` (lock, break and relock in one sequence: output count and numbering follow the time base), ``film_passes`` (only source pictures start passes, rings at their minimum counts)
    * - 12
      - Software commits a new source rate in each of the four stripes through its own APB port, and an output picture starts between the writes. From then on the stripes' time bases stay 0.3 of a picture apart and moving objects break at the seams.
      - high
@@ -81,4 +81,4 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - At a scene cut both vector fields are zero and agree, so the outputs between the shots are blends of two unrelated pictures while the cut ramp is only part of the way to repetition.
      - medium
      - Every output whose source pair spans a cut repeats the nearer picture in full, and the outputs after it ramp back. There is no ramp before the cut, because its decision can be held by a film confirmation until the end of the output delay.
-     - ``cut_ramp`` and ``cut_film`` (a cut in video and in locked 3:2 film, estimated and constant vectors: every output spanning the cut equals the nearer stored picture, the ramp after it, the cut flag in E of the cut picture alone)
+     - ``cut_ramp`` and ``cut_film`` (a cut in video and in locked 3:2 film, estimated and constant vectors: every output spanning the cut equals the nearer stored picture, the ramp after it, the cut flag in E of the cut picture alone). In film the pair that spans the cut is the last film frame and the cut picture
