@@ -4555,22 +4555,24 @@ static void test_cadence_model_film() {
         "ENABLE low flushes the waiting fields as video and their outputs follow");
 }
 
-// Film in the passes: 3:2 fields of a texture moving 2 pels per film frame, telecined from
-// whole frames. The example of the specification in small: sources at phases 0 and 2, woven
-// frames equal to the film frames, followers without passes and phases 0, 13, 26, 38 and 51
-// per film frame at 60 to 120.
-static void test_film_passes() {
-  const unsigned width = 96, height = 64;
+// Film in the passes: pull-down of a texture moving 2 pels per film frame, as fields woven
+// from whole frames or as frames. The example of the specification in small: sources at the
+// first phases, woven frames equal to the film frames, followers without passes and the
+// phases of the outputs stepping uniformly through the film frames at 60 to 120.
+static void run_film_passes(unsigned cadence, bool fields, bool nr) {
+  const unsigned width = 96, height = fields ? 64 : 32;
   Settings s = small_settings(width, height);
-  s.interlaced = true;
-  s.out_interlaced = true;
+  s.interlaced = fields;
+  s.nr_enable = nr;
+  s.out_interlaced = fields;
   s.rate_in = 60;
   s.rate_out = 120;
   s.vec_x = 8;
-  s.rings[RingRaw] = {0x2000000, 0x100000, 8};
+  if (fields || nr) s.rings[RingRaw] = {0x2000000, 0x100000, 8};
   s.rings[RingDec].count = 8;
   s.rings[RingProc].count = 8;
-  s.cad.film_32 = true;
+  s.cad.film_32 = cadence == Cad32;
+  s.cad.film_22 = cadence == Cad22;
   s.cad.lock_periods = 1;
   Model model;
   model.set_retain(64);
@@ -4578,63 +4580,80 @@ static void test_film_passes() {
   model.set_enable(true);
   const Texture texture(21);
   std::vector<Source> frames;
-  const unsigned fields = 30;
-  for (unsigned f = 0; f < fields / 2; ++f)
+  const unsigned pictures = 30, period = cadence == Cad32 ? 5 : 2;
+  for (unsigned f = 0; f < pictures; ++f)
     frames.push_back(texture_source(texture, width, height, 2.0 * f, 0.0));
-  std::vector<unsigned> frame_of_field;
-  for (unsigned n = 0; n < fields; ++n) {
-    const unsigned frame = n / 5 * 2 + (n % 5 >= 2 ? 1 : 0);
-    frame_of_field.push_back(frame);
-    const bool bottom = n % 2 == 1;
-    Source field;
-    field.width = width;
-    field.height = height / 2;
-    for (unsigned line = bottom ? 1 : 0; line < height; line += 2) {
-      field.y.insert(field.y.end(), frames[frame].y.begin() + line * width,
-                     frames[frame].y.begin() + (line + 1) * width);
-      field.c.insert(field.c.end(), frames[frame].c.begin() + line * width,
-                     frames[frame].c.begin() + (line + 1) * width);
+  std::vector<unsigned> frame_of_picture;
+  for (unsigned n = 0; n < pictures; ++n) {
+    const unsigned frame = cadence == Cad32 ? n / 5 * 2 + (n % 5 >= 2 ? 1 : 0) : n / 2;
+    frame_of_picture.push_back(frame);
+    const bool bottom = fields && n % 2 == 1;
+    Source picture = frames[frame];
+    if (fields) {
+      picture.height = height / 2;
+      picture.y.clear();
+      picture.c.clear();
+      for (unsigned line = bottom ? 1 : 0; line < height; line += 2) {
+        picture.y.insert(picture.y.end(), frames[frame].y.begin() + line * width,
+                         frames[frame].y.begin() + (line + 1) * width);
+        picture.c.insert(picture.c.end(), frames[frame].c.begin() + line * width,
+                         frames[frame].c.begin() + (line + 1) * width);
+      }
     }
-    std::vector<Beat> beats = beats_of(field);
+    std::vector<Beat> beats = beats_of(picture);
     beats[0].bottom = bottom;
     feed(model, beats);
   }
   model.set_enable(false);
   std::vector<OutPicture> outs = drain(model);
 
-  // Roles from the decisions, and the woven frames
+  // Roles from the decisions, and the frames made from the film pictures
   bool roles = true, woven = true, film_seen = false;
-  for (unsigned n = 0; n < fields; ++n) {
+  for (unsigned n = 0; n < pictures; ++n) {
     const Decision& d = model.decision(n);
-    const bool film = d.cadence == Cad32;
+    const bool film = d.cadence == cadence;
     film_seen |= film;
-    const bool source = !film || d.phase == 0 || d.phase == 2;
+    const bool source = !film || d.phase == 0 || (cadence == Cad32 && d.phase == 2);
     roles &= model.source_picture(n) == source && model.film_in_passes(n) == film;
-    roles &= (model.proc_buffer_index(n) >= 0) == source;
+    if (fields || nr) roles &= (model.proc_buffer_index(n) >= 0) == source;
     if (film && source) {
-      roles &= model.woven(n) && model.display_half(n) == 2 * n + (d.phase == 0 ? 3 : 4);
-      woven &= frame_equals(model.stored(n), frames[frame_of_field[n]]);
+      const unsigned shown = cadence == Cad32 && d.phase == 2 ? 4 : 3;
+      roles &= model.woven(n) == fields && model.display_half(n) == 2 * n + shown;
+      if (!nr) woven &= frame_equals(model.stored(n), frames[frame_of_picture[n]]);
     }
-    if (film && !source) roles &= model.frame_of(n) == int(n - (d.phase == 1 || d.phase == 3 ? 1 : 2));
+    if (film && !source) {
+      const unsigned first = cadence == Cad32 && d.phase >= 3 ? 2 : 0;
+      roles &= model.frame_of(n) == int(n - (d.phase - first));
+    }
   }
-  check(film_seen && roles, "sources at phases 0 and 2, followers without P, shown 3/2 and 2 "
-        "after their first field");
-  check(woven, "woven frames equal the film frames");
+  const std::string name = std::string(cadence == Cad32 ? "3:2 " : "2:2 ") +
+                           (fields ? "fields" : "frames") + (nr ? " with NR" : "");
+  check(film_seen && roles, name + ": sources at the first phases, followers without P, "
+        "shown 3/2 or 2 after their first picture");
+  if (!nr) check(woven, name + ": frames of the film pictures equal the film frames");
 
-  // Between two film frames the phases step by 64/5
-  const unsigned steps[5] = {0, 13, 26, 38, 51};
+  // Between two film frames the phases step uniformly
+  const unsigned per_frame = period == 5 ? 5 : 4;  // outputs per film frame
   unsigned uniform = 0, at = 0;
   bool in_step = true;
   for (const OutPicture& out : outs) {
     if (!model.film_in_passes(out.a) || (!out.single && !model.film_in_passes(out.next)))
       continue;
     if (out.single && out.alpha == 0) at = 0;
-    in_step &= out.alpha == steps[at % 5];
+    in_step &= out.alpha == (128 * (at % per_frame) + per_frame) / (2 * per_frame);
     ++at;
     ++uniform;
   }
-  check(uniform >= 10 && in_step, "outputs between film frames at alpha 0, 13, 26, 38 and 51");
-  check(outs.size() == 2 * fields, "every output of the time base made once");
+  check(uniform >= 10 && in_step, name + ": outputs step uniformly between film frames");
+  check(outs.size() == 2 * pictures, name + ": every output of the time base made once");
+}
+
+static void test_film_passes() {
+  run_film_passes(Cad32, true, false);
+  run_film_passes(Cad22, true, false);
+  run_film_passes(Cad32, false, false);
+  run_film_passes(Cad32, false, true);
+  run_film_passes(Cad32, true, true);
 }
 
 int main() {
