@@ -232,6 +232,8 @@ module memc_seq
   logic ctx_role_valid;
   pic_t ctx_role_pic;
   film_role_e ctx_role;
+  logic ctx_role_own_p;
+  logic [RingIdxWidth-1:0] ctx_role_p_idx;
   logic ctx_partner_hit;
   ctx_t ctx_partner;
   pic_t ctx_b_pic;
@@ -271,6 +273,8 @@ module memc_seq
       .role_valid    (ctx_role_valid),
       .role_pic      (ctx_role_pic),
       .role          (ctx_role),
+      .role_own_p    (ctx_role_own_p),
+      .role_p_idx    (ctx_role_p_idx),
       .p_valid       (ctx_p_valid),
       .p_pic         (ctx_proc_pic),
       .p_idx         (ctx_p_idx),
@@ -570,6 +574,8 @@ module memc_seq
       .role_valid     (ctx_role_valid),
       .role_pic       (ctx_role_pic),
       .role           (ctx_role),
+      .role_own_p     (ctx_role_own_p),
+      .role_p_idx     (ctx_role_p_idx),
       .release_request(release_request),
       .output_request (output_request),
       .release_grant  (release_grant),

@@ -26,6 +26,8 @@ module memc_seq_context
     output logic               role_valid,      // role of role_pic taken
     output logic [PicWidth-1:0] role_pic,
     output film_role_e          role,
+    output logic                role_own_p,      // P of role_pic written by capture
+    output logic [RingIdxWidth-1:0] role_p_idx,
 
     // processing side
     input  logic                    p_valid,       // P(p_pic) taken by its pass
@@ -156,6 +158,8 @@ module memc_seq_context
 
   assign role_valid = decide_take;
   assign role_pic   = decide_pic;
+  assign role_own_p = !decide_ctx.pass;
+  assign role_p_idx = decide_ctx.p_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -42,6 +42,8 @@ module memc_seq_output
     input logic                role_valid,      // role_pic decided
     input logic [PicWidth-1:0] role_pic,
     input film_role_e          role,
+    input logic                role_own_p,      // P written by capture
+    input logic [RingIdxWidth-1:0] role_p_idx,
 
     // arbiter
     output logic     release_request,
@@ -148,6 +150,7 @@ module memc_seq_output
     OutVec,
     OutRetire,
     OutWalk,
+    OutFollower,
     OutEnd
   } out_state_e;
 
@@ -220,6 +223,35 @@ module memc_seq_output
       .out_ready(jump_pop),
       .out_data (jump_head),
       .count    (jump_count)
+  );
+
+  // FOLLOWERS WITH A P BUFFER
+  // Capture writes P of every picture when the pass is bypassed. Nothing
+  // reads that of a follower, so it goes as soon as the follower is decided.
+  localparam int unsigned FollowerDepth = 8;
+
+  logic                                 follower_push;
+  logic                                 follower_pop;
+  logic                                 follower_room;
+  logic                                 follower_valid;
+  idx_t                                 follower_idx;
+  logic [$clog2(FollowerDepth+1)-1:0] follower_count;
+
+  assign follower_push = role_valid && role == RoleFollower && role_own_p;
+
+  memc_fifo #(
+      .T    (idx_t),
+      .Depth(FollowerDepth)
+  ) u_followers (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (follower_push),
+      .in_ready (follower_room),
+      .in_data  (role_p_idx),
+      .out_valid(follower_valid),
+      .out_ready(follower_pop),
+      .out_data (follower_idx),
+      .count    (follower_count)
   );
 
   // TIME BASE
@@ -676,9 +708,14 @@ module memc_seq_output
         op_req.idx = ret_idx_q;
       end
       OutWalk: begin
-        op_need    = walk_live && (b_ctx.role != RoleFollower || !b_ctx.pass);
+        op_need    = walk_live && b_ctx.role != RoleFollower;
         op_req.op  = FbmRetire;
         op_req.idx = b_ctx.p_idx;
+      end
+      OutFollower: begin
+        op_need    = 1'b1;
+        op_req.op  = FbmRetire;
+        op_req.idx = follower_idx;
       end
       default: op_step = 1'b0;
     endcase
@@ -687,7 +724,8 @@ module memc_seq_output
   assign op_exit = op_step && (!op_need || op_done);
 
   // TASKS
-  assign release_request = rel_pending_q != '0;
+  assign release_request = rel_pending_q != '0 || follower_valid;
+  assign follower_pop    = state_q == OutFollower && op_exit;
   logic trail_request;
 
   assign output_request  = (cand_valid_q && !up_cmd_valid_q && 32'(hold_count_q) < MaxOutputs
@@ -737,7 +775,7 @@ module memc_seq_output
       unique case (state_q)
         OutIdle: begin
           if (release_grant) begin
-            state_q <= OutRelPrev;
+            state_q <= follower_valid ? OutFollower : OutRelPrev;
           end else if (output_grant) begin
             walk_pic_q <= ret_pic_q + 1'b1;
             trail_q    <= !cand_valid_q;
@@ -778,6 +816,7 @@ module memc_seq_output
           if (!walk_live) state_q <= trail_q ? OutIdle : OutEnd;
           else if (op_exit) walk_pic_q <= walk_pic_q + 1'b1;
         end
+        OutFollower: if (op_exit) state_q <= OutIdle;
         OutEnd: begin
           up_cmd_valid_q               <= 1'b1;
           up_cmd_q.out_pic             <= out_k_q;
@@ -877,7 +916,7 @@ module memc_seq_output
   assign sequence_done = !next_hit && (!look_hit || (phase_valid && phase == PhaseNext
                          && look_ctx.succ_known && look_ctx.succ_nopred));
   assign quiet         = sequence_done && !cand_valid_q && hold_count_q == '0 && unsent_q == '0
-                         && !up_cmd_valid_q && !trail_pending;
+                         && !up_cmd_valid_q && !trail_pending && !follower_valid;
   // Followers left after the last pair go only in a drain, once every pass
   // has finished, because a pass may still read its partner.
   assign trail_request = draining && proc_quiet && sequence_done && trail_pending && !cand_valid_q;
@@ -923,7 +962,7 @@ module memc_seq_output
   // Estimated vectors are read only between two pictures, from a complete E.
   vectors_with_phase_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_ok && plan.use_ero |-> plan.alpha != '0 && next_ctx.ero_valid);
+      plan_ok && plan.use_ero |-> plan.alpha != '0 && (film_mode ? e_ctx.ero_valid : next_ctx.ero_valid));
 
   done_matches_output_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -934,7 +973,7 @@ module memc_seq_output
 
   next_has_predecessor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_ok && plan.alpha != '0 |-> next_ctx.has_pred);
+      plan_ok && plan.alpha != '0 |-> (film_mode ? e_ctx.has_pred : next_ctx.has_pred));
 
   holds_bounded_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -946,14 +985,14 @@ module memc_seq_output
 
   single_without_successor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_ok && phase != PhaseNext && base_ends
+      plan_ok && !film_mode && phase != PhaseNext && base_ends
       |-> plan.alpha == '0 && plan.prev_idx == look_ctx.p_idx && plan.set == look_ctx.set);
 
   // Outputs of a picture at the end of its chain wait only for its decision
-  // and the delay.
+  // and the delay. Film outputs also find their pair first.
   no_wait_after_break_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phase_valid && phase != PhaseNext && look_hit && look_ctx.complete && look_ctx.decided
+      !film_mode && phase_valid && phase != PhaseNext && look_hit && look_ctx.complete && look_ctx.decided
       && base_ends && delay_met && !cand_valid_q && !rate_step |-> plan_ok);
 
   // The delay of a sequence ends at its last picture.
@@ -970,8 +1009,12 @@ module memc_seq_output
 
   plan_after_decisions_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_ok |-> (phase == PhaseNext ? next_ctx.decided : look_ctx.decided)
+      plan_ok && !film_mode |-> (phase == PhaseNext ? next_ctx.decided : look_ctx.decided)
       && (plan.alpha == '0 || next_ctx.decided));
+
+  film_plan_after_decisions_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_ok && film_mode && plan.alpha != '0 |-> b_ctx.decided && e_ctx.decided);
 
   // No ramp at alpha 0, the nearer picture in full across a cut.
   ramp_range_a :
@@ -995,14 +1038,14 @@ module memc_seq_output
   // A phase of 64 is made from P(a+1) alone, whatever its predecessor.
   next_picture_at_64_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_ok && phase == PhaseNext
+      plan_ok && !film_mode && phase == PhaseNext
       |-> next_ready && plan.alpha == '0 && plan.a == look_pic + 1'b1
       && plan.prev_idx == next_ctx.p_idx && plan.set == next_ctx.set);
 
   no_wait_at_64_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phase_valid && phase == PhaseNext && next_ready && delay_met && !jump && !cand_valid_q
-      && !rate_step |-> plan_ok);
+      !film_mode && phase_valid && phase == PhaseNext && next_ready && delay_met && !jump
+      && !cand_valid_q && !rate_step |-> plan_ok);
 
   // The drain retires only the P buffer of the last output.
   drain_frees_base_a :
@@ -1028,6 +1071,12 @@ module memc_seq_output
   walk_behind_pair_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == OutWalk && walk_live && !trail_q |-> cand_q.a - walk_pic_q <= PicWidth'(Span));
+
+  follower_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) follower_push |-> follower_room);
+
+  followers_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(follower_count) <= FollowerDepth);
 
   drain_retire_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) ret_drop |-> state_q == OutIdle);
