@@ -560,9 +560,9 @@ MEMC_TEST(film_passes, 6130) {
     unsigned height, pictures;
   };
   const Run runs[] = {
-      {"fields_estimated_nr", true, true, true, 64, 22},
-      {"frames_nr", false, false, true, 32, 20},
       {"frames_capture", false, false, false, 32, 20},
+      {"frames_nr", false, false, true, 32, 20},
+      {"fields_estimated_nr", true, true, true, 64, 22},
   };
   const unsigned width = 96;
   const int vx = 8, vy = 4;
