@@ -462,6 +462,7 @@ module memc_seq_output
 
   film_state_e                    film_state_q;
   logic                           film_e_ok_q;
+  logic                           film_video_q;  // b and e shown at their own times
   pic_t                           film_b_q;
   pic_t                           film_e_q;
   logic        [  DivWidth-1:0]   film_rem_q;
@@ -480,6 +481,7 @@ module memc_seq_output
     if (!rst_n) begin
       film_state_q <= FilmLook;
       film_e_ok_q  <= 1'b0;
+      film_video_q <= 1'b0;
       film_b_q     <= '0;
       film_e_q     <= '0;
       film_rem_q   <= '0;
@@ -493,6 +495,7 @@ module memc_seq_output
         FilmLook: begin
           if (phase_valid && film_mode && pair_ready && !cand_valid_q) begin
             film_e_ok_q  <= pair_e_ok;
+            film_video_q <= shift[pair_b] == '0 && shift[pair_e] == '0;
             film_b_q     <= film_pic(pair_b);
             film_e_q     <= film_pic(pair_e);
             film_rem_q   <= DivWidth'({x_time, 7'd0}) + DivWidth'(g_time);
@@ -1065,7 +1068,7 @@ module memc_seq_output
   // Between two video pictures the film phase is the phase of the time base.
   film_video_phase_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      film_state_q == FilmHold && film_e_ok_q && film_b_q == base_pic
+      film_state_q == FilmHold && film_e_ok_q && film_video_q && film_b_q == base_pic
       && film_e_q == base_pic + 1'b1 && phase_valid |-> film_alpha_q == phase);
 
   walk_behind_pair_a :
