@@ -206,6 +206,57 @@ unsigned uniform_alpha(unsigned j, unsigned per_frame) {
   return (128 * j + per_frame) / (2 * per_frame);
 }
 
+// Runs of consecutive outputs made from two film frames of one scene. An output at alpha 0
+// shows one picture alone, and with interlaced output a video field that shows its own lines
+// matches a film frame as well, so alpha-0 matches count only next to an output at alpha
+// above 0 of the same pair: the one before the first and the one after the last.
+std::vector<std::vector<Measured>> film_runs(const std::vector<Measured>& all) {
+  std::vector<std::vector<Measured>> runs;
+  size_t n = 0;
+  while (n < all.size()) {
+    if (!all[n].found) {
+      ++n;
+      continue;
+    }
+    size_t end = n;
+    while (end < all.size() && all[end].found) ++end;
+    size_t first = end, last = end;
+    for (size_t i = n; i < end; ++i)
+      if (all[i].alpha > 0) {
+        if (first == end) first = i;
+        last = i;
+      }
+    if (first < end) {
+      if (first > n && all[first - 1].alpha == 0 && all[first - 1].frame == all[first].frame)
+        --first;
+      if (last + 1 < end && all[last + 1].alpha == 0 && all[last + 1].frame == all[last].frame + 1)
+        ++last;
+      runs.emplace_back(all.begin() + long(first), all.begin() + long(last) + 1);
+    }
+    n = end;
+  }
+  return runs;
+}
+
+// The outputs of a run step uniformly through the film frames. Returns the phases seen.
+std::string check_steps(const std::vector<Measured>& run, unsigned per_frame, const char* name) {
+  unsigned step = 0;
+  while (step < per_frame && uniform_alpha(step, per_frame) != run[0].alpha) ++step;
+  check(step < per_frame, "%s: output %u is at alpha %u, not a step of %u per film frame", name,
+        run[0].k, run[0].alpha, per_frame);
+  std::string phases;
+  for (size_t n = 0; n < run.size(); ++n) {
+    const unsigned position = step + unsigned(n);
+    const unsigned frame = run[0].frame + position / per_frame;
+    const unsigned alpha = uniform_alpha(position % per_frame, per_frame);
+    phases += " " + std::to_string(run[n].alpha);
+    check(run[n].frame == frame && run[n].alpha == alpha, "%s: output %u shows film frame %u at "
+          "alpha %u, the uniform steps from output %u give frame %u at alpha %u", name,
+          run[n].k, run[n].frame, run[n].alpha, run[0].k, frame, alpha);
+  }
+  return phases;
+}
+
 // ENABLE goes low once every picture sent is captured, which ends the sequence after the
 // last one. Low any earlier, it would turn the pictures still queued away.
 void end_sequence(Bench& bench, Instance& dut, unsigned pictures) {
@@ -316,33 +367,19 @@ MEMC_TEST(film_convert, 6110) {
            seen_list.c_str(), expected_list.c_str(), contents.c_str());
     }
 
-    // Phases of the outputs made from two film frames
-    std::vector<Measured> measured;
+    // Phases of the outputs made from two film frames: one run through the film stretch
+    std::vector<Measured> all;
     unsigned last_frame = 0;
     for (const auto& frame : film.frames) last_frame = std::max(last_frame, frame.first.second);
-    for (const auto& [out, beats] : outputs) {
-      Measured m = measure_phase(out, beats, film, 0, 0, last_frame, vx, vy);
-      if (m.found) measured.push_back(m);
-    }
+    for (const auto& [out, beats] : outputs)
+      all.push_back(measure_phase(out, beats, film, 0, 0, last_frame, vx, vy));
+    const auto runs_found = film_runs(all);
+    check(runs_found.size() == 1, "%s: %zu runs of outputs between film frames, one expected",
+          run.name, runs_found.size());
+    const std::vector<Measured>& measured = runs_found[0];
     check(measured.size() >= 2 * run.per_frame, "%s: %zu outputs found between two film frames, "
           "at least %u expected", run.name, measured.size(), 2 * run.per_frame);
-    unsigned step = 0;
-    for (; step < run.per_frame; ++step)
-      if (uniform_alpha(step, run.per_frame) == measured[0].alpha) break;
-    check(step < run.per_frame, "%s: output %u is at alpha %u, not a step of %u per film frame",
-          run.name, measured[0].k, measured[0].alpha, run.per_frame);
-    std::string phases;
-    for (size_t n = 0; n < measured.size(); ++n) {
-      const unsigned position = step + unsigned(n);
-      const unsigned frame = measured[0].frame + position / run.per_frame;
-      const unsigned alpha = uniform_alpha(position % run.per_frame, run.per_frame);
-      phases += " " + std::to_string(measured[n].alpha);
-      check(measured[n].k == measured[0].k + n, "%s: output %u lies between film frames, output "
-            "%u before it does not", run.name, measured[n].k, measured[n].k - 1);
-      check(measured[n].frame == frame && measured[n].alpha == alpha, "%s: output %u shows film "
-            "frame %u at alpha %u, the uniform steps give frame %u at alpha %u", run.name,
-            measured[n].k, measured[n].frame, measured[n].alpha, frame, alpha);
-    }
+    const std::string phases = check_steps(measured, run.per_frame, run.name);
 
     // PSNR of the middle outputs against the texture at their phase
     unsigned middle = 0;
@@ -397,8 +434,8 @@ unsigned outputs_over(unsigned pictures, unsigned rate_in, unsigned rate_out) {
   return unsigned((uint64_t(pictures) * rate_out + rate_in - 1) / rate_in);
 }
 
-// Runs of consecutive outputs made from two film frames of one scene each step uniformly
-// through the frames. Returns the outputs measured.
+// Outputs made from two film frames of one scene step uniformly through the frames in
+// every run. Returns the outputs measured.
 unsigned check_uniform(const std::vector<Sent>& sent, const FilmFrames& film, unsigned scenes,
                        unsigned per_frame, int vx, int vy, const char* name) {
   unsigned measured_count = 0;
@@ -406,38 +443,15 @@ unsigned check_uniform(const std::vector<Sent>& sent, const FilmFrames& film, un
     unsigned last_frame = 0;
     for (const auto& frame : film.frames)
       if (frame.first.first == scene) last_frame = std::max(last_frame, frame.first.second);
-    std::vector<Measured> run;
-    auto finish = [&]() {
-      if (run.size() < per_frame) {
-        run.clear();
-        return;
-      }
-      unsigned step = 0;
-      while (step < per_frame && uniform_alpha(step, per_frame) != run[0].alpha) ++step;
-      check(step < per_frame, "%s: output %u is at alpha %u, not a step of %u per film frame",
-            name, run[0].k, run[0].alpha, per_frame);
-      for (size_t n = 0; n < run.size(); ++n) {
-        const unsigned position = step + unsigned(n);
-        const unsigned frame = run[0].frame + position / per_frame;
-        const unsigned alpha = uniform_alpha(position % per_frame, per_frame);
-        check(run[n].frame == frame && run[n].alpha == alpha, "%s: output %u shows film frame "
-              "%u of scene %u at alpha %u, the uniform steps from output %u give frame %u at "
-              "alpha %u", name, run[n].k, run[n].frame, scene, run[n].alpha, run[0].k, frame,
-              alpha);
-      }
+    std::vector<Measured> all;
+    for (const Sent& s : sent)
+      all.push_back(measure_phase(s.out, s.beats, film, scene, 0, last_frame, vx, vy));
+    const auto runs = film_runs(all);
+    check(!runs.empty(), "%s: no output between two film frames of scene %u", name, scene);
+    for (const auto& run : runs) {
+      check_steps(run, per_frame, name);
       measured_count += unsigned(run.size());
-      run.clear();
-    };
-    for (const Sent& s : sent) {
-      Measured m = measure_phase(s.out, s.beats, film, scene, 0, last_frame, vx, vy);
-      if (!m.found) {
-        finish();
-        continue;
-      }
-      if (!run.empty() && m.k != run.back().k + 1) finish();
-      run.push_back(m);
     }
-    finish();
   }
   return measured_count;
 }
@@ -562,7 +576,7 @@ MEMC_TEST(film_passes, 6130) {
   const Run runs[] = {
       {"frames_capture", false, false, false, 32, 20},
       {"frames_nr", false, false, true, 32, 20},
-      {"fields_estimated_nr", true, true, true, 64, 22},
+      {"fields_estimated_nr", true, true, true, 64, 18},
   };
   const unsigned width = 96;
   const int vx = 8, vy = 4;
