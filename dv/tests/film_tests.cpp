@@ -303,7 +303,7 @@ MEMC_TEST(film_convert, 6110) {
       {"fields_32", "--pattern 23 --scan fields", {memc::Cad32, true}, 22, 60, 120, 5, {26, 38}},
       {"fields_22", "--pattern 22 --scan fields", {memc::Cad22, true}, 16, 60, 120, 4, {32}},
   };
-  const unsigned width = 96, height = 64;
+  const unsigned width = 64, height = 64;
   const int vx = 8, vy = 4;
   const double target_psnr = 38.0;
   Instance& dut = bench.dut();
@@ -464,7 +464,7 @@ unsigned check_uniform(const std::vector<Sent>& sent, const FilmFrames& film, un
 // sequence. The output count and numbering follow the time base, the film outputs step
 // uniformly in both scenes and no P holds fields of two film frames.
 MEMC_TEST(film_relock, 6120) {
-  const unsigned width = 96, height = 64, pictures = 36, at = 16, from = 4;
+  const unsigned width = 64, height = 64, pictures = 36, at = 16, from = 4;
   const int vx = 8, vy = 4;
   const Pattern pattern{memc::Cad32, true};
   Instance& dut = bench.dut();
@@ -578,7 +578,7 @@ MEMC_TEST(film_passes, 6130) {
       {"frames_nr", false, false, true, 32, 20},
       {"fields_estimated_nr", true, true, true, 64, 18},
   };
-  const unsigned width = 96;
+  const unsigned width = 64;
   const int vx = 8, vy = 4;
   Instance& dut = bench.dut();
   dut.retain = 40;
