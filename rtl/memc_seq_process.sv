@@ -257,15 +257,16 @@ module memc_seq_process
       out_addr_q   <= '0;
       ero_idx_q    <= '0;
       ero_addr_q   <= '0;
-      sent_q         <= 1'b0;
-      done_q         <= 1'b0;
+      sent_q       <= 1'b0;
+      done_q       <= 1'b0;
+      last_valid_q <= 1'b0;
+      last_pic_q   <= '0;
+      last_idx_q   <= '0;
+      last_addr_q  <= '0;
+
       weave_q        <= 1'b0;
       partner_idx_q  <= '0;
       partner_addr_q <= '0;
-      last_valid_q   <= 1'b0;
-      last_pic_q     <= '0;
-      last_idx_q     <= '0;
-      last_addr_q    <= '0;
     end else begin
       if (freed || sequence_start) armed_q <= 1'b1;
       if (sequence_start) last_valid_q <= 1'b0;
