@@ -258,6 +258,8 @@ module memc_seq_output
   pic_t                  base_pic;
   logic                  phase_valid;
   logic [AlphaWidth-1:0] phase;
+  logic [ RateWidth-1:0] frac;
+  logic [ RateWidth-1:0] rate;
   logic                  rate_step;
   logic                  jump;
 
@@ -395,8 +397,6 @@ module memc_seq_output
   // PAIR
   // b is the newest source shown by t. Only a picture one before a can be
   // shown at a half, so only there is m compared.
-  logic [RateWidth-1:0] frac;
-  logic [RateWidth-1:0] rate;
   logic [Span-1:0]      shown;
   logic                 pair_b_ok;
   logic [SpanWidth-1:0] pair_b;
