@@ -21,7 +21,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Four stripes of 3:2 film with a changing logo in one stripe. Three stripes lock to film and one stays in video, so objects crossing a seam show at two times.
      - high
      - Statistics are summed along a stripe link and the leader decides for all four. Drop mode is refused in stripe mode.
-     - ``link`` for the statistics chain, ``refusals`` for drop mode, ``seam`` (four instances against one whole-picture model with a logo in one stripe and a cut seen only in the chain sums: band vectors and PSNR, the cut repeated in all four). Every instance derives its film frames, weave and phases from the broadcast decisions alone, but no test runs film through the four-instance chain yet
+     - ``link`` for the statistics chain, ``refusals`` for drop mode, ``seam`` (four instances against one whole-picture model with a logo in one stripe and a cut seen only in the chain sums: band vectors and PSNR, the cut repeated in all four). Every instance derives its film frames, weave and phases from the broadcast decisions alone: ``film_stripes`` (3:2 film in four stripes, one film decision, the same weaves in all four and the seam bands against the whole-picture model)
    * - 3
      - 3:2 film is locked and an edit replaces a field. The new field was already woven into the old frame before its statistics existed, so two shots are mixed.
      - high
