@@ -697,7 +697,8 @@ unsigned Instance::check_vectors() {
   for (unsigned pic = 0; pic < captured; ++pic) {
     const memc::Settings& s = model->settings_of(pic);
     int slot = model->vec_buffer_index(pic);
-    bool estimated = s.me_enable && model->has_predecessor(pic);
+    bool estimated = s.me_enable && model->has_predecessor(pic) &&
+                     (!model->role_known(pic) || model->source_picture(pic));
     check((slot >= 0) == estimated, "model gives picture %u V buffer %d, but it %s estimated",
           pic, slot, estimated ? "is" : "is not");
     if (slot < 0) continue;
@@ -816,6 +817,10 @@ unsigned Instance::check_proc_buffers() {
       if (raw && !model->processed(pic)) continue;
       const unsigned ring = raw ? memc::RingRaw : memc::RingProc;
       const int slot = raw ? model->raw_buffer_index(pic) : model->proc_buffer_index(pic);
+      // a follower of a film frame gets no P from the pass
+      if (!raw && slot < 0 && model->processed(pic) && model->role_known(pic) &&
+          !model->source_picture(pic))
+        continue;
       check(slot >= 0 && unsigned(slot) < s.rings[ring].count,
             "model gives picture %u %s buffer %d of %u", pic, raw ? "R" : "P", slot,
             s.rings[ring].count);
@@ -1215,7 +1220,15 @@ void Bench::eval_half(bool clock) {
   drive_own_resets(top, own_rst_n_);
   top->eval();
   context_->timeInc(1);
-  if (context_->gotError()) fail("the RTL reported an error or assertion failure (cycle %" PRIu64 ")", cycle_);
+  if (context_->gotError()) {
+    std::string where;
+    for (auto& instance : instances_)
+      where += "; instance " + std::to_string(instance->index) + ": " +
+               std::to_string(instance->model->captured()) + " pictures captured, " +
+               std::to_string(instance->sink.pictures_seen()) + " outputs seen";
+    fail("the RTL reported an error or assertion failure (cycle %" PRIu64 "%s)", cycle_,
+         where.c_str());
+  }
 }
 
 void Bench::step() {
