@@ -1269,6 +1269,8 @@ void Bench::step() {
     fail("watchdog: no stream beat and no AXI transfer for %u cycles (cycle %" PRIu64 ")%s",
          watchdog, cycle_, state.c_str());
   }
+  if (cycle_budget && cycle_ >= cycle_budget)
+    fail("watchdog: cycle budget of %" PRIu64 " cycles used up", cycle_budget);
   ++cycle_;
 }
 

@@ -471,6 +471,7 @@ class Bench {
   Instance& dut(int i = 0) { return *instances_.at(i); }
   Rng rng;
   unsigned watchdog = 20000;  // cycles without progress
+  uint64_t cycle_budget = 0;  // cycles of the whole run, 0 for no limit
   uint64_t cycle() const { return cycle_; }
   uint64_t seed() const { return seed_; }
 

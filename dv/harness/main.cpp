@@ -50,7 +50,10 @@ int main(int argc, char** argv) {
     tb::Bench bench(argc, argv, name, seed);
     if (const char* text = plusarg(argc, argv, "watchdog"))
       bench.watchdog = unsigned(strtoul(text, nullptr, 0));
-    tb::note("seed %" PRIu64 ", watchdog %u cycles", seed, bench.watchdog);
+    if (const char* text = plusarg(argc, argv, "cycle_budget"))
+      bench.cycle_budget = strtoull(text, nullptr, 0);
+    tb::note("seed %" PRIu64 ", watchdog %u cycles, cycle budget %" PRIu64, seed, bench.watchdog,
+             bench.cycle_budget);
     try {
       test->body(bench);
       passed = true;
