@@ -14,6 +14,9 @@ SIM_COMPILE_ONLY := --lint-only
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 SIM_VERILATE := poppy verilate
 
+# Top-level harness of make test and make regress, see README.rst
+TEST_VERILATE := verilator
+
 # One thread a run, because make already runs one job per core
 SIM_THREADS := --threads 1 --build-threads 1
 
