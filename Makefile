@@ -15,7 +15,7 @@ OPEN_PROGRAMS := verilator slang python3 make g++
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
-.PHONY: dv-suite figures mutants mutant-proofs formal synth synth-unit timing-unit pnr tools-check clean
+.PHONY: dv-suite figures regress mutants mutant-proofs formal synth synth-unit timing-unit pnr tools-check clean
 
 # check NAME,LOG,COMMAND
 define check
@@ -70,9 +70,7 @@ test:
 
 # The harness check and the top-level tests share the harness build, so the
 # harnesses are built first and the two steps run after them, one after the
-# other. A failed build is tried again by each step, which reports it. The
-# chain harness is built after the other, so that its objects come from the
-# compiler cache when there is one.
+# other. A failed build is tried again by each step, which reports it.
 dv-suite:
 	+-@$(MAKE) --no-print-directory $(DV_BIN) >/dev/null 2>&1
 	+-@$(MAKE) --no-print-directory dv-build >/dev/null 2>&1
@@ -87,6 +85,12 @@ dv-suite:
 figures:
 	$(call group,figures,dv-figures unit-figures)
 
+# REGRESSION
+# Not in CI. Every top-level test but the figure runs, those that CI leaves
+# out for their run time among them, and the Verilator twins of the unit tests.
+regress:
+	$(call group,regress,dv-regress unit-regress)
+
 # ELABORATION
 elab:
 	$(call group,elab,elab-selftest elab-design)
@@ -100,9 +104,10 @@ elab-design:
 # MUTANTS
 # Each mutant is a job of its own, so the mutants share the job slots with the
 # other targets, or run MUTANT_JOBS at a time alone. The copies go to
-# $(BUILD)/mutants.
+# $(BUILD)/mutants. Their top-level harness is built by the simulator, whose
+# build of a changed design takes seconds where Verilator takes minutes.
 MUTANT_JOBS ?= $(shell nproc)
-MUTANT_RUN := scripts/mutants/run --build $(BUILD) $(MUTANT_TABLE)
+MUTANT_RUN := scripts/mutants/run --build $(BUILD) --verilate '$(SIM_VERILATE)' $(MUTANT_TABLE)
 
 mutants:
 	@rm -f $(BUILD)/mutants/*/result

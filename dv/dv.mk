@@ -1,4 +1,4 @@
-SIM_VERILATE ?= verilator
+TEST_VERILATE ?= verilator
 COVERAGE_VERILATE ?= verilator
 COVERAGE_REPORT ?= verilator_coverage
 
@@ -10,6 +10,14 @@ DV_JOBS ?= $(shell nproc)
 # them instead of DV_JOBS more.
 DV_RUN_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(DV_JOBS))
 DV_TIMEOUT ?= 900
+
+# The harness is built with TEST_VERILATE, which runs the tests several times as
+# fast. The chain harness of four instances stays with the simulator, because
+# Verilator compiles it for longer than the chain tests run. The mutant copies
+# set DV_VERILATE to the simulator as well, because their builds must be quick
+# and most of their runs end early.
+DV_VERILATE ?= $(TEST_VERILATE)
+DV_CHAIN_VERILATE ?= $(SIM_VERILATE)
 
 # Tests in run order. Known issues still print FAIL but do not fail the target.
 DV_TESTS := throughput me_throughput me_pan smoke alpha0_exact rates alpha64 vector interlaced_out \
@@ -33,13 +41,18 @@ dv-run-me_throughput me_throughput dv-run-throughput throughput: DV_TIMEOUT := 1
 # as well because its 18 CPU minutes do not fit the CI budget of two cores.
 DV_FIGURES := throughput me_throughput me_pan pan_zoom
 
+# REGRESSION
+# Tests that only make regress runs, outside CI, each with its reason in its
+# fragment. make regress runs every test but the figure runs.
+DV_REGRESS :=
+
 # Each group of tests adds its names and known issues in a fragment of its own.
 include $(sort $(wildcard dv/tests/*.mk))
 
 -include $(DV_MODEL_DIR)/model.mk
 include dv/unit/unit.mk
 
-DV_SELECTED := $(if $(TEST),$(TEST),$(filter-out $(DV_FIGURES),$(DV_TESTS)))
+DV_SELECTED := $(if $(TEST),$(TEST),$(filter-out $(DV_FIGURES) $(DV_REGRESS),$(DV_TESTS)))
 
 # RUN ORDER
 # The longest runs start first, so that no long run is left alone at the end
@@ -63,7 +76,7 @@ DV_VFLAGS := --cc --exe --build --assert -Wno-fatal -O2 --x-assign unique --x-in
 
 # A change of simulator, options or file list rebuilds the harness.
 DV_FLAGS_FILE := $(DV_BUILD)/flags.txt
-DV_FLAGS_TEXT := $(SIM_VERILATE) $(DV_VFLAGS) $(DV_RTL)
+DV_FLAGS_TEXT := $(DV_VERILATE) $(DV_CHAIN_VERILATE) $(DV_VFLAGS) $(DV_RTL)
 $(shell mkdir -p $(DV_BUILD); [ "$$(cat $(DV_FLAGS_FILE) 2>/dev/null)" = '$(DV_FLAGS_TEXT)' ] \
   || echo '$(DV_FLAGS_TEXT)' > $(DV_FLAGS_FILE))
 
@@ -71,17 +84,17 @@ DV_BIN := $(DV_BUILD)/obj/Vmemc_tb_top
 DV_CHAIN_BIN := $(DV_BUILD)/obj_chain/Vmemc_tb_chain
 DV_COV_BIN := $(DV_BUILD)/cov/obj/Vmemc_tb_top
 
-.PHONY: dv-test dv-build dv-selfcheck dv-figures coverage dv-coverage-run
+.PHONY: dv-test dv-build dv-selfcheck dv-figures dv-regress coverage dv-coverage-run
 
 $(DV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_FLAGS_FILE)
 	@mkdir -p $(DV_BUILD)
-	$(SIM_VERILATE) $(DV_VFLAGS) $(DV_RTL) dv/tb/memc_tb_top.sv $(DV_CPP) \
+	$(DV_VERILATE) $(DV_VFLAGS) $(DV_RTL) dv/tb/memc_tb_top.sv $(DV_CPP) \
 	  --top-module memc_tb_top -Mdir $(DV_BUILD)/obj > $(DV_BUILD)/build_top.log 2>&1 \
 	  || { tail -n 40 $(DV_BUILD)/build_top.log; exit 1; }
 
 $(DV_CHAIN_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_FLAGS_FILE)
 	@mkdir -p $(DV_BUILD)
-	$(SIM_VERILATE) $(DV_VFLAGS) -CFLAGS -DMEMC_TB_CHAIN $(DV_RTL) dv/tb/memc_tb_chain.sv \
+	$(DV_CHAIN_VERILATE) $(DV_VFLAGS) -CFLAGS -DMEMC_TB_CHAIN $(DV_RTL) dv/tb/memc_tb_chain.sv \
 	  $(DV_CPP) --top-module memc_tb_chain -Mdir $(DV_BUILD)/obj_chain \
 	  > $(DV_BUILD)/build_chain.log 2>&1 || { tail -n 40 $(DV_BUILD)/build_chain.log; exit 1; }
 
@@ -121,6 +134,10 @@ dv-test:
 # The figure runs, for make figures
 dv-figures:
 	+@$(MAKE) --no-print-directory dv-test TEST="$(DV_FIGURES)"
+
+# The full runs, for make regress
+dv-regress:
+	+@$(MAKE) --no-print-directory dv-test TEST="$(filter-out $(DV_FIGURES),$(DV_TESTS))"
 
 # Harness self-check: DRAM model against a scripted master, no design involved
 dv-selfcheck: $(DV_BIN)

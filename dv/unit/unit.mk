@@ -196,13 +196,18 @@ $(eval $(call unit_binary,tb_memc_gmf,unit_gmf))
 # fragments and run in make figures, outside CI.
 UNIT_FIGURES :=
 
-.PHONY: unit-figures
+# Runs that make regress adds, outside CI. The Verilator twins repeat the
+# simulator's runs of the same seeds and cost a Verilator build per testbench,
+# so they run there.
+UNIT_REGRESS = $(filter %-vl,$(UNIT_TESTS))
+
+.PHONY: unit-figures unit-regress
 
 unit-build: $(addprefix build-,$(UNIT_TESTS))
 
 unit-test:
 	@if $(MAKE) -f $(UNIT_TOP_MAKEFILE) --no-print-directory -k $(UNIT_RUN_JOBS) \
-	    $(filter-out $(UNIT_FIGURES),$(UNIT_TESTS)); then \
+	    $(filter-out $(UNIT_FIGURES) $(UNIT_REGRESS),$(UNIT_TESTS)); then \
 	  echo "PASS: unit-test"; \
 	else \
 	  echo "FAIL: unit-test"; exit 1; \
@@ -214,6 +219,14 @@ unit-figures:
 	  echo "PASS: unit-figures"; \
 	else \
 	  echo "FAIL: unit-figures"; exit 1; \
+	fi
+
+unit-regress:
+	@if $(MAKE) -f $(UNIT_TOP_MAKEFILE) --no-print-directory -k $(UNIT_RUN_JOBS) \
+	    $(filter-out $(UNIT_FIGURES),$(filter $(UNIT_REGRESS),$(UNIT_TESTS))); then \
+	  echo "PASS: unit-regress"; \
+	else \
+	  echo "FAIL: unit-regress"; exit 1; \
 	fi
 
 # Fragments of units whose testbenches keep their own file lists
