@@ -11,6 +11,7 @@ LUMA_MID = 502.0
 LUMA_SWING = 420.0  # stays inside 64..940
 CHROMA_MID = 512.0
 CHROMA_SWING = 200.0
+PHOTO_NAME = "scikit-image astronaut"
 
 
 def make_waves(rng, count, cutoff, swing):
@@ -43,10 +44,42 @@ def to_samples(values, low, high):
     return np.clip(np.floor(values + 0.5), low, high).astype("<u2")
 
 
+def photo_planes(scale):
+    """The photograph as 10-bit Y, Cb and Cr planes (BT.709, video range), resized by scale."""
+    from scipy import ndimage
+    from skimage import data, transform
+
+    rgb = data.astronaut().astype(np.float64) / 255.0
+    if scale != 1.0:
+        shape = (round(rgb.shape[0] * scale), round(rgb.shape[1] * scale))
+        rgb = transform.resize(rgb, shape, order=3, anti_aliasing=scale < 1.0)
+    red, green, blue = rgb[..., 0], rgb[..., 1], rgb[..., 2]
+    luma = 0.2126 * red + 0.7152 * green + 0.0722 * blue
+    cb = (blue - luma) / 1.8556
+    cr = (red - luma) / 1.5748
+
+    # Cubic spline coefficients, so every picture samples the same continuous image
+    planes = (64.0 + 876.0 * luma, 512.0 + 896.0 * cb, 512.0 + 896.0 * cr)
+    return [ndimage.spline_filter(plane, order=3, mode="mirror") for plane in planes]
+
+
+def sample_photo(coefficients, u, v):
+    """Spline of one plane at columns u by rows v, photograph centred on texture (0, 0)."""
+    from scipy import ndimage
+
+    rows, columns = coefficients.shape
+    grid_v, grid_u = np.meshgrid(v + rows / 2.0, u + columns / 2.0, indexing="ij")
+    return ndimage.map_coordinates(coefficients, [grid_v, grid_u], order=3, mode="mirror",
+                                   prefilter=False)
+
+
 class Scene:
     def __init__(self, args):
         rng = np.random.default_rng(args.seed)
         self.args = args
+        if args.scene == "photo":
+            self.photo = photo_planes(args.photo_scale)
+            return
         self.luma = make_waves(rng, args.waves, args.cutoff, LUMA_SWING)
         self.cb = make_waves(rng, args.waves // 2, args.cutoff / 2, CHROMA_SWING)
         self.cr = make_waves(rng, args.waves // 2, args.cutoff / 2, CHROMA_SWING)
@@ -56,7 +89,7 @@ class Scene:
         a = self.args
         if a.scene == "translate":
             return x - t * a.vx / 4.0, y - t * a.vy / 4.0
-        # pan with zoom about the picture centre
+        # pan with zoom about the picture centre, the photograph too
         scale = a.zoom ** t
         cx, cy = a.width / 2.0, a.height / 2.0
         return ((x - cx) / scale + cx - t * a.vx / 4.0,
@@ -67,10 +100,15 @@ class Scene:
         x = np.arange(a.width, dtype=np.float64)
         y = np.arange(a.height, dtype=np.float64)
         u, v = self.coordinates(x, y, t)
-        luma = to_samples(evaluate(self.luma, u, v, LUMA_MID), 0, 1023)
 
         # chroma sited at the even luma columns
         uc, vc = self.coordinates(x[0::2], y, t)
+        if a.scene == "photo":
+            luma, cb, cr = self.photo
+            return (to_samples(sample_photo(luma, u - a.width / 2.0, v - a.height / 2.0), 0, 1023),
+                    to_samples(sample_photo(cb, uc - a.width / 2.0, vc - a.height / 2.0), 0, 1023),
+                    to_samples(sample_photo(cr, uc - a.width / 2.0, vc - a.height / 2.0), 0, 1023))
+        luma = to_samples(evaluate(self.luma, u, v, LUMA_MID), 0, 1023)
         cb = to_samples(evaluate(self.cb, uc, vc, CHROMA_MID), 0, 1023)
         cr = to_samples(evaluate(self.cr, uc, vc, CHROMA_MID), 0, 1023)
         return luma, cb, cr
@@ -84,17 +122,20 @@ def write_picture(path, planes):
 
 def parse(argv):
     p = argparse.ArgumentParser(
-        description="Write band-limited pictures with known motion as yuv422p10le files "
-                    "(planes Y, Cb, Cr of little-endian 16-bit words, chroma sited at the even "
-                    "columns) and scene.json with the geometry and motion.")
+        description="Write band-limited pictures, or a photograph, with known motion as "
+                    "yuv422p10le files (planes Y, Cb, Cr of little-endian 16-bit words, chroma "
+                    "sited at the even columns) and scene.json with the geometry and motion.")
     p.add_argument("folder", type=pathlib.Path, help="output folder, created if missing")
-    p.add_argument("--scene", choices=("translate", "panzoom"), default="translate")
+    p.add_argument("--scene", choices=("translate", "panzoom", "photo"), default="translate",
+                   help="photo pans and zooms the astronaut picture that scikit-image ships")
     p.add_argument("--width", type=int, default=256)
     p.add_argument("--height", type=int, default=128)
     p.add_argument("--pictures", type=int, default=8)
     p.add_argument("--vx", type=int, default=5, help="horizontal motion, quarter pels per picture")
     p.add_argument("--vy", type=int, default=-3, help="vertical motion, quarter pels per picture")
-    p.add_argument("--zoom", type=float, default=1.01, help="scale per picture (panzoom)")
+    p.add_argument("--zoom", type=float, default=1.01, help="scale per picture (panzoom, photo)")
+    p.add_argument("--photo-scale", type=float, default=0.5,
+                   help="size of the photograph against its 512x512 original")
     p.add_argument("--cutoff", type=float, default=0.18, help="highest frequency, cycles per pixel")
     p.add_argument("--waves", type=int, default=24)
     p.add_argument("--seed", type=int, default=1)
@@ -159,6 +200,23 @@ def self_check():
         offset = int(CHROMA_MID - LUMA_MID)
         if not np.array_equal(luma[:, 0::2].astype(int), cb.astype(int) - offset):
             failures.append("chroma is not sited at the even columns")
+
+        # The photograph comes from scikit-image, so a missing package fails the check
+        try:
+            photo = run("f", "--vx", "8", "--vy", "-4", "--scene", "photo", "--zoom", "1.0")
+            photo_again = run("g", "--vx", "8", "--vy", "-4", "--scene", "photo", "--zoom", "1.0")
+        except ImportError as error:
+            failures.append(f"photograph not available: {error}")
+        else:
+            (y0, cb0, _), (y1, cb1, _) = photo
+            if any(not np.array_equal(x, y) for p, q in zip(photo, photo_again)
+                   for x, y in zip(p, q)):
+                failures.append("the photograph rendered twice differs")
+            if not (np.array_equal(y1[:-1, 2:], y0[1:, :-2]) and
+                    np.array_equal(cb1[:-1, 1:], cb0[1:, :-1])):
+                failures.append("the photograph does not translate by (2, -1)")
+            if y0.min() < 64 or y0.max() > 940 or y0.std() < 20:
+                failures.append("photograph luma outside 64..940 or nearly flat")
     for failure in failures:
         print("FAIL", failure)
     print("PASS: textures_check" if not failures else "FAIL: textures_check")
@@ -189,8 +247,10 @@ def main(argv):
         "scene": args.scene,
         "vx_quarter_pels": args.vx,
         "vy_quarter_pels": args.vy,
-        "zoom_per_picture": args.zoom if args.scene == "panzoom" else 1.0,
-        "cutoff": args.cutoff,
+        "zoom_per_picture": args.zoom if args.scene != "translate" else 1.0,
+        "cutoff": args.cutoff if args.scene != "photo" else None,
+        "photo": PHOTO_NAME if args.scene == "photo" else None,
+        "photo_scale": args.photo_scale if args.scene == "photo" else None,
         "waves": args.waves,
         "seed": args.seed,
         "pictures": pictures,
