@@ -2,6 +2,7 @@
 
 #include "bench.h"
 
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -115,21 +116,22 @@ inline uint64_t buffer_base(const memc::Settings& s, unsigned ring, unsigned slo
   return s.rings[ring].base + uint64_t(slot) * s.rings[ring].stride;
 }
 
-// Estimation runs on the 2:1 decimated plane, whose band ends at 0.25 cycles per
-// pixel. With detail up to 0.18 the probes of the whole vector range lock onto
-// false matches, so the pans are band-limited well below that edge.
-inline constexpr double kPanCutoff = 0.08;
+// Highest frequency of the generated textures, cycles per pixel. The figures are measured
+// on the generator's default band. The narrow band serves tests that compare with the model
+// only, such as the range-end fetches of upc_edge.
+inline constexpr double kTextureBand = 0.18;
+inline constexpr double kNarrowBand = 0.08;
 
 // Runs dv/scripts/textures.py into a folder of the test's own, with the true midpoints when
 // asked, checks that scene.json describes the scene and returns the folder.
 inline std::string render_pan(Bench& bench, const std::string& name, unsigned width,
                               unsigned height, int vx, int vy, unsigned pictures, unsigned seed,
-                              bool midpoints = false) {
+                              double cutoff, bool midpoints = false) {
   std::string folder = bench.option("workdir", "build/dv/work/" + test_name()) + "/" + name;
   std::ostringstream command;
   command << "python3 dv/scripts/textures.py " << folder << " --scene translate --width " << width
           << " --height " << height << " --pictures " << pictures << " --vx " << vx << " --vy "
-          << vy << " --seed " << seed << " --cutoff " << kPanCutoff
+          << vy << " --seed " << seed << " --cutoff " << cutoff
           << (midpoints ? " --midpoints" : "") << " > " << folder << ".log 2>&1";
   std::system(("mkdir -p " + folder).c_str());
   int status = std::system(command.str().c_str());
@@ -151,13 +153,60 @@ inline std::string render_pan(Bench& bench, const std::string& name, unsigned wi
 }
 
 inline std::vector<Image> pan_pictures(Bench& bench, unsigned width, unsigned height, int vx,
-                                       int vy, unsigned pictures, unsigned seed) {
+                                       int vy, unsigned pictures, unsigned seed, double cutoff) {
   char name[96];
   snprintf(name, sizeof name, "pan_%ux%u_%d_%d", width, height, vx, vy);
-  const std::string folder = render_pan(bench, name, width, height, vx, vy, pictures, seed);
+  const std::string folder =
+      render_pan(bench, name, width, height, vx, vy, pictures, seed, cutoff);
   std::vector<Image> images;
   for (unsigned n = 0; n < pictures; ++n) {
     snprintf(name, sizeof name, "/picture_%04u.yuv", n);
+    images.push_back(load_yuv(folder + name, width, height));
+  }
+  return images;
+}
+
+// The photograph that dv/scripts/textures.py takes from scikit-image (its astronaut picture at
+// half size), panned by (vx, vy) quarter pels and zoomed by zoom per picture about the centre.
+// Returns the folder, which holds the pictures and, when asked, the true midpoints.
+inline std::string render_photo(Bench& bench, const std::string& name, unsigned width,
+                                unsigned height, int vx, int vy, double zoom, unsigned pictures,
+                                bool midpoints = false) {
+  std::string folder = bench.option("workdir", "build/dv/work/" + test_name()) + "/" + name;
+  std::ostringstream command;
+  command << "python3 dv/scripts/textures.py " << folder << " --scene photo --width " << width
+          << " --height " << height << " --pictures " << pictures << " --vx " << vx << " --vy "
+          << vy << " --zoom " << zoom << (midpoints ? " --midpoints" : "") << " > " << folder
+          << ".log 2>&1";
+  std::system(("mkdir -p " + folder).c_str());
+  int status = std::system(command.str().c_str());
+  check(status == 0, "photograph scene failed (status %d, log %s.log): %s", status,
+        folder.c_str(), command.str().c_str());
+
+  std::ifstream json(folder + "/scene.json");
+  std::stringstream text;
+  text << json.rdbuf();
+  const std::string all = text.str();
+  auto field = [&](const char* key) {
+    std::string tag = std::string("\"") + key + "\": ";
+    size_t at = all.find(tag);
+    check(at != std::string::npos, "%s/scene.json has no %s", folder.c_str(), key);
+    return std::atof(all.c_str() + at + tag.size());
+  };
+  check(field("width") == width && field("height") == height && field("vx_quarter_pels") == vx &&
+            field("vy_quarter_pels") == vy && std::fabs(field("zoom_per_picture") - zoom) < 1e-9 &&
+            all.find("\"photo\": \"scikit-image astronaut\"") != std::string::npos,
+        "%s/scene.json does not describe the photograph asked for", folder.c_str());
+  return folder;
+}
+
+inline std::vector<Image> load_pictures(const std::string& folder, unsigned width,
+                                        unsigned height, unsigned pictures,
+                                        const char* prefix = "picture") {
+  std::vector<Image> images;
+  char name[96];
+  for (unsigned n = 0; n < pictures; ++n) {
+    snprintf(name, sizeof name, "/%s_%04u.yuv", prefix, n);
     images.push_back(load_yuv(folder + name, width, height));
   }
   return images;

@@ -161,39 +161,48 @@ MEMC_TEST(me_static, 2010) {
 }
 
 // TRANSLATING TEXTURES
-// Band-limited textures from dv/scripts/textures.py at known velocities. F and B of every
-// picture against the model, and the accuracy of F(6) and B(6) on the design's own fields.
-MEMC_TEST(me_pan, 2020) {
-  struct Scene {
-    unsigned width, height;
-    int vx, vy;  // quarter pels per picture
-  };
-  const Scene scenes[] = {
-      {384, 192, 21, -15}, {384, 192, -15, 21}, {384, 192, -35, 19}, {384, 192, -70, 38},
-      {512, 96, 512, 0},   {512, 96, -512, 0},  {128, 256, 0, 256},  {128, 256, 0, -256},
-  };
+// Textures from dv/scripts/textures.py on the generator's default band, at known velocities.
+// F and B of every picture against the model, and the accuracy of F(6) and B(6) on the
+// design's own fields.
+namespace {
+
+struct PanScene {
+  unsigned width, height;
+  int vx, vy;  // quarter pels per picture
+};
+
+void run_pans(Bench& bench, const char* test, const std::vector<PanScene>& scenes,
+              unsigned seed) {
   const unsigned pictures = 7, measured = 6;
   const double target = 95.0;
   Instance& dut = bench.dut();
   dut.retain = 16;
   std::vector<std::string> failures;
-  unsigned seed = 11;
 
-  for (const Scene& scene : scenes) {
-    char label[64];
-    snprintf(label, sizeof label, "%ux%u (%d, %d)", scene.width, scene.height, scene.vx, scene.vy);
+  for (const PanScene& scene : scenes) {
+    char label[96];
+    snprintf(label, sizeof label, "%ux%u (%d, %d) band %.2f", scene.width, scene.height,
+             scene.vx, scene.vy, kTextureBand);
     try {
-      std::vector<Image> images =
-          pan_pictures(bench, scene.width, scene.height, scene.vx, scene.vy, pictures, seed++);
+      std::vector<Image> images = pan_pictures(bench, scene.width, scene.height, scene.vx,
+                                               scene.vy, pictures, seed++, kTextureBand);
       bench.reset();
       bring_up(dut);
       traffic(dut, 0.9, 0.9, 60, 40);
       memc::Settings s = me_settings(scene.width, scene.height, 60, 60);
       dut.commit(s);
       for (const Image& image : images) dut.send(image);
-      unsigned checked = drain_and_check(dut);
-      check(checked == pictures - 1, "%u V buffers compared, %u pictures estimated", checked,
-            pictures - 1);
+
+      // The figures are printed even when the fields differ from the model
+      std::string mismatch;
+      try {
+        unsigned checked = drain_and_check(dut);
+        check(checked == pictures - 1, "%u V buffers compared, %u pictures estimated", checked,
+              pictures - 1);
+      } catch (const Failure& failure) {
+        mismatch = failure.what();
+        dut.wait_estimation();
+      }
 
       uint64_t buffer = vec_buffer(dut, measured);
       memc::VecField forward = read_field(dut.dram, buffer, scene.width, scene.height, false);
@@ -209,30 +218,45 @@ MEMC_TEST(me_pan, 2020) {
       Accuracy mb = accuracy(*model_b, scene.width, scene.height, -scene.vx, -scene.vy);
       check(f.interior >= 32 && b.interior >= 32, "%s: only %u and %u interior blocks", label,
             f.interior, b.interior);
-      printf("METRIC: me_pan %s quarter pels: F %.1f%% of %u and B %.1f%% of %u interior blocks "
+      printf("METRIC: %s %s quarter pels: F %.1f%% of %u and B %.1f%% of %u interior blocks "
              "within a quarter pel at picture %u (target >= %.0f%%), model F %.1f%% B %.1f%%\n",
-             label, f.percent(), f.interior, b.percent(), b.interior, measured, target,
+             test, label, f.percent(), f.interior, b.percent(), b.interior, measured, target,
              mf.percent(), mb.percent());
+      check(mismatch.empty(), "%s", mismatch.c_str());
       if (f.percent() < target || b.percent() < target) {
         note("%s: commonest F %s, B %s", label, commonest(forward).c_str(),
              commonest(backward).c_str());
-        char text[160];
+        char text[192];
         snprintf(text, sizeof text, "%s: F %.1f%% B %.1f%% within a quarter pel, target %.0f%%",
                  label, f.percent(), b.percent(), target);
         failures.push_back(text);
       }
     } catch (const Failure& failure) {
       failures.push_back(std::string(label) + ": " + failure.what());
-      printf("METRIC: me_pan %s quarter pels: not measured, the run failed\n", label);
+      printf("METRIC: %s %s quarter pels: not measured, the run failed\n", test, label);
     }
     fflush(stdout);
   }
   if (!failures.empty()) {
     std::string text;
     for (const std::string& failure : failures) text += "\n  " + failure;
-    fail("%zu of %zu scenes failed:%s", failures.size(), sizeof scenes / sizeof scenes[0],
-         text.c_str());
+    fail("%zu of %zu scenes failed:%s", failures.size(), scenes.size(), text.c_str());
   }
+}
+
+}  // namespace
+
+// Eight velocities, the ends of the range included
+MEMC_TEST(me_pan, 2020) {
+  run_pans(bench, "me_pan",
+           {{384, 192, 21, -15}, {384, 192, -15, 21}, {384, 192, -35, 19}, {384, 192, -70, 38},
+            {512, 96, 512, 0}, {512, 96, -512, 0}, {128, 256, 0, 256}, {128, 256, 0, -256}},
+           11);
+}
+
+// One diagonal velocity and one end of the range on smaller pictures, for CI
+MEMC_TEST(me_pan_short, 2021) {
+  run_pans(bench, "me_pan_short", {{256, 96, -35, 19}, {128, 192, 0, 256}}, 21);
 }
 
 // VECTORS PAST THE EDGES

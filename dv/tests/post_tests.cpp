@@ -207,7 +207,7 @@ void count_flags(Instance& dut, unsigned pic, unsigned& covered, unsigned& uncov
 // Runs dv/scripts/textures.py into its own folder and checks that scene.json describes it.
 std::vector<Image> scene_pictures(Bench& bench, const std::string& scene, unsigned width,
                                   unsigned height, int vx, int vy, double zoom,
-                                  unsigned pictures, unsigned seed, bool midpoints,
+                                  unsigned pictures, unsigned seed, double cutoff, bool midpoints,
                                   std::string* folder_out = nullptr) {
   char name[128];
   snprintf(name, sizeof name, "%s_%ux%u_%d_%d_%u", scene.c_str(), width, height, vx, vy, seed);
@@ -215,7 +215,7 @@ std::vector<Image> scene_pictures(Bench& bench, const std::string& scene, unsign
   std::ostringstream command;
   command << "python3 dv/scripts/textures.py " << folder << " --scene " << scene << " --width "
           << width << " --height " << height << " --pictures " << pictures << " --vx " << vx
-          << " --vy " << vy << " --seed " << seed << " --cutoff 0.08";
+          << " --vy " << vy << " --seed " << seed << " --cutoff " << cutoff;
   if (scene == "panzoom") command << " --zoom " << zoom;
   if (midpoints) command << " --midpoints";
   command << " > " << folder << ".log 2>&1";
@@ -376,7 +376,8 @@ MEMC_TEST(post_fields, 3010) {
       for (unsigned n = 0; n < pictures; ++n)
         images.push_back(object_picture(width, height, n, 1, kObjects));
     } else {
-      images = scene_pictures(bench, "translate", width, height, 10, -6, 1.0, pictures, 21, false);
+      images = scene_pictures(bench, "translate", width, height, 10, -6, 1.0, pictures, 21,
+                              kNarrowBand, false);
     }
     bench.reset();
     bring_up(dut);
@@ -436,15 +437,33 @@ MEMC_TEST(post_fields, 3010) {
 // PAN WITH ZOOM
 // The vector target on the design's own F(6) and B(6), with the true motion of each block
 // from the zoom and pan of the scene at the block centre. The fit of each picture feeds the
-// next estimation, so F, B, E and the fit must also equal the model's.
-MEMC_TEST(pan_zoom, 3020) {
-  const unsigned width = 256, height = 128, pictures = 7, measured = 6;
+// next estimation, so F, B, E and the fit must also equal the model's. The photograph is
+// measured the same way and its share printed, but the target is not applied to it, because
+// its flat areas carry no motion that a block could match to a quarter pel.
+namespace {
+
+void run_pan_zoom(Bench& bench, const char* test, unsigned width, unsigned height, bool photo,
+                  unsigned seed, std::vector<std::string>& failures) {
+  const unsigned pictures = 7, measured = 6;
   const int vx = 12, vy = -6;
   const double zoom = 1.01, target = 95.0;
   Instance& dut = bench.dut();
   dut.retain = 16;
-  std::vector<Image> images =
-      scene_pictures(bench, "panzoom", width, height, vx, vy, zoom, pictures, 31, false);
+  char label[96];
+  if (photo)
+    snprintf(label, sizeof label, "%ux%u photograph", width, height);
+  else
+    snprintf(label, sizeof label, "%ux%u band %.2f", width, height, kTextureBand);
+  std::vector<Image> images;
+  if (photo) {
+    char name[64];
+    snprintf(name, sizeof name, "photo_%ux%u", width, height);
+    images = load_pictures(render_photo(bench, name, width, height, vx, vy, zoom, pictures),
+                           width, height, pictures);
+  } else {
+    images = scene_pictures(bench, "panzoom", width, height, vx, vy, zoom, pictures, seed,
+                            kTextureBand, false);
+  }
   bench.reset();
   bring_up(dut);
   traffic(dut, 0.9, 0.9, 60, 40);
@@ -489,7 +508,7 @@ MEMC_TEST(pan_zoom, 3020) {
     ty = 4 * y * (1 / zoom - 1) - std::pow(zoom, measured - 1) * vy;
   };
   int slot = dut.model->vec_buffer_index(measured);
-  check(slot >= 0, "picture %u was not estimated", measured);
+  check(slot >= 0, "%s: picture %u was not estimated", label, measured);
   uint64_t buffer = s.rings[memc::RingVec].base + uint64_t(slot) * s.rings[memc::RingVec].stride;
   memc::VecField forward = read_field(dut.dram, buffer, width, height, false);
   memc::VecField backward = read_field(dut.dram, buffer, width, height, true);
@@ -497,23 +516,54 @@ MEMC_TEST(pan_zoom, 3020) {
   Accuracy b = accuracy(backward, width, height, backward_truth);
   const memc::VecField* model_f = dut.model->forward(measured);
   const memc::VecField* model_b = dut.model->backward(measured);
-  check(model_f && model_b, "model holds no fields of picture %u", measured);
+  check(model_f && model_b, "%s: model holds no fields of picture %u", label, measured);
   Accuracy mf = accuracy(*model_f, width, height, forward_truth);
   Accuracy mb = accuracy(*model_b, width, height, backward_truth);
   const memc::GmfFit* fit = dut.model->fit(measured - 1);
-  printf("METRIC: pan_zoom %ux%u zoom %.2f pan (%d, %d) quarter pels: F %.1f%% of %u and B "
-         "%.1f%% of %u interior blocks within a quarter pel at picture %u (target >= %.0f%%), "
-         "model F %.1f%% B %.1f%%; model fit of picture %u p3 %d p4 %d (zoom gives %.0f)\n",
-         width, height, zoom, vx, vy, f.percent(), f.interior, b.percent(), b.interior, measured,
-         target, mf.percent(), mb.percent(), measured - 1, fit ? fit->params.p3 : 0,
-         fit ? fit->params.p4 : 0, 4 * (zoom - 1) * 65536);
+  printf("METRIC: %s %s zoom %.2f pan (%d, %d) quarter pels: F %.1f%% of %u and B %.1f%% of %u "
+         "interior blocks within a quarter pel at picture %u (%s), model F %.1f%% B %.1f%%; "
+         "model fit of picture %u p3 %d p4 %d (zoom gives %.0f)\n",
+         test, label, zoom, vx, vy, f.percent(), f.interior, b.percent(), b.interior, measured,
+         photo ? "measured, no target" : "target >= 95%", mf.percent(), mb.percent(),
+         measured - 1, fit ? fit->params.p3 : 0, fit ? fit->params.p4 : 0,
+         4 * (zoom - 1) * 65536);
   fflush(stdout);
-  check(f.interior >= 32 && b.interior >= 32, "only %u and %u interior blocks", f.interior,
-        b.interior);
-  check(mismatch.empty(), "%s", mismatch.c_str());
-  check(f.percent() >= target && b.percent() >= target,
-        "F %.1f%% and B %.1f%% of interior blocks within a quarter pel, target %.0f%%",
-        f.percent(), b.percent(), target);
+  check(f.interior >= 32 && b.interior >= 32, "%s: only %u and %u interior blocks", label,
+        f.interior, b.interior);
+  check(mismatch.empty(), "%s: %s", label, mismatch.c_str());
+  if (!photo && (f.percent() < target || b.percent() < target)) {
+    char text[192];
+    snprintf(text, sizeof text, "%s: F %.1f%% and B %.1f%% of interior blocks within a quarter "
+             "pel, target %.0f%%", label, f.percent(), b.percent(), target);
+    failures.push_back(text);
+  }
+}
+
+void report(const std::vector<std::string>& failures) {
+  std::string text;
+  for (const std::string& failure : failures) text += "\n  " + failure;
+  check(failures.empty(), "%zu targets missed:%s", failures.size(), text.c_str());
+}
+
+}  // namespace
+
+MEMC_TEST(pan_zoom, 3020) {
+  std::vector<std::string> failures;
+  for (bool photo : {false, true}) {
+    try {
+      run_pan_zoom(bench, "pan_zoom", 256, 128, photo, 31, failures);
+    } catch (const Failure& failure) {
+      failures.push_back(failure.what());
+    }
+  }
+  report(failures);
+}
+
+// The texture on fewer block rows, for CI
+MEMC_TEST(pan_zoom_short, 3021) {
+  std::vector<std::string> failures;
+  run_pan_zoom(bench, "pan_zoom_short", 256, 96, false, 32, failures);
+  report(failures);
 }
 
 // UP-CONVERSION ON ESTIMATED VECTORS
@@ -595,7 +645,8 @@ MEMC_TEST(upc_accuracy, 3040) {
   for (const Velocity& velocity : velocities) {
     std::string folder;
     std::vector<Image> images = scene_pictures(bench, "translate", width, height, velocity.vx,
-                                               velocity.vy, 1.0, pictures, seed++, true, &folder);
+                                               velocity.vy, 1.0, pictures, seed++, kNarrowBand,
+                                               true, &folder);
     bench.reset();
     bring_up(dut);
     traffic(dut, 0.9, 0.9, 60, 40);

@@ -18,7 +18,7 @@ struct SeamScene {
 inline SeamScene seam_scene(Bench& bench, const char* name, unsigned width, unsigned height,
                             int vx, int vy, unsigned pictures, unsigned seed, bool midpoints) {
   const std::string folder =
-      render_pan(bench, name, width, height, vx, vy, pictures, seed, midpoints);
+      render_pan(bench, name, width, height, vx, vy, pictures, seed, kNarrowBand, midpoints);
   SeamScene scene;
   char file[64];
   for (unsigned n = 0; n < pictures; ++n) {

@@ -412,7 +412,8 @@ MEMC_TEST(upc_edge, 3080) {
   unsigned seed = 51;
   for (const Scene& scene : scenes) {
     std::vector<Image> images =
-        pan_pictures(bench, scene.width, scene.height, scene.vx, scene.vy, pictures, seed++);
+        pan_pictures(bench, scene.width, scene.height, scene.vx, scene.vy, pictures, seed++,
+                     kNarrowBand);
     bench.reset();
     bring_up(dut);
     traffic(dut, 0.9, 0.9, 80, 60);

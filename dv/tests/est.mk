@@ -1,0 +1,15 @@
+# Vector accuracy on the generator's default band, short versions for CI
+DV_TESTS += me_pan_short pan_zoom_short
+
+# me_pan_short and pan_zoom_short: on textures up to 0.18 cycles per pixel the probes of the
+# specified search lock onto false matches, so the share within a quarter pel falls short of
+# 95%, in the model as in the design. The range ends (0, 256) and (0, -256) and the backward
+# field of the pan with zoom miss it too.
+DV_KNOWN_ISSUES += me_pan_short pan_zoom_short
+
+# The seam on the photograph, a figure run beside seam. Its 100,000 cycles in the chain build
+# take as long as seam itself, which the CI budget cannot spare twice.
+DV_TESTS += seam_photo
+DV_CHAIN_TESTS += seam_photo
+DV_FIGURES += seam_photo
+dv-run-seam_photo seam_photo: DV_TIMEOUT := 3600
