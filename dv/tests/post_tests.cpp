@@ -626,13 +626,16 @@ MEMC_TEST(upc_vectors, 3030) {
 }
 
 // UP-CONVERSION ACCURACY
-// Alpha one half on translating textures: luma PSNR against the scene rendered at the true
-// midpoint, and the fixed-point output against the model's double build.
+// Alpha one half on translating textures and on the photograph panned and zoomed: luma PSNR
+// against the scene rendered at the true midpoint, and the fixed-point output against the
+// model's double build.
 MEMC_TEST(upc_accuracy, 3040) {
-  struct Velocity {
+  struct Scene {
     int vx, vy;
+    bool photo;
   };
-  const Velocity velocities[] = {{16, -8}, {10, 6}};
+  const Scene scenes[] = {{16, -8, false}, {10, 6, false}, {10, 6, true}};
+  const double zoom = 1.01;
   const unsigned width = 192, height = 96, pictures = 5;
   const double target_psnr = 38.0, target_share = 99.5;
   const bool ffmpeg = have_ffmpeg();
@@ -642,11 +645,24 @@ MEMC_TEST(upc_accuracy, 3040) {
   std::vector<std::string> failures;
   unsigned seed = 41;
 
-  for (const Velocity& velocity : velocities) {
+  for (const Scene& velocity : scenes) {
+    char label[96];
+    if (velocity.photo)
+      snprintf(label, sizeof label, "photograph zoom %.2f pan (%d, %d)", zoom, velocity.vx,
+               velocity.vy);
+    else
+      snprintf(label, sizeof label, "band %.2f (%d, %d)", kTextureBand, velocity.vx,
+               velocity.vy);
     std::string folder;
-    std::vector<Image> images = scene_pictures(bench, "translate", width, height, velocity.vx,
-                                               velocity.vy, 1.0, pictures, seed++, kNarrowBand,
-                                               true, &folder);
+    std::vector<Image> images;
+    if (velocity.photo) {
+      folder = render_photo(bench, "photo", width, height, velocity.vx, velocity.vy, zoom,
+                            pictures, true);
+      images = load_pictures(folder, width, height, pictures);
+    } else {
+      images = scene_pictures(bench, "translate", width, height, velocity.vx, velocity.vy, 1.0,
+                              pictures, seed++, kTextureBand, true, &folder);
+    }
     bench.reset();
     bring_up(dut);
     traffic(dut, 0.9, 0.9, 60, 40);
@@ -700,10 +716,10 @@ MEMC_TEST(upc_accuracy, 3040) {
       const double share_y = 100.0 * measure.within_y / measure.samples;
       const double share_c = 100.0 * measure.within_c / measure.samples;
       const double figure = ffmpeg ? measure.psnr_ffmpeg : measure.psnr_harness;
-      printf("METRIC: upc_accuracy %ux%u (%d, %d) quarter pels, output %u between %u and %u at "
-             "alpha 32: luma PSNR %.2f dB %s(harness %.2f dB, target >= %.0f dB), within 1 LSB "
-             "of the double build Y %.2f%% C %.2f%% (target >= %.1f%%)\n",
-             width, height, velocity.vx, velocity.vy, measure.k, measure.a, measure.a + 1, figure,
+      printf("METRIC: upc_accuracy %ux%u %s, output %u between %u and %u at alpha 32: luma PSNR "
+             "%.2f dB %s(harness %.2f dB, target >= %.0f dB), within 1 LSB of the double build "
+             "Y %.2f%% C %.2f%% (target >= %.1f%%)\n",
+             width, height, label, measure.k, measure.a, measure.a + 1, figure,
              ffmpeg ? "from ffmpeg " : "", measure.psnr_harness, target_psnr, share_y, share_c,
              target_share);
       if (ffmpeg && std::isfinite(figure))
@@ -712,13 +728,13 @@ MEMC_TEST(upc_accuracy, 3040) {
               measure.psnr_harness, measure.k);
       char text[160];
       if (figure < target_psnr) {
-        snprintf(text, sizeof text, "(%d, %d) output %u: PSNR %.2f dB, target %.0f dB",
-                 velocity.vx, velocity.vy, measure.k, figure, target_psnr);
+        snprintf(text, sizeof text, "%s output %u: PSNR %.2f dB, target %.0f dB", label,
+                 measure.k, figure, target_psnr);
         failures.push_back(text);
       }
       if (share_y < target_share || share_c < target_share) {
-        snprintf(text, sizeof text, "(%d, %d) output %u: Y %.2f%% C %.2f%% within 1 LSB, target "
-                 "%.1f%%", velocity.vx, velocity.vy, measure.k, share_y, share_c, target_share);
+        snprintf(text, sizeof text, "%s output %u: Y %.2f%% C %.2f%% within 1 LSB, target "
+                 "%.1f%%", label, measure.k, share_y, share_c, target_share);
         failures.push_back(text);
       }
     }

@@ -623,12 +623,30 @@ MEMC_TEST(nr_target, 4040) {
   const double sigma = 4.0, target_db = 6.0;
   Instance& dut = bench.dut();
   dut.retain = 8;
-  Image clean = texture_image(width, height, 0, 0, 91);
   Gaussian gaussian{bench.rng};
   std::vector<std::string> misses;
 
-  for (bool estimated : {false, true}) {
-    const char* label = estimated ? "estimated vectors" : "zero vector";
+  // The photograph runs with estimated vectors only, as the converter would meet it
+  const Image texture = static_texture(bench, width, height, 91, kTextureBand);
+  const Image photo = load_pictures(render_photo(bench, "photo", width, height, 0, 0, 1.0, 1),
+                                    width, height, 1)[0];
+  struct Case {
+    const Image& clean;
+    bool estimated;
+    const char* label;
+  };
+  char band[64];
+  snprintf(band, sizeof band, "texture band %.2f", kTextureBand);
+  const Case cases[] = {{texture, false, "zero vector"},
+                        {texture, true, "estimated vectors"},
+                        {photo, true, "estimated vectors"}};
+
+  for (const Case& run : cases) {
+    const Image& clean = run.clean;
+    const bool estimated = run.estimated;
+    const std::string name =
+        std::string(&clean == &photo ? "photograph" : band) + ", " + run.label;
+    const char* label = name.c_str();
     bench.reset();
     bring_up(dut);
     traffic(dut, 0.9, 0.9, 60, 40);
@@ -673,7 +691,7 @@ MEMC_TEST(nr_target, 4040) {
            reached < pictures ? std::to_string(reached).c_str() : "none", target_db, pictures);
     fflush(stdout);
     if (last < target_db) {
-      char text[128];
+      char text[192];
       snprintf(text, sizeof text, "%s: %.2f dB at picture %u, target %.0f dB", label, last,
                pictures - 1, target_db);
       misses.push_back(text);

@@ -10,15 +10,19 @@
 namespace tb {
 
 // SCENE
-// A translating texture from dv/scripts/textures.py, with the true midpoints when asked.
+// A translating texture on the default band from dv/scripts/textures.py, or the photograph
+// panned without zoom, with the true midpoints when asked.
 struct SeamScene {
   std::vector<Image> pictures, halves;
 };
 
 inline SeamScene seam_scene(Bench& bench, const char* name, unsigned width, unsigned height,
-                            int vx, int vy, unsigned pictures, unsigned seed, bool midpoints) {
+                            int vx, int vy, unsigned pictures, unsigned seed, bool midpoints,
+                            bool photo = false) {
   const std::string folder =
-      render_pan(bench, name, width, height, vx, vy, pictures, seed, kNarrowBand, midpoints);
+      photo ? render_photo(bench, name, width, height, vx, vy, 1.0, pictures, midpoints)
+            : render_pan(bench, name, width, height, vx, vy, pictures, seed, kTextureBand,
+                         midpoints);
   SeamScene scene;
   char file[64];
   for (unsigned n = 0; n < pictures; ++n) {

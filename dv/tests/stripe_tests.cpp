@@ -268,7 +268,10 @@ MEMC_CHAIN_TEST(stripe_restart, 4020) {
 // on the whole picture. A static logo sits in stripe 0 away from the seam bands. From the cut
 // picture on, the columns left of the cut edge show a darker scene. Stripe 3 lies right of the
 // edge and would see no cut in its own statistics, so only the chain sums give it the cut.
-MEMC_CHAIN_TEST(seam, 4030) {
+// seam pans a texture on the default band, seam_photo the photograph.
+namespace {
+
+void run_seam(Bench& bench, const char* test, bool photo) {
   const StripeLayout layout{128, 64, 96};
   const unsigned sequence = 8, measured = 6, cut_at = 7;  // pictures of the sequence from r
   const unsigned band = 64, cut_edge = 320;
@@ -277,9 +280,14 @@ MEMC_CHAIN_TEST(seam, 4030) {
   const Logo logo{8, 32, 48, 32};
   const unsigned width = layout.whole_width(), height = layout.height;
   for (int i = 0; i < 4; ++i) bench.dut(i).retain = 16;
+  char content[64];
+  if (photo)
+    snprintf(content, sizeof content, "photograph");
+  else
+    snprintf(content, sizeof content, "texture band %.2f", kTextureBand);
 
   // Pictures: 0 runs into the restart, 1 to 8 are the sequence, cut at sequence picture 7
-  SeamScene pan = seam_scene(bench, "pan", width, height, vx, vy, sequence + 1, 51, true);
+  SeamScene pan = seam_scene(bench, "pan", width, height, vx, vy, sequence + 1, 51, true, photo);
   SeamScene other = seam_scene(bench, "other", width, height, vx, vy, sequence + 1, 52, false);
   std::vector<Image> pictures = pan.pictures;
   for (unsigned t = cut_at + 1; t <= sequence; ++t)
@@ -408,9 +416,10 @@ MEMC_CHAIN_TEST(seam, 4030) {
     check(whole_half.count(a) == 1, "whole-picture model made no output at alpha 32 after %u", a);
     const double truth = band_psnr(joined[a], pan.halves[a + 1].y, layout, band);
     const double model = band_psnr(joined[a], whole_half[a], layout, band);
-    printf("METRIC: seam output between sequence pictures %u and %u at alpha 32: luma PSNR in the "
-           "seam bands %.2f dB against the true midpoint and %.2f dB against the whole-picture "
-           "model (target >= %.0f dB)\n", a, a + 1, truth, model, target_psnr);
+    printf("METRIC: %s %s, output between sequence pictures %u and %u at alpha 32: luma PSNR in "
+           "the seam bands %.2f dB against the true midpoint and %.2f dB against the "
+           "whole-picture model (target >= %.0f dB)\n", test, content, a, a + 1, truth, model,
+           target_psnr);
     worst_truth = std::min(worst_truth, truth);
     worst_whole = std::min(worst_whole, model);
     char text[128];
@@ -420,11 +429,11 @@ MEMC_CHAIN_TEST(seam, 4030) {
       failures.push_back(text);
     }
   }
-  printf("METRIC: seam %ux%u in four stripes, (%d, %d) quarter pels: F %.1f%% of %u and B %.1f%% "
-         "of %u band blocks within a quarter pel at picture %u (target >= %.0f%%), worst band "
-         "PSNR %.2f dB to the truth and %.2f dB to the whole-picture model\n", width, height, vx,
-         vy, forward.percent(), forward.blocks, backward.percent(), backward.blocks, measured,
-         target_vectors, worst_truth, worst_whole);
+  printf("METRIC: %s %ux%u in four stripes, %s, (%d, %d) quarter pels: F %.1f%% of %u and B "
+         "%.1f%% of %u band blocks within a quarter pel at picture %u (target >= %.0f%%), worst "
+         "band PSNR %.2f dB to the truth and %.2f dB to the whole-picture model\n", test, width,
+         height, content, vx, vy, forward.percent(), forward.blocks, backward.percent(),
+         backward.blocks, measured, target_vectors, worst_truth, worst_whole);
   fflush(stdout);
   check(forward.blocks >= 64 && backward.blocks >= 64, "only %u and %u band blocks",
         forward.blocks, backward.blocks);
@@ -441,3 +450,9 @@ MEMC_CHAIN_TEST(seam, 4030) {
   }
   note("%u decisions equal to the model's", decisions);
 }
+
+}  // namespace
+
+MEMC_CHAIN_TEST(seam, 4030) { run_seam(bench, "seam", false); }
+
+MEMC_CHAIN_TEST(seam_photo, 4031) { run_seam(bench, "seam_photo", true); }
