@@ -1,5 +1,5 @@
 # Vector accuracy on the generator's default band, short versions for CI
-DV_TESTS += me_pan_short pan_zoom_short
+DV_TESTS += me_pan_short pan_zoom_short me_lattice
 
 # me_pan_short and pan_zoom_short: on textures up to 0.18 cycles per pixel the probes of the
 # specified search lock onto false matches, so the share within a quarter pel falls short of

@@ -550,3 +550,164 @@ MEMC_TEST(me_throughput, 2070) {
   check(share <= target_share, "AXI read share %.1f%%, target %.0f%%", 100.0 * share,
         100.0 * target_share);
 }
+
+// DECIMATION AND PROBE LATTICE
+// D(0) and D(1) against the decimated plane computed here from the pictures sent. Picture 1 is
+// noise, and each block of picture 0 is picture 1 moved by the probe the search reaches it
+// with: the ahead block's vector plus L[n mod 512], on a lattice computed here from the
+// interface specification. With every penalty at 255 but UPDATE at 0, the probe is the only
+// candidate that costs nothing, so F(1) must hold the lattice vector on every block whose
+// ahead block found its own and whose moved block lies inside the plane.
+namespace {
+
+int reversed_nibble(unsigned value) {
+  int result = 0;
+  for (unsigned bit = 0; bit < 4; ++bit) result |= int((value >> bit) & 1) << (3 - bit);
+  return result;
+}
+
+std::pair<int, int> lattice(unsigned n) {
+  const unsigned k = n % 256;
+  const int x = 64 * (reversed_nibble(k % 16) - 8), y = 32 * (reversed_nibble(k / 16) - 8);
+  return n % 512 >= 256 ? std::make_pair(-x, -y) : std::make_pair(x, y);
+}
+
+// Full-resolution picture whose 2x2 cells sum to 16 d - 8 to 16 d + 4, so the plane is d.
+// A cell of 255 is sent as 1023 everywhere, which the decimation must saturate.
+Image picture_of_plane(const std::vector<uint8_t>& plane, unsigned width, unsigned height,
+                       Rng& rng) {
+  Image image;
+  image.width = width;
+  image.height = height;
+  image.y.resize(size_t(width) * height);
+  image.c.resize(size_t(width) * height);
+  for (unsigned row = 0; row < height; ++row)
+    for (unsigned x = 0; x < width; ++x) {
+      const int d = plane[(row / 2) * (width / 2) + x / 2];
+      const int luma = d == 255 ? 1023 : 4 * d + rng.range(-2, 1);
+      image.luma(x, row) = uint16_t(std::clamp(luma, 0, 1023));
+      image.chroma(x, row) = uint16_t(rng.range(64, 960));
+    }
+  return image;
+}
+
+std::vector<uint8_t> decimate(const Image& image) {
+  const unsigned dw = image.width / 2, dh = image.height / 2;
+  std::vector<uint8_t> plane(size_t(dw) * dh);
+  for (unsigned y = 0; y < dh; ++y)
+    for (unsigned x = 0; x < dw; ++x) {
+      const unsigned sum = image.y[(2 * y) * image.width + 2 * x] +
+                           image.y[(2 * y) * image.width + 2 * x + 1] +
+                           image.y[(2 * y + 1) * image.width + 2 * x] +
+                           image.y[(2 * y + 1) * image.width + 2 * x + 1];
+      plane[y * dw + x] = uint8_t(std::min(255u, (sum + 8) >> 4));
+    }
+  return plane;
+}
+
+// D buffer bytes back to a plane, tiles of 32x4 samples
+std::vector<uint8_t> plane_of_tiles(const std::vector<uint8_t>& bytes, unsigned width,
+                                    unsigned height) {
+  const unsigned dw = width / 2, dh = height / 2, columns = (width + 63) / 64;
+  std::vector<uint8_t> plane(size_t(dw) * dh);
+  for (unsigned y = 0; y < dh; ++y)
+    for (unsigned x = 0; x < dw; ++x)
+      plane[y * dw + x] = bytes[(size_t(y / 4) * columns + x / 32) * 128 + (y % 4) * 32 + x % 32];
+  return plane;
+}
+
+}  // namespace
+
+MEMC_TEST(me_lattice, 2080) {
+  const unsigned width = 512, height = 256, dw = width / 2, dh = height / 2;
+  const unsigned bw = width / 16, bh = height / 16;
+  Instance& dut = bench.dut();
+  dut.retain = 16;
+
+  // Reference noise with some saturated cells
+  std::vector<uint8_t> reference(size_t(dw) * dh);
+  for (uint8_t& sample : reference)
+    sample = uint8_t(bench.rng.chance(0.02) ? 255 : bench.rng.range(0, 254));
+
+  // Lattice vectors in scan order, each from the vector of its ahead block
+  std::vector<std::pair<int, int>> truth(size_t(bw) * bh);
+  auto column_of = [&](unsigned n) { return (n / bw) % 2 ? bw - 1 - n % bw : n % bw; };
+  auto ahead_of = [&](unsigned bx, unsigned by) {
+    const int dir = by % 2 ? -1 : 1;
+    return std::clamp(int(bx) + dir, 0, int(bw) - 1);
+  };
+  for (unsigned n = 0; n < bw * bh; ++n) {
+    const unsigned by = n / bw, bx = column_of(n);
+    std::pair<int, int> ahead{0, 0};
+    if (by > 0) ahead = truth[(by - 1) * bw + ahead_of(bx, by)];
+    const std::pair<int, int> step = lattice(n);
+    truth[by * bw + bx] = {std::clamp(ahead.first + step.first, -kRangeX, kRangeX),
+                           std::clamp(ahead.second + step.second, -kRangeY, kRangeY)};
+  }
+
+  // Grid blocks moved by their vectors, whole samples, reads clamped to the plane
+  std::vector<uint8_t> grid(size_t(dw) * dh);
+  for (unsigned y = 0; y < dh; ++y)
+    for (unsigned x = 0; x < dw; ++x) {
+      const std::pair<int, int> v = truth[(y / 8) * bw + x / 8];
+      const int rx = std::clamp(int(x) + v.first / 8, 0, int(dw) - 1);
+      const int ry = std::clamp(int(y) + v.second / 8, 0, int(dh) - 1);
+      grid[y * dw + x] = reference[ry * dw + rx];
+    }
+  const Image pictures[2] = {picture_of_plane(grid, width, height, bench.rng),
+                             picture_of_plane(reference, width, height, bench.rng)};
+
+  bench.reset();
+  bring_up(dut);
+  traffic(dut, 0.9, 0.9, 60, 40);
+  memc::Settings s = me_settings(width, height, 60, 60);
+  s.penalty = {255, 255, 0, 255, 255};
+  dut.commit(s);
+  for (const Image& image : pictures) dut.send(image);
+  unsigned checked = drain_and_check(dut);
+  check(checked == 1, "%u V buffers compared, 1 picture estimated", checked);
+
+  // Decimated planes
+  const std::vector<uint8_t>* planes[2] = {&grid, &reference};
+  for (unsigned pic = 0; pic < 2; ++pic) {
+    const std::vector<uint8_t> expected = decimate(pictures[pic]);
+    check(expected == *planes[pic], "picture %u does not decimate to the plane it was built for",
+          pic);
+    const int slot = dut.model->dec_buffer_index(pic);
+    check(slot >= 0, "picture %u has no D buffer", pic);
+    const memc::Ring& ring = s.rings[memc::RingDec];
+    const std::vector<uint8_t> bytes =
+        dut.dram.read_bytes(ring.base + uint64_t(slot) * ring.stride, d_size(width, height));
+    check(bytes == dut.model->dec_bytes(pic), "D(%u) differs from the model", pic);
+    const std::vector<uint8_t> seen = plane_of_tiles(bytes, width, height);
+    for (size_t i = 0; i < seen.size(); ++i)
+      check(seen[i] == expected[i], "D(%u) sample (%zu, %zu) is %u, the decimation gives %u", pic,
+            i % dw, i / dw, seen[i], expected[i]);
+  }
+
+  // Lattice winners
+  memc::VecField forward = read_field(dut.dram, vec_buffer(dut, 1), width, height, false);
+  unsigned clean = 0, probes = 0;
+  for (unsigned by = 0; by < bh; ++by)
+    for (unsigned bx = 0; bx < bw; ++bx) {
+      const std::pair<int, int> v = truth[by * bw + bx];
+      const memc::BlockVec& seen = forward.v[by * bw + bx];
+      probes += seen.x == v.first && seen.y == v.second;
+      if (by > 0) {
+        const unsigned ahead = (by - 1) * bw + ahead_of(bx, by);
+        const memc::BlockVec& above = forward.v[ahead];
+        if (above.x != truth[ahead].first || above.y != truth[ahead].second) continue;
+      }
+      const int left = int(8 * bx) + v.first / 8, top = int(8 * by) + v.second / 8;
+      if (left < 1 || top < 1 || left + 9 > int(dw) || top + 9 > int(dh)) continue;
+      ++clean;
+      check(seen.x == v.first && seen.y == v.second && seen.err == 0,
+            "F(1) block (%u, %u): (%d, %d) error %u, the lattice gives (%d, %d) at no cost", bx,
+            by, seen.x, seen.y, seen.err, v.first, v.second);
+    }
+  printf("METRIC: me_lattice %ux%u: %u of %u blocks on their lattice vector, %u of them checked "
+         "with the ahead vector found and the moved block inside the plane\n", width, height,
+         probes, bw * bh, clean);
+  check(clean >= bw * bh / 4, "only %u of %u blocks could be checked against the lattice", clean,
+        bw * bh);
+}
