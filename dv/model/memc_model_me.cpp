@@ -29,7 +29,8 @@ enum Candidate : unsigned {
   CandZero,
   CandParametric,
   CandPreviousUpdate,
-  CandAheadUpdate,
+  CandAheadProbe,
+  CandAheadProbeNegated,
   CandidateCount,
 };
 
@@ -37,16 +38,13 @@ struct Vector {
   int x = 0, y = 0;
 };
 
-// Ahead update: a lattice of 16 pixels by 8 lines over the vector range,
-// entry k taking column and row from the bit-reversed nibbles of k, negated
-// for k from 256 on.
+// Ahead probes: a lattice of 16 pixels by 8 lines over the vector range. The
+// column takes the even bits of k and the row the odd bits, each reversed.
 Vector probe_step(unsigned k) {
-  auto reversed = [](unsigned v) {
-    return ((v & 1u) << 3) | ((v & 2u) << 1) | ((v & 4u) >> 1) | ((v & 8u) >> 3);
-  };
-  const int sign = (k & 256u) ? -1 : 1;
-  return {sign * (static_cast<int>(reversed(k & 15u)) - 8) * 64,
-          sign * (static_cast<int>(reversed((k >> 4) & 15u)) - 8) * 32};
+  auto bit = [&](unsigned b) { return static_cast<int>((k >> b) & 1u); };
+  const int column = 8 * bit(0) + 4 * bit(2) + 2 * bit(4) + bit(6);
+  const int row = 8 * bit(1) + 4 * bit(3) + 2 * bit(5) + bit(7);
+  return {64 * (column - 8), 32 * (row - 8)};
 }
 
 Vector clamped(int x, int y) {
@@ -153,7 +151,7 @@ VecField estimate_pass(const std::vector<uint8_t>& grid, const std::vector<uint8
 
   const unsigned cost_of[CandidateCount] = {
       penalty.spatial,  penalty.spatial, penalty.temporal, penalty.temporal, penalty.temporal,
-      penalty.zero,     penalty.param,   penalty.update,   penalty.update,
+      penalty.zero,     penalty.param,   penalty.update,   penalty.update,   penalty.update,
   };
   auto at = [&](const VecField& field, unsigned bx, unsigned by) -> Vector {
     const BlockVec& block = field.v[static_cast<size_t>(by) * field.bw + bx];
@@ -185,9 +183,11 @@ VecField estimate_pass(const std::vector<uint8_t>& grid, const std::vector<uint8
     candidates[CandParametric] = model;
     const int* step = Updates[n % 16];
     candidates[CandPreviousUpdate] = {previous.x + step[0], previous.y + step[1]};
-    const Vector probe = probe_step(n % 512);
-    candidates[CandAheadUpdate] = {candidates[CandAhead].x + probe.x,
-                                   candidates[CandAhead].y + probe.y};
+    const Vector probe = probe_step(n % 256);
+    candidates[CandAheadProbe] = {candidates[CandAhead].x + probe.x,
+                                  candidates[CandAhead].y + probe.y};
+    candidates[CandAheadProbeNegated] = {candidates[CandAhead].x - probe.x,
+                                         candidates[CandAhead].y - probe.y};
 
     // lowest cost, the lower index on a tie
     BlockVec best;

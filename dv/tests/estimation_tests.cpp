@@ -553,23 +553,26 @@ MEMC_TEST(me_throughput, 2070) {
 
 // DECIMATION AND PROBE LATTICE
 // D(0) and D(1) against the decimated plane computed here from the pictures sent. Picture 1 is
-// noise, and each block of picture 0 is picture 1 moved by the probe the search reaches it
-// with: the ahead block's vector plus L[n mod 512], on a lattice computed here from the
-// interface specification. With every penalty at 255 but UPDATE at 0, the probe is the only
-// candidate that costs nothing, so F(1) must hold the lattice vector on every block whose
-// ahead block found its own and whose moved block lies inside the plane.
+// noise, and each block of picture 0 is picture 1 moved by one of the probes the search
+// reaches it with: the ahead block's vector plus L[n mod 256] on even blocks and minus it on
+// odd ones, on a lattice computed here from the interface specification. With every penalty
+// at 255 but UPDATE at 0, that probe is the only candidate that costs nothing, so F(1) must
+// hold it on every block whose ahead block found its own and whose moved block lies inside
+// the plane.
 namespace {
 
-int reversed_nibble(unsigned value) {
-  int result = 0;
-  for (unsigned bit = 0; bit < 4; ++bit) result |= int((value >> bit) & 1) << (3 - bit);
-  return result;
+// Bits first, second, ... of k as the bits from the most significant down
+int gathered(unsigned k, unsigned first) {
+  int value = 0;
+  for (unsigned bit = first; bit < 8; bit += 2) value = 2 * value + int((k >> bit) & 1);
+  return value;
 }
 
+// The probe of block n: L[n mod 256] on even blocks, its negation on odd ones
 std::pair<int, int> lattice(unsigned n) {
   const unsigned k = n % 256;
-  const int x = 64 * (reversed_nibble(k % 16) - 8), y = 32 * (reversed_nibble(k / 16) - 8);
-  return n % 512 >= 256 ? std::make_pair(-x, -y) : std::make_pair(x, y);
+  const int x = 64 * (gathered(k, 0) - 8), y = 32 * (gathered(k, 1) - 8);
+  return n % 2 ? std::make_pair(-x, -y) : std::make_pair(x, y);
 }
 
 // Full-resolution picture whose 2x2 cells sum to 16 d - 8 to 16 d + 4, so the plane is d.
@@ -629,7 +632,7 @@ MEMC_TEST(me_lattice, 2080) {
   for (uint8_t& sample : reference)
     sample = uint8_t(bench.rng.chance(0.02) ? 255 : bench.rng.range(0, 254));
 
-  // Lattice vectors in scan order, each from the vector of its ahead block
+  // Probe vectors in scan order, each from the vector of its ahead block
   std::vector<std::pair<int, int>> truth(size_t(bw) * bh);
   auto column_of = [&](unsigned n) { return (n / bw) % 2 ? bw - 1 - n % bw : n % bw; };
   auto ahead_of = [&](unsigned bx, unsigned by) {
@@ -702,10 +705,10 @@ MEMC_TEST(me_lattice, 2080) {
       if (left < 1 || top < 1 || left + 9 > int(dw) || top + 9 > int(dh)) continue;
       ++clean;
       check(seen.x == v.first && seen.y == v.second && seen.err == 0,
-            "F(1) block (%u, %u): (%d, %d) error %u, the lattice gives (%d, %d) at no cost", bx,
+            "F(1) block (%u, %u): (%d, %d) error %u, its probe gives (%d, %d) at no cost", bx,
             by, seen.x, seen.y, seen.err, v.first, v.second);
     }
-  printf("METRIC: me_lattice %ux%u: %u of %u blocks on their lattice vector, %u of them checked "
+  printf("METRIC: me_lattice %ux%u: %u of %u blocks on their probe vector, %u of them checked "
          "with the ahead vector found and the moved block inside the plane\n", width, height,
          probes, bw * bh, clean);
   check(clean >= bw * bh / 4, "only %u of %u blocks could be checked against the lattice", clean,
