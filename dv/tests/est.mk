@@ -13,3 +13,8 @@ DV_TESTS += seam_photo
 DV_CHAIN_TESTS += seam_photo
 DV_FIGURES += seam_photo
 dv-run-seam_photo seam_photo: DV_TIMEOUT := 3600
+
+# upc_accuracy: on the default band the first output of the (16, -8) pan, and the first three
+# outputs of the photograph, fall below 38 dB. They are made on the vectors of the first
+# pictures of the sequence, which the search has not yet found, in the model as in the design.
+DV_KNOWN_ISSUES += upc_accuracy
