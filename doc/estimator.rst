@@ -15,7 +15,7 @@ The estimator runs one pass at a time, forward then backward, for every picture 
 Block period
 ------------
 
-The match engine takes one candidate per cycle and returns one SAD per candidate, in issue order, a fixed number of cycles later. The candidate generator issues the eight candidates of block *n* that do not depend on block *n*-1 (ahead, its two probes, the three temporal, zero and parametric), then waits for the result of block *n*-1, then issues the previous-block candidate and its update, with ``last`` on the second. The eight independent candidates of block *n*\+1 follow at once and fill the pipeline while block *n* is in flight. The block period is therefore the time from the issue of a block's last candidate to its result plus two cycles, and never less than ten. Every candidate of a block is issued before any of the next block.
+The match engine takes one candidate per cycle and returns one SAD per candidate, in issue order, a fixed number of cycles later. The candidate generator issues the 18 candidates of block *n* that do not depend on block *n*-1 (ahead, its twelve probes, the three temporal, zero and parametric), then waits for the result of block *n*-1, then issues the previous-block candidate and its update, with ``last`` on the second. The independent candidates of block *n*\+1 follow at once and fill the pipeline while block *n* is in flight. The block period is therefore the time from the issue of a block's last candidate to its result plus two cycles, and never less than 20. The match latency is shorter than 18 cycles, so the period is 20 cycles whenever the match engine takes a candidate in every cycle. Every candidate of a block is issued before any of the next block.
 
 Interfaces
 ----------
@@ -94,7 +94,7 @@ The sequencer clears ``temporal_valid`` when *s*-1 has no vectors and when *s* i
      - 
      - no pass open
 
-The generator derives the scan position, the update and probe indices and the parametric vector itself. In the backward pass it negates the parametric vector after rounding and clamping. It clamps every candidate and adds the penalties. The issue order within a block is ahead, ahead probe, negated ahead probe, the three temporal candidates in index order, zero, parametric, previous block and previous block update. A block's result is sent as soon as the SAD of its last candidate has arrived.
+The generator derives the scan position, the update and probe indices and the parametric vector itself. In the backward pass it negates the parametric vector after rounding and clamping. It clamps every candidate and adds the penalties. The issue order within a block is ahead, the probes in index order, the three temporal candidates in index order, zero, parametric, previous block and previous block update. A block's result is sent as soon as the SAD of its last candidate has arrived.
 
 ``memc_match``
 ~~~~~~~~~~~~~~

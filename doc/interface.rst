@@ -683,7 +683,7 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - ``PARAM``
      - 7:0
      - RW
-     - 8
+     - 0
      - added to the SAD of the parametric candidate
    * - 0x0C8
      - ``ME_CYCLES``
@@ -1162,7 +1162,7 @@ Every *R* read is clamped to columns [0, *DW*-1] and rows [0, *DH*-1]. For frame
 Candidates
 ~~~~~~~~~~
 
-Each block evaluates ten candidates. The index gives the order for ties and is not the order of evaluation.
+Each block evaluates twenty candidates. The index gives the order for ties and is not the order of evaluation.
 
 .. list-table::
    :header-rows: 1
@@ -1203,13 +1203,13 @@ Each block evaluates ten candidates. The index gives the order for ties and is n
      - previous block update
      - candidate 0 plus ``U[n mod 16]``
      - ``UPDATE``
-   * - 8
-     - ahead probe
-     - candidate 1 plus ``L[n mod 256]``
+   * - 8 + 2 *m*, *m* = 0 to 5
+     - ahead probe *m*
+     - candidate 1 plus ``S[m]``
      - ``UPDATE``
-   * - 9
-     - negated ahead probe
-     - candidate 1 minus ``L[n mod 256]``
+   * - 9 + 2 *m*, *m* = 0 to 5
+     - negated ahead probe *m*
+     - candidate 1 minus ``S[m]``
      - ``UPDATE``
 
 clamp(*c*) limits a block column to [0, *BW*-1]. The temporal candidates are zero when *s*-1 has no vectors (it had no predecessor) and when *s* is decided with a cut. Every candidate, the sums of the updates and probes included, is clamped to [-512, 512] horizontally and [-256, 256] vertically before it is matched.
@@ -1230,11 +1230,15 @@ The update set *U* holds quarter-pel, half-pel and whole-pel steps, in quarter p
    * - 12 to 15
      - (12, 0), (-12, 0), (0, 8), (0, -8)
 
-The probe lattice *L* reaches across the whole vector range, so that a block far from its true vector can land near it and pass it on to its neighbours. With *k0* to *k7* the bits of *k* from the least significant, entry *k* is
+The probes reach across the whole vector range, so that a block far from its true vector can land near it and pass it on to its neighbours. They are taken from a lattice *L* of 16 pixels by 8 lines. With *k0* to *k7* the bits of *k* from the least significant, entry *k* is
 
-``L[k] = (64*(i - 8), 32*(j - 8))`` in quarter pels, where ``i = 8*k0 + 4*k2 + 2*k4 + k6`` and ``j = 8*k1 + 4*k3 + 2*k5 + k7``,
+``L[k] = (64*(i - 8), 32*(j - 8))`` in quarter pels, where ``i = 8*k0 + 4*k2 + 2*k4 + k6`` and ``j = 8*k1 + 4*k3 + 2*k5 + k7``.
 
-a lattice of 16 pixels by 8 lines. Each block probes the lattice point and its negation, so both ends of the range are reached from every ahead vector. The bits of *k* are interleaved and reversed, so that neighbouring blocks probe far apart and the first blocks of a pass already spread evenly over the range. The first 64 blocks of a pass, for example, probe every 32 pixels and every 16 lines up to both ends of the range. The small steps of *U* then refine the vector to a quarter pel.
+Block *n* takes six entries, and probe *m* is that entry scaled down by 1, 2 or 4:
+
+``S[m] = L[(6*n + m) mod 256] / 2^(m mod 3)``, both components divided exactly.
+
+Each probe is tried with both signs, so both ends of the range are reached from every ahead vector in every pass. The bits of *k* are interleaved and reversed, so that neighbouring blocks probe far apart and the first blocks of a pass already spread evenly over the range. The scaled probes cover the 64 by 32 pixels around the ahead vector at 8 by 4 and at 4 by 2 pixels, because on detailed content a SAD falls toward the true vector only within a few pixels of it. The small steps of *U* then refine the vector to a quarter pel.
 
 The cost of a candidate is its SAD plus the penalty of its type from ``ME_PENALTY`` and ``ME_PENALTY_PARAM``, as committed for picture *s*. The candidate with the lowest cost wins, and of equal costs the lowest index wins. The block's result is the winning vector with the match error ``SAD >> 3`` of the winner, without its penalty.
 
