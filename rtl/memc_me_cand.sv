@@ -37,10 +37,14 @@ module memc_me_cand
   localparam int unsigned UpdateWidth = $clog2(UpdateSetSize);
   localparam int unsigned ResultDepth = 2;
   localparam int unsigned OpenWidth = $clog2(ResultDepth + 1);
-  localparam logic [SlotWidth-1:0] ParamSlot = SlotWidth'(6);
-  localparam logic [SlotWidth-1:0] PrevSlot = SlotWidth'(7);
-  localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(8);
-  localparam int unsigned ProbeWidth = 9;  // probe lattice of 16 by 16 steps, both signs
+  localparam logic [SlotWidth-1:0] FirstProbeSlot = SlotWidth'(1);
+  localparam logic [SlotWidth-1:0] LastProbeSlot = SlotWidth'(NumProbes);
+  localparam logic [SlotWidth-1:0] ParamSlot = SlotWidth'(NumCands - 3);
+  localparam logic [SlotWidth-1:0] PrevSlot = SlotWidth'(NumCands - 2);
+  localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(NumCands - 1);
+  localparam int unsigned ProbeWidth = 8;  // probe lattice of 16 by 16 steps
+  localparam int unsigned PairWidth = $clog2(NumProbes / 2);
+  localparam logic [ProbeWidth-1:0] ProbeStride = ProbeWidth'(NumProbes / 2);
 
   typedef logic [MeBlockColWidth-1:0] col_t;
   typedef logic [MeBlockRowWidth-1:0] row_t;
@@ -52,16 +56,16 @@ module memc_me_cand
 
   // Issue order. The two candidates that need the previous block go last.
   function automatic cand_e kind_of(logic [SlotWidth-1:0] slot_in);
-    case (slot_in)
-      4'd0:    return CandAhead;
-      4'd1:    return CandAheadUpd;
-      4'd2:    return CandTempCo;
-      4'd3:    return CandTempAhead;
-      4'd4:    return CandTempBelow;
-      4'd5:    return CandZero;
-      4'd6:    return CandParam;
-      4'd7:    return CandPrev;
-      default: return CandPrevUpd;
+    if (slot_in == '0) return CandAhead;
+    if (slot_in <= LastProbeSlot) return CandAheadUpd;
+    case (slot_in - LastProbeSlot)
+      SlotWidth'(1): return CandTempCo;
+      SlotWidth'(2): return CandTempAhead;
+      SlotWidth'(3): return CandTempBelow;
+      SlotWidth'(4): return CandZero;
+      SlotWidth'(5): return CandParam;
+      SlotWidth'(6): return CandPrev;
+      default:       return CandPrevUpd;
     endcase
   endfunction
 
@@ -88,19 +92,23 @@ module memc_me_cand
     return clamp_vec(x, y);
   endfunction
 
-  // Lattice steps of 16 pixels by 8 lines over the vector range, visited in
-  // bit-reversed order so that neighbouring blocks probe far apart. The second
-  // sweep negates the steps, so that both ends of the range are reached.
-  function automatic vec_t add_probe(vec_t base, logic [ProbeWidth-1:0] index);
+  // Lattice steps of 16 pixels by 8 lines over the vector range. Column and
+  // row take the even and odd bits of the index in reverse order, so that
+  // neighbouring blocks probe far apart and a short pass still spans the range.
+  // The steps are multiples of 32, so the scaling shift is an exact divide.
+  function automatic vec_t add_probe(vec_t base, logic [ProbeWidth-1:0] index,
+                                     logic [1:0] shift, logic negate);
     logic signed [VecXWidth:0] step_x;
     logic signed [VecYWidth:0] step_y;
     logic [3:0] column;
     logic [3:0] row;
-    column = {index[0], index[1], index[2], index[3]};
-    row    = {index[4], index[5], index[6], index[7]};
+    column = {index[0], index[2], index[4], index[6]};
+    row    = {index[1], index[3], index[5], index[7]};
     step_x = (VecXWidth + 1)'($signed({($signed({1'b0, column}) - 5'sd8), 6'd0}));
     step_y = (VecYWidth + 1)'($signed({($signed({1'b0, row}) - 5'sd8), 5'd0}));
-    if (index[8]) begin
+    step_x = step_x >>> shift;
+    step_y = step_y >>> shift;
+    if (negate) begin
       step_x = -step_x;
       step_y = -step_y;
     end
@@ -124,7 +132,12 @@ module memc_me_cand
   col_t                          bx;
   row_t                          by;
   logic                          dir_left;
-  logic        [ ProbeWidth-1:0] update_index;  // n mod 512
+  logic        [UpdateWidth-1:0] update_index;  // n mod 16
+  logic        [ ProbeWidth-1:0] probe_base;  // 6n mod 256
+  logic        [  SlotWidth-1:0] probe_slot;
+  logic        [  PairWidth-1:0] probe_pair;
+  logic        [ ProbeWidth-1:0] probe_index;
+  logic        [            1:0] probe_shift;
   logic        [  SlotWidth-1:0] slot;
   logic                          issue_done;
   logic                          row_end;
@@ -201,6 +214,7 @@ module memc_me_cand
       by           <= '0;
       dir_left     <= 1'b0;
       update_index <= '0;
+      probe_base   <= '0;
       slot         <= '0;
       issue_done   <= 1'b0;
     end else if (cmd_fire) begin
@@ -209,12 +223,14 @@ module memc_me_cand
       by           <= '0;
       dir_left     <= 1'b0;
       update_index <= '0;
+      probe_base   <= '0;
       slot         <= '0;
       issue_done   <= 1'b0;
     end else if (issue_go) begin
       slot <= (slot == LastSlot) ? '0 : slot + 1'b1;
       if (slot == LastSlot) begin
         update_index <= update_index + 1'b1;
+        probe_base   <= probe_base + ProbeStride;
         if (block_last) begin
           issue_done <= 1'b1;
         end else begin
@@ -297,6 +313,20 @@ module memc_me_cand
     else if (win_valid) prev_vec <= win.vec;
   end
 
+  // PROBE OF THE SLOT
+  // Slots 1 to 12 are six probe pairs, plus then minus, scaled by 1, 2 and 4
+  // in turn.
+  assign probe_slot  = slot - FirstProbeSlot;
+  assign probe_pair  = PairWidth'(probe_slot >> 1);
+  assign probe_index = probe_base + ProbeWidth'(probe_pair);
+  always_comb begin
+    case (probe_pair)
+      PairWidth'(1), PairWidth'(4): probe_shift = 2'd1;
+      PairWidth'(2), PairWidth'(5): probe_shift = 2'd2;
+      default:                      probe_shift = 2'd0;
+    endcase
+  end
+
   // CANDIDATE CHOICE
   // The previous-block candidate is taken straight from the winner in the
   // cycle its last SAD arrives, so one cycle separates the two blocks.
@@ -308,7 +338,7 @@ module memc_me_cand
         slot_vec  = neigh_q.ahead;
         can_issue = neigh_full && (blocks_open < OpenWidth'(ResultDepth));
       end
-      CandAheadUpd:  slot_vec = add_probe(neigh_q.ahead, update_index);
+      CandAheadUpd:  slot_vec = add_probe(neigh_q.ahead, probe_index, probe_shift, probe_slot[0]);
       CandTempCo:    slot_vec = neigh_q.temp_co;
       CandTempAhead: slot_vec = neigh_q.temp_ahead;
       CandTempBelow: slot_vec = neigh_q.temp_below;
@@ -321,7 +351,7 @@ module memc_me_cand
         slot_vec  = prev_known ? prev_vec : win.vec;
         can_issue = prev_known || win_valid;
       end
-      default:       slot_vec = add_update(prev_vec, update_index[UpdateWidth-1:0]);
+      default:       slot_vec = add_update(prev_vec, update_index);
     endcase
   end
 
@@ -435,7 +465,7 @@ module memc_me_cand
   block_together_a :
   assert property (@(posedge clk) disable iff (!rst_n) cand_valid && cand_ready && sent_open |->
       cand.bx == sent_bx && cand.by == sent_by);
-  ninth_last_a :
+  last_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n) cand_valid && cand_ready |->
       cand.last == (sent_count == LastSlot) && cand.kind == kind_of(
       sent_count

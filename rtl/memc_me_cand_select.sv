@@ -1,4 +1,4 @@
-// Lowest penalized SAD of each block's nine candidates.
+// Lowest penalized SAD of each block's candidates.
 module memc_me_cand_select
   import memc_pkg::*;
 #(
@@ -39,6 +39,7 @@ module memc_me_cand_select
   endfunction
 
   logic                           issue_bank;
+  logic       [   CountWidth-1:0] issue_count;
   logic                           res_bank;
   logic       [   CountWidth-1:0] res_count;
   vec_t                           bank            [2][NumCands];
@@ -46,6 +47,7 @@ module memc_me_cand_select
   logic                           res_q_valid;
   logic                           res_q_first;
   logic                           res_q_bank;
+  logic       [   CountWidth-1:0] res_q_count;
   cand_e                          res_q_kind;
   logic       [MatchSadWidth-1:0] res_q_sad;
   vec_t                           res_q_vec;
@@ -68,31 +70,26 @@ module memc_me_cand_select
 
   // CANDIDATE VECTORS
   // Two banks, because the next block's candidates are issued while the
-  // results of this one are still arriving.
+  // results of this one are still arriving. Entries are kept in issue order,
+  // because the probes share a kind.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_bank <= 1'b0;
+      issue_bank  <= 1'b0;
+      issue_count <= '0;
     end else if (clear) begin
-      issue_bank <= 1'b0;
-    end else if (issue_valid && issue_last) begin
-      issue_bank <= !issue_bank;
+      issue_bank  <= 1'b0;
+      issue_count <= '0;
+    end else if (issue_valid) begin
+      issue_count <= issue_last ? '0 : issue_count + 1'b1;
+      if (issue_last) issue_bank <= !issue_bank;
     end
   end
 
-  // Entries are picked by comparing the kind, so no index reaches past the
-  // ninth entry.
   always_ff @(posedge clk) begin
-    for (int k = 0; k < NumCands; k++) begin
-      if (issue_valid && issue_kind == cand_e'(k)) bank[issue_bank][k] <= issue_vec;
-    end
+    if (issue_valid) bank[issue_bank][issue_count] <= issue_vec;
   end
 
-  always_comb begin
-    res_q_vec = bank[res_q_bank][0];
-    for (int k = 1; k < NumCands; k++) begin
-      if (res_q_kind == cand_e'(k)) res_q_vec = bank[res_q_bank][k];
-    end
-  end
+  assign res_q_vec = bank[res_q_bank][res_q_count];
 
   // RESULT ORDER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -117,13 +114,14 @@ module memc_me_cand_select
     if (res_valid) begin
       res_q_first <= (res_count == '0);
       res_q_bank  <= res_bank;
+      res_q_count <= res_count;
       res_q_kind  <= res.kind;
       res_q_sad   <= res.sad;
       if (res_count == PrevSlot) prev_sad <= res.sad;
     end
   end
 
-  // BEST OF THE FIRST SEVEN
+  // BEST OF THE EARLY CANDIDATES
   assign res_q_cost   = cost_t'(res_q_sad) + cost_t'(penalty_of(res_q_kind, penalty));
   assign res_q_better = res_q_first || ({res_q_cost, res_q_kind} < {best_cost, best_kind});
 
@@ -140,7 +138,7 @@ module memc_me_cand_select
   // The previous-block update always arrives last. Its SAD is compared
   // against thresholds built from registers, so only one compare lies between
   // the arriving SAD and the winner. The previous block has the lowest index
-  // and wins a tie, and the update wins a tie only against the ahead update.
+  // and wins a tie, and the update wins a tie only against the probes.
   assign prev_cost = cost_t'(prev_sad) + cost_t'(penalty.spatial);
   assign prev_beats_best = (prev_cost <= best_cost);
   assign best_threshold = threshold_t'(best_cost) + threshold_t'(best_kind == CandAheadUpd)
@@ -153,10 +151,10 @@ module memc_me_cand_select
 
   always_comb begin
     if (last_wins) begin
-      win.vec = bank[res_bank][CandPrevUpd];
+      win.vec = bank[res_bank][LastSlot];
       win_sad = res.sad;
     end else if (prev_beats_best) begin
-      win.vec = bank[res_bank][CandPrev];
+      win.vec = bank[res_bank][PrevSlot];
       win_sad = prev_sad;
     end else begin
       win.vec = best_vec;
@@ -179,6 +177,9 @@ module memc_me_cand_select
   early_kind_a :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid && res_count < PrevSlot |->
       res.kind != CandPrev && res.kind != CandPrevUpd && res.kind <= CandAheadUpd);
+  issue_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |->
+      issue_last == (issue_count == LastSlot) && (issue_count == PrevSlot) == (issue_kind == CandPrev));
   issue_kind_a :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid |->
       issue_kind <= CandAheadUpd && issue_last == (issue_kind == CandPrevUpd));

@@ -345,9 +345,12 @@ package memc_pkg;
   localparam int unsigned PenaltyWidth = 8;
   localparam int unsigned CostWidth = MatchSadWidth + 1;  // SAD plus penalty
   localparam int unsigned UpdateSetSize = 16;
-  localparam int unsigned NumCands = 9;
+  localparam int unsigned NumProbes = 12;  // six lattice entries, both signs
+  localparam int unsigned NumCands = NumProbes + 8;  // candidates per block
+  localparam int unsigned NumKinds = 9;
 
-  // Index order decides ties, so it is not the issue order.
+  // Kind order decides ties between kinds, so it is not the issue order.
+  // The probes share a kind and tie in issue order.
   typedef enum logic [3:0] {
     CandPrev = 4'd0,       // previous block in scan order
     CandAhead = 4'd1,      // row above, one block ahead
@@ -357,7 +360,7 @@ package memc_pkg;
     CandZero = 4'd5,
     CandParam = 4'd6,      // global motion model
     CandPrevUpd = 4'd7,    // previous block plus update
-    CandAheadUpd = 4'd8    // ahead block plus lattice probe
+    CandAheadUpd = 4'd8    // ahead block plus or minus a lattice probe
   } cand_e;
 
   typedef struct packed {

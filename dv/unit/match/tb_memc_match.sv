@@ -373,6 +373,17 @@ module tb_memc_match;
   localparam cand_e IssueOrder[NumCands] = '{
       CandAhead,
       CandAheadUpd,
+      CandAheadUpd,
+      CandAheadUpd,
+      CandAheadUpd,
+      CandAheadUpd,
+      CandAheadUpd,
+      CandAheadUpd,
+      CandAheadUpd,
+      CandAheadUpd,
+      CandAheadUpd,
+      CandAheadUpd,
+      CandAheadUpd,
       CandTempCo,
       CandTempAhead,
       CandTempBelow,
@@ -448,10 +459,10 @@ module tb_memc_match;
         count = between(0, NumCands - 3);
         if (count == 0) offers[$].c.last = 1'b1;
         for (int k = 0; k < count; k++)
-        offers.push_back('{make_cand(bx, by, pick_vector(bx, by), cand_e'(below(NumCands)), k == count - 1), n});
+        offers.push_back('{make_cand(bx, by, pick_vector(bx, by), cand_e'(below(NumKinds)), k == count - 1), n});
       end else begin
         for (int k = 0; k < count; k++) begin
-          cand_e kind = full ? IssueOrder[k] : cand_e'(below(NumCands));
+          cand_e kind = full ? IssueOrder[k] : cand_e'(below(NumKinds));
           vec_t v = kind == CandZero ? '0 : pick_vector(bx, by);
           if (kind != CandZero && k > 0 && chance(15)) v = offers[$].c.vec;  // an update that clamped to nothing
           offers.push_back('{make_cand(bx, by, v, kind, k == count - 1), n});
