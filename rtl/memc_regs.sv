@@ -371,7 +371,7 @@ module memc_regs
       penalty_temporal_q <= 8'd8;
       penalty_update_q   <= 8'd32;
       penalty_zero_q     <= 8'd16;
-      penalty_param_q    <= 8'd8;
+      penalty_param_q    <= 8'd0;
       occlusion_q        <= 8'd8;
       divergence_q       <= 8'd4;
       gmf_bound_q        <= 10'd16;
