@@ -68,7 +68,7 @@ constexpr uint32_t kFormatInterlaced = 1u << 0, kFormatNrEnable = 1u << 2;
 constexpr uint32_t kFormatMeEnable = 1u << 9;
 constexpr uint32_t kDeintCtrlReset = 0x10, kNrCtrlReset = 0x00600810;
 constexpr uint32_t kUpcMedianReset = 0x0804, kVpostCtrlReset = 0x0408, kGmfCtrlReset = 0x100010;
-constexpr uint32_t kMePenaltyReset = 0x10200800, kMePenaltyParamReset = 0x08;
+constexpr uint32_t kMePenaltyReset = 0x10200800, kMePenaltyParamReset = 0x00;
 constexpr uint32_t kIrqInDone = 1u << 0, kIrqOutDone = 1u << 1, kIrqApplied = 1u << 2;
 constexpr uint32_t kIrqRefused = 1u << 3, kIrqError = 1u << 4;
 constexpr uint32_t kIrqCadLock = 1u << 5, kIrqCadUnlock = 1u << 6, kIrqCut = 1u << 7;

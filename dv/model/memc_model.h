@@ -14,7 +14,7 @@ namespace memc {
 
 // ESTIMATION TYPES
 struct MePenalty {
-  unsigned spatial = 0, temporal = 8, update = 32, zero = 16, param = 8;
+  unsigned spatial = 0, temporal = 8, update = 32, zero = 16, param = 0;
 };
 
 // Global motion model, fixed point as in the interface specification

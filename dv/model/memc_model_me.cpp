@@ -29,22 +29,31 @@ enum Candidate : unsigned {
   CandZero,
   CandParametric,
   CandPreviousUpdate,
-  CandAheadProbe,
-  CandAheadProbeNegated,
-  CandidateCount,
+  CandFirstProbe,  // probe m at 8 + 2m, its negation at 9 + 2m
+  CandidateCount = CandFirstProbe + 12,
 };
+
+constexpr unsigned ProbePairs = 6;
 
 struct Vector {
   int x = 0, y = 0;
 };
 
-// Ahead probes: a lattice of 16 pixels by 8 lines over the vector range. The
-// column takes the even bits of k and the row the odd bits, each reversed.
-Vector probe_step(unsigned k) {
+// Probe lattice of 16 pixels by 8 lines over the vector range. The column
+// takes the even bits of k and the row the odd bits, each reversed.
+Vector lattice_entry(unsigned k) {
   auto bit = [&](unsigned b) { return static_cast<int>((k >> b) & 1u); };
   const int column = 8 * bit(0) + 4 * bit(2) + 2 * bit(4) + bit(6);
   const int row = 8 * bit(1) + 4 * bit(3) + 2 * bit(5) + bit(7);
   return {64 * (column - 8), 32 * (row - 8)};
+}
+
+// Probe m of block n, the lattice entry scaled down by 1, 2 or 4. Every entry
+// is a multiple of 64 by 32, so the division is exact.
+Vector probe_step(unsigned n, unsigned m) {
+  const Vector entry = lattice_entry((6 * n + m) % 256);
+  const int scale = 1 << (m % 3);
+  return {entry.x / scale, entry.y / scale};
 }
 
 Vector clamped(int x, int y) {
@@ -149,10 +158,12 @@ VecField estimate_pass(const std::vector<uint8_t>& grid, const std::vector<uint8
   out.bh = g.bh;
   out.v.resize(static_cast<size_t>(g.bw) * g.bh);
 
-  const unsigned cost_of[CandidateCount] = {
-      penalty.spatial,  penalty.spatial, penalty.temporal, penalty.temporal, penalty.temporal,
-      penalty.zero,     penalty.param,   penalty.update,   penalty.update,   penalty.update,
+  unsigned cost_of[CandidateCount] = {
+      penalty.spatial, penalty.spatial, penalty.temporal, penalty.temporal,
+      penalty.temporal, penalty.zero,   penalty.param,    penalty.update,
   };
+  for (unsigned index = CandFirstProbe; index < CandidateCount; ++index)
+    cost_of[index] = penalty.update;
   auto at = [&](const VecField& field, unsigned bx, unsigned by) -> Vector {
     const BlockVec& block = field.v[static_cast<size_t>(by) * field.bw + bx];
     return {block.x, block.y};
@@ -183,11 +194,13 @@ VecField estimate_pass(const std::vector<uint8_t>& grid, const std::vector<uint8
     candidates[CandParametric] = model;
     const int* step = Updates[n % 16];
     candidates[CandPreviousUpdate] = {previous.x + step[0], previous.y + step[1]};
-    const Vector probe = probe_step(n % 256);
-    candidates[CandAheadProbe] = {candidates[CandAhead].x + probe.x,
-                                  candidates[CandAhead].y + probe.y};
-    candidates[CandAheadProbeNegated] = {candidates[CandAhead].x - probe.x,
-                                         candidates[CandAhead].y - probe.y};
+    for (unsigned m = 0; m < ProbePairs; ++m) {
+      const Vector probe = probe_step(n, m);
+      candidates[CandFirstProbe + 2 * m] = {candidates[CandAhead].x + probe.x,
+                                            candidates[CandAhead].y + probe.y};
+      candidates[CandFirstProbe + 2 * m + 1] = {candidates[CandAhead].x - probe.x,
+                                                candidates[CandAhead].y - probe.y};
+    }
 
     // lowest cost, the lower index on a tie
     BlockVec best;

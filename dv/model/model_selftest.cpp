@@ -1739,9 +1739,9 @@ static void test_candidate_positions() {
     run("4, temporal below", targets, &t, [&](unsigned, unsigned by) { return by + 1 < bh; });
   }
 
-  // 1, 8 and 9, row 0 from the co-located temporal vector, later rows from the
-  // result ahead in the row above, plus or minus the lattice entry
-  for (int with_update = 0; with_update < 3; ++with_update) {
+  // 1 and 8 to 19, row 0 from the co-located temporal vector, later rows from
+  // the result ahead in the row above, plus or minus one scaled lattice entry
+  for (int with_update = 0; with_update <= 12; ++with_update) {
     std::vector<Vec> chained(bw * bh);
     for (unsigned n = 0; n < bw * bh; ++n) {
       unsigned bx, by;
@@ -1752,16 +1752,17 @@ static void test_candidate_positions() {
       }
       Vec v = chained[(by - 1) * bw + ahead_column(bx, by)];
       if (with_update) {
-        // probe lattice: even bits of n mod 256 reversed for x, odd bits for y
-        const unsigned k = n % 256;
+        // probe m: lattice entry 6n + m, even bits reversed for x, odd bits for
+        // y, scaled down by 2 to the m mod 3
+        const unsigned m = (with_update - 1) / 2, k = (6 * n + m) % 256;
         int column = 0, row = 0;
         for (unsigned b = 0; b < 4; ++b) {
           column = 2 * column + int((k >> (2 * b)) & 1);
           row = 2 * row + int((k >> (2 * b + 1)) & 1);
         }
-        const int sign = with_update == 2 ? -1 : 1;
-        v.x = std::clamp(v.x + sign * 64 * (column - 8), -512, 512);
-        v.y = std::clamp(v.y + sign * 32 * (row - 8), -256, 256);
+        const int sign = with_update % 2 ? 1 : -1, scale = 1 << (m % 3);
+        v.x = std::clamp(v.x + sign * 64 * (column - 8) / scale, -512, 512);
+        v.y = std::clamp(v.y + sign * 32 * (row - 8) / scale, -256, 256);
       }
       chained[by * bw + bx] = v;
     }
@@ -1777,10 +1778,8 @@ static void test_candidate_positions() {
       const int x = 64 * int(bx) + v.x, y = 64 * int(by) + v.y;
       return x >= 0 && x + 64 < 8 * int(width / 2) && y >= 0 && y + 64 < 8 * int(height / 2);
     };
-    if (with_update == 2)
-      run("9, negated ahead probe", chained, &t, inside);
-    else if (with_update)
-      run("8, ahead probe", chained, &t, inside);
+    if (with_update)
+      run((std::to_string(7 + with_update) + ", ahead probe").c_str(), chained, &t, inside);
     else
       run("1, ahead", chained, &t, [](unsigned, unsigned) { return true; });
   }
@@ -3232,7 +3231,7 @@ static void test_upc_model() {
   model.set_enable(true);
   std::vector<Source> sources;
   for (unsigned pic = 0; pic < 6; ++pic) {
-    if (pic == 4) {
+    if (pic == 3) {
       // output settings only, so no new sequence
       settings.median_threshold = 0;
       settings.median_slope = 64;

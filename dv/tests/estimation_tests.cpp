@@ -554,11 +554,11 @@ MEMC_TEST(me_throughput, 2070) {
 // DECIMATION AND PROBE LATTICE
 // D(0) and D(1) against the decimated plane computed here from the pictures sent. Picture 1 is
 // noise, and each block of picture 0 is picture 1 moved by one of the probes the search
-// reaches it with: the ahead block's vector plus L[n mod 256] on even blocks and minus it on
-// odd ones, on a lattice computed here from the interface specification. With every penalty
-// at 255 but UPDATE at 0, that probe is the only candidate that costs nothing, so F(1) must
-// hold it on every block whose ahead block found its own and whose moved block lies inside
-// the plane.
+// reaches it with: the ahead block's vector plus or minus S[m], the lattice entry 6n + m
+// scaled down by 2 to the (m mod 3), computed here from the interface specification. Block n
+// takes probe n mod 6, with its sign alternating every six blocks. With every penalty at 255
+// but UPDATE at 0, that probe is the only candidate that costs nothing, so F(1) must hold it
+// on every block whose ahead block found its own and whose moved block lies inside the plane.
 namespace {
 
 // Bits first, second, ... of k as the bits from the most significant down
@@ -568,11 +568,11 @@ int gathered(unsigned k, unsigned first) {
   return value;
 }
 
-// The probe of block n: L[n mod 256] on even blocks, its negation on odd ones
+// The probe that block n is built for
 std::pair<int, int> lattice(unsigned n) {
-  const unsigned k = n % 256;
-  const int x = 64 * (gathered(k, 0) - 8), y = 32 * (gathered(k, 1) - 8);
-  return n % 2 ? std::make_pair(-x, -y) : std::make_pair(x, y);
+  const unsigned m = n % 6, k = (6 * n + m) % 256, scale = 1u << (m % 3);
+  const int x = 64 * (gathered(k, 0) - 8) / int(scale), y = 32 * (gathered(k, 1) - 8) / int(scale);
+  return (n / 6) % 2 ? std::make_pair(-x, -y) : std::make_pair(x, y);
 }
 
 // Full-resolution picture whose 2x2 cells sum to 16 d - 8 to 16 d + 4, so the plane is d.
