@@ -49,6 +49,11 @@ module memc_me_cand
   typedef logic [MeBlockColWidth-1:0] col_t;
   typedef logic [MeBlockRowWidth-1:0] row_t;
 
+  typedef struct packed {
+    logic signed [VecXWidth:0] x;
+    logic signed [VecYWidth:0] y;
+  } step_t;
+
   typedef enum logic {
     StIdle,
     StRun
@@ -96,23 +101,43 @@ module memc_me_cand
   // row take the even and odd bits of the index in reverse order, so that
   // neighbouring blocks probe far apart and a short pass still spans the range.
   // The steps are multiples of 32, so the scaling shift is an exact divide.
-  function automatic vec_t add_probe(vec_t base, logic [ProbeWidth-1:0] index,
-                                     logic [1:0] shift, logic negate);
-    logic signed [VecXWidth:0] step_x;
-    logic signed [VecYWidth:0] step_y;
+  function automatic step_t probe_step_of(logic [ProbeWidth-1:0] index, logic [1:0] shift,
+                                          logic negate);
+    step_t step;
     logic [3:0] column;
     logic [3:0] row;
     column = {index[0], index[2], index[4], index[6]};
     row    = {index[1], index[3], index[5], index[7]};
-    step_x = (VecXWidth + 1)'($signed({($signed({1'b0, column}) - 5'sd8), 6'd0}));
-    step_y = (VecYWidth + 1)'($signed({($signed({1'b0, row}) - 5'sd8), 5'd0}));
-    step_x = step_x >>> shift;
-    step_y = step_y >>> shift;
+    step.x = (VecXWidth + 1)'($signed({($signed({1'b0, column}) - 5'sd8), 6'd0}));
+    step.y = (VecYWidth + 1)'($signed({($signed({1'b0, row}) - 5'sd8), 5'd0}));
+    step.x = step.x >>> shift;
+    step.y = step.y >>> shift;
     if (negate) begin
-      step_x = -step_x;
-      step_y = -step_y;
+      step.x = -step.x;
+      step.y = -step.y;
     end
-    return clamp_vec((VecXWidth + 1)'(base.x) + step_x, (VecYWidth + 1)'(base.y) + step_y);
+    return step;
+  endfunction
+
+  // Slots 1 to 12 are six probe pairs, plus then minus, scaled by 1, 2 and 4
+  // in turn.
+  function automatic step_t slot_step(logic [SlotWidth-1:0] slot_in,
+                                      logic [ProbeWidth-1:0] base_in);
+    logic [SlotWidth-1:0] offset;
+    logic [PairWidth-1:0] pair;
+    logic [1:0] shift;
+    offset = slot_in - FirstProbeSlot;
+    pair   = PairWidth'(offset >> 1);
+    case (pair)
+      PairWidth'(1), PairWidth'(4): shift = 2'd1;
+      PairWidth'(2), PairWidth'(5): shift = 2'd2;
+      default:                      shift = 2'd0;
+    endcase
+    return probe_step_of(base_in + ProbeWidth'(pair), shift, offset[0]);
+  endfunction
+
+  function automatic vec_t add_step(vec_t base, step_t step);
+    return clamp_vec((VecXWidth + 1)'(base.x) + step.x, (VecYWidth + 1)'(base.y) + step.y);
   endfunction
 
   state_e                        state;
@@ -134,10 +159,9 @@ module memc_me_cand
   logic                          dir_left;
   logic        [UpdateWidth-1:0] update_index;  // n mod 16
   logic        [ ProbeWidth-1:0] probe_base;  // 6n mod 256
-  logic        [  SlotWidth-1:0] probe_slot;
-  logic        [  PairWidth-1:0] probe_pair;
-  logic        [ ProbeWidth-1:0] probe_index;
-  logic        [            1:0] probe_shift;
+  logic        [  SlotWidth-1:0] slot_next;
+  logic        [ ProbeWidth-1:0] probe_base_next;
+  step_t                         probe_step;  // of the current slot
   logic        [  SlotWidth-1:0] slot;
   logic                          issue_done;
   logic                          row_end;
@@ -313,18 +337,23 @@ module memc_me_cand
     else if (win_valid) prev_vec <= win.vec;
   end
 
-  // PROBE OF THE SLOT
-  // Slots 1 to 12 are six probe pairs, plus then minus, scaled by 1, 2 and 4
-  // in turn.
-  assign probe_slot  = slot - FirstProbeSlot;
-  assign probe_pair  = PairWidth'(probe_slot >> 1);
-  assign probe_index = probe_base + ProbeWidth'(probe_pair);
+  // PROBE STEP
+  // The step is registered for the slot that comes next, so that only the add
+  // and the clamp lie before the candidate register.
   always_comb begin
-    case (probe_pair)
-      PairWidth'(1), PairWidth'(4): probe_shift = 2'd1;
-      PairWidth'(2), PairWidth'(5): probe_shift = 2'd2;
-      default:                      probe_shift = 2'd0;
-    endcase
+    slot_next       = slot;
+    probe_base_next = probe_base;
+    if (cmd_fire) begin
+      slot_next       = '0;
+      probe_base_next = '0;
+    end else if (issue_go) begin
+      slot_next = (slot == LastSlot) ? '0 : slot + 1'b1;
+      if (slot == LastSlot) probe_base_next = probe_base + ProbeStride;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    probe_step <= slot_step(slot_next, probe_base_next);
   end
 
   // CANDIDATE CHOICE
@@ -338,7 +367,7 @@ module memc_me_cand
         slot_vec  = neigh_q.ahead;
         can_issue = neigh_full && (blocks_open < OpenWidth'(ResultDepth));
       end
-      CandAheadUpd:  slot_vec = add_probe(neigh_q.ahead, probe_index, probe_shift, probe_slot[0]);
+      CandAheadUpd:  slot_vec = add_step(neigh_q.ahead, probe_step);
       CandTempCo:    slot_vec = neigh_q.temp_co;
       CandTempAhead: slot_vec = neigh_q.temp_ahead;
       CandTempBelow: slot_vec = neigh_q.temp_below;
@@ -495,6 +524,9 @@ module memc_me_cand
   meander_a :
   assert property (@(posedge clk) disable iff (!rst_n) state == StRun |->
       bx == (dir_left ? last_col - col : col) && dir_left == by[0]);
+  probe_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n) state == StRun |->
+      probe_step == slot_step(slot, probe_base));
   neigh_held_through_block_a :
   assert property (@(posedge clk) disable iff (!rst_n) state == StRun && slot != '0 && slot <= ParamSlot |->
       neigh_full);
