@@ -17,6 +17,13 @@ Block period
 
 The match engine takes one candidate per cycle and returns one SAD per candidate, in issue order, a fixed number of cycles later. The candidate generator issues the 18 candidates of block *n* that do not depend on block *n*-1 (ahead, its twelve probes, the three temporal, zero and parametric), then waits for the result of block *n*-1, then issues the previous-block candidate and its update, with ``last`` on the second. The independent candidates of block *n*\+1 follow at once and fill the pipeline while block *n* is in flight. The block period is therefore the time from the issue of a block's last candidate to its result plus two cycles, and never less than 20. The match latency is shorter than 18 cycles, so the period is 20 cycles whenever the match engine takes a candidate in every cycle. Every candidate of a block is issued before any of the next block.
 
+Convergence after a cut
+-----------------------
+
+After a cut the temporal candidates and the parametric vector are zero, and the spatial candidates carry whatever the first blocks found. A block finds its true vector only when one of its probes lands close enough that the SAD there beats the incumbent. On detailed content that means within two or three pixels, because the SAD of an 8x8 block of the decimated plane falls toward the true vector only within a few pixels of it, and elsewhere it is about as high as at any wrong vector. This is why each block takes six lattice entries with both signs, two of them at half and two at a quarter of the lattice spacing, and why probes are taken relative to the ahead vector, so that a block that is already close looks near its own neighbourhood.
+
+Once one block holds the true vector, the previous-block and ahead candidates carry it along its row and into the rows below within the same pass, and the parametric candidate carries it across the picture once the fit holds. Upward it moves only through the temporal candidate below, one block row per picture. A vector found low in a small picture therefore reaches the top rows late. This is the case in ``me_pan_short`` on 128x192 pictures moving 64 lines per picture, where the interior blocks are the top six rows and the fit cannot lock because the blocks below them have no match inside the plane.
+
 Interfaces
 ----------
 
