@@ -161,39 +161,48 @@ MEMC_TEST(me_static, 2010) {
 }
 
 // TRANSLATING TEXTURES
-// Band-limited textures from dv/scripts/textures.py at known velocities. F and B of every
-// picture against the model, and the accuracy of F(6) and B(6) on the design's own fields.
-MEMC_TEST(me_pan, 2020) {
-  struct Scene {
-    unsigned width, height;
-    int vx, vy;  // quarter pels per picture
-  };
-  const Scene scenes[] = {
-      {384, 192, 21, -15}, {384, 192, -15, 21}, {384, 192, -35, 19}, {384, 192, -70, 38},
-      {512, 96, 512, 0},   {512, 96, -512, 0},  {128, 256, 0, 256},  {128, 256, 0, -256},
-  };
+// Textures from dv/scripts/textures.py on the generator's default band, at known velocities.
+// F and B of every picture against the model, and the accuracy of F(6) and B(6) on the
+// design's own fields.
+namespace {
+
+struct PanScene {
+  unsigned width, height;
+  int vx, vy;  // quarter pels per picture
+};
+
+void run_pans(Bench& bench, const char* test, const std::vector<PanScene>& scenes,
+              unsigned seed) {
   const unsigned pictures = 7, measured = 6;
   const double target = 95.0;
   Instance& dut = bench.dut();
   dut.retain = 16;
   std::vector<std::string> failures;
-  unsigned seed = 11;
 
-  for (const Scene& scene : scenes) {
-    char label[64];
-    snprintf(label, sizeof label, "%ux%u (%d, %d)", scene.width, scene.height, scene.vx, scene.vy);
+  for (const PanScene& scene : scenes) {
+    char label[96];
+    snprintf(label, sizeof label, "%ux%u (%d, %d) band %.2f", scene.width, scene.height,
+             scene.vx, scene.vy, kTextureBand);
     try {
-      std::vector<Image> images =
-          pan_pictures(bench, scene.width, scene.height, scene.vx, scene.vy, pictures, seed++);
+      std::vector<Image> images = pan_pictures(bench, scene.width, scene.height, scene.vx,
+                                               scene.vy, pictures, seed++, kTextureBand);
       bench.reset();
       bring_up(dut);
       traffic(dut, 0.9, 0.9, 60, 40);
       memc::Settings s = me_settings(scene.width, scene.height, 60, 60);
       dut.commit(s);
       for (const Image& image : images) dut.send(image);
-      unsigned checked = drain_and_check(dut);
-      check(checked == pictures - 1, "%u V buffers compared, %u pictures estimated", checked,
-            pictures - 1);
+
+      // The figures are printed even when the fields differ from the model
+      std::string mismatch;
+      try {
+        unsigned checked = drain_and_check(dut);
+        check(checked == pictures - 1, "%u V buffers compared, %u pictures estimated", checked,
+              pictures - 1);
+      } catch (const Failure& failure) {
+        mismatch = failure.what();
+        dut.wait_estimation();
+      }
 
       uint64_t buffer = vec_buffer(dut, measured);
       memc::VecField forward = read_field(dut.dram, buffer, scene.width, scene.height, false);
@@ -209,30 +218,45 @@ MEMC_TEST(me_pan, 2020) {
       Accuracy mb = accuracy(*model_b, scene.width, scene.height, -scene.vx, -scene.vy);
       check(f.interior >= 32 && b.interior >= 32, "%s: only %u and %u interior blocks", label,
             f.interior, b.interior);
-      printf("METRIC: me_pan %s quarter pels: F %.1f%% of %u and B %.1f%% of %u interior blocks "
+      printf("METRIC: %s %s quarter pels: F %.1f%% of %u and B %.1f%% of %u interior blocks "
              "within a quarter pel at picture %u (target >= %.0f%%), model F %.1f%% B %.1f%%\n",
-             label, f.percent(), f.interior, b.percent(), b.interior, measured, target,
+             test, label, f.percent(), f.interior, b.percent(), b.interior, measured, target,
              mf.percent(), mb.percent());
+      check(mismatch.empty(), "%s", mismatch.c_str());
       if (f.percent() < target || b.percent() < target) {
         note("%s: commonest F %s, B %s", label, commonest(forward).c_str(),
              commonest(backward).c_str());
-        char text[160];
+        char text[192];
         snprintf(text, sizeof text, "%s: F %.1f%% B %.1f%% within a quarter pel, target %.0f%%",
                  label, f.percent(), b.percent(), target);
         failures.push_back(text);
       }
     } catch (const Failure& failure) {
       failures.push_back(std::string(label) + ": " + failure.what());
-      printf("METRIC: me_pan %s quarter pels: not measured, the run failed\n", label);
+      printf("METRIC: %s %s quarter pels: not measured, the run failed\n", test, label);
     }
     fflush(stdout);
   }
   if (!failures.empty()) {
     std::string text;
     for (const std::string& failure : failures) text += "\n  " + failure;
-    fail("%zu of %zu scenes failed:%s", failures.size(), sizeof scenes / sizeof scenes[0],
-         text.c_str());
+    fail("%zu of %zu scenes failed:%s", failures.size(), scenes.size(), text.c_str());
   }
+}
+
+}  // namespace
+
+// Eight velocities, the ends of the range included
+MEMC_TEST(me_pan, 2020) {
+  run_pans(bench, "me_pan",
+           {{384, 192, 21, -15}, {384, 192, -15, 21}, {384, 192, -35, 19}, {384, 192, -70, 38},
+            {512, 96, 512, 0}, {512, 96, -512, 0}, {128, 256, 0, 256}, {128, 256, 0, -256}},
+           11);
+}
+
+// One diagonal velocity and one end of the range on smaller pictures, for CI
+MEMC_TEST(me_pan_short, 2021) {
+  run_pans(bench, "me_pan_short", {{256, 96, -35, 19}, {128, 192, 0, 256}}, 21);
 }
 
 // VECTORS PAST THE EDGES
@@ -525,4 +549,168 @@ MEMC_TEST(me_throughput, 2070) {
         target_pixels);
   check(share <= target_share, "AXI read share %.1f%%, target %.0f%%", 100.0 * share,
         100.0 * target_share);
+}
+
+// DECIMATION AND PROBE LATTICE
+// D(0) and D(1) against the decimated plane computed here from the pictures sent. Picture 1 is
+// noise, and each block of picture 0 is picture 1 moved by one of the probes the search
+// reaches it with: the ahead block's vector plus or minus S[m], the lattice entry 6n + m
+// scaled down by 2 to the (m mod 3), computed here from the interface specification. Block n
+// takes probe n mod 6, with its sign alternating every six blocks. With every penalty at 255
+// but UPDATE at 0, that probe is the only candidate that costs nothing, so F(1) must hold it
+// on every block whose ahead block found its own and whose moved block lies inside the plane.
+namespace {
+
+// Bits first, second, ... of k as the bits from the most significant down
+int gathered(unsigned k, unsigned first) {
+  int value = 0;
+  for (unsigned bit = first; bit < 8; bit += 2) value = 2 * value + int((k >> bit) & 1);
+  return value;
+}
+
+// The probe that block n is built for
+std::pair<int, int> lattice(unsigned n) {
+  const unsigned m = n % 6, k = (6 * n + m) % 256, scale = 1u << (m % 3);
+  const int x = 64 * (gathered(k, 0) - 8) / int(scale), y = 32 * (gathered(k, 1) - 8) / int(scale);
+  return (n / 6) % 2 ? std::make_pair(-x, -y) : std::make_pair(x, y);
+}
+
+// Full-resolution picture whose 2x2 cells sum to 16 d - 8 to 16 d + 4, so the plane is d.
+// A cell of 255 is sent as 1023 everywhere, which the decimation must saturate.
+Image picture_of_plane(const std::vector<uint8_t>& plane, unsigned width, unsigned height,
+                       Rng& rng) {
+  Image image;
+  image.width = width;
+  image.height = height;
+  image.y.resize(size_t(width) * height);
+  image.c.resize(size_t(width) * height);
+  for (unsigned row = 0; row < height; ++row)
+    for (unsigned x = 0; x < width; ++x) {
+      const int d = plane[(row / 2) * (width / 2) + x / 2];
+      const int luma = d == 255 ? 1023 : 4 * d + rng.range(-2, 1);
+      image.luma(x, row) = uint16_t(std::clamp(luma, 0, 1023));
+      image.chroma(x, row) = uint16_t(rng.range(64, 960));
+    }
+  return image;
+}
+
+std::vector<uint8_t> decimate(const Image& image) {
+  const unsigned dw = image.width / 2, dh = image.height / 2;
+  std::vector<uint8_t> plane(size_t(dw) * dh);
+  for (unsigned y = 0; y < dh; ++y)
+    for (unsigned x = 0; x < dw; ++x) {
+      const unsigned sum = image.y[(2 * y) * image.width + 2 * x] +
+                           image.y[(2 * y) * image.width + 2 * x + 1] +
+                           image.y[(2 * y + 1) * image.width + 2 * x] +
+                           image.y[(2 * y + 1) * image.width + 2 * x + 1];
+      plane[y * dw + x] = uint8_t(std::min(255u, (sum + 8) >> 4));
+    }
+  return plane;
+}
+
+// D buffer bytes back to a plane, tiles of 32x4 samples
+std::vector<uint8_t> plane_of_tiles(const std::vector<uint8_t>& bytes, unsigned width,
+                                    unsigned height) {
+  const unsigned dw = width / 2, dh = height / 2, columns = (width + 63) / 64;
+  std::vector<uint8_t> plane(size_t(dw) * dh);
+  for (unsigned y = 0; y < dh; ++y)
+    for (unsigned x = 0; x < dw; ++x)
+      plane[y * dw + x] = bytes[(size_t(y / 4) * columns + x / 32) * 128 + (y % 4) * 32 + x % 32];
+  return plane;
+}
+
+}  // namespace
+
+MEMC_TEST(me_lattice, 2080) {
+  const unsigned width = 512, height = 256, dw = width / 2, dh = height / 2;
+  const unsigned bw = width / 16, bh = height / 16;
+  Instance& dut = bench.dut();
+  dut.retain = 16;
+
+  // Reference noise with some saturated cells
+  std::vector<uint8_t> reference(size_t(dw) * dh);
+  for (uint8_t& sample : reference)
+    sample = uint8_t(bench.rng.chance(0.02) ? 255 : bench.rng.range(0, 254));
+
+  // Probe vectors in scan order, each from the vector of its ahead block
+  std::vector<std::pair<int, int>> truth(size_t(bw) * bh);
+  auto column_of = [&](unsigned n) { return (n / bw) % 2 ? bw - 1 - n % bw : n % bw; };
+  auto ahead_of = [&](unsigned bx, unsigned by) {
+    const int dir = by % 2 ? -1 : 1;
+    return std::clamp(int(bx) + dir, 0, int(bw) - 1);
+  };
+  for (unsigned n = 0; n < bw * bh; ++n) {
+    const unsigned by = n / bw, bx = column_of(n);
+    std::pair<int, int> ahead{0, 0};
+    if (by > 0) ahead = truth[(by - 1) * bw + ahead_of(bx, by)];
+    const std::pair<int, int> step = lattice(n);
+    truth[by * bw + bx] = {std::clamp(ahead.first + step.first, -kRangeX, kRangeX),
+                           std::clamp(ahead.second + step.second, -kRangeY, kRangeY)};
+  }
+
+  // Grid blocks moved by their vectors, whole samples, reads clamped to the plane
+  std::vector<uint8_t> grid(size_t(dw) * dh);
+  for (unsigned y = 0; y < dh; ++y)
+    for (unsigned x = 0; x < dw; ++x) {
+      const std::pair<int, int> v = truth[(y / 8) * bw + x / 8];
+      const int rx = std::clamp(int(x) + v.first / 8, 0, int(dw) - 1);
+      const int ry = std::clamp(int(y) + v.second / 8, 0, int(dh) - 1);
+      grid[y * dw + x] = reference[ry * dw + rx];
+    }
+  const Image pictures[2] = {picture_of_plane(grid, width, height, bench.rng),
+                             picture_of_plane(reference, width, height, bench.rng)};
+
+  bench.reset();
+  bring_up(dut);
+  traffic(dut, 0.9, 0.9, 60, 40);
+  memc::Settings s = me_settings(width, height, 60, 60);
+  s.penalty = {255, 255, 0, 255, 255};
+  dut.commit(s);
+  for (const Image& image : pictures) dut.send(image);
+  unsigned checked = drain_and_check(dut);
+  check(checked == 1, "%u V buffers compared, 1 picture estimated", checked);
+
+  // Decimated planes
+  const std::vector<uint8_t>* planes[2] = {&grid, &reference};
+  for (unsigned pic = 0; pic < 2; ++pic) {
+    const std::vector<uint8_t> expected = decimate(pictures[pic]);
+    check(expected == *planes[pic], "picture %u does not decimate to the plane it was built for",
+          pic);
+    const int slot = dut.model->dec_buffer_index(pic);
+    check(slot >= 0, "picture %u has no D buffer", pic);
+    const memc::Ring& ring = s.rings[memc::RingDec];
+    const std::vector<uint8_t> bytes =
+        dut.dram.read_bytes(ring.base + uint64_t(slot) * ring.stride, d_size(width, height));
+    check(bytes == dut.model->dec_bytes(pic), "D(%u) differs from the model", pic);
+    const std::vector<uint8_t> seen = plane_of_tiles(bytes, width, height);
+    for (size_t i = 0; i < seen.size(); ++i)
+      check(seen[i] == expected[i], "D(%u) sample (%zu, %zu) is %u, the decimation gives %u", pic,
+            i % dw, i / dw, seen[i], expected[i]);
+  }
+
+  // Lattice winners
+  memc::VecField forward = read_field(dut.dram, vec_buffer(dut, 1), width, height, false);
+  unsigned clean = 0, probes = 0;
+  for (unsigned by = 0; by < bh; ++by)
+    for (unsigned bx = 0; bx < bw; ++bx) {
+      const std::pair<int, int> v = truth[by * bw + bx];
+      const memc::BlockVec& seen = forward.v[by * bw + bx];
+      probes += seen.x == v.first && seen.y == v.second;
+      if (by > 0) {
+        const unsigned ahead = (by - 1) * bw + ahead_of(bx, by);
+        const memc::BlockVec& above = forward.v[ahead];
+        if (above.x != truth[ahead].first || above.y != truth[ahead].second) continue;
+      }
+      const int left = int(8 * bx) + v.first / 8, top = int(8 * by) + v.second / 8;
+      if (left < 1 || top < 1 || left + 9 > int(dw) || top + 9 > int(dh)) continue;
+      ++clean;
+      check(seen.x == v.first && seen.y == v.second && seen.err == 0,
+            "F(1) block (%u, %u): (%d, %d) error %u, its probe gives (%d, %d) at no cost", bx,
+            by, seen.x, seen.y, seen.err, v.first, v.second);
+    }
+  printf("METRIC: me_lattice %ux%u: %u of %u blocks on their probe vector, %u of them checked "
+         "with the ahead vector found and the moved block inside the plane\n", width, height,
+         probes, bw * bh, clean);
+  check(clean >= bw * bh / 4, "only %u of %u blocks could be checked against the lattice", clean,
+        bw * bh);
 }
