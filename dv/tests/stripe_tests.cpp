@@ -266,7 +266,8 @@ MEMC_CHAIN_TEST(stripe_restart, 4020) {
 // SEAM
 // Four stripes of 128 columns with 64-column guards on a panning texture, against one model run
 // on the whole picture. A static logo sits in stripe 0 away from the seam bands. From the cut
-// picture on, the columns left of the cut edge show a darker scene. Stripe 3 lies right of the
+// picture on, the columns left of the cut edge show a darker scene of lower contrast, so the
+// jump stands out against the differences of a detailed pan. Stripe 3 lies right of the
 // edge and would see no cut in its own statistics, so only the chain sums give it the cut.
 // seam pans a texture on the default band, seam_photo the photograph.
 namespace {
@@ -293,7 +294,7 @@ void run_seam(Bench& bench, const char* test, bool photo) {
   for (unsigned t = cut_at + 1; t <= sequence; ++t)
     for (unsigned row = 0; row < height; ++row)
       for (unsigned x = 0; x < cut_edge; ++x) {
-        const int darker = (int(other.pictures[t].luma(x, row)) - 502) / 2 + 200;
+        const int darker = (int(other.pictures[t].luma(x, row)) - 502) / 4 + 80;
         pictures[t].luma(x, row) = uint16_t(std::clamp(darker, 0, 1023));
         pictures[t].chroma(x, row) = other.pictures[t].chroma(x, row);
       }
