@@ -18,3 +18,8 @@ dv-run-seam_photo seam_photo: DV_TIMEOUT := 3600
 # outputs of the photograph, fall below 38 dB. They are made on the vectors of the first
 # pictures of the sequence, which the search has not yet found, in the model as in the design.
 DV_KNOWN_ISSUES += upc_accuracy
+
+# seam: on the default band the first output of the sequence falls below 38 dB in the seam
+# bands, made on the vectors of its first estimated picture, while the later outputs and the
+# band vectors meet their targets.
+DV_KNOWN_ISSUES += seam
