@@ -141,45 +141,4 @@ int Model::ero_buffer_index(unsigned pic) const {
   return settings_known(pic) ? pictures_[pic].ero_index : -1;
 }
 
-// ESTIMATION OF A FILM PAIR
-// As the estimation of s in memc_model_me.cpp, between D(s') and D(s) with V(s') for the
-// temporal candidates
-void Model::estimate_from(size_t pic, size_t before_pic) {
-  if (before_pic + 1 == pic) {
-    estimate(pic);
-    return;
-  }
-  const Picture& picture = pictures_[pic];
-  const Picture& before = pictures_[before_pic];
-  const Settings& s = picture.settings;
-  const std::vector<uint8_t>& grid_prev = decs_.at(before_pic);
-  const std::vector<uint8_t>& grid_next = decs_.at(pic);
-
-  PassGeometry forward_geometry;
-  forward_geometry.width = s.width;
-  forward_geometry.height = s.height;
-  forward_geometry.interlaced = s.interlaced;
-  forward_geometry.grid_bottom = before.bottom;
-  forward_geometry.ref_bottom = picture.bottom;
-  PassGeometry backward_geometry = forward_geometry;
-  std::swap(backward_geometry.grid_bottom, backward_geometry.ref_bottom);
-
-  const bool cut = picture.decided && picture.decision.cut;
-  if (cut) params_ = GmfParams();
-  const auto forward_before = forward_.find(before_pic);
-  const auto backward_before = backward_.find(before_pic);
-  const VecField* temporal_forward =
-      forward_before == forward_.end() || cut ? nullptr : &forward_before->second;
-  const VecField* temporal_backward =
-      backward_before == backward_.end() || cut ? nullptr : &backward_before->second;
-
-  forward_[pic] = estimate_pass(grid_prev, grid_next, forward_geometry, temporal_forward,
-                                s.penalty, params_, false);
-  backward_[pic] = estimate_pass(grid_next, grid_prev, backward_geometry, temporal_backward,
-                                 s.penalty, params_, true);
-  params_used_[pic] = params_;
-  vec_index_[pic] = vec_taken_ % s.rings[RingVec].count;
-  ++vec_taken_;
-}
-
 }  // namespace memc

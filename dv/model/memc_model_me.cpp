@@ -254,11 +254,15 @@ std::vector<uint8_t> pack_vec_buffer(const VecField& forward, const VecField& ba
 // MODEL
 // Both passes of s run when its capture completes. D(s-1) is still held then,
 // because at least three pictures are retained.
-void Model::estimate(size_t pic) {
+void Model::estimate(size_t pic) { estimate_from(pic, pic - 1); }
+
+// The passes of s between D(s') and D(s), with V(s') for the temporal candidates. In video s'
+// is s-1, and in film the source picture before s.
+void Model::estimate_from(size_t pic, size_t before_pic) {
   const Picture& picture = pictures_[pic];
-  const Picture& before = pictures_[pic - 1];
+  const Picture& before = pictures_[before_pic];
   const Settings& s = picture.settings;
-  const std::vector<uint8_t>& grid_prev = decs_.at(pic - 1);
+  const std::vector<uint8_t>& grid_prev = decs_.at(before_pic);
   const std::vector<uint8_t>& grid_next = decs_.at(pic);
 
   PassGeometry forward_geometry;
@@ -270,11 +274,11 @@ void Model::estimate(size_t pic) {
   PassGeometry backward_geometry = forward_geometry;
   std::swap(backward_geometry.grid_bottom, backward_geometry.ref_bottom);
 
-  // after a cut the estimation starts as if s-1 had no vectors, with the fitter cleared
+  // after a cut the estimation starts as if s' had no vectors, with the fitter cleared
   const bool cut = picture.decided && picture.decision.cut;
   if (cut) params_ = GmfParams();
-  const auto forward_before = forward_.find(pic - 1);
-  const auto backward_before = backward_.find(pic - 1);
+  const auto forward_before = forward_.find(before_pic);
+  const auto backward_before = backward_.find(before_pic);
   const VecField* temporal_forward =
       forward_before == forward_.end() || cut ? nullptr : &forward_before->second;
   const VecField* temporal_backward =
