@@ -31,3 +31,11 @@ export SYNTH_HIERARCHICAL = 1
 # of a set compare in parallel. Its tag array alone is 12,288 bits, which the
 # default memory limit refuses.
 export SYNTH_MEMORY_MAX_BITS = 16384
+
+# LAYOUT
+# Hold is repaired at the fast corner with margin to spare, because detailed
+# routing moves the short paths by a few ps after the last repair.
+export HOLD_SLACK_MARGIN = 20
+export TNS_END_PERCENT = 100
+export POST_CTS_TCL = $(SYN_DIR)/cts_hold.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_corners.tcl

@@ -2,6 +2,7 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 export DESIGN_NAME = memc_cadence
 export DESIGN_NICKNAME = memc_cadence
+export SDC_FILE = $(SYN_DIR)/units/memc_cadence.sdc
 
 # The detector is not in the shipped file list yet, so the unit names its own
 # sources.

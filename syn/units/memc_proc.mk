@@ -2,6 +2,7 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 export DESIGN_NAME = memc_proc
 export DESIGN_NICKNAME = memc_proc
+export SDC_FILE = $(SYN_DIR)/units/memc_proc.sdc
 
 # The unit names its own sources, so it is timed without the rest of the design.
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,rtl/memc_pkg.sv rtl/memc_fifo.sv rtl/memc_ram_1r1w.sv \
@@ -11,6 +12,5 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,rtl/memc_pkg.sv rtl/memc_fifo.sv
   rtl/memc_proc_bilinear.sv rtl/memc_proc_vecread.sv rtl/memc_proc_blocks.sv \
   rtl/memc_proc_gather.sv rtl/memc_proc_writer.sv rtl/memc_proc.sv)
 
-# Sixteen of the 128 sets keep the three caches near the size of the cache
-# unit row. The full-size cache of eight ways is timed within memc_upconv.
-export VERILOG_TOP_PARAMS = Sets 16
+# Full size, with 128 sets in each of the three caches. The timing rows at 16
+# sets were made with VERILOG_TOP_PARAMS="Sets 16" on the make command line.

@@ -1,0 +1,30 @@
+# CLOCK
+set clock_period 3125
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Ports are timed against a virtual copy of the clock. The neighbouring units
+# sit on the same tree, so their flops see at least the shortest leaf latency
+# of a unit at the fast corner (40 ps), which holds only with -source after the
+# tree is built.
+create_clock -name clk_far -period $clock_period
+set_clock_latency -source 40 [get_clocks clk_far]
+set_clock_uncertainty 50 [get_clocks clk_far]
+
+# PORT DELAYS
+# The far side of every port takes a third of the period at the slow corner
+# and a flop delay at the fast one.
+set input_max [expr {$clock_period * 0.33}]
+set input_min 20
+set output_max [expr {$clock_period * 0.33}]
+set output_min 20
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk_far -max $input_max $data_inputs
+set_input_delay -clock clk_far -min $input_min $data_inputs
+set_output_delay -clock clk_far -max $output_max [all_outputs]
+set_output_delay -clock clk_far -min $output_min [all_outputs]
+
+# DRIVE AND LOAD
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 5 [all_outputs]
