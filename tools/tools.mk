@@ -41,3 +41,4 @@ TOOL_VERSION_gatesyn := gatesyn --version
 TOOL_VERSION_poppy := poppy --version
 TOOL_VERSION_laypnr := laypnr --version
 TOOL_VERSION_eqcheck := eqcheck --version
+include $(TOOLS_DIR)/layout.mk

@@ -1,0 +1,4 @@
+# Layout, equivalence and gate-level simulation of one unit
+
+# Floorplan to GDS under OpenROAD-flow-scripts with laypnr
+PNR := $(TOOLS_DIR)/pnr
