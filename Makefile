@@ -15,7 +15,7 @@ OPEN_PROGRAMS := verilator slang python3 make g++
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
-.PHONY: dv-suite figures mutants mutant-proofs formal synth synth-unit timing-unit pnr tools-check clean
+.PHONY: dv-suite figures mutants mutant-proofs formal synth synth-unit timing-unit pnr pnr-unit layout-report tools-check clean
 
 # check NAME,LOG,COMMAND
 define check
@@ -128,7 +128,9 @@ formal:
 synth:
 	@if $(SYNTH) syn/config.mk $(BUILD)/syn; then echo "PASS: synth"; else echo "FAIL: synth"; exit 1; fi
 
-# One unit with its settings in syn/units, for example UNIT=memc_fbm
+# One unit with its settings in syn/units, for example UNIT=memc_fbm. A reduced
+# size is given as UNIT_PARAMS="Sets 16".
+export UNIT_PARAMS
 synth-unit:
 	@if $(SYNTH) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT); then echo "PASS: synth-$(UNIT)"; else echo "FAIL: synth-$(UNIT)"; exit 1; fi
 
@@ -136,13 +138,21 @@ timing-unit: synth-unit
 	@if $(TIMING) $(UNIT) $(BUILD)/syn/$(UNIT); then echo "PASS: timing-$(UNIT)"; else echo "FAIL: timing-$(UNIT)"; exit 1; fi
 
 pnr: synth
-	@if $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-	    WORK_HOME=$(abspath $(BUILD)/pnr) OPENROAD_EXE=$(PNR_EXE) \
-	    SYNTH_NETLIST_FILES=$(abspath $(BUILD)/syn/results/asap7/memc/base/1_2_yosys.v) finish; then \
-	  echo "PASS: pnr"; \
-	else \
-	  echo "FAIL: pnr"; exit 1; \
-	fi
+	@if $(PNR) syn/config.mk $(BUILD)/pnr/memc_top $(BUILD)/syn/results/asap7/memc/base/1_2_yosys.v; then \
+	  echo "PASS: pnr"; else echo "FAIL: pnr"; exit 1; fi
+
+# Floorplan to GDS of one unit at both corners, for example UNIT=memc_regs
+pnr-unit: synth-unit
+	@if $(PNR) syn/units/$(UNIT).mk $(BUILD)/pnr/$(UNIT) \
+	    $(BUILD)/syn/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v; then \
+	  echo "PASS: pnr-$(UNIT)"; else echo "FAIL: pnr-$(UNIT)"; exit 1; fi
+
+# Layout table of doc/timing.rst from the flow's reports of these units
+LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_gmf memc_vpost \
+  memc_seq memc_tile_cache memc_in_writer memc_me memc_proc memc_upconv
+layout-report:
+	@if python3 scripts/layout_table.py doc/timing.rst $(BUILD)/pnr $(LAYOUT_UNITS); then \
+	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi
 
 # MACHINE
 tools-check:

@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+
+import json
+import re
+import sys
+from pathlib import Path
+
+BEGIN = ".. layout table begin"
+END = ".. layout table end"
+CORNERS = ("WC", "BC")
+
+COLUMNS = (
+    "Unit",
+    "Size",
+    "Setup WC",
+    "Hold WC",
+    "Setup BC",
+    "Hold BC",
+    "Cells",
+    "Cell area",
+    "Macros",
+    "Macro area",
+    "Utilization",
+    "DRC",
+    "Antenna",
+    "Wall time",
+    "Peak memory",
+)
+
+
+class ReportError(Exception):
+    pass
+
+
+def need(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return path
+
+
+def metric(metrics, key, path):
+    if key not in metrics:
+        raise ReportError(f"{path} has no {key}")
+    return metrics[key]
+
+
+def corner_slacks(path):
+    slacks = {}
+    for line in need(path).read_text().splitlines()[1:]:
+        fields = line.split()
+        if len(fields) != 5:
+            raise ReportError(f"{path}: cannot read '{line}'")
+        corner, check, worst, failing, _total = fields
+        slacks[corner, check] = (float(worst), int(failing))
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slacks:
+                raise ReportError(f"{path} has no {check} slack at {corner}")
+    return slacks
+
+
+def run_figures(path):
+    text = need(path).read_text()
+    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
+    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not wall or not peak:
+        raise ReportError(f"{path} has no wall time or peak memory")
+    parts = [float(part) for part in wall.group(1).split(":")]
+    minutes = (parts[0] * 60 + parts[1] + parts[2] / 60) if len(parts) == 3 else parts[0] + parts[1] / 60
+    return f"{minutes:.0f} min", f"{int(peak.group(1)) / 1024 / 1024:.1f} GB"
+
+
+def slack_cell(figure):
+    worst, failing = figure
+    return f"{worst:.0f}" if failing == 0 else f"{worst:.0f} ({failing} fail)"
+
+
+def unit_row(work):
+    unit = work.name
+    base = Path("asap7") / unit / "base"
+    reports = work / "reports" / base
+    logs = work / "logs" / base
+    finish_path = need(logs / "6_report.json")
+    route_path = need(logs / "5_2_route.json")
+    need(reports / "5_route_drc.rpt")
+    finish = json.loads(finish_path.read_text())
+    route = json.loads(route_path.read_text())
+    slacks = corner_slacks(reports / "6_corners.rpt")
+    wall, peak = run_figures(work / "flow.log")
+    size = need(work / "size.txt").read_text().strip()
+    return [
+        f"``{unit}``",
+        size if size == "full" else f"``{size}``",
+        slack_cell(slacks["WC", "setup"]),
+        slack_cell(slacks["WC", "hold"]),
+        slack_cell(slacks["BC", "setup"]),
+        slack_cell(slacks["BC", "hold"]),
+        f"{metric(finish, 'finish__design__instance__count__stdcell', finish_path):,}",
+        f"{metric(finish, 'finish__design__instance__area__stdcell', finish_path):,.0f}",
+        f"{metric(finish, 'finish__design__instance__count__macros', finish_path):,}",
+        f"{metric(finish, 'finish__design__instance__area__macros', finish_path):,.0f}",
+        f"{100 * metric(finish, 'finish__design__instance__utilization', finish_path):.0f} %",
+        str(metric(route, "detailedroute__route__drc_errors", route_path)),
+        str(metric(route, "detailedroute__antenna__violating__nets", route_path)),
+        wall,
+        peak,
+    ]
+
+
+def table(rows):
+    lines = [".. list-table::", "   :header-rows: 1", ""]
+    for row in [list(COLUMNS)] + rows:
+        lines.append(f"   * - {row[0]}")
+        lines.extend(f"     - {cell}" for cell in row[1:])
+    return lines
+
+
+def main():
+    if len(sys.argv) < 3:
+        print("usage: layout_table.py DOC PNR_DIR [UNIT..]", file=sys.stderr)
+        return 2
+    doc = Path(sys.argv[1])
+    pnr = Path(sys.argv[2])
+    units = sys.argv[3:] or sorted(path.name for path in pnr.iterdir() if path.is_dir())
+    try:
+        rows = [unit_row(pnr / unit) for unit in units]
+    except ReportError as error:
+        print(f"layout_table: {error}", file=sys.stderr)
+        return 1
+
+    text = doc.read_text().splitlines()
+    if BEGIN not in text or END not in text:
+        print(f"layout_table: {doc} has no '{BEGIN}' and '{END}' lines", file=sys.stderr)
+        return 1
+    first = text.index(BEGIN) + 1
+    last = text.index(END)
+    doc.write_text("\n".join(text[:first] + [""] + table(rows) + [""] + text[last:]) + "\n")
+    for row in rows:
+        print(" ".join(row[:6]))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
