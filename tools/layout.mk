@@ -2,3 +2,6 @@
 
 # Floorplan to GDS under OpenROAD-flow-scripts with laypnr
 PNR := $(TOOLS_DIR)/pnr
+
+# Equivalence of a routed netlist with the RTL
+EQUIV := $(TOOLS_DIR)/equiv
