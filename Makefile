@@ -15,7 +15,7 @@ OPEN_PROGRAMS := verilator slang python3 make g++
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
-.PHONY: dv-suite figures mutants mutant-proofs formal synth synth-unit timing-unit pnr pnr-unit layout-report tools-check clean
+.PHONY: dv-suite figures mutants mutant-proofs formal synth synth-unit timing-unit pnr pnr-unit layout-report equiv-unit tools-check clean
 
 # check NAME,LOG,COMMAND
 define check
@@ -153,6 +153,11 @@ LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_gmf
 layout-report:
 	@if python3 scripts/layout_table.py doc/timing.rst $(BUILD)/pnr $(LAYOUT_UNITS); then \
 	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi
+
+# Routed netlist of one unit against its RTL, after make pnr-unit
+equiv-unit:
+	@if $(EQUIV) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT) $(BUILD)/pnr/$(UNIT) $(BUILD)/equiv/$(UNIT); then \
+	  echo "PASS: equiv-$(UNIT)"; else echo "FAIL: equiv-$(UNIT)"; exit 1; fi
 
 # MACHINE
 tools-check:
