@@ -5,3 +5,6 @@ PNR := $(TOOLS_DIR)/pnr
 
 # Equivalence of a routed netlist with the RTL
 EQUIV := $(TOOLS_DIR)/equiv
+
+# Unit testbench on a routed netlist from unknown values
+GLS := $(TOOLS_DIR)/gls
