@@ -15,7 +15,7 @@ OPEN_PROGRAMS := verilator slang python3 make g++
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
-.PHONY: dv-suite figures mutants mutant-proofs formal synth synth-unit timing-unit pnr pnr-unit layout-report equiv-unit tools-check clean
+.PHONY: dv-suite figures mutants mutant-proofs formal synth synth-unit timing-unit pnr pnr-unit layout-report equiv-unit gls-cache tools-check clean
 
 # check NAME,LOG,COMMAND
 define check
@@ -129,13 +129,15 @@ synth:
 	@if $(SYNTH) syn/config.mk $(BUILD)/syn; then echo "PASS: synth"; else echo "FAIL: synth"; exit 1; fi
 
 # One unit with its settings in syn/units, for example UNIT=memc_fbm. A reduced
-# size is given as UNIT_PARAMS="Sets 16".
+# size is given as UNIT_PARAMS="Sets 16", with a folder name of its own in
+# UNIT_RUN.
 export UNIT_PARAMS
+UNIT_RUN ?= $(UNIT)
 synth-unit:
-	@if $(SYNTH) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT); then echo "PASS: synth-$(UNIT)"; else echo "FAIL: synth-$(UNIT)"; exit 1; fi
+	@if $(SYNTH) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT_RUN); then echo "PASS: synth-$(UNIT_RUN)"; else echo "FAIL: synth-$(UNIT_RUN)"; exit 1; fi
 
 timing-unit: synth-unit
-	@if $(TIMING) $(UNIT) $(BUILD)/syn/$(UNIT); then echo "PASS: timing-$(UNIT)"; else echo "FAIL: timing-$(UNIT)"; exit 1; fi
+	@if $(TIMING) $(UNIT) $(BUILD)/syn/$(UNIT_RUN); then echo "PASS: timing-$(UNIT_RUN)"; else echo "FAIL: timing-$(UNIT_RUN)"; exit 1; fi
 
 pnr: synth
 	@if $(PNR) syn/config.mk $(BUILD)/pnr/memc_top $(BUILD)/syn/results/asap7/memc/base/1_2_yosys.v; then \
@@ -143,9 +145,9 @@ pnr: synth
 
 # Floorplan to GDS of one unit at both corners, for example UNIT=memc_regs
 pnr-unit: synth-unit
-	@if $(PNR) syn/units/$(UNIT).mk $(BUILD)/pnr/$(UNIT) \
-	    $(BUILD)/syn/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v; then \
-	  echo "PASS: pnr-$(UNIT)"; else echo "FAIL: pnr-$(UNIT)"; exit 1; fi
+	@if $(PNR) syn/units/$(UNIT).mk $(BUILD)/pnr/$(UNIT_RUN) \
+	    $(BUILD)/syn/$(UNIT_RUN)/results/asap7/$(UNIT)/base/1_2_yosys.v; then \
+	  echo "PASS: pnr-$(UNIT_RUN)"; else echo "FAIL: pnr-$(UNIT_RUN)"; exit 1; fi
 
 # Layout table of doc/timing.rst from the flow's reports of these units
 LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_gmf memc_vpost \
@@ -156,8 +158,21 @@ layout-report:
 
 # Routed netlist of one unit against its RTL, after make pnr-unit
 equiv-unit:
-	@if $(EQUIV) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT) $(BUILD)/pnr/$(UNIT) $(BUILD)/equiv/$(UNIT); then \
-	  echo "PASS: equiv-$(UNIT)"; else echo "FAIL: equiv-$(UNIT)"; exit 1; fi
+	@if $(EQUIV) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT_RUN) $(BUILD)/pnr/$(UNIT_RUN) $(BUILD)/equiv/$(UNIT_RUN); then \
+	  echo "PASS: equiv-$(UNIT_RUN)"; else echo "FAIL: equiv-$(UNIT_RUN)"; exit 1; fi
+
+# Gate-level simulation of the routed small tile cache with its unit testbench,
+# after make pnr-unit UNIT=memc_tile_cache UNIT_PARAMS="Ways 4 Sets 8 Lookahead 32"
+# UNIT_RUN=memc_tile_cache_small
+GLS_BENCH := tb_memc_tile_cache_small.bench
+GLS_PORTS := $(addprefix $(GLS_BENCH).dut.,pass_ready blk_ready win_valid mem_valid idle)
+GLS_COMMA := ,
+GLS_CONTROL := {$(subst $() ,$(GLS_COMMA),$(GLS_PORTS))}
+gls-cache:
+	@if $(GLS) tb_memc_tile_cache_small $(GLS_BENCH) memc_tile_cache \
+	    $(BUILD)/pnr/memc_tile_cache_small/results/asap7/memc_tile_cache/base/6_final.v \
+	    $(BUILD)/gls/memc_tile_cache_small "$(GLS_CONTROL)" dv/unit/cache/tb_memc_tile_cache.sv; then \
+	  echo "PASS: gls-cache"; else echo "FAIL: gls-cache"; exit 1; fi
 
 # MACHINE
 tools-check:

@@ -76,8 +76,11 @@ def slack_cell(figure):
 
 
 def unit_row(work):
+    designs = sorted((work / "results" / "asap7").glob("*/base/6_final.odb"))
+    if len(designs) != 1:
+        raise ReportError(f"{work} holds {len(designs)} finished layouts")
     unit = work.name
-    base = Path("asap7") / unit / "base"
+    base = Path("asap7") / designs[0].parent.parent.name / "base"
     reports = work / "reports" / base
     logs = work / "logs" / base
     finish_path = need(logs / "6_report.json")
