@@ -1,7 +1,12 @@
 # CLOCK
 set clock_period 3125
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold is timed on one edge with the tree propagated, so jitter and estimated
+# skew drop out of its uncertainty. 50 ps on hold as well cost one hold buffer
+# per flop in memc_vpost and left the router with 1,573 violations.
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Ports are timed against a virtual copy of the clock. The neighbouring units
 # sit on the same tree, so their flops see at least the shortest leaf latency
@@ -9,7 +14,8 @@ set_clock_uncertainty 50 [get_clocks clk]
 # tree is built.
 create_clock -name clk_far -period $clock_period
 set_clock_latency -source 40 [get_clocks clk_far]
-set_clock_uncertainty 50 [get_clocks clk_far]
+set_clock_uncertainty -setup 50 [get_clocks clk_far]
+set_clock_uncertainty -hold 20 [get_clocks clk_far]
 
 # PORT DELAYS
 # The far side of every port takes a third of the period at the slow corner
