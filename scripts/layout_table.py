@@ -16,6 +16,7 @@ COLUMNS = (
     "Hold WC",
     "Setup BC",
     "Hold BC",
+    "Wires",
     "Cells",
     "Cell area",
     "Macros",
@@ -91,6 +92,7 @@ def unit_row(work):
     slacks = corner_slacks(reports / "6_corners.rpt")
     wall, peak = run_figures(work / "flow.log")
     size = need(work / "size.txt").read_text().strip()
+    wires = need(work / "parasitics.txt").read_text().strip()
     return [
         f"``{unit}``",
         size if size == "full" else f"``{size}``",
@@ -98,6 +100,7 @@ def unit_row(work):
         slack_cell(slacks["WC", "hold"]),
         slack_cell(slacks["BC", "setup"]),
         slack_cell(slacks["BC", "hold"]),
+        wires,
         f"{metric(finish, 'finish__design__instance__count__stdcell', finish_path):,}",
         f"{metric(finish, 'finish__design__instance__area__stdcell', finish_path):,.0f}",
         f"{metric(finish, 'finish__design__instance__count__macros', finish_path):,}",
