@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import json
+import os
 import re
 import sys
 from pathlib import Path
@@ -23,6 +24,7 @@ COLUMNS = (
     "Macro area",
     "Utilization",
     "DRC",
+    "DRC at macro edges",
     "Antenna",
     "Wall time",
     "Peak memory",
@@ -71,6 +73,47 @@ def run_figures(path):
     return f"{minutes:.0f} min", f"{int(peak.group(1)) / 1024 / 1024:.1f} GB"
 
 
+def macro_sizes(masters):
+    lef_dir = Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "lef"
+    sizes = {}
+    for master in masters:
+        lef = need(lef_dir / f"{master}.lef")
+        size = re.search(r"SIZE ([\d.]+) BY ([\d.]+)", lef.read_text())
+        if not size:
+            raise ReportError(f"{lef} has no SIZE")
+        sizes[master] = (float(size.group(1)), float(size.group(2)))
+    return sizes
+
+
+def drc_at_macros(def_path, drc_path):
+    # The macros' pins lie on one vertical edge, 24 nm from their own M4 power
+    # stripes. Both vertical edges are counted, within 0.3 um.
+    placed = re.findall(r"- \S+ (fake\w+) \+ (?:FIXED|PLACED) \( (\d+) (\d+) \) (\w+)", need(def_path).read_text())
+    units = re.search(r"UNITS DISTANCE MICRONS (\d+)", def_path.read_text())
+    if not units:
+        raise ReportError(f"{def_path} has no UNITS")
+    scale = int(units.group(1))
+    sizes = macro_sizes({master for master, *_ in placed})
+    edges = []
+    for master, x, y, orient in placed:
+        width, height = sizes[master]
+        if orient in ("E", "W", "FE", "FW"):
+            width, height = height, width
+        x, y = int(x) / scale, int(y) / scale
+        edges.append((x, x + width, y, y + height))
+    boxes = re.findall(r"bbox = \(([\d.]+), ([\d.]+)\) - \(([\d.]+), ([\d.]+)\)", need(drc_path).read_text())
+    near = 0
+    for box in boxes:
+        left, bottom, right, top = map(float, box)
+        for x_low, x_high, y_low, y_high in edges:
+            if y_low - 0.3 <= bottom and top <= y_high + 0.3 and (
+                abs(left - x_low) < 0.3 or abs(right - x_high) < 0.3 or abs(left - x_high) < 0.3
+            ):
+                near += 1
+                break
+    return near
+
+
 def slack_cell(figure):
     worst, failing = figure
     return f"{worst:.0f}" if failing == 0 else f"{worst:.0f} ({failing} fail)"
@@ -86,7 +129,6 @@ def unit_row(work):
     logs = work / "logs" / base
     finish_path = need(logs / "6_report.json")
     route_path = need(logs / "5_2_route.json")
-    need(reports / "5_route_drc.rpt")
     finish = json.loads(finish_path.read_text())
     route = json.loads(route_path.read_text())
     slacks = corner_slacks(reports / "6_corners.rpt")
@@ -107,6 +149,7 @@ def unit_row(work):
         f"{metric(finish, 'finish__design__instance__area__macros', finish_path):,.0f}",
         f"{100 * metric(finish, 'finish__design__instance__utilization', finish_path):.0f} %",
         str(metric(route, "detailedroute__route__drc_errors", route_path)),
+        str(drc_at_macros(work / "results" / base / "6_final.def", reports / "5_route_drc.rpt")),
         str(metric(route, "detailedroute__antenna__violating__nets", route_path)),
         wall,
         peak,
