@@ -37,5 +37,8 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 # routing moves the short paths by a few ps after the last repair.
 export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT = 100
+# The router stops after 12 passes. Units without macros are clean after 3 to
+# 8, and the violations left at the macros' pins did not clear in more.
+export DETAILED_ROUTE_END_ITERATION = 12
 export POST_CTS_TCL = $(SYN_DIR)/cts_hold.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_corners.tcl
