@@ -8,6 +8,8 @@ from pathlib import Path
 
 BEGIN = ".. layout table begin"
 END = ".. layout table end"
+EQUIV_BEGIN = ".. equiv table begin"
+EQUIV_END = ".. equiv table end"
 CORNERS = ("WC", "BC")
 
 COLUMNS = (
@@ -156,9 +158,38 @@ def unit_row(work):
     ]
 
 
-def table(rows):
+def equiv_row(work, layout):
+    report_path = work / "report.json"
+    if not work.is_dir():
+        return [f"``{work.name}``", "not run", "", ""]
+    routed = sorted((layout / "results" / "asap7").glob("*/base/6_final.v"))
+    if len(routed) != 1 or need(work / "in" / "net.v").read_bytes() != routed[0].read_bytes():
+        raise ReportError(f"{work} did not check the netlist of {layout}")
+    report = json.loads(need(report_path).read_text())
+    if "verdict" not in report:
+        raise ReportError(f"{report_path} has no verdict")
+    times = re.search(r"wall ([\d.]+) s, peak (\d+) KB", need(work / "time.txt").read_text())
+    if not times:
+        raise ReportError(f"{work / 'time.txt'} has no wall time")
+    return [
+        f"``{work.name}``",
+        report["verdict"].lower(),
+        f"{float(times.group(1)):.0f} s",
+        f"{int(times.group(2)) / 1024 / 1024:.1f} GB",
+    ]
+
+
+def replace_between(text, begin, end, lines):
+    if begin not in text or end not in text:
+        raise ReportError(f"no '{begin}' and '{end}' lines")
+    first = text.index(begin) + 1
+    last = text.index(end)
+    return text[:first] + [""] + lines + [""] + text[last:]
+
+
+def table(rows, columns=COLUMNS):
     lines = [".. list-table::", "   :header-rows: 1", ""]
-    for row in [list(COLUMNS)] + rows:
+    for row in [list(columns)] + rows:
         lines.append(f"   * - {row[0]}")
         lines.extend(f"     - {cell}" for cell in row[1:])
     return lines
@@ -171,19 +202,17 @@ def main():
     doc = Path(sys.argv[1])
     pnr = Path(sys.argv[2])
     units = sys.argv[3:] or sorted(path.name for path in pnr.iterdir() if path.is_dir())
+    equiv = pnr.parent / "equiv"
     try:
         rows = [unit_row(pnr / unit) for unit in units]
+        equiv_rows = [equiv_row(equiv / unit, pnr / unit) for unit in units]
+        text = doc.read_text().splitlines()
+        text = replace_between(text, BEGIN, END, table(rows))
+        text = replace_between(text, EQUIV_BEGIN, EQUIV_END, table(equiv_rows, ("Unit", "Result", "Wall time", "Peak memory")))
     except ReportError as error:
         print(f"layout_table: {error}", file=sys.stderr)
         return 1
-
-    text = doc.read_text().splitlines()
-    if BEGIN not in text or END not in text:
-        print(f"layout_table: {doc} has no '{BEGIN}' and '{END}' lines", file=sys.stderr)
-        return 1
-    first = text.index(BEGIN) + 1
-    last = text.index(END)
-    doc.write_text("\n".join(text[:first] + [""] + table(rows) + [""] + text[last:]) + "\n")
+    doc.write_text("\n".join(text) + "\n")
     for row in rows:
         print(" ".join(row[:6]))
     return 0
