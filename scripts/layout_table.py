@@ -191,7 +191,7 @@ def table(rows, columns=COLUMNS):
     lines = [".. list-table::", "   :header-rows: 1", ""]
     for row in [list(columns)] + rows:
         lines.append(f"   * - {row[0]}")
-        lines.extend(f"     - {cell}" for cell in row[1:])
+        lines.extend(f"     - {cell}".rstrip() for cell in row[1:])
     return lines
 
 
