@@ -9,9 +9,9 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Ports are timed against a virtual copy of the clock. The neighbouring units
-# sit on the same tree, so their flops see at least the shortest leaf latency
-# of a unit at the fast corner (40 ps), which holds only with -source after the
-# tree is built.
+# sit on the same tree, and their flops saw 65 ps or more of leaf latency at
+# the fast corner in the routed units. 40 ps of it is assumed here, given with
+# -source because other latency is dropped once the tree is built.
 create_clock -name clk_far -period $clock_period
 set_clock_latency -source 40 [get_clocks clk_far]
 set_clock_uncertainty -setup 50 [get_clocks clk_far]
