@@ -361,13 +361,98 @@ macros hold 63 % of the area, and in ``memc_upconv`` the 847 macros hold 80 %.
 Layout
 ------
 
-``memc_fbm`` went through the stock layout flow with the router by hand, not through a make target, from the
-netlist of the table. After routing it meets setup at the slow corner with
-309 ps to spare, with no DRC errors. Hold at the fast corner misses by 6.3 ps
-at 49 endpoints (total -247 ps). The 50 ps uncertainty of ``syn/memc.sdc``
-applies to hold as well, which leaves 2,378 endpoints to repair, and hold
-repair stopped at its buffer limit. A setup-only uncertainty or a higher
-buffer limit is the likely cure. No other unit was placed.
+Every unit is taken through the stock OpenROAD-flow-scripts flow for ASAP7,
+with the router in place of OpenROAD, from its synthesized netlist to GDS. The
+settings are those of ``syn/config.mk`` and the unit's file in ``syn/units``,
+which also names the unit's own SDC. Setup and hold are repaired and reported
+at both corners of the platform, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
+25 C). ``make pnr-unit UNIT=<unit>`` runs one unit, and ``make layout-report``
+writes the table below from the flow's reports.
+
+The unit SDCs differ from ``syn/memc.sdc`` in three ways:
+
+- Ports are timed against a virtual clock with 40 ps of source latency. Once
+  the tree is built, our own flops see their leaf latency (65 to 84 ps at BC in
+  ``memc_fbm``, ``memc_regs``, ``memc_axi_rd``, ``memc_cadence`` and
+  ``memc_gmf``), while a port timed against the ideal clock would launch at
+  0 ps. Every input would then need hold buffers for that latency, which a
+  neighbour on the same tree never needs.
+- Hold has 20 ps of uncertainty and setup 50 ps. With 50 ps on hold as well,
+  ``memc_vpost`` took one hold buffer per flop (24,900 buffers in 34,000
+  cells) and the router was left with 1,573 violations.
+- ``memc_axi_wr`` is filled to 20 % instead of 40 %, because its 2,912 pins
+  need a die perimeter of about 280 um.
+
+Hold is repaired with a target of 20 ps (``HOLD_SLACK_MARGIN``), and
+``syn/cts_hold.tcl`` repeats the repair after the clock tree with a buffer
+limit of 60 % of the cells instead of the flow's 20 %. ``syn/final_corners.tcl``
+writes the worst slack and the failing endpoints per corner into
+``6_corners.rpt``, which the table reads. The router stops after 12 passes.
+
+Results
+~~~~~~~
+
+Slacks are in ps, areas in um². A unit whose routing has shorts is refused by
+extraction, and its final timing then comes from global-route parasitics (the
+column Wires). DRC counts the router's violations, and the next column those
+of them that lie within 0.3 um of a macro's vertical edge. Wall time and peak
+memory are those of the flow alone, on two cores of a shared machine.
+
+.. layout table begin
+.. layout table end
+
+Buffer manager hold
+~~~~~~~~~~~~~~~~~~~
+
+The earlier layout of ``memc_fbm`` missed hold at BC by 6.3 ps at 49
+endpoints. Our first run through ``make pnr-unit``, still with 50 ps of hold
+uncertainty, missed by 6.7 ps at 362 endpoints, all from register to register.
+The worst were the loops of the enable flops of the picture and hold tables
+(``pic_q``, ``hold_q``) through their own input multiplexers, two cells long.
+After the clock tree 2,520 endpoints missed hold, and the flow's repair
+stopped at its limit of 1,385 buffers. The second repair in
+``syn/cts_hold.tcl`` added 1,935 buffers and closed hold with 19 ps to spare at
+BC, still with 50 ps of uncertainty. No RTL was changed. The rows above are
+with 20 ps of hold uncertainty.
+
+Macro pins
+~~~~~~~~~~
+
+Every unit with macros ends routing with violations, and nearly all of them
+are at the pins of the platform's ``fakeregfile_128x64``. Its LEF view places
+each signal pin (24 by 24 nm on M4) at the edge of the macro, 24 nm from the
+end of the macro's own M4 power stripe at the same height. The router's way
+into such a pin breaks the end-of-line or corner spacing to that stripe, and
+the violations name the pin's net and VDD or VSS. The view of
+``fakeram7_256x256`` places its pins in the same way. The views are
+placeholders without a layout, so this is a limit of the platform rather than
+of the design, but no unit with macros reaches a clean route here. Neither a
+larger halo nor another orientation of the macros was tried.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv-unit UNIT=<unit>`` proves the routed netlist of a unit equal to
+its RTL, with the macros as black boxes compared at their pins. The check is
+guided by the inner stages of the synthesis that the layout started from, and
+it runs one way: after two cycles of reset, every power-up of the netlist acts
+as one of the RTL. Registers without a reset power up unknown in the RTL, and
+synthesis ties some of them to a constant, so the two-way check cannot pass.
+
+.. equiv table begin
+.. equiv table end
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-cache`` runs the unit testbench of the tile cache
+(``tb_memc_tile_cache_small``, 4 ways, 8 sets and a look-ahead of 32) on the
+routed netlist of ``memc_tile_cache`` at that size, with the PDK's cell models
+and our macro models, without timing. Every flop starts unknown. From the
+second cycle after reset ``pass_ready``, ``blk_ready``, ``win_valid``,
+``mem_valid`` and ``idle`` must be known on every cycle
+(``syn/gls/memc_gls_known.sv``), and the testbench checks every window against
+its model as in RTL simulation.
 
 How it was run
 --------------
