@@ -429,6 +429,26 @@ placeholders without a layout, so this is a limit of the platform rather than
 of the design, but no unit with macros reaches a clean route here. Neither a
 larger halo nor another orientation of the macros was tried.
 
+Units that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``memc_upconv`` (full size, 679,129 cells and 879 macros after placement) was
+stopped in the clock tree step after 44 minutes, with a peak of 6.3 GB. After
+placement, with an ideal clock, its worst register path missed setup by
+119 ps at WC: the look-up of the cache's way state, from the read pointer of
+the look-ahead FIFO (``u_reach/u_look_fifo``) through the set read and the
+tag compares to the use counts (``u_tags/use_q``), about 40 cells deep across
+the macro field. Its clock tree has 75,243 sinks and a latency of 640 to
+1,006 ps with 366 ps of skew. Setup repair after the tree left one endpoint
+83 ps short, the output ``busy``, and hold repair started with 23,474
+failing endpoints, the worst by 858 ps. Both come from the ports: against a
+virtual clock with 40 ps of latency, an input arrives about 900 ps before the
+flops see the clock and an output must leave that much earlier. The port
+model of the unit SDCs therefore holds only for units whose tree is short.
+
+``memc_top`` was not placed. At 1,126,033 cells and 901 macros it is larger
+than ``memc_upconv``, which did not get past the clock tree in the time.
+
 Equivalence
 ~~~~~~~~~~~
 
@@ -458,21 +478,27 @@ How it was run
 --------------
 
 Each unit has a settings file in ``syn/units`` that includes
-``syn/config.mk`` and changes only the top, the nickname and the tile cache
-size. ``make synth-unit UNIT=<unit>`` synthesizes it, and ``make timing-unit
+``syn/config.mk`` and names the top, the nickname, the unit's SDC and, where
+needed, its sources, top parameters and core utilization. A reduced size is
+given on the command line, for example ``UNIT_PARAMS="Sets 16"`` with
+``UNIT_RUN=memc_proc_sets16`` for a folder of its own. ``make synth-unit UNIT=<unit>`` synthesizes it, and ``make timing-unit
 UNIT=<unit>`` also times the netlist with the router's static timing at the
 slow-corner libraries of the PDK and the macros.
 
+Since the layout runs, ``make synth-unit`` reads the unit's own SDC from
+``syn/units``, while ``make timing-unit`` still times the netlist against
+``syn/memc.sdc``. The rows at 16 sets of ``memc_tile_cache`` and
+``memc_proc`` were made before their settings were set to full size.
+
 Not covered:
 
-- The reset net. Its recovery checks fail before the flow builds a tree for
-  it (-213 ps in ``memc_fbm``), so they were left out.
-- Wires and clock tree, except in the synthesis estimate and the layout of
-  ``memc_fbm``.
-- Hold, except in the layout of ``memc_fbm``.
-- ``memc_tile_cache`` alone at 128 sets. It is timed at full size inside
-  ``memc_upconv``.
-- Equivalence of the netlists with the RTL.
+- The reset net before placement. Its recovery checks fail before the flow
+  builds a tree for it (-213 ps in ``memc_fbm``), so they were left out of
+  the netlist timing. The layout times them.
+- ``memc_tile_cache`` alone at 128 sets (182,160 cells and 386 macros) was
+  synthesized but not placed. It is in ``memc_upconv``, which was stopped in
+  the clock tree step.
+- Sign-off DRC of the GDS. The counts in the table are the router's own.
 
 The reads that could pass the end of an array (an index wider than its
 table) in ``memc_axi_rd``, ``memc_seq``, ``memc_regs`` and ``memc_in_tiler``
