@@ -412,8 +412,9 @@ The worst were the loops of the enable flops of the picture and hold tables
 After the clock tree 2,520 endpoints missed hold, and the flow's repair
 stopped at its limit of 1,385 buffers. The second repair in
 ``syn/cts_hold.tcl`` added 1,935 buffers and closed hold with 19 ps to spare at
-BC, still with 50 ps of uncertainty. No RTL was changed. The rows above are
-with 20 ps of hold uncertainty.
+BC, still with 50 ps of uncertainty. No RTL was changed. The row above is
+with 20 ps of hold uncertainty, where the clock tree step adds 440 hold
+buffers instead of 3,380.
 
 Macro pins
 ~~~~~~~~~~
