@@ -398,6 +398,15 @@ column Wires). DRC counts the router's violations, and the next column those
 of them that lie within 0.3 um of a macro's vertical edge. Wall time and peak
 memory are those of the flow alone, on two cores of a shared machine.
 
+Two rows are of the tile cache at reduced size, from the same settings:
+
+- ``memc_tile_cache_small``: ``make pnr-unit UNIT=memc_tile_cache
+  UNIT_PARAMS="Ways 4 Sets 8 Lookahead 32" UNIT_RUN=memc_tile_cache_small``,
+  the size of the unit testbench ``tb_memc_tile_cache_small``.
+- ``memc_tile_cache_sets16``: ``make pnr-unit UNIT=memc_tile_cache
+  UNIT_PARAMS="Sets 16 Ways 8" UNIT_RUN=memc_tile_cache_sets16``, the size of
+  the timing rows above.
+
 .. layout table begin
 .. layout table end
 
