@@ -4,8 +4,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 
 # Hold is timed on one edge with the tree propagated, so jitter and estimated
-# skew drop out of its uncertainty. 50 ps on hold as well cost one hold buffer
-# per flop in memc_vpost and left the router with 1,573 violations.
+# skew drop out of its uncertainty. 50 ps on hold as well cost 24,900 hold
+# buffers in the 34,000 cells of memc_vpost.
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Ports are timed against a virtual copy of the clock. The neighbouring units
