@@ -377,9 +377,10 @@ The unit SDCs differ from ``syn/memc.sdc`` in three ways:
   ``memc_gmf``), while a port timed against the ideal clock would launch at
   0 ps. Every input would then need hold buffers for that latency, which a
   neighbour on the same tree never needs.
-- Hold has 20 ps of uncertainty and setup 50 ps. With 50 ps on hold as well,
-  ``memc_vpost`` took one hold buffer per flop (24,900 buffers in 34,000
-  cells) and the router was left with 1,573 violations.
+- Hold has 20 ps of uncertainty and setup 50 ps. Hold is timed on one edge
+  with the tree propagated, so jitter and estimated skew drop out. With 50 ps
+  on hold as well, ``memc_vpost`` took 24,900 hold buffers in 34,000 cells,
+  and with 20 ps it takes 8,364.
 - ``memc_axi_wr`` is filled to 20 % instead of 40 %, because its 2,912 pins
   need a die perimeter of about 280 um.
 
