@@ -399,17 +399,213 @@ column Wires). DRC counts the router's violations, and the next column those
 of them that lie within 0.3 um of a macro's vertical edge. Wall time and peak
 memory are those of the flow alone, on two cores of a shared machine.
 
-Two rows are of the tile cache at reduced size, from the same settings:
-
-- ``memc_tile_cache_small``: ``make pnr-unit UNIT=memc_tile_cache
-  UNIT_PARAMS="Ways 4 Sets 8 Lookahead 32" UNIT_RUN=memc_tile_cache_small``,
-  the size of the unit testbench ``tb_memc_tile_cache_small``.
-- ``memc_tile_cache_sets16``: ``make pnr-unit UNIT=memc_tile_cache
-  UNIT_PARAMS="Sets 16 Ways 8" UNIT_RUN=memc_tile_cache_sets16``, the size of
-  the timing rows above.
+The row ``memc_tile_cache_small`` is the tile cache at the size of its unit
+testbench ``tb_memc_tile_cache_small``, from the same settings:
+``make pnr-unit UNIT=memc_tile_cache UNIT_PARAMS="Ways 4 Sets 8 Lookahead 32"
+UNIT_RUN=memc_tile_cache_small``.
 
 .. layout table begin
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Wires
+     - Cells
+     - Cell area
+     - Macros
+     - Macro area
+     - Utilization
+     - DRC
+     - DRC at macro edges
+     - Antenna
+     - Wall time
+     - Peak memory
+   * - ``memc_regs``
+     - full
+     - 601
+     - 30
+     - 811
+     - 19
+     - extracted
+     - 13,325
+     - 1,664
+     - 0
+     - 0
+     - 52 %
+     - 0
+     - 0
+     - 0
+     - 3 min
+     - 0.4 GB
+   * - ``memc_fbm``
+     - full
+     - 556
+     - 23
+     - 1321
+     - 19
+     - extracted
+     - 7,715
+     - 1,098
+     - 0
+     - 0
+     - 44 %
+     - 0
+     - 0
+     - 0
+     - 2 min
+     - 0.4 GB
+   * - ``memc_axi_rd``
+     - full
+     - 235
+     - 44
+     - 640
+     - 20
+     - extracted
+     - 13,356
+     - 1,468
+     - 0
+     - 0
+     - 54 %
+     - 0
+     - 0
+     - 0
+     - 2 min
+     - 0.4 GB
+   * - ``memc_axi_wr``
+     - full
+     - 460
+     - 31
+     - 749
+     - 21
+     - extracted
+     - 12,989
+     - 1,437
+     - 0
+     - 0
+     - 28 %
+     - 0
+     - 0
+     - 0
+     - 2 min
+     - 0.4 GB
+   * - ``memc_cadence``
+     - full
+     - 538
+     - 44
+     - 1762
+     - 19
+     - extracted
+     - 14,807
+     - 1,857
+     - 0
+     - 0
+     - 48 %
+     - 0
+     - 0
+     - 0
+     - 2 min
+     - 0.4 GB
+   * - ``memc_gmf``
+     - full
+     - 231
+     - 42
+     - 1687
+     - 18
+     - extracted
+     - 24,430
+     - 3,325
+     - 0
+     - 0
+     - 45 %
+     - 0
+     - 0
+     - 0
+     - 1 min
+     - 0.5 GB
+   * - ``memc_seq``
+     - full
+     - 289
+     - 35
+     - 692
+     - 19
+     - extracted
+     - 81,862
+     - 11,164
+     - 0
+     - 0
+     - 48 %
+     - 0
+     - 0
+     - 0
+     - 6 min
+     - 1.2 GB
+   * - ``memc_vpost``
+     - full
+     - 371
+     - 19
+     - 1260
+     - 20
+     - global route
+     - 49,188
+     - 6,275
+     - 17
+     - 4,775
+     - 45 %
+     - 2742
+     - 2701
+     - 0
+     - 10 min
+     - 1.0 GB
+   * - ``memc_in_writer``
+     - full
+     - 252
+     - 23
+     - 727
+     - 20
+     - global route
+     - 127,267
+     - 14,978
+     - 54
+     - 17,680
+     - 46 %
+     - 5958
+     - 5862
+     - 0
+     - 24 min
+     - 2.0 GB
+   * - ``memc_tile_cache_small``
+     - ``Ways 4 Sets 8 Lookahead 32``
+     - 894
+     - 57
+     - 1567
+     - 19
+     - global route
+     - 61,537
+     - 6,836
+     - 48
+     - 13,483
+     - 44 %
+     - 3827
+     - 3793
+     - 0
+     - 17 min
+     - 1.5 GB
+
 .. layout table end
+
+Every unit without macros routes with no violation and no antenna fault, and
+meets setup and hold at both corners with extracted parasitics. The units
+with macros meet setup and hold at both corners with global-route
+parasitics, but their routes keep violations at the macros' pins (Macro pins,
+below), so they have no extracted timing. The worst setup slack of any routed
+unit at WC is in the table, and no setup path failed after placement in any
+unit of the table, so no RTL was changed.
 
 Buffer manager hold
 ~~~~~~~~~~~~~~~~~~~
@@ -457,6 +653,48 @@ virtual clock with 40 ps of latency, an input arrives about 900 ps before the
 flops see the clock and an output must leave that much earlier. The port
 model of the unit SDCs therefore holds only for units whose tree is short.
 
+Two more units reached global routing and stopped in detailed routing with
+unrouted nets after the 12 passes of the router. Their timing after global
+routing, with the clock tree, is below (worst of both corners, ps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells
+     - Macros
+     - Setup
+     - Hold
+     - Router violations at the end
+     - Wall time
+     - Peak memory
+   * - ``memc_me``
+     - full
+     - 159,283
+     - 90
+     - 1,077
+     - 20
+     - 8,555
+     - 23 min
+     - 2.8 GB
+   * - ``memc_tile_cache_sets16``
+     - ``Sets 16 Ways 8``
+     - 73,062
+     - 50
+     - 621
+     - 20
+     - 4,018
+     - 9 min
+     - 1.7 GB
+
+``memc_tile_cache_sets16`` was run with ``make pnr-unit UNIT=memc_tile_cache
+UNIT_PARAMS="Sets 16 Ways 8" UNIT_RUN=memc_tile_cache_sets16``. Each run was
+made once. Whether more passes of the router would have connected the last
+nets was not tried.
+
+PROC_PLACEHOLDER
+
 ``memc_top`` was not placed. At 1,126,033 cells and 901 macros it is larger
 than ``memc_upconv``, which did not get past the clock tree in the time.
 
@@ -471,6 +709,55 @@ as one of the RTL. Registers without a reset power up unknown in the RTL, and
 synthesis ties some of them to a constant, so the two-way check cannot pass.
 
 .. equiv table begin
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Wall time
+     - Peak memory
+   * - ``memc_regs``
+     - equivalent
+     - 15 s
+     - 0.4 GB
+   * - ``memc_fbm``
+     - equivalent
+     - 22 s
+     - 0.3 GB
+   * - ``memc_axi_rd``
+     - equivalent
+     - 12 s
+     - 0.3 GB
+   * - ``memc_axi_wr``
+     - equivalent
+     - 8 s
+     - 0.3 GB
+   * - ``memc_cadence``
+     - equivalent
+     - 32 s
+     - 0.5 GB
+   * - ``memc_gmf``
+     - equivalent
+     - 9 s
+     - 0.6 GB
+   * - ``memc_seq``
+     - equivalent
+     - 149 s
+     - 2.2 GB
+   * - ``memc_vpost``
+     - equivalent
+     - 44 s
+     - 1.0 GB
+   * - ``memc_in_writer``
+     - equivalent
+     - 62 s
+     - 1.8 GB
+   * - ``memc_tile_cache_small``
+     - equivalent
+     - 59 s
+     - 1.4 GB
+
 .. equiv table end
 
 Gate-level simulation
