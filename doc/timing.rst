@@ -369,7 +369,8 @@ at both corners of the platform, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
 25 C). ``make pnr-unit UNIT=<unit>`` runs one unit, and ``make layout-report``
 writes the table below from the flow's reports.
 
-The unit SDCs differ from ``syn/memc.sdc`` in three ways:
+The unit settings differ from ``syn/memc.sdc`` and ``syn/config.mk`` in
+three ways:
 
 - Ports are timed against a virtual clock with 40 ps of source latency. Once
   the tree is built, our own flops see their leaf latency (65 to 84 ps at BC in
