@@ -696,12 +696,13 @@ nets was not tried.
 
 ``memc_proc`` was run with 8 of its 128 sets in each cache
 (``UNIT_PARAMS="Sets 8"``, ``UNIT_RUN=memc_proc_sets8``, 165,891 cells as
-synthesized and 165 macros) and stopped in global routing at the end of the
-time. After the clock tree and the flow's repair the worst setup slack was
-224 ps. Its tree has a latency of 375 to 641 ps, so the inputs missed hold by
-up to 564 ps against the virtual clock of the ports, and the hold repairs of
-the clock tree step added about 70,000 buffers before hold was met. At full
-size the unit was not run.
+synthesized and 165 macros) and stopped in detailed routing after 11 minutes
+(peak 4.1 GB), at the end of the time. After global routing, with 299,788
+cells, the worst slack of both corners was 513 ps for setup and 19 ps for
+hold. Its tree has a latency of 375 to 641 ps, so the inputs missed hold by
+up to 564 ps against the virtual clock of the ports after the clock tree, and
+the hold repairs of that step added about 70,000 buffers. At full size the
+unit was not run.
 
 ``memc_top`` was not placed. At 1,126,033 cells and 901 macros it is larger
 than ``memc_upconv``, which did not get past the clock tree in the time.
