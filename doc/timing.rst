@@ -367,33 +367,451 @@ macros hold 63 % of the area, and in ``memc_upconv`` the 847 macros hold 80 %.
 Layout
 ------
 
-``memc_fbm`` went through the stock layout flow with the router by hand, not through a make target, from the
-netlist of the table. After routing it meets setup at the slow corner with
-309 ps to spare, with no DRC errors. Hold at the fast corner misses by 6.3 ps
-at 49 endpoints (total -247 ps). The 50 ps uncertainty of ``syn/memc.sdc``
-applies to hold as well, which leaves 2,378 endpoints to repair, and hold
-repair stopped at its buffer limit. A setup-only uncertainty or a higher
-buffer limit is the likely cure. No other unit was placed.
+Every unit is taken through the stock OpenROAD-flow-scripts flow for ASAP7,
+with the router in place of OpenROAD, from its synthesized netlist to GDS. The
+settings are those of ``syn/config.mk`` and the unit's file in ``syn/units``,
+which also names the unit's own SDC. Setup and hold are repaired and reported
+at both corners of the platform, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
+25 C). ``make pnr-unit UNIT=<unit>`` runs one unit, and ``make layout-report``
+writes the table below from the flow's reports.
+
+The unit settings differ from ``syn/memc.sdc`` and ``syn/config.mk`` in
+three ways:
+
+- Ports are timed against a virtual clock with 40 ps of source latency. Once
+  the tree is built, our own flops see their leaf latency (65 to 84 ps at BC in
+  ``memc_fbm``, ``memc_regs``, ``memc_axi_rd``, ``memc_cadence`` and
+  ``memc_gmf``), while a port timed against the ideal clock would launch at
+  0 ps. Every input would then need hold buffers for that latency, which a
+  neighbour on the same tree never needs.
+- Hold has 20 ps of uncertainty and setup 50 ps. Hold is timed on one edge
+  with the tree propagated, so jitter and estimated skew drop out. With 50 ps
+  on hold as well, ``memc_vpost`` took 24,900 hold buffers in 34,000 cells,
+  and with 20 ps it takes 8,364.
+- ``memc_axi_wr`` is filled to 20 % instead of 40 %, because its 2,912 pins
+  need a die perimeter of about 280 um.
+
+Hold is repaired with a target of 20 ps (``HOLD_SLACK_MARGIN``), and
+``syn/cts_hold.tcl`` repeats the repair after the clock tree with a buffer
+limit of 60 % of the cells instead of the flow's 20 %. ``syn/final_corners.tcl``
+writes the worst slack and the failing endpoints per corner into
+``6_corners.rpt``, which the table reads. The router stops after 12 passes.
+
+Results
+~~~~~~~
+
+Slacks are in ps, areas in um². A unit whose routing has shorts is refused by
+extraction, and its final timing then comes from global-route parasitics (the
+column Wires). DRC counts the router's violations, and the next column those
+of them that lie within 0.3 um of a macro's vertical edge. Wall time and peak
+memory are those of the flow alone, on two cores of a shared machine.
+
+The row ``memc_tile_cache_small`` is the tile cache at the size of its unit
+testbench ``tb_memc_tile_cache_small``, from the same settings:
+``make pnr-unit UNIT=memc_tile_cache UNIT_PARAMS="Ways 4 Sets 8 Lookahead 32"
+UNIT_RUN=memc_tile_cache_small``.
+
+.. layout table begin
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Wires
+     - Cells
+     - Cell area
+     - Macros
+     - Macro area
+     - Utilization
+     - DRC
+     - DRC at macro edges
+     - Antenna
+     - Wall time
+     - Peak memory
+   * - ``memc_regs``
+     - full
+     - 601
+     - 30
+     - 811
+     - 19
+     - extracted
+     - 13,325
+     - 1,664
+     - 0
+     - 0
+     - 52 %
+     - 0
+     - 0
+     - 0
+     - 3 min
+     - 0.4 GB
+   * - ``memc_fbm``
+     - full
+     - 556
+     - 23
+     - 1321
+     - 19
+     - extracted
+     - 7,715
+     - 1,098
+     - 0
+     - 0
+     - 44 %
+     - 0
+     - 0
+     - 0
+     - 2 min
+     - 0.4 GB
+   * - ``memc_axi_rd``
+     - full
+     - 235
+     - 44
+     - 640
+     - 20
+     - extracted
+     - 13,356
+     - 1,468
+     - 0
+     - 0
+     - 54 %
+     - 0
+     - 0
+     - 0
+     - 2 min
+     - 0.4 GB
+   * - ``memc_axi_wr``
+     - full
+     - 460
+     - 31
+     - 749
+     - 21
+     - extracted
+     - 12,989
+     - 1,437
+     - 0
+     - 0
+     - 28 %
+     - 0
+     - 0
+     - 0
+     - 2 min
+     - 0.4 GB
+   * - ``memc_cadence``
+     - full
+     - 538
+     - 44
+     - 1762
+     - 19
+     - extracted
+     - 14,807
+     - 1,857
+     - 0
+     - 0
+     - 48 %
+     - 0
+     - 0
+     - 0
+     - 2 min
+     - 0.4 GB
+   * - ``memc_gmf``
+     - full
+     - 231
+     - 42
+     - 1687
+     - 18
+     - extracted
+     - 24,430
+     - 3,325
+     - 0
+     - 0
+     - 45 %
+     - 0
+     - 0
+     - 0
+     - 1 min
+     - 0.5 GB
+   * - ``memc_seq``
+     - full
+     - 289
+     - 35
+     - 692
+     - 19
+     - extracted
+     - 81,862
+     - 11,164
+     - 0
+     - 0
+     - 48 %
+     - 0
+     - 0
+     - 0
+     - 6 min
+     - 1.2 GB
+   * - ``memc_vpost``
+     - full
+     - 371
+     - 19
+     - 1260
+     - 20
+     - global route
+     - 49,188
+     - 6,275
+     - 17
+     - 4,775
+     - 45 %
+     - 2742
+     - 2701
+     - 0
+     - 10 min
+     - 1.0 GB
+   * - ``memc_in_writer``
+     - full
+     - 252
+     - 23
+     - 727
+     - 20
+     - global route
+     - 127,267
+     - 14,978
+     - 54
+     - 17,680
+     - 46 %
+     - 5958
+     - 5862
+     - 0
+     - 24 min
+     - 2.0 GB
+   * - ``memc_tile_cache_small``
+     - ``Ways 4 Sets 8 Lookahead 32``
+     - 894
+     - 57
+     - 1567
+     - 19
+     - global route
+     - 61,537
+     - 6,836
+     - 48
+     - 13,483
+     - 44 %
+     - 3827
+     - 3793
+     - 0
+     - 17 min
+     - 1.5 GB
+
+.. layout table end
+
+Every unit without macros routes with no violation and no antenna fault, and
+meets setup and hold at both corners with extracted parasitics. The units
+with macros meet setup and hold at both corners with global-route
+parasitics, but their routes keep violations at the macros' pins (Macro pins,
+below), so they have no extracted timing. The worst setup slack of any routed
+unit at WC is in the table, and no setup path failed after placement in any
+unit of the table, so no RTL was changed.
+
+Buffer manager hold
+~~~~~~~~~~~~~~~~~~~
+
+The earlier layout of ``memc_fbm`` missed hold at BC by 6.3 ps at 49
+endpoints. Our first run through ``make pnr-unit``, still with 50 ps of hold
+uncertainty, missed by 6.7 ps at 362 endpoints, all from register to register.
+The worst were the loops of the enable flops of the picture and hold tables
+(``pic_q``, ``hold_q``) through their own input multiplexers, two cells long.
+After the clock tree 2,520 endpoints missed hold, and the flow's repair
+stopped at its limit of 1,385 buffers. The second repair in
+``syn/cts_hold.tcl`` added 1,935 buffers and closed hold with 19 ps to spare at
+BC, still with 50 ps of uncertainty. No RTL was changed. The row above is
+with 20 ps of hold uncertainty, where the clock tree step adds 440 hold
+buffers instead of 3,380.
+
+Macro pins
+~~~~~~~~~~
+
+Every unit with macros ends routing with violations, and nearly all of them
+are at the pins of the platform's ``fakeregfile_128x64``. Its LEF view places
+each signal pin (24 by 24 nm on M4) at the edge of the macro, 24 nm from the
+end of the macro's own M4 power stripe at the same height. The router's way
+into such a pin breaks the end-of-line or corner spacing to that stripe, and
+the violations name the pin's net and VDD or VSS. The view of
+``fakeram7_256x256`` places its pins in the same way. The views are
+placeholders without a layout, so this is a limit of the platform rather than
+of the design, but no unit with macros reaches a clean route here. Neither a
+larger halo nor another orientation of the macros was tried.
+
+Units that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``memc_upconv`` (full size, 679,129 cells and 879 macros after placement) was
+stopped in the clock tree step after 44 minutes, with a peak of 6.3 GB. After
+placement, with an ideal clock, its worst register path missed setup by
+119 ps at WC: the look-up of the cache's way state, from the read pointer of
+the look-ahead FIFO (``u_reach/u_look_fifo``) through the set read and the
+tag compares to the use counts (``u_tags/use_q``), about 40 cells deep across
+the macro field. Its clock tree has 75,243 sinks and a latency of 640 to
+1,006 ps with 366 ps of skew. Setup repair after the tree left one endpoint
+83 ps short, the output ``busy``, and hold repair started with 23,474
+failing endpoints, the worst by 858 ps. Both come from the ports: against a
+virtual clock with 40 ps of latency, an input arrives about 900 ps before the
+flops see the clock and an output must leave that much earlier. The port
+model of the unit SDCs therefore holds only for units whose tree is short.
+
+Two more units reached global routing and stopped in detailed routing with
+unrouted nets after the 12 passes of the router. Their timing after global
+routing, with the clock tree, is below (worst of both corners, ps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells
+     - Macros
+     - Setup
+     - Hold
+     - Router violations at the end
+     - Wall time
+     - Peak memory
+   * - ``memc_me``
+     - full
+     - 159,283
+     - 90
+     - 1,077
+     - 20
+     - 8,555
+     - 23 min
+     - 2.8 GB
+   * - ``memc_tile_cache_sets16``
+     - ``Sets 16 Ways 8``
+     - 73,062
+     - 50
+     - 621
+     - 20
+     - 4,018
+     - 9 min
+     - 1.7 GB
+
+``memc_tile_cache_sets16`` was run with ``make pnr-unit UNIT=memc_tile_cache
+UNIT_PARAMS="Sets 16 Ways 8" UNIT_RUN=memc_tile_cache_sets16``. Each run was
+made once. Whether more passes of the router would have connected the last
+nets was not tried.
+
+``memc_proc`` was run with 8 of its 128 sets in each cache
+(``UNIT_PARAMS="Sets 8"``, ``UNIT_RUN=memc_proc_sets8``, 165,891 cells as
+synthesized and 165 macros) and stopped in detailed routing after 11 minutes
+(peak 4.1 GB), at the end of the time. After global routing, with 299,788
+cells, the worst slack of both corners was 513 ps for setup and 19 ps for
+hold. Its tree has a latency of 375 to 641 ps, so the inputs missed hold by
+up to 564 ps against the virtual clock of the ports after the clock tree, and
+the hold repairs of that step added about 70,000 buffers. At full size the
+unit was not run.
+
+``memc_top`` was not placed. At 1,126,033 cells and 901 macros it is larger
+than ``memc_upconv``, which did not get past the clock tree in the time.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv-unit UNIT=<unit>`` proves the routed netlist of a unit equal to
+its RTL, with the macros as black boxes compared at their pins. The check is
+guided by the inner stages of the synthesis that the layout started from, and
+it runs one way: after two cycles of reset, every power-up of the netlist acts
+as one of the RTL. Registers without a reset power up unknown in the RTL, and
+synthesis ties some of them to a constant, so the two-way check cannot pass.
+
+.. equiv table begin
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Wall time
+     - Peak memory
+   * - ``memc_regs``
+     - equivalent
+     - 15 s
+     - 0.4 GB
+   * - ``memc_fbm``
+     - equivalent
+     - 22 s
+     - 0.3 GB
+   * - ``memc_axi_rd``
+     - equivalent
+     - 12 s
+     - 0.3 GB
+   * - ``memc_axi_wr``
+     - equivalent
+     - 8 s
+     - 0.3 GB
+   * - ``memc_cadence``
+     - equivalent
+     - 32 s
+     - 0.5 GB
+   * - ``memc_gmf``
+     - equivalent
+     - 9 s
+     - 0.6 GB
+   * - ``memc_seq``
+     - equivalent
+     - 149 s
+     - 2.2 GB
+   * - ``memc_vpost``
+     - equivalent
+     - 44 s
+     - 1.0 GB
+   * - ``memc_in_writer``
+     - equivalent
+     - 62 s
+     - 1.8 GB
+   * - ``memc_tile_cache_small``
+     - equivalent
+     - 59 s
+     - 1.4 GB
+
+.. equiv table end
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-cache`` runs the unit testbench of the tile cache
+(``tb_memc_tile_cache_small``, 4 ways, 8 sets and a look-ahead of 32) on the
+routed netlist of ``memc_tile_cache`` at that size, with the PDK's cell models
+and our macro models, without timing. Every flop starts unknown. From the
+second cycle after reset ``pass_ready``, ``blk_ready``, ``win_valid``,
+``mem_valid`` and ``idle`` must be known on every cycle
+(``syn/gls/memc_gls_known.sv``), and the testbench checks every window against
+its model as in RTL simulation.
 
 How it was run
 --------------
 
 Each unit has a settings file in ``syn/units`` that includes
-``syn/config.mk`` and changes only the top, the nickname and the tile cache
-size. ``make synth-unit UNIT=<unit>`` synthesizes it, and ``make timing-unit
+``syn/config.mk`` and names the top, the nickname, the unit's SDC and, where
+needed, its sources, top parameters and core utilization. A reduced size is
+given on the command line, for example ``UNIT_PARAMS="Sets 16"`` with
+``UNIT_RUN=memc_proc_sets16`` for a folder of its own. ``make synth-unit UNIT=<unit>`` synthesizes it, and ``make timing-unit
 UNIT=<unit>`` also times the netlist with the router's static timing at the
 slow-corner libraries of the PDK and the macros.
 
+Since the layout runs, ``make synth-unit`` reads the unit's own SDC from
+``syn/units``, while ``make timing-unit`` still times the netlist against
+``syn/memc.sdc``. The rows at 16 sets of ``memc_tile_cache`` and
+``memc_proc`` were made before their settings were set to full size.
+
 Not covered:
 
-- The reset net. Its recovery checks fail before the flow builds a tree for
-  it (-213 ps in ``memc_fbm``), so they were left out.
-- Wires and clock tree, except in the synthesis estimate and the layout of
-  ``memc_fbm``.
-- Hold, except in the layout of ``memc_fbm``.
-- ``memc_tile_cache`` alone at 128 sets. It is timed at full size inside
-  ``memc_upconv``.
-- Equivalence of the netlists with the RTL.
+- The reset net before placement. Its recovery checks fail before the flow
+  builds a tree for it (-213 ps in ``memc_fbm``), so they were left out of
+  the netlist timing. The layout times them.
+- ``memc_tile_cache`` alone at 128 sets (182,160 cells and 386 macros) was
+  synthesized but not placed. It is in ``memc_upconv``, which was stopped in
+  the clock tree step.
+- Sign-off DRC of the GDS. The counts in the table are the router's own.
 
 The reads that could pass the end of an array (an index wider than its
 table) in ``memc_axi_rd``, ``memc_seq``, ``memc_regs`` and ``memc_in_tiler``

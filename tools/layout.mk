@@ -1,0 +1,10 @@
+# Layout, equivalence and gate-level simulation of one unit
+
+# Floorplan to GDS under OpenROAD-flow-scripts with laypnr
+PNR := $(TOOLS_DIR)/pnr
+
+# Equivalence of a routed netlist with the RTL
+EQUIV := $(TOOLS_DIR)/equiv
+
+# Unit testbench on a routed netlist from unknown values
+GLS := $(TOOLS_DIR)/gls
