@@ -11,7 +11,7 @@ MUTANT_TABLE ?= dv/mutants.tsv
 include tools/tools.mk
 
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
-OPEN_PROGRAMS := verilator slang python3 make g++
+OPEN_PROGRAMS := verilator slang python3 make g++ sby
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
@@ -123,16 +123,23 @@ mutant-proofs:
 	@if scripts/mutants/prove $(MUTANT_TABLE); then echo "PASS: mutant-proofs"; else echo "FAIL: mutant-proofs"; exit 1; fi
 
 # FORMAL
-# Not in CI yet. The buffer manager's ownership proof, unbounded, at reduced
-# size. The bus rules of the read master (12 cycles) and the sequence rules of
-# the decision link (20 cycles) are bounded checks from reset. Their unbounded
+# In CI. The buffer manager's ownership proof, unbounded, at reduced size. The
+# bus rules of the read master (12 cycles) and the sequence rules of the
+# decision link (20 cycles) are bounded checks from reset. Their unbounded
 # proofs, in formal-unbounded, were undecided after 15 minutes each.
-.PHONY: formal-unbounded
+.PHONY: formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded
 formal:
+	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc)
+
+formal-fbm:
 	$(call check,formal-fbm,$(BUILD)/formal/fbm.log,\
 	  sby -f --prefix $(BUILD)/formal/fbm formal/fbm/memc_fbm.sby)
+
+formal-axi-rd-bmc:
 	$(call check,formal-axi-rd-bmc,$(BUILD)/formal/axi_rd_bmc.log,\
 	  sby -f --prefix $(BUILD)/formal/axi_rd formal/axi/memc_axi_rd.sby bmc)
+
+formal-declink-bmc:
 	$(call check,formal-declink-bmc,$(BUILD)/formal/declink_bmc.log,\
 	  sby -f --prefix $(BUILD)/formal/declink formal/declink/memc_dec_link.sby bmc)
 
