@@ -21,7 +21,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Four stripes of 3:2 film with a changing logo in one stripe. Three stripes lock to film and one stays in video, so objects crossing a seam show at two times.
      - high
      - Statistics are summed along a stripe link and the leader decides for all four. Drop mode is refused in stripe mode.
-     - ``link`` for the statistics chain, ``refusals`` for drop mode, ``seam`` (four instances against one whole-picture model with a logo in one stripe and a cut seen only in the chain sums: band vectors and PSNR, the cut repeated in all four). Every instance derives its film frames, weave and phases from the broadcast decisions alone: ``film_stripes`` (3:2 film in four stripes, one film decision, the same weaves in all four and the seam bands against the whole-picture model)
+     - ``link`` for the statistics chain, ``refusals`` for drop mode, ``seam`` (four instances against one whole-picture model with a logo in one stripe and a cut seen only in the chain sums: band vectors and PSNR, the cut repeated in all four). Every instance derives its film frames, weave and phases from the broadcast decisions alone: ``film_stripes`` (3:2 film in four stripes, one film decision, the same weaves in all four and the seam bands against the whole-picture model, run in ``make regress`` and failing as a known issue at the end of its input)
    * - 3
      - 3:2 film is locked and an edit replaces a field. The new field was already woven into the old frame before its statistics existed, so two shots are mixed.
      - high
@@ -76,7 +76,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - One stripe loses a start of picture and counts every later picture one ahead, or one instance is reset and the other three wait forever for its statistics.
      - high
      - A lost or padded picture or a reset in stripe mode requests a restart, and the leader restarts all four at one picture number.
-     - ``stripe_restart`` (a padded picture, stray beats and a reset of one instance: restart *r* = *n* + 8, all four go on from *r* without a predecessor; the reset of the leader that follows fails, so the test is a known issue), ``unit-declink``, ``unit-decide``, and ``model-declink`` outside CI
+     - ``stripe_restart`` (a padded picture, stray beats and a reset of one instance: restart *r* = *n* + 8, all four go on from *r* without a predecessor, then a reset of the leader, after which a restart picture can share a context slot with the last picture before it), ``restart_jump`` (a phase of 64 on the last picture before a restart), ``unit-declink``, ``unit-decide``, and ``model-declink`` outside CI
    * - 14
      - At a scene cut both vector fields are zero and agree, so the outputs between the shots are blends of two unrelated pictures while the cut ramp is only part of the way to repetition.
      - medium
