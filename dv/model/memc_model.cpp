@@ -513,7 +513,9 @@ void Model::start_picture(const Beat& beat) {
   }
 
   // a held restart first, then the pending set, which in stripe mode waits for its apply
-  bool new_sequence = !configured_;
+  // A restart ends the sequence without a drain, so the rings are not loaded again and
+  // the buffers are taken on in ring order. Only a reset or a new set loads them.
+  bool new_sequence = !configured_, load_rings = !configured_;
   if (restart_held_) {
     take_restart();
     new_sequence = true;
@@ -528,7 +530,7 @@ void Model::start_picture(const Beat& beat) {
   }
   if (apply) {
     const bool from_reset = !configured_;
-    if (configured_ && !same_sequence(current_, pending_)) new_sequence = true;
+    if (configured_ && !same_sequence(current_, pending_)) new_sequence = load_rings = true;
     current_ = pending_;
     has_pending_ = false;
     configured_ = true;
@@ -541,7 +543,7 @@ void Model::start_picture(const Beat& beat) {
   if (new_sequence) {
     flush_detector();
     ++sequences_;
-    vec_taken_ = raw_taken_ = proc_taken_ = dec_taken_ = ero_taken_ = 0;
+    if (load_rings) vec_taken_ = raw_taken_ = proc_taken_ = dec_taken_ = ero_taken_ = 0;
     params_ = GmfParams();
   }
 
