@@ -153,18 +153,7 @@ static void late_decisions(Bench& bench, bool nr) {
   }
 
   LinkMonitor link;
-  bench.link_models = true;
-  bench.reset();
-  link.attach(bench);
-  for (int i = 0; i < 4; ++i) {
-    bring_up(bench.dut(i));
-    traffic(bench.dut(i), 0.85, 0.85, 60, 40);
-  }
-  commit_stripes(bench, s);
-  LinkMonitor::Mark from = link.mark();
-  send_whole(bench, layout, scene(0));
-  wait_accepted(bench);
-  const uint16_t r = expect_restart(bench, link, from, 0, 0, "leaving reset");
+  const uint16_t r = start_stripes(bench, link, layout, s, scene(0));
   const LinkMonitor::Mark sequence = link.mark();
 
   uint64_t leader_done = 0, chain_done = 0;
@@ -241,22 +230,11 @@ MEMC_CHAIN_TEST(restart_jump, 7040) {
   memc::Settings base = settings(layout.width(1), layout.height, 254, 255), s[4];
   for (int i = 0; i < 4; ++i) s[i] = stripe_settings(base, layout, i);
 
-  LinkMonitor link;
-  bench.link_models = true;
-  bench.reset();
-  link.attach(bench);
-  for (int i = 0; i < 4; ++i) {
-    bring_up(bench.dut(i));
-    traffic(bench.dut(i), 0.85, 0.85, 60, 40);
-  }
-  commit_stripes(bench, s);
-  LinkMonitor::Mark from = link.mark();
   auto scene = [&](unsigned n) {
     return texture_image(layout.whole_width(), layout.height, 3 * int(n), 0, 53);
   };
-  send_whole(bench, layout, scene(0));
-  wait_accepted(bench);
-  const uint16_t r = expect_restart(bench, link, from, 0, 0, "leaving reset");
+  LinkMonitor link;
+  const uint16_t r = start_stripes(bench, link, layout, s, scene(0));
   for (unsigned n = 1; n < pictures; ++n) {
     send_whole(bench, layout, scene(n));
     wait_accepted(bench);

@@ -216,6 +216,27 @@ inline uint16_t expect_restart(Bench& bench, const LinkMonitor& link, const Link
   return record.pic;
 }
 
+inline void stripe_traffic(Bench& bench) {
+  for (int i = 0; i < 4; ++i) traffic(bench.dut(i), 0.85, 0.85, 60, 40);
+}
+
+// Brings up the four stripes after a common reset and returns the first picture of the
+// sequence. Leaving reset in stripe mode flags the own records, so picture 0 ends in a
+// restart before the sequence proper starts.
+inline uint16_t start_stripes(Bench& bench, LinkMonitor& link, const StripeLayout& layout,
+                              const memc::Settings (&s)[4], const Image& first) {
+  bench.link_models = true;
+  bench.reset();
+  link.attach(bench);
+  for (int i = 0; i < 4; ++i) bring_up(bench.dut(i));
+  stripe_traffic(bench);
+  commit_stripes(bench, s);
+  LinkMonitor::Mark from = link.mark();
+  send_whole(bench, layout, first);
+  wait_accepted(bench);
+  return expect_restart(bench, link, from, 0, 0, "leaving reset");
+}
+
 // The first unflagged record every instance sends after the restart is of picture r and has
 // no predecessor. Flagged records of older pictures may still leave before the restart is
 // taken, and with older set, from is before the restart and every record of an older

@@ -21,27 +21,6 @@ Image pan_picture(unsigned n) {
   return texture_image(kSmall.whole_width(), kSmall.height, 3 * int(n), 0, 23);
 }
 
-void stripe_traffic(Bench& bench) {
-  for (int i = 0; i < 4; ++i) traffic(bench.dut(i), 0.85, 0.85, 60, 40);
-}
-
-// Brings up the four stripes after a common reset and returns the first picture of the
-// sequence. Leaving reset in stripe mode flags the own records, so picture 0 ends in a
-// restart before the sequence proper starts.
-uint16_t start_stripes(Bench& bench, LinkMonitor& link, const StripeLayout& layout,
-                       const memc::Settings (&s)[4], const Image& first) {
-  bench.link_models = true;
-  bench.reset();
-  link.attach(bench);
-  for (int i = 0; i < 4; ++i) bring_up(bench.dut(i));
-  stripe_traffic(bench);
-  commit_stripes(bench, s);
-  LinkMonitor::Mark from = link.mark();
-  send_whole(bench, layout, first);
-  wait_accepted(bench);
-  return expect_restart(bench, link, from, 0, 0, "leaving reset");
-}
-
 void finish_stripes(Bench& bench) {
   for (int i = 0; i < 4; ++i) bench.dut(i).finish_input();
   for (int i = 0; i < 4; ++i) bench.dut(i).wait_outputs();
