@@ -15,6 +15,8 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+# No via lands on a macro pin, see macro_pins.tcl
+export POST_PDN_TCL = $(SYN_DIR)/macro_pins.tcl
 
 # CORNERS
 export CORNER = WC
