@@ -1,3 +1,8 @@
+# Units with a deep tree time their ports against it first
+if { [info exists ::env(PORTS_FROM_TREE)] && $::env(PORTS_FROM_TREE) } {
+  source [file join [file dirname [info script]] port_latency.tcl]
+}
+
 # HOLD REPAIR
 # The flow's own repair stops once its buffers reach a fifth of the cells. At
 # the fast corner every enable flop of a register file holds through a short

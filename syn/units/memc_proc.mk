@@ -14,3 +14,8 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,rtl/memc_pkg.sv rtl/memc_fifo.sv
 
 # Full size, with 128 sets in each of the three caches. The timing rows at 16
 # sets were made with VERILOG_TOP_PARAMS="Sets 16" on the make command line.
+
+# Ports are timed against the tree after it is built (see the SDC), and the
+# repair of the clock tree step waits for that.
+export PORTS_FROM_TREE = 1
+export SKIP_CTS_REPAIR_TIMING = 1

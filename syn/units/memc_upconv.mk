@@ -15,3 +15,8 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,rtl/memc_pkg.sv rtl/memc_fifo.sv
 # Four read clients as in memc_top, so the vector and co-located readers are
 # synthesized with the rest.
 export VERILOG_TOP_PARAMS = ReadClients 4
+
+# Ports are timed against the tree after it is built (see the SDC), and the
+# repair of the clock tree step waits for that.
+export PORTS_FROM_TREE = 1
+export SKIP_CTS_REPAIR_TIMING = 1
