@@ -187,6 +187,21 @@ def replace_between(text, begin, end, lines):
     return text[:first] + [""] + lines + [""] + text[last:]
 
 
+def old_rows(text, begin, end):
+    # Rows of a table already in the document, by their first cell
+    rows = {}
+    if begin not in text or end not in text:
+        return rows
+    row = None
+    for line in text[text.index(begin) + 1 : text.index(end)]:
+        if line.startswith("   * - "):
+            row = [line[len("   * - ") :]]
+            rows[row[0]] = row
+        elif line.startswith("     -") and row is not None:
+            row.append(line[len("     -") :].strip())
+    return rows
+
+
 def table(rows, columns=COLUMNS):
     lines = [".. list-table::", "   :header-rows: 1", ""]
     for row in [list(columns)] + rows:
@@ -204,9 +219,23 @@ def main():
     units = sys.argv[3:] or sorted(path.name for path in pnr.iterdir() if path.is_dir())
     equiv = pnr.parent / "equiv"
     try:
-        rows = [unit_row(pnr / unit) for unit in units]
-        equiv_rows = [equiv_row(equiv / unit, pnr / unit) for unit in units]
+        # A unit without a layout folder keeps its rows from the document, so
+        # that one unit can be run again without the others.
         text = doc.read_text().splitlines()
+        kept = old_rows(text, BEGIN, END)
+        kept_equiv = old_rows(text, EQUIV_BEGIN, EQUIV_END)
+        rows = []
+        equiv_rows = []
+        for unit in units:
+            name = f"``{unit}``"
+            if (pnr / unit).is_dir():
+                rows.append(unit_row(pnr / unit))
+                equiv_rows.append(equiv_row(equiv / unit, pnr / unit))
+            elif name in kept and len(kept[name]) == len(COLUMNS) and name in kept_equiv:
+                rows.append(kept[name])
+                equiv_rows.append(kept_equiv[name])
+            else:
+                raise ReportError(f"no layout of {unit} in {pnr} and no row in {doc}")
         text = replace_between(text, BEGIN, END, table(rows))
         text = replace_between(text, EQUIV_BEGIN, EQUIV_END, table(equiv_rows, ("Unit", "Result", "Wall time", "Peak memory")))
     except ReportError as error:
