@@ -376,7 +376,7 @@ at both corners of the platform, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
 writes the table below from the flow's reports.
 
 The unit settings differ from ``syn/memc.sdc`` and ``syn/config.mk`` in
-three ways:
+these ways:
 
 - Ports are timed against a virtual clock with 40 ps of source latency. Once
   the tree is built, our own flops see their leaf latency (65 to 84 ps at BC in
@@ -390,12 +390,23 @@ three ways:
   and with 20 ps it takes 8,364.
 - ``memc_axi_wr`` is filled to 20 % instead of 40 %, because its 2,912 pins
   need a die perimeter of about 280 um.
+- In ``memc_upconv``, ``memc_proc`` and ``memc_me`` the clock tree is
+  hundreds of ps deep, and 40 ps of port latency made every input miss hold
+  after the tree (by up to 858 ps in ``memc_upconv``). In these units
+  ``syn/port_latency.tcl`` runs once the tree is built. It takes the register
+  clock pin at the median insertion delay of the slow corner and moves every
+  port delay onto the real clock, measured from that pin
+  (``-reference_pin``), so that each corner gets the latency of its own tree.
+  The setup and hold repair of the clock tree step runs after this
+  (``PORTS_FROM_TREE`` and ``SKIP_CTS_REPAIR_TIMING`` in the unit settings).
 
 Hold is repaired with a target of 20 ps (``HOLD_SLACK_MARGIN``), and
 ``syn/cts_hold.tcl`` repeats the repair after the clock tree with a buffer
 limit of 60 % of the cells instead of the flow's 20 %. ``syn/final_corners.tcl``
 writes the worst slack and the failing endpoints per corner into
 ``6_corners.rpt``, which the table reads. The router stops after 12 passes.
+``syn/macro_pins.tcl`` blocks M5 over the pins of every macro before
+placement (Macro pins, below).
 
 Results
 ~~~~~~~
@@ -409,7 +420,10 @@ memory are those of the flow alone, on two cores of a shared machine.
 The row ``memc_tile_cache_small`` is the tile cache at the size of its unit
 testbench ``tb_memc_tile_cache_small``, from the same settings:
 ``make pnr-unit UNIT=memc_tile_cache UNIT_PARAMS="Ways 4 Sets 8 Lookahead 32"
-UNIT_RUN=memc_tile_cache_small``.
+UNIT_RUN=memc_tile_cache_small``. The row ``memc_tile_cache_sets16`` is the
+tile cache with 16 sets of 8 ways (``UNIT_PARAMS="Sets 16 Ways 8"``,
+``UNIT_RUN=memc_tile_cache_sets16``). The table was written with ``make
+layout-report LAYOUT_UNITS="..."`` naming every unit of the table.
 
 .. layout table begin
 
@@ -554,65 +568,89 @@ UNIT_RUN=memc_tile_cache_small``.
      - 1.2 GB
    * - ``memc_vpost``
      - full
-     - 371
-     - 19
-     - 1260
-     - 20
-     - global route
-     - 49,188
-     - 6,275
+     - 336
+     - 37
+     - 1255
+     - 18
+     - extracted
+     - 51,522
+     - 6,415
      - 17
      - 4,775
      - 45 %
-     - 2742
-     - 2701
      - 0
-     - 10 min
-     - 1.0 GB
+     - 0
+     - 0
+     - 2 min
+     - 0.9 GB
    * - ``memc_in_writer``
      - full
-     - 252
-     - 23
-     - 727
-     - 20
-     - global route
-     - 127,267
-     - 14,978
+     - 256
+     - 42
+     - 672
+     - 12
+     - extracted
+     - 132,080
+     - 15,716
      - 54
      - 17,680
-     - 46 %
-     - 5958
-     - 5862
+     - 47 %
      - 0
-     - 24 min
+     - 0
+     - 0
+     - 25 min
      - 2.0 GB
    * - ``memc_tile_cache_small``
      - ``Ways 4 Sets 8 Lookahead 32``
-     - 894
-     - 57
-     - 1567
-     - 19
-     - global route
-     - 61,537
-     - 6,836
+     - 892
+     - 66
+     - 1552
+     - 14
+     - extracted
+     - 57,465
+     - 6,791
      - 48
      - 13,483
-     - 44 %
-     - 3827
-     - 3793
+     - 43 %
      - 0
-     - 17 min
+     - 0
+     - 0
+     - 16 min
+     - 1.3 GB
+   * - ``memc_tile_cache_sets16``
+     - ``Sets 16 Ways 8``
+     - 627
+     - 67
+     - 1415
+     - 17
+     - extracted
+     - 66,699
+     - 7,996
+     - 50
+     - 14,045
+     - 43 %
+     - 0
+     - 0
+     - 0
+     - 34 min
      - 1.5 GB
 
 .. layout table end
 
-Every unit without macros routes with no violation and no antenna fault, and
-meets setup and hold at both corners with extracted parasitics. The units
-with macros meet setup and hold at both corners with global-route
-parasitics, but their routes keep violations at the macros' pins (Macro pins,
-below), so they have no extracted timing. The worst setup slack of any routed
-unit at WC is in the table, and no setup path failed after placement in any
-unit of the table, so no RTL was changed.
+Every unit in the table routes with no violation and no antenna fault, and
+meets setup and hold at both corners with extracted parasitics. The rows of
+the seven units without macros are from the earlier run and were not run
+again, because the macro pin blockage leaves a unit without macros unchanged.
+The rows of ``memc_vpost``, ``memc_in_writer`` and the two sizes of
+``memc_tile_cache`` were run with the blockage. The wall times were measured
+while the machine carried a load of 14 to 22 on 8 cores, so they are longer
+than on a quiet machine. The worst hold slack at BC is 12 ps in
+``memc_in_writer``, positive but below the repair target of 20 ps.
+
+The equivalence check of ``memc_tile_cache_small`` ended undecided at its
+wall budget of 30 minutes, with 128 compare points open, where the netlist of
+the earlier layout was proven in 59 s. It counts as failed. The check was not
+tried again.
 
 Buffer manager hold
 ~~~~~~~~~~~~~~~~~~~
@@ -632,83 +670,57 @@ buffers instead of 3,380.
 Macro pins
 ~~~~~~~~~~
 
-Every unit with macros ends routing with violations, and nearly all of them
-are at the pins of the platform's ``fakeregfile_128x64``. Its LEF view places
-each signal pin (24 by 24 nm on M4) at the edge of the macro, 24 nm from the
-end of the macro's own M4 power stripe at the same height. The router's way
-into such a pin breaks the end-of-line or corner spacing to that stripe, and
-the violations name the pin's net and VDD or VSS. The view of
-``fakeram7_256x256`` places its pins in the same way. The views are
-placeholders without a layout, so this is a limit of the platform rather than
-of the design, but no unit with macros reaches a clean route here. Neither a
-larger halo nor another orientation of the macros was tried.
+The LEF views of the platform's ``fakeregfile_128x64`` and
+``fakeram7_256x256`` place every signal pin (24 by 24 nm on M4) at one
+vertical edge of the macro, 24 nm from the end of the macro's own M4 power
+strap at the same height. The router reached many of these pins with a via
+from M5 placed on the M5 track next to the pin centre. The M4 enclosure of
+that via reaches 4 nm past the inner end of the pin, so the gap to the strap
+drops to 20 nm, below the end-of-line spacing of M4. The M5 jogs of
+neighbouring pins, all in the same column, then shorted each other. In the
+last run this left 2,742 to 5,958 violations per unit, about 98 % of them
+within 0.3 um of a macro edge.
 
-Units that did not finish
-~~~~~~~~~~~~~~~~~~~~~~~~~
+``syn/macro_pins.tcl`` (the flow's ``POST_PDN_TCL``) now places a routing
+blockage on M5 over each column of macro pins, 36 nm wider than the pins on
+either side and 48 nm longer at both ends. The pins are then reached on M4
+from outside the macro, and the first via lands clear of the pin. The
+placement of the macros is not changed, and their pins were already on the M4
+track grid. With the blockage ``memc_vpost``, ``memc_in_writer`` and the tile
+cache at 8 sets and 4 ways route with no violation (table above).
 
-``memc_upconv`` (full size, 679,129 cells and 879 macros after placement) was
-stopped in the clock tree step after 44 minutes, with a peak of 6.3 GB. After
-placement, with an ideal clock, its worst register path missed setup by
-119 ps at WC: the look-up of the cache's way state, from the read pointer of
-the look-ahead FIFO (``u_reach/u_look_fifo``) through the set read and the
-tag compares to the use counts (``u_tags/use_q``), about 40 cells deep across
-the macro field. Its clock tree has 75,243 sinks and a latency of 640 to
-1,006 ps with 366 ps of skew. Setup repair after the tree left one endpoint
-83 ps short, the output ``busy``, and hold repair started with 23,474
-failing endpoints, the worst by 858 ps. Both come from the ports: against a
-virtual clock with 40 ps of latency, an input arrives about 900 ps before the
-flops see the clock and an output must leave that much earlier. The port
-model of the unit SDCs therefore holds only for units whose tree is short.
+Deep clock trees
+~~~~~~~~~~~~~~~~
 
-Two more units reached global routing and stopped in detailed routing with
-unrouted nets after the 12 passes of the router. Their timing after global
-routing, with the clock tree, is below (worst of both corners, ps).
+The first layout of ``memc_upconv`` (full size, 679,129 cells and 879 macros
+after placement) was stopped in the clock tree step after 44 minutes, with a
+peak of 6.3 GB. Its tree has 75,243 sinks and a latency of 640 to 1,006 ps,
+and against the virtual port clock of 40 ps the hold repair after the tree
+started with 23,474 failing endpoints, the worst by 858 ps. After placement,
+with an ideal clock, its worst register path missed setup by 119 ps at WC:
+the look-up of the cache's way state, from the read pointer of the
+look-ahead FIFO (``u_reach/u_look_fifo``) through the set read and the tag
+compares to the use counts (``u_tags/use_q``), about 40 cells deep across the
+macro field.
 
-.. list-table::
-   :header-rows: 1
+The ports of ``memc_upconv``, ``memc_proc`` and ``memc_me`` are now timed
+against their own tree (``syn/port_latency.tcl``, Layout above). In
+``memc_me`` the reference register sits at 559 ps at WC and 315 ps at BC,
+within sinks of 281 to 586 ps at WC, and the hold repair after the tree
+started with 3,777 failing endpoints and added 4,524 buffers.
 
-   * - Unit
-     - Size
-     - Cells
-     - Macros
-     - Setup
-     - Hold
-     - Router violations at the end
-     - Wall time
-     - Peak memory
-   * - ``memc_me``
-     - full
-     - 159,283
-     - 90
-     - 1,077
-     - 20
-     - 8,555
-     - 23 min
-     - 2.8 GB
-   * - ``memc_tile_cache_sets16``
-     - ``Sets 16 Ways 8``
-     - 73,062
-     - 50
-     - 621
-     - 20
-     - 4,018
-     - 9 min
-     - 1.7 GB
+The second layout of ``memc_upconv``, with this port model, was stopped in
+macro placement, after 18 minutes of it (24 minutes of flow, peak 2.0 GB so
+far), so that the other units could run in the time. The machine then carried
+a load of about 22 on 8 cores. Its best stage is still the clock tree step of
+the first run, and the port model has not been tried on it.
 
-``memc_tile_cache_sets16`` was run with ``make pnr-unit UNIT=memc_tile_cache
-UNIT_PARAMS="Sets 16 Ways 8" UNIT_RUN=memc_tile_cache_sets16``. Each run was
-made once. Whether more passes of the router would have connected the last
-nets was not tried.
-
-``memc_proc`` was run with 8 of its 128 sets in each cache
-(``UNIT_PARAMS="Sets 8"``, ``UNIT_RUN=memc_proc_sets8``, 165,891 cells as
-synthesized and 165 macros) and stopped in detailed routing after 11 minutes
-(peak 4.1 GB), at the end of the time. After global routing, with 299,788
-cells, the worst slack of both corners was 513 ps for setup and 19 ps for
-hold. Its tree has a latency of 375 to 641 ps, so the inputs missed hold by
-up to 564 ps against the virtual clock of the ports after the clock tree, and
-the hold repairs of that step added about 70,000 buffers. At full size the
-unit was not run.
+``memc_me`` (full size) and ``memc_proc`` with 8 of its 128 sets in each
+cache (``UNIT_PARAMS="Sets 8"``, ``UNIT_RUN=memc_proc_sets8``) were run again
+with the macro pin blockage and the port model. Their earlier runs ended in
+detailed routing with 8,555 violations and unrouted nets (``memc_me``) and at
+the end of the time (``memc_proc_sets8``, whose hold repair after the tree
+added about 70,000 buffers against the virtual port clock).
 
 ``memc_top`` was not placed. At 1,126,033 cells and 901 macros it is larger
 than ``memc_upconv``, which did not get past the clock tree in the time.
@@ -762,16 +774,20 @@ synthesis ties some of them to a constant, so the two-way check cannot pass.
      - 2.2 GB
    * - ``memc_vpost``
      - equivalent
-     - 44 s
+     - 49 s
      - 1.0 GB
    * - ``memc_in_writer``
      - equivalent
-     - 62 s
-     - 1.8 GB
+     - 143 s
+     - 1.9 GB
    * - ``memc_tile_cache_small``
-     - equivalent
-     - 59 s
-     - 1.4 GB
+     - inconclusive
+     - 1798 s
+     - 1.3 GB
+   * - ``memc_tile_cache_sets16``
+     - not run
+     -
+     -
 
 .. equiv table end
 
