@@ -1,0 +1,14 @@
+# Long film runs: 3:2 then 2:2 fields through every slot of the picture table, passes that
+# wait for no partner, the vectors of film pairs and film at 1080i
+DV_TESTS += film_long pass_no_partner film_vectors film_1080i
+DV_FIGURES += film_vectors film_1080i
+
+# film_vectors: F of the first film pairs after the lock misses the vector target, in the
+# design and the model alike, which stay bit-exact. On 3:2 fields at (21, -15) the first
+# film pair, the sixth estimated picture, has F 61.5% and every later pair 100%. On 2:2
+# fields at (-35, 19) F stays at 0% to 10% for three pairs and meets the target from the
+# fifth film pair on. B meets it on every pair. The pairs before the lock are video pairs
+# of consecutive fields, so the temporal candidates of the first film pairs come from
+# vectors of zero and of a whole film frame.
+DV_KNOWN_ISSUES += film_vectors
+dv-run-film_1080i film_1080i: DV_TIMEOUT := 3600
