@@ -7,8 +7,9 @@ DV_FIGURES += film_vectors film_1080i
 # design and the model alike, which stay bit-exact. On 3:2 fields at (21, -15) the first
 # film pair, the sixth estimated picture, has F 61.5% and every later pair 100%. On 2:2
 # fields at (-35, 19) F stays at 0% to 10% for three pairs and meets the target from the
-# fifth film pair on. B meets it on every pair. The pairs before the lock are video pairs
-# of consecutive fields, so the temporal candidates of the first film pairs come from
-# vectors of zero and of a whole film frame.
+# fifth film pair on, with F at (-228, -124) on most blocks of the second and third film
+# pairs. B meets the target on every pair. Not yet diagnosed. The pairs before the lock are
+# video pairs of consecutive fields, which move by zero or by a whole film frame, and the
+# first film pairs take their temporal candidates from them.
 DV_KNOWN_ISSUES += film_vectors
 dv-run-film_1080i film_1080i: DV_TIMEOUT := 3600

@@ -397,6 +397,19 @@ Accuracy accuracy(const memc::VecField& field, unsigned width, unsigned height, 
   return result;
 }
 
+// Most frequent vector of a field, for the log of a pair that misses
+std::string commonest(const memc::VecField& field) {
+  std::map<std::pair<int, int>, unsigned> counts;
+  for (const memc::BlockVec& vec : field.v) ++counts[{vec.x, vec.y}];
+  auto best = counts.begin();
+  for (auto it = counts.begin(); it != counts.end(); ++it)
+    if (it->second > best->second) best = it;
+  char text[64];
+  snprintf(text, sizeof text, "(%d, %d) in %u of %zu blocks", best->first.first,
+           best->first.second, best->second, field.v.size());
+  return text;
+}
+
 }  // namespace
 
 // VECTORS OF FILM PAIRS
@@ -489,6 +502,8 @@ MEMC_TEST(film_vectors, 6151) {
       if (!counted) continue;
       ++pairs;
       if (f.percent() < target || b.percent() < target) {
+        note("%s pair %d to %u: commonest F %s, B %s", run.name, before, pic,
+             commonest(vectors.forward[i]).c_str(), commonest(vectors.backward[i]).c_str());
         char text[160];
         snprintf(text, sizeof text, "%s pair %d to %u: F %.1f%% B %.1f%%", run.name, before, pic,
                  f.percent(), b.percent());
@@ -520,7 +535,10 @@ MEMC_TEST(film_1080i, 6152) {
   char options[160];
   snprintf(options, sizeof options, "--pattern 23 --scan fields --source texture --vx %d --vy %d",
            vx, vy);
-  const Clip clip = pulldown_clip(bench, "film_1080i", options, width, height, pictures);
+  // The clip script makes frames of a multiple of 16 lines, so 1088 are made and cut to 1080
+  Clip clip = pulldown_clip(bench, "film_1080i", options, width, 1088, pictures);
+  for (ClipPicture& picture : clip.pictures) picture.image = first_lines(picture.image, height / 2);
+  clip.lines = height / 2;
   const auto film = clip_frames(clip);
 
   bench.reset();
