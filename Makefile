@@ -15,7 +15,7 @@ OPEN_PROGRAMS := verilator slang python3 make g++ sby
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
-.PHONY: dv-suite figures regress mutants mutant-proofs formal synth synth-unit timing-unit pnr pnr-unit layout-report equiv-unit gls-cache tools-check clean
+.PHONY: dv-suite figures regress mutants mutants-listed mutant-proofs formal synth synth-unit timing-unit pnr pnr-unit layout-report equiv-unit gls-cache tools-check clean
 
 # check NAME,LOG,COMMAND
 define check
@@ -89,7 +89,7 @@ figures:
 # Not in CI. Every top-level test but the figure runs, those that CI leaves
 # out for their run time among them, and the Verilator twins of the unit tests.
 regress:
-	$(call group,regress,dv-regress unit-regress)
+	$(call group,regress,dv-regress unit-regress mutants-listed)
 
 # ELABORATION
 elab:
@@ -109,11 +109,18 @@ elab-design:
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_RUN := scripts/mutants/run --build $(BUILD) --verilate '$(SIM_VERILATE)' $(MUTANT_TABLE)
 
-mutants:
+# The survivors listed in dv/mutants_survivors.tsv run in mutants-listed, in
+# make regress. Their full runs only repeat a known outcome and took about 19
+# of the CPU minutes of CI.
+mutants mutants-listed: mutants%:
 	@rm -f $(BUILD)/mutants/*/result
 	+-@$(MAKE) --no-print-directory -k $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) \
-	  $(addprefix mutant-,$(shell scripts/mutants/run --list $(MUTANT_TABLE)))
-	@if $(MUTANT_RUN) --report; then echo "PASS: mutants"; else echo "FAIL: mutants"; exit 1; fi
+	  $(addprefix mutant-,$(shell scripts/mutants/run --list $(MUTANT_LISTED_$*) $(MUTANT_TABLE)))
+	@if $(MUTANT_RUN) --report $(MUTANT_LISTED_$*); then echo "PASS: mutants$*"; \
+	else echo "FAIL: mutants$*"; exit 1; fi
+
+MUTANT_LISTED_ := --listed skip
+MUTANT_LISTED_-listed := --listed only
 
 mutant-%:
 	@$(MUTANT_RUN) --one $*
