@@ -175,6 +175,20 @@ coverage: dv-coverage-run
 	@grep -E '^ *(line|branch) *:|lines with all' $(DV_BUILD)/cov/annotate.log \
 	  || { cat $(DV_BUILD)/cov/annotate.log; echo "FAIL: coverage (no summary)"; exit 1; }
 
+# FUNCTIONAL COVERAGE
+# The cover points of dv/cov against the data that make coverage left. Not part of CI.
+# Every bin must be in the data, and a bin never hit must have its reason in
+# dv/cov/unhit.tsv.
+.PHONY: fcov
+fcov:
+	@mkdir -p $(DV_BUILD)/cov
+	@if python3 scripts/fcov_report.py --bins dv/cov --unhit dv/cov/unhit.tsv \
+	    $(wildcard $(DV_BUILD)/cov/*.dat) > $(DV_BUILD)/cov/fcov.txt 2>&1; then \
+	  cat $(DV_BUILD)/cov/fcov.txt; echo "PASS: fcov"; \
+	else \
+	  cat $(DV_BUILD)/cov/fcov.txt; echo "FAIL: fcov (table $(DV_BUILD)/cov/fcov.txt)"; exit 1; \
+	fi
+
 # ONE TEST
 # build-T compiles, T runs and fails on a failed check. The mutant runner uses
 # these on a copy of the RTL.
