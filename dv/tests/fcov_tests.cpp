@@ -6,15 +6,15 @@ using namespace tb;
 using namespace tb::pulldown;
 
 // READS OUTSTANDING
-// With 1000 cycles of DRAM latency every client runs into its own landing space
-// or the budget, so the read master must reach its limit of 64 bursts in flight.
+// With 250 cycles of DRAM latency and no gaps on R, the read master must reach
+// its limit of 64 bursts in flight on a picture 3840 wide.
 MEMC_TEST(fcov_outstanding, 8101) {
   const unsigned width = 3840, height = 8, pictures = 3;
   bench.reset();
   Instance& dut = bench.dut();
   bench.watchdog = 50000;
   bring_up(dut);
-  traffic(dut, 1.0, 1.0, 1000, 0);
+  traffic(dut, 1.0, 1.0, 250, 0);
   dut.dram.config.r_gap = 0.0;
   dut.dram.config.ar_ready = 1.0;
   dut.dram.config.aw_ready = 1.0;
