@@ -20,11 +20,11 @@ module memc_fcov_axi_rd
     input logic [   OutWidth-1:0] issued,
     input logic [   OutWidth-1:0] reserved,
     input logic [   OutWidth-1:0] other_issued,
-    input logic                   waiting,        // a picked command waits for the budget
-    input logic                   waiting_output, // and it is the output path's
+    input logic                   waiting,         // a picked command waits for the budget
+    input logic                   waiting_output,  // and it is the output path's
     input logic                   accept,
     input logic                   accept_cross,
-    input logic                   both_paths      // output and other clients request together
+    input logic                   both_paths       // output and other clients request together
 );
 
   localparam int unsigned SeqWidth = 32;
@@ -37,15 +37,15 @@ module memc_fcov_axi_rd
   // Every burst gets a number in AR order, kept per client in a queue, since
   // a client's bursts return in order. A burst overtakes when another client
   // still waits for an older one.
-  seq_t                issue_seq;
-  seq_t                queue      [NumClients][QueueDepth];
-  logic [PtrWidth-1:0] head       [NumClients];
-  logic [PtrWidth-1:0] tail       [NumClients];
-  logic [  PtrWidth:0] count      [NumClients];
+  seq_t                  issue_seq;
+  seq_t                  queue                                     [NumClients] [QueueDepth];
+  logic [  PtrWidth-1:0] head                                      [NumClients];
+  logic [  PtrWidth-1:0] tail                                      [NumClients];
+  logic [    PtrWidth:0] count                                     [NumClients];
   logic [NumClients-1:0] open_burst;  // burst with beats still due
-  logic                r_done;
-  logic                overtakes;
-  logic                interleaves;
+  logic                  r_done;
+  logic                  overtakes;
+  logic                  interleaves;
 
   assign r_done = r_fire && r_last;
 

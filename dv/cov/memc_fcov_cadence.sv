@@ -3,25 +3,25 @@
 module memc_fcov_cadence
   import memc_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     decide,
-    input logic                     flush,
-    input cadence_e                 mode,
-    input cadence_e                 mode_next,
-    input logic                     locks,
-    input logic                     leave,
-    input logic                     hold,
-    input logic                     confirm,
-    input logic                     cut,
-    input logic                     restart,
-    input logic                     parity_break,
-    input logic [              2:0] wait_count,
-    input logic                     emit,           // decision taken
-    input logic                     emit_film,
-    input cadence_e                 emit_cadence,
-    input logic [CadPhaseWidth-1:0] emit_phase,
-    input logic                     emit_fields
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         decide,
+    input logic                         flush,
+    input cadence_e                     mode,
+    input cadence_e                     mode_next,
+    input logic                         locks,
+    input logic                         leave,
+    input logic                         hold,
+    input logic                         confirm,
+    input logic                         cut,
+    input logic                         restart,
+    input logic                         parity_break,
+    input logic     [              2:0] wait_count,
+    input logic                         emit,          // decision taken
+    input logic                         emit_film,
+    input cadence_e                     emit_cadence,
+    input logic     [CadPhaseWidth-1:0] emit_phase,
+    input logic                         emit_fields
 );
 
   logic film_32;

@@ -3,24 +3,24 @@
 module memc_fcov_fbm
   import memc_pkg::*;
 #(
-    parameter int unsigned NumClasses = NumBufClasses,
+    parameter  int unsigned NumClasses = NumBufClasses,
     localparam int unsigned ClassWidth = (NumClasses > 1) ? $clog2(NumClasses) : 1
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          accept,
-    input logic                                          ok,
-    input fbm_op_e                                       op,
-    input logic [ClassWidth-1:0]                         cls,
-    input logic                                          to_writing,
-    input logic                                          to_complete,
-    input logic                                          to_free,
-    input logic                                          hold_add,
-    input logic                                          hold_drop,
-    input logic                                          mark_retired,
-    input logic                                          load_ring,
-    input logic                                          held,         // buffer has a reader already
-    input logic [NumClasses-1:0][RingCountWidth-1:0]     ring_count
+    input logic clk,
+    input logic rst_n,
+    input logic accept,
+    input logic ok,
+    input fbm_op_e op,
+    input logic [ClassWidth-1:0] cls,
+    input logic to_writing,
+    input logic to_complete,
+    input logic to_free,
+    input logic hold_add,
+    input logic hold_drop,
+    input logic mark_retired,
+    input logic load_ring,
+    input logic held,  // buffer has a reader already
+    input logic [NumClasses-1:0][RingCountWidth-1:0] ring_count
 );
 
   // Buffers in use per ring, counted from the granted operations.
@@ -179,19 +179,21 @@ endmodule
 bind memc_fbm memc_fcov_fbm #(
     .NumClasses(NumClasses)
 ) u_fcov_fbm (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .accept      (accept),
-    .ok          (ok),
-    .op          (req.op),
-    .cls         (cls),
-    .to_writing  (to_writing),
-    .to_complete (to_complete),
-    .to_free     (to_free),
-    .hold_add    (hold_add),
-    .hold_drop   (hold_drop),
+    .clk(clk),
+    .rst_n(rst_n),
+    .accept(accept),
+    .ok(ok),
+    .op(req.op),
+    .cls(cls),
+    .to_writing(to_writing),
+    .to_complete(to_complete),
+    .to_free(to_free),
+    .hold_add(hold_add),
+    .hold_drop(hold_drop),
     .mark_retired(mark_retired),
-    .load_ring   (load_ring),
-    .held        (sel_hold != '0),
-    .ring_count  ({ring_q[4].count, ring_q[3].count, ring_q[2].count, ring_q[1].count, ring_q[0].count})
+    .load_ring(load_ring),
+    .held(sel_hold != '0),
+    .ring_count({
+      ring_q[4].count, ring_q[3].count, ring_q[2].count, ring_q[1].count, ring_q[0].count
+    })
 );

@@ -5,7 +5,7 @@ module memc_fcov_ramp
 (
     input logic                  clk,
     input logic                  rst_n,
-    input logic                  out_end,         // up-converter command issued
+    input logic                  out_end,        // up-converter command issued
     input logic [AlphaWidth-1:0] alpha,
     input logic                  span,
     input logic                  ramp_live_q,

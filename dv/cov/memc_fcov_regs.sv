@@ -4,21 +4,21 @@ module memc_fcov_regs
   import memc_pkg::*;
 #(
     parameter int unsigned NumRules = 10,
-    parameter int unsigned ErrBits = 8,
-    parameter int unsigned IrqBits = 8
+    parameter int unsigned ErrBits  = 8,
+    parameter int unsigned IrqBits  = 8
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  accept_commit,
-    input logic                                  refuse_commit,
-    input logic [      NumRules-1:0]             cause,
-    input logic [ NumBufClasses-1:0]             count_bad,
-    input logic [ NumBufClasses-1:0]             stride_short,
-    input logic [       ErrBits-1:0]             err_set,
-    input logic [       IrqBits-1:0]             irq_set,
-    input logic [  NumRdClients-1:0]             rd_err,
-    input logic [  NumWrClients-1:0]             wr_err,
-    input logic                                  pslverr
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     accept_commit,
+    input logic                     refuse_commit,
+    input logic [     NumRules-1:0] cause,
+    input logic [NumBufClasses-1:0] count_bad,
+    input logic [NumBufClasses-1:0] stride_short,
+    input logic [      ErrBits-1:0] err_set,
+    input logic [      IrqBits-1:0] irq_set,
+    input logic [ NumRdClients-1:0] rd_err,
+    input logic [ NumWrClients-1:0] wr_err,
+    input logic                     pslverr
 );
 
   // COMMITS

@@ -3,14 +3,14 @@
 module memc_fcov_upconv
   import memc_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  join_fire,
-    input up_mode_e              mode,
-    input logic [AlphaWidth-1:0] median,
-    input logic [AlphaWidth-1:0] alpha,
-    input logic [AlphaWidth-1:0] ramp,
-    input logic                  use_next
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      join_fire,
+    input up_mode_e                  mode,
+    input logic     [AlphaWidth-1:0] median,
+    input logic     [AlphaWidth-1:0] alpha,
+    input logic     [AlphaWidth-1:0] ramp,
+    input logic                      use_next
 );
 
   logic normal;
