@@ -634,23 +634,60 @@ layout-report LAYOUT_UNITS="..."`` naming every unit of the table.
      - 0
      - 34 min
      - 1.5 GB
+   * - ``memc_me``
+     - full
+     - 1218
+     - 30
+     - 1606
+     - -11 (14 fail)
+     - extracted
+     - 131,672
+     - 16,883
+     - 90
+     - 25,281
+     - 42 %
+     - 0
+     - 0
+     - 0
+     - 37 min
+     - 2.9 GB
+   * - ``memc_proc_sets8``
+     - ``Sets 8``
+     - 838
+     - 26
+     - 1540
+     - 6
+     - extracted
+     - 240,039
+     - 29,316
+     - 165
+     - 46,348
+     - 42 %
+     - 0
+     - 0
+     - 0
+     - 31 min
+     - 3.9 GB
 
 .. layout table end
 
 Every unit in the table routes with no violation and no antenna fault, and
-meets setup and hold at both corners with extracted parasitics. The rows of
+all but ``memc_me`` meet setup and hold at both corners with extracted
+parasitics (``memc_me`` misses hold at BC, Deep clock trees below). The rows of
 the seven units without macros are from the earlier run and were not run
 again, because the macro pin blockage leaves a unit without macros unchanged.
-The rows of ``memc_vpost``, ``memc_in_writer`` and the two sizes of
-``memc_tile_cache`` were run with the blockage. The wall times were measured
+The rows of ``memc_vpost``, ``memc_in_writer``, the two sizes of
+``memc_tile_cache``, ``memc_me`` and ``memc_proc_sets8`` were run with the
+blockage. The wall times were measured
 while the machine carried a load of 14 to 22 on 8 cores, so they are longer
 than on a quiet machine. The worst hold slack at BC is 12 ps in
 ``memc_in_writer``, positive but below the repair target of 20 ps.
 
 The equivalence check of ``memc_tile_cache_small`` ended undecided at its
-wall budget of 30 minutes, with 128 compare points open, where the netlist of
-the earlier layout was proven in 59 s. It counts as failed. The check was not
-tried again.
+wall budget of 30 minutes twice, the first time with 128 compare points open,
+where the netlist of the earlier layout was proven in 59 s. It counts as
+failed. The check of ``memc_me`` was stopped after 8 minutes at the end of the
+time and is listed as not run, as is that of ``memc_proc_sets8``.
 
 Buffer manager hold
 ~~~~~~~~~~~~~~~~~~~
@@ -686,8 +723,10 @@ blockage on M5 over each column of macro pins, 36 nm wider than the pins on
 either side and 48 nm longer at both ends. The pins are then reached on M4
 from outside the macro, and the first via lands clear of the pin. The
 placement of the macros is not changed, and their pins were already on the M4
-track grid. With the blockage ``memc_vpost``, ``memc_in_writer`` and the tile
-cache at 8 sets and 4 ways route with no violation (table above).
+track grid. With the blockage every unit with macros that was run routes
+with no violation (table above): ``memc_vpost``, ``memc_in_writer``, the tile
+cache at 8 sets of 4 ways and at 16 sets of 8 ways, ``memc_me`` and
+``memc_proc`` at 8 sets.
 
 Deep clock trees
 ~~~~~~~~~~~~~~~~
@@ -715,12 +754,23 @@ far), so that the other units could run in the time. The machine then carried
 a load of about 22 on 8 cores. Its best stage is still the clock tree step of
 the first run, and the port model has not been tried on it.
 
-``memc_me`` (full size) and ``memc_proc`` with 8 of its 128 sets in each
-cache (``UNIT_PARAMS="Sets 8"``, ``UNIT_RUN=memc_proc_sets8``) were run again
-with the macro pin blockage and the port model. Their earlier runs ended in
-detailed routing with 8,555 violations and unrouted nets (``memc_me``) and at
-the end of the time (``memc_proc_sets8``, whose hold repair after the tree
-added about 70,000 buffers against the virtual port clock).
+``memc_me`` (full size) now routes with no violation and no antenna fault in
+37 minutes (row in the table above). Its earlier run ended in detailed
+routing with 8,555 violations and unrouted nets. Setup is met at both
+corners, and hold at WC, but hold at BC misses by 10.5 ps at 14 endpoints
+with extracted parasitics. The worst is a register into the write data of a
+macro of the search window (``u_match/u_window``, bank 12). The unit was not
+run again with a larger hold margin.
+
+``memc_proc`` with 8 of its 128 sets in each cache (``UNIT_PARAMS="Sets 8"``,
+``UNIT_RUN=memc_proc_sets8``) was run again with the blockage and the port
+model. Its reference register sits at 604 ps at WC and 333 ps at BC, within
+sinks of 374 to 616 ps at WC. The hold repair after the tree started with
+12,887 failing endpoints and added 15,458 buffers, where the earlier run
+added about 70,000 against the virtual port clock. It now routes with no
+violation in 31 minutes (peak 4.1 GB) and meets setup and hold at both
+corners with extracted parasitics (row ``memc_proc_sets8`` in the table
+above). At full size the unit was not run.
 
 ``memc_top`` was not placed. At 1,126,033 cells and 901 macros it is larger
 than ``memc_upconv``, which did not get past the clock tree in the time.
@@ -782,9 +832,17 @@ synthesis ties some of them to a constant, so the two-way check cannot pass.
      - 1.9 GB
    * - ``memc_tile_cache_small``
      - inconclusive
-     - 1798 s
-     - 1.3 GB
+     - 1703 s
+     - 4.5 GB
    * - ``memc_tile_cache_sets16``
+     - equivalent
+     - 287 s
+     - 1.6 GB
+   * - ``memc_me``
+     - not run
+     -
+     -
+   * - ``memc_proc_sets8``
      - not run
      -
      -
