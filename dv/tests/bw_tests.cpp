@@ -1,0 +1,326 @@
+#include "common.h"
+
+#include <cinttypes>
+#include <cstdio>
+#include <set>
+#include <string>
+
+using namespace tb;
+
+namespace {
+
+// AXI IDS
+constexpr unsigned kReadIds = 12;
+constexpr unsigned kReadColocated = 3;
+constexpr unsigned kWriteEro = 2, kWriteProc = 3;
+
+unsigned option_number(Bench& bench, const char* name, unsigned fallback) {
+  return unsigned(std::stoul(bench.option(name, std::to_string(fallback))));
+}
+
+uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
+
+// SETTINGS
+// Estimated vectors with the median on inconsistent blocks, and noise reduction, so every
+// source picture also takes a processing pass. Eight buffers in every ring, so picture n of a
+// sequence of up to eight lies in buffer n.
+memc::Settings bandwidth_settings(unsigned width, unsigned height) {
+  const uint64_t base = 0x100000000ull;
+  memc::Settings s = me_settings(width, height, 24, 120, base);
+  s.vec_const = false;
+  s.nr_enable = true;
+  s.median_threshold = 2;
+  s.median_slope = 16;
+  memc::Ring& raw = s.rings[memc::RingRaw];
+  raw.base = base + 0x40000000;
+  raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
+  raw.count = 8;
+  s.rings[memc::RingDec].count = 8;
+  s.rings[memc::RingEro].count = 8;
+  s.rings[memc::RingProc].count = 8;
+  return s;
+}
+
+// SCENE
+// A texture of the generator's default band on a canvas wider and taller than the picture, so
+// the texture shifted by whole pixels within the margin is a crop of it.
+struct Canvas {
+  Image image;
+  unsigned margin_x = 0, margin_y = 0;
+};
+
+Canvas render_canvas(Bench& bench, unsigned width, unsigned height, unsigned margin_x,
+                     unsigned margin_y, unsigned seed) {
+  Canvas canvas;
+  canvas.margin_x = margin_x;
+  canvas.margin_y = margin_y;
+  const unsigned canvas_width = width + 2 * margin_x, canvas_height = height + 2 * margin_y;
+  const std::string folder = render_pan(bench, "canvas_" + std::to_string(seed), canvas_width,
+                                        canvas_height, 0, 0, 1, seed, kTextureBand);
+  canvas.image = load_yuv(folder + "/picture_0000.yuv", canvas_width, canvas_height);
+  return canvas;
+}
+
+// Regions of other textures over the panning background, each taking a random step of its own
+// every picture, as in the throughput run on estimated vectors
+struct Region {
+  unsigned left, top, width, height;
+  unsigned canvas;
+  int x = 0, y = 0;
+};
+
+std::vector<Region> make_regions(unsigned width, unsigned height, unsigned canvases) {
+  const unsigned region_width = 64, region_height = 16, every = 4;
+  std::vector<Region> regions;
+  for (unsigned top = 0; top + region_height <= height; top += 2 * region_height)
+    for (unsigned left = region_width; left + region_width <= width; left += every * region_width)
+      regions.push_back({left, top, region_width, region_height,
+                         unsigned(regions.size() % canvases)});
+  return regions;
+}
+
+void paste_regions(Image& image, std::vector<Region>& regions, std::vector<Canvas>& canvases,
+                   Rng& rng, int step_x, int step_y) {
+  for (Region& region : regions) {
+    region.x += rng.range(-step_x, step_x);
+    region.y += rng.range(-step_y, step_y);
+    Canvas& canvas = canvases.at(region.canvas);
+    check(std::abs(region.x) <= int(canvas.margin_x) && std::abs(region.y) <= int(canvas.margin_y),
+          "region at (%u, %u) walked to (%d, %d), past the canvas margin", region.left,
+          region.top, region.x, region.y);
+    for (unsigned row = region.top; row < region.top + region.height; ++row)
+      for (unsigned x = region.left; x < region.left + region.width; ++x) {
+        const unsigned from_x = unsigned(int(x + canvas.margin_x) - region.x);
+        const unsigned from_row = unsigned(int(row + canvas.margin_y) - region.y);
+        image.luma(x, row) = canvas.image.luma(from_x, from_row);
+        image.chroma(x, row) = canvas.image.chroma(from_x, from_row);
+      }
+  }
+}
+
+// BLOCKS OF THE MODEL
+// Block controls of the outputs between two pictures, and the tiles that the co-located reader
+// must fetch for them
+struct Tally {
+  unsigned outputs = 0;
+  uint64_t blocks = 0, median = 0, moving = 0, tiles = 0;
+
+  void add(const memc::BlockField& field) {
+    ++outputs;
+    std::set<std::pair<unsigned, unsigned>> needed;
+    for (unsigned r = 0; r < field.rows; ++r)
+      for (unsigned c = 0; c < field.columns; ++c) {
+        const memc::BlockControl& block = field.blocks[r * field.columns + c];
+        ++blocks;
+        moving += block.dx != 0 || block.dy != 0;
+        if (block.median > 0 || block.ramp > 0) {
+          ++median;
+          needed.insert({c >> 3, r});
+        }
+      }
+    tiles += needed.size();
+  }
+
+  double median_percent() const { return blocks ? 100.0 * double(median) / double(blocks) : 0.0; }
+};
+
+}  // namespace
+
+// READ SHARE AT FULL HEIGHT
+// The paced 24 to 120 run of upc_throughput at 3840x1080 (+height for other sizes), with
+// noise reduction on, so capture, both estimation passes, post-processing, the processing pass
+// and the up-converter on E with co-located reads all share the port. Pictures 0 and 1 are
+// sent at once and picture n + 2 with the first beat of output 5n + 1. The share and the
+// output rate are taken from the first beat of output 1 to the last beat of output 5 * periods.
+MEMC_TEST(bw_full, 3110) {
+  const unsigned width = 3840;
+  const unsigned height = option_number(bench, "height", 1080);
+  const unsigned periods = option_number(bench, "periods", 1);
+  const unsigned pictures = periods + 2;
+  const double target_pixels = 3.6, target_share = 0.60;
+  check(periods >= 1 && pictures <= 8, "%u periods asked for, 1 to 6 fit the rings", periods);
+  check(height % 16 == 0 && height >= 64 && height <= 2160, "height %u", height);
+  Instance& dut = bench.dut();
+  dut.retain = 8;
+  bench.reset();
+  bench.watchdog = 50000;
+  if (!bench.cycle_budget) bench.cycle_budget = uint64_t(16 + 4 * periods) * width * height / 4;
+  note("cycle budget %" PRIu64, bench.cycle_budget);
+  bring_up(dut);
+  traffic(dut, 1.0, 1.0, 250, 50);
+  dut.dram.config.r_gap = 0.0;
+  dut.dram.config.ar_ready = 1.0;
+  dut.dram.config.aw_ready = 1.0;
+  dut.dram.config.w_ready = 1.0;
+  const memc::Settings s = bandwidth_settings(width, height);
+  dut.commit(s);
+  dut.track_passes(s);
+
+  // Ends of post-processing and of the processing pass, by buffer
+  const uint64_t ero_bytes = memc::ring_buffer_bytes(s, memc::RingEro);
+  const uint64_t proc_bytes = memc::ring_buffer_bytes(s, memc::RingProc);
+  std::vector<uint64_t> post_end(8, 0), proc_end(8, 0);
+  dut.on_write_ack = [&](unsigned id, uint64_t address, unsigned beats, uint64_t cycle) {
+    for (unsigned slot = 0; slot < 8; ++slot) {
+      if (id == kWriteEro &&
+          address + 64ull * beats == buffer_base(s, memc::RingEro, slot) + ero_bytes)
+        post_end[slot] = cycle;
+      if (id == kWriteProc &&
+          address + 64ull * beats == buffer_base(s, memc::RingProc, slot) + proc_bytes)
+        proc_end[slot] = cycle;
+    }
+  };
+
+  // Scene: a pan of 10 and 2 pixels per picture, regions stepping up to 12 and 4 pixels
+  const int step_x = 12, step_y = 4;
+  std::vector<Canvas> canvases;
+  // The generator takes widths in multiples of 32 and heights in multiples of 8
+  const unsigned margin_x = (unsigned(step_x) * pictures + 15) / 16 * 16;
+  const unsigned margin_y = (unsigned(step_y) * pictures + 3) / 4 * 4;
+  for (unsigned seed : {21u, 22u, 23u})
+    canvases.push_back(render_canvas(bench, width, height, margin_x, margin_y, seed));
+  std::vector<Region> regions = make_regions(width, height, unsigned(canvases.size()));
+  std::vector<Image> images = pan_pictures(bench, width, height, 40, 8, pictures, 13,
+                                           kTextureBand);
+  for (Image& image : images) paste_regions(image, regions, canvases, bench.rng, step_x, step_y);
+  canvases.clear();
+
+  struct Mark {
+    uint64_t cycle = 0, reads = 0, pixels = 0, active = 0, lines = 0;
+    uint64_t by_id[kReadIds] = {};
+  };
+  const unsigned last_k = 5 * periods;
+  Mark start, end;
+  auto mark = [&](Mark& at) {
+    at.cycle = bench.cycle();
+    at.reads = dut.dram.read_beats;
+    at.pixels = dut.sink.pixels;
+    at.active = dut.sink.active_cycles();
+    at.lines = dut.sink.line_cycles;
+    for (unsigned id = 0; id < kReadIds; ++id) at.by_id[id] = dut.dram.read_beats_by_id[id];
+  };
+
+  // Outputs at alpha 0 read neither E nor co-located tiles
+  Tally all, window;
+  uint64_t reads_at_last_output = 0;
+  dut.sink.picture_done = [&](const memc::OutPicture& picture, const std::vector<memc::Beat>&) {
+    reads_at_last_output = dut.dram.read_beats;
+    if (picture.k == last_k) mark(end);
+    note("output %u (a %u, alpha %u) done at cycle %" PRIu64, picture.k, picture.a,
+         picture.alpha, bench.cycle());
+    if (picture.alpha == 0) return;
+    check(picture.estimated, "output %u at alpha %u not made on estimated vectors in the model",
+          picture.k, picture.alpha);
+    std::optional<memc::BlockField> field = dut.model->output_blocks(picture.k);
+    check(field.has_value(), "model holds no block controls of output %u", picture.k);
+    all.add(*field);
+    if (picture.k >= 1 && picture.k <= last_k) window.add(*field);
+  };
+
+  // Every output has the same number of beats, so the first beat of output 5n + 1 is known
+  // from the count
+  const uint64_t picture_beats = uint64_t(width) * height / 4;
+  unsigned sent = 0, period_started = 0;
+  dut.on_cycle = [&](uint64_t) {
+    if (!dut.sink.fire() || sent >= pictures ||
+        dut.sink.beats != (5 * period_started + 1) * picture_beats + 1)
+      return;
+    if (period_started == 0) {
+      // The beat just taken belongs to output 1
+      mark(start);
+      start.pixels -= 4;
+      start.active -= 1;
+    }
+    ++period_started;
+    dut.send(images[sent++]);
+  };
+
+  const uint64_t colocated_beats = dut.dram.read_beats_by_id[kReadColocated];
+  const uint64_t colocated_bursts = dut.dram.read_bursts_by_id[kReadColocated];
+  dut.send(images[sent++]);
+  dut.send(images[sent++]);
+  bench.run_until([&] { return sent == pictures; }, "paced pictures sent");
+
+  // The figures are printed even when the outputs differ from the model
+  std::string mismatch;
+  try {
+    drain_and_check(dut);
+  } catch (const Failure& failure) {
+    mismatch = failure.what();
+  }
+  dut.sink.picture_done = nullptr;
+  dut.on_cycle = nullptr;
+  dut.on_write_ack = nullptr;
+  check(end.cycle > start.cycle, "outputs 1 to %u were not all seen", last_k);
+
+  // Every pass of pictures 2 on must end inside the measured periods
+  std::string passes;
+  bool inside = dut.me_passes.size() == 2 * (pictures - 1);
+  auto within = [&](const char* what, unsigned pic, uint64_t cycle) {
+    inside &= cycle > start.cycle && cycle < end.cycle;
+    char text[96];
+    snprintf(text, sizeof text, " picture %u %s ends at %+" PRId64, pic, what,
+             int64_t(cycle) - int64_t(start.cycle));
+    passes += text;
+  };
+  for (const Instance::MePass& pass : dut.me_passes)
+    if (pass.slot + 1 >= 2) within(pass.backward ? "backward" : "forward", pass.slot + 1, pass.end);
+  for (unsigned pic = 2; pic < pictures; ++pic) {
+    within("post-processing", pic, post_end[pic]);
+    const int slot = dut.model->proc_buffer_index(pic);
+    check(slot >= 0 && slot < 8, "model gives picture %u P buffer %d", pic, slot);
+    within("processing", pic, proc_end[unsigned(slot)]);
+  }
+
+  // Co-located reads against the model's blocks. A tile that crosses a 4 KB boundary is read
+  // as two bursts.
+  const uint64_t beats = dut.dram.read_beats_by_id[kReadColocated] - colocated_beats;
+  const uint64_t bursts = dut.dram.read_bursts_by_id[kReadColocated] - colocated_bursts;
+
+  const double window_cycles = double(end.cycle - start.cycle + 1);
+  const double window_pixels = double(end.pixels - start.pixels);
+  const double pixels_per_cycle = window_pixels / double(end.active - start.active);
+  const double per_line = window_pixels / double(end.lines - start.lines);
+  const double share = double(end.reads - start.reads) / window_cycles;
+  const double all_pixels = double(dut.sink.pixels) / double(dut.sink.active_cycles());
+  const uint64_t span = dut.sink.last_beat_cycle - dut.first_input_cycle + 1;
+  const double all_share = double(reads_at_last_output) / double(span);
+  std::string clients;
+  for (unsigned id = 0; id < kReadIds; ++id) {
+    char text[32];
+    snprintf(text, sizeof text, " %u:%.1f%%", id,
+             100.0 * double(end.by_id[id] - start.by_id[id]) / window_cycles);
+    clients += text;
+  }
+  printf("METRIC: bw_full %ux%u 24->120 latency 250, estimated vectors, noise reduction, "
+         "outputs 1 to %u (%u source periods): %.3f pixels/cycle over active pictures (target "
+         ">= %.1f), %.3f within lines, AXI read data %.1f%% of %.0f cycles (target <= %.0f%%)\n",
+         width, height, last_k, periods, pixels_per_cycle, target_pixels, per_line,
+         100.0 * share, window_cycles, 100.0 * target_share);
+  printf("METRIC: bw_full %ux%u read beats asked on AR per cycle by ID over the same "
+         "outputs:%s\n", width, height, clients.c_str());
+  printf("METRIC: bw_full %ux%u whole run: %.3f pixels/cycle over active pictures, AXI read "
+         "data %.1f%% of %" PRIu64 " cycles from the first input beat; %.1f%% of blocks took "
+         "the median in the measured outputs, %.1f%% in all, %" PRIu64 " co-located tiles\n",
+         width, height, all_pixels, 100.0 * all_share, span, window.median_percent(),
+         all.median_percent(), all.tiles);
+  note("passes in the measured periods of %.0f cycles:%s", window_cycles, passes.c_str());
+  fflush(stdout);
+
+  check(mismatch.empty(), "%s", mismatch.c_str());
+  check(beats == 12 * all.tiles, "%" PRIu64 " read beats of ID 3, the model's blocks need %" PRIu64
+        " tiles of two pictures", beats, all.tiles);
+  check(bursts * 6 >= beats && bursts * 3 <= beats, "%" PRIu64 " bursts of ID 3 for %" PRIu64
+        " beats, one or two per six-beat tile expected", bursts, beats);
+  check(inside, "a pass of a paced picture ended outside the measured periods, so they are not "
+        "in steady state:%s", passes.c_str());
+  check(window.outputs == 4 * periods, "%u outputs between two pictures measured, %u expected",
+        window.outputs, 4 * periods);
+  check(window.median_percent() >= 10.0 && window.moving > window.blocks / 2,
+        "stimulus too tame: %.1f%% of blocks took the median and %" PRIu64 " of %" PRIu64
+        " moved", window.median_percent(), window.moving, window.blocks);
+  check(pixels_per_cycle >= target_pixels, "%.3f pixels per cycle, target %.1f", pixels_per_cycle,
+        target_pixels);
+  check(share <= target_share, "AXI read share %.1f%%, target %.0f%%", 100.0 * share,
+        100.0 * target_share);
+}
