@@ -3,7 +3,6 @@
 DV_TESTS += bw_full
 DV_FIGURES += bw_full
 
-# bw_full at 3840x1080 simulates about 15 M cycles, some 25 CPU minutes at the 10,000 cycles
-# per second of its 3840x64 run (+height=64). The cycle watchdog and the test's own cycle
-# budget still apply.
+# bw_full simulates 14.5 M cycles at 3840x1080, which took 23 CPU minutes and 39 minutes on a
+# loaded machine. The cycle watchdog and the test's own cycle budget still apply.
 dv-run-bw_full bw_full: DV_TIMEOUT := 5400

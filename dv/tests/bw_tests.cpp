@@ -69,8 +69,9 @@ struct Region {
   int x = 0, y = 0;
 };
 
-std::vector<Region> make_regions(unsigned width, unsigned height, unsigned canvases) {
-  const unsigned region_width = 64, region_height = 16, every = 4;
+std::vector<Region> make_regions(unsigned width, unsigned height, unsigned canvases,
+                                 unsigned every) {
+  const unsigned region_width = 64, region_height = 16;
   std::vector<Region> regions;
   for (unsigned top = 0; top + region_height <= height; top += 2 * region_height)
     for (unsigned left = region_width; left + region_width <= width; left += every * region_width)
@@ -127,19 +128,21 @@ struct Tally {
 }  // namespace
 
 // READ SHARE AT FULL HEIGHT
-// The paced 24 to 120 run of upc_throughput at 3840x1080 (+height for other sizes), with
-// noise reduction on, so capture, both estimation passes, post-processing, the processing pass
-// and the up-converter on E with co-located reads all share the port. Pictures 0 and 1 are
-// sent at once and picture n + 2 with the first beat of output 5n + 1. The share and the
-// output rate are taken from the first beat of output 1 to the last beat of output 5 * periods.
+// The paced 24 to 120 run of upc_throughput at 3840x1080, with noise reduction on, so capture,
+// both estimation passes, post-processing, the processing pass and the up-converter on E with
+// co-located reads all share the port. Pictures 0 and 1 are sent at once and picture n + 2
+// with the first beat of output 5n + 1. The share and the output rate are taken from the first
+// beat of output 1 to the last beat of output 5 * periods. +height gives other sizes and
+// +every=2 twice the regions.
 MEMC_TEST(bw_full, 3110) {
   const unsigned width = 3840;
   const unsigned height = option_number(bench, "height", 1080);
   const unsigned periods = option_number(bench, "periods", 1);
+  const unsigned every = option_number(bench, "every", 4);  // region in every nth column
   const unsigned pictures = periods + 2;
   const double target_pixels = 3.6, target_share = 0.60;
   check(periods >= 1 && pictures <= 8, "%u periods asked for, 1 to 6 fit the rings", periods);
-  check(height % 16 == 0 && height >= 64 && height <= 2160, "height %u", height);
+  check(every >= 2, "regions in every %u columns, at least 2 keep them apart", every);
   Instance& dut = bench.dut();
   dut.retain = 8;
   bench.reset();
@@ -179,7 +182,7 @@ MEMC_TEST(bw_full, 3110) {
   const unsigned margin_y = (unsigned(step_y) * pictures + 3) / 4 * 4;
   for (unsigned seed : {21u, 22u, 23u})
     canvases.push_back(render_canvas(bench, width, height, margin_x, margin_y, seed));
-  std::vector<Region> regions = make_regions(width, height, unsigned(canvases.size()));
+  std::vector<Region> regions = make_regions(width, height, unsigned(canvases.size()), every);
   std::vector<Image> images = pan_pictures(bench, width, height, 40, 8, pictures, 13,
                                            kTextureBand);
   for (Image& image : images) paste_regions(image, regions, canvases, bench.rng, step_x, step_y);
