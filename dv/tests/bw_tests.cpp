@@ -125,24 +125,19 @@ struct Tally {
   double median_percent() const { return blocks ? 100.0 * double(median) / double(blocks) : 0.0; }
 };
 
-}  // namespace
-
 // READ SHARE AT FULL HEIGHT
 // The paced 24 to 120 run of upc_throughput at 3840x1080, with noise reduction on, so capture,
 // both estimation passes, post-processing, the processing pass and the up-converter on E with
 // co-located reads all share the port. Pictures 0 and 1 are sent at once and picture n + 2
 // with the first beat of output 5n + 1. The share and the output rate are taken from the first
-// beat of output 1 to the last beat of output 5 * periods. +height gives other sizes and
-// +every=2 twice the regions.
-MEMC_TEST(bw_full, 3110) {
+// beat of output 1 to the last beat of output 5 * periods. +height gives other sizes.
+void bandwidth_run(Bench& bench, unsigned every) {
   const unsigned width = 3840;
   const unsigned height = option_number(bench, "height", 1080);
   const unsigned periods = option_number(bench, "periods", 1);
-  const unsigned every = option_number(bench, "every", 4);  // region in every nth column
   const unsigned pictures = periods + 2;
   const double target_pixels = 3.6, target_share = 0.60;
   check(periods >= 1 && pictures <= 8, "%u periods asked for, 1 to 6 fit the rings", periods);
-  check(every >= 2, "regions in every %u columns, at least 2 keep them apart", every);
   Instance& dut = bench.dut();
   dut.retain = 8;
   bench.reset();
@@ -295,18 +290,18 @@ MEMC_TEST(bw_full, 3110) {
              100.0 * double(end.by_id[id] - start.by_id[id]) / window_cycles);
     clients += text;
   }
-  printf("METRIC: bw_full %ux%u 24->120 latency 250, estimated vectors, noise reduction, "
+  printf("METRIC: %s %ux%u 24->120 latency 250, estimated vectors, noise reduction, "
          "outputs 1 to %u (%u source periods): %.3f pixels/cycle over active pictures (target "
          ">= %.1f), %.3f within lines, AXI read data %.1f%% of %.0f cycles (target <= %.0f%%)\n",
-         width, height, last_k, periods, pixels_per_cycle, target_pixels, per_line,
-         100.0 * share, window_cycles, 100.0 * target_share);
-  printf("METRIC: bw_full %ux%u read beats asked on AR per cycle by ID over the same "
-         "outputs:%s\n", width, height, clients.c_str());
-  printf("METRIC: bw_full %ux%u whole run: %.3f pixels/cycle over active pictures, AXI read "
+         test_name().c_str(), width, height, last_k, periods, pixels_per_cycle, target_pixels,
+         per_line, 100.0 * share, window_cycles, 100.0 * target_share);
+  printf("METRIC: %s %ux%u read beats asked on AR per cycle by ID over the same "
+         "outputs:%s\n", test_name().c_str(), width, height, clients.c_str());
+  printf("METRIC: %s %ux%u whole run: %.3f pixels/cycle over active pictures, AXI read "
          "data %.1f%% of %" PRIu64 " cycles from the first input beat; %.1f%% of blocks took "
          "the median in the measured outputs, %.1f%% in all, %" PRIu64 " co-located tiles\n",
-         width, height, all_pixels, 100.0 * all_share, span, window.median_percent(),
-         all.median_percent(), all.tiles);
+         test_name().c_str(), width, height, all_pixels, 100.0 * all_share, span,
+         window.median_percent(), all.median_percent(), all.tiles);
   note("passes in the measured periods of %.0f cycles:%s", window_cycles, passes.c_str());
   fflush(stdout);
 
@@ -327,3 +322,11 @@ MEMC_TEST(bw_full, 3110) {
   check(share <= target_share, "AXI read share %.1f%%, target %.0f%%", 100.0 * share,
         100.0 * target_share);
 }
+
+}  // namespace
+
+// Regions in every fourth column, as in upc_throughput
+MEMC_TEST(bw_full, 3110) { bandwidth_run(bench, 4); }
+
+// Regions in every second column, so the inconsistent area is twice as large
+MEMC_TEST(bw_dense, 3110) { bandwidth_run(bench, 2); }
