@@ -118,9 +118,16 @@ mutants:
 mutant-%:
 	@$(MUTANT_RUN) --one $*
 
-# Not in CI: the equivalence proofs of surviving mutants take about ten minutes.
+# Not in CI. mutant-proofs runs every proof of a surviving mutant, the bounded
+# miters included. mutant-proofs-formal runs only the proofs in formal/mutants,
+# which took about 90 CPU seconds.
+.PHONY: mutant-proofs-formal
 mutant-proofs:
 	@if scripts/mutants/prove $(MUTANT_TABLE); then echo "PASS: mutant-proofs"; else echo "FAIL: mutant-proofs"; exit 1; fi
+
+mutant-proofs-formal:
+	@if scripts/mutants/prove --formal $(MUTANT_TABLE); then echo "PASS: mutant-proofs-formal"; \
+	else echo "FAIL: mutant-proofs-formal"; exit 1; fi
 
 # FORMAL
 # In CI. The buffer manager's ownership proof, unbounded, at reduced size. The
