@@ -1,19 +1,21 @@
 # Run from the repository root. The decision link's sequence rules for one
 # endpoint with its records looped back, standalone or as the leader, at a
-# queue of two: the prove task is unbounded, the bmc task checks 20 cycles from
-# reset. The RTL is read without its own checks, after the check module,
-# because the front end takes no implication.
+# queue of two: the prove task is unbounded, by k-induction at depth 3 with the
+# invariants of the check module, and the bmc task checks 20 cycles from reset.
+# The RTL is read without its own checks, after the check module, because the
+# front end takes no implication. PDR had not finished after 10 minutes.
 [tasks]
 prove default
 bmc
 
 [options]
 prove: mode prove
+prove: depth 3
 bmc: mode bmc
 bmc: depth 20
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 bmc: smtbmc bitwuzla
 
 [script]

@@ -16,7 +16,21 @@ module memc_dec_link_check
     input logic [PicWidth-1:0] dec_pic,
     input logic                restart_valid,
     input logic                restart_ready,
-    input logic [PicWidth-1:0] restart_pic
+    input logic [PicWidth-1:0] restart_pic,
+    // State of the endpoint, for the invariants
+    input logic                synced,
+    input logic                filter_on,
+    input logic [PicWidth-1:0] filter_pic,
+    input logic                restart_held,
+    input logic                rtl_in_valid,
+    input logic                rtl_in_restart,
+    input logic                rtl_in_apply,
+    input logic [PicWidth-1:0] rtl_in_pic,
+    input logic [         1:0] count,
+    input logic                read_slot,
+    input logic                write_slot,
+    input logic [PicWidth-1:0] expect_pic,
+    input logic [1:0][PicWidth-1:0] slot_pic
 );
 
   function automatic logic pic_before(logic [PicWidth-1:0] a, logic [PicWidth-1:0] b);
@@ -133,5 +147,52 @@ module memc_dec_link_check
   // A restart is offered with the picture it carried, held until taken.
   restart_offered_p :
   assert property (@(posedge clk) !rst_n || !restart_valid || expect_on_q);
+
+  // INVARIANTS
+  // Relations of the endpoint's state to the models above, which k-induction
+  // needs besides the rules. The filter is compared with the model after the
+  // record on the link, because the endpoint sets it one cycle earlier.
+  logic                stale_on_next;
+  logic [PicWidth-1:0] stale_pic_next;
+
+  always_comb begin
+    stale_on_next  = stale_on_q;
+    stale_pic_next = stale_pic_q;
+    if (is_restart) begin
+      stale_on_next  = 1'b1;
+      stale_pic_next = link_pic;
+    end else if (is_decision && !pic_before(link_pic, stale_pic_q)) begin
+      stale_on_next = 1'b0;
+    end
+  end
+
+  input_register_p :
+  assert property (@(posedge clk) !rst_n || (in_valid_q == rtl_in_valid
+      && in_restart_q == rtl_in_restart && in_apply_q == rtl_in_apply && in_pic_q == rtl_in_pic));
+  accepting_p :
+  assert property (@(posedge clk) !rst_n || expect_on_q == (synced || !stripe_mode));
+  queue_pointers_p :
+  assert property (@(posedge clk)
+      !rst_n || (count <= 2'd2 && (write_slot == read_slot) == (count != 2'd1)));
+  queue_empty_p :
+  assert property (@(posedge clk) !rst_n || expect_on_q || count == '0);
+  queue_expect_p :
+  assert property (@(posedge clk) !rst_n || !expect_on_q || expect_pic == expect_q + PicWidth'(count));
+  queue_head_p :
+  assert property (@(posedge clk) !rst_n || count == '0 || slot_pic[read_slot] == expect_q);
+  queue_second_p :
+  assert property (@(posedge clk)
+      !rst_n || count != 2'd2 || slot_pic[!read_slot] == expect_q + 1'b1);
+  synced_received_p :
+  assert property (@(posedge clk) !rst_n || !synced || received_q);
+  restart_in_received_p :
+  assert property (@(posedge clk) !rst_n || !(rtl_in_valid && rtl_in_restart) || received_q);
+  restart_valid_synced_p :
+  assert property (@(posedge clk) !rst_n || !restart_valid || synced || !stripe_mode);
+  filter_p :
+  assert property (@(posedge clk) !rst_n
+      || (filter_on == stale_on_next && (!filter_on || filter_pic == stale_pic_next)));
+  held_asked_p :
+  assert property (@(posedge clk) !rst_n || !restart_held || (asked_q && !is_restart));
 
 endmodule

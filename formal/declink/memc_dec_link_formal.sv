@@ -98,7 +98,20 @@ module memc_dec_link_formal
       .dec_pic      (dec.pic),
       .restart_valid(restart_valid),
       .restart_ready(restart_ready),
-      .restart_pic  (restart_pic)
+      .restart_pic   (restart_pic),
+      .synced        (dut.synced),
+      .filter_on     (dut.filter_on),
+      .filter_pic    (dut.filter_pic),
+      .restart_held  (dut.restart_held),
+      .rtl_in_valid  (dut.in_valid),
+      .rtl_in_restart(dut.in_rec.restart),
+      .rtl_in_apply  (dut.in_rec.apply),
+      .rtl_in_pic    (dut.in_rec.pic),
+      .count         (dut.count),
+      .read_slot     (dut.read_slot),
+      .write_slot    (dut.write_slot),
+      .expect_pic    (dut.expect_pic),
+      .slot_pic      ({dut.slot[1].pic, dut.slot[0].pic})
   );
 
 endmodule
