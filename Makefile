@@ -140,7 +140,8 @@ mutant-proofs-formal:
 # In CI. The buffer manager's ownership proof, unbounded, at reduced size. The
 # bus rules of the read master (12 cycles) and the sequence rules of the
 # decision link (20 cycles) are bounded checks from reset. Their unbounded
-# proofs, in formal-unbounded, were undecided after 15 minutes each.
+# proofs, in formal-unbounded and not in CI, close by k-induction in about 40
+# CPU seconds together.
 .PHONY: formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded
 formal:
 	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc)

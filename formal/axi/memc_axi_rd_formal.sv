@@ -66,19 +66,52 @@ module memc_axi_rd_formal
       .axi_rsp    (axi_rsp)
   );
 
+  // Final-burst queues of the design, for the invariants
+  logic [NumClients-1:0][MaxOut-1:0] flag_store;
+  logic [NumClients-1:0][       1:0] flag_read_ptr;
+  logic [NumClients-1:0][       1:0] flag_write_ptr;
+  logic [NumClients-1:0][       2:0] flag_count;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_flag
+    for (genvar e = 0; e < MaxOut; e++) begin : g_entry
+      assign flag_store[c][e] = dut.g_flags[c].u_flag_fifo.g_flops.store[e];
+    end
+    assign flag_read_ptr[c]  = dut.g_flags[c].u_flag_fifo.g_flops.read_ptr;
+    assign flag_write_ptr[c] = dut.g_flags[c].u_flag_fifo.g_flops.write_ptr;
+    assign flag_count[c]     = dut.g_flags[c].u_flag_fifo.count;
+  end
+
   memc_axi_rd_check checks (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cmd_valid  (cmd_valid),
-      .cmd_in     (cmd_in),
-      .cmd_ready  (cmd_ready),
-      .rdata_valid(rdata_valid),
-      .rdata      (rdata),
-      .axi_req    (axi_req),
-      .ar_ready   (ar_ready),
-      .r_valid    (r_valid),
-      .r_id       (r_id),
-      .slave_last (slave_last)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd_valid     (cmd_valid),
+      .cmd_in        (cmd_in),
+      .cmd_ready     (cmd_ready),
+      .rdata_valid   (rdata_valid),
+      .rdata         (rdata),
+      .axi_req       (axi_req),
+      .ar_ready      (ar_ready),
+      .r_valid       (r_valid),
+      .r_id          (r_id),
+      .slave_last    (slave_last),
+      .reserved      (dut.reserved_q),
+      .issued        (dut.issued_q),
+      .other_issued  (dut.other_issued_q),
+      .head_valid    (dut.u_split.head_valid_q),
+      .head_split    (dut.u_split.head_q.split),
+      .head_qos      (dut.u_split.head_q.side.qos),
+      .ar_count      (dut.ar_count),
+      .ar_read_ptr   (dut.u_ar_fifo.g_flops.read_ptr),
+      .ar_write_ptr  (dut.u_ar_fifo.g_flops.write_ptr),
+      .ar_store      ({dut.u_ar_fifo.g_flops.store[1], dut.u_ar_fifo.g_flops.store[0]}),
+      .head_offset   (dut.u_split.head_q.addr[11:6]),
+      .head_aligned  (dut.u_split.head_q.addr[5:0] == '0),
+      .head_beats    (dut.u_split.head_q.beats),
+      .head_client   (IdWidth'(dut.u_split.head_q.side.client)),
+      .flag_store    (flag_store),
+      .flag_read_ptr (flag_read_ptr),
+      .flag_write_ptr(flag_write_ptr),
+      .flag_count    (flag_count)
   );
 
 endmodule

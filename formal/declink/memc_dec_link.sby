@@ -20,7 +20,8 @@ bmc: smtbmc bitwuzla
 
 [script]
 plugin -i slang
-read_slang memc_pkg.sv memc_dec_link_check.sv --top memc_dec_link_check
+prove: read_slang -G Invariants=1 memc_pkg.sv memc_dec_link_check.sv --top memc_dec_link_check
+bmc: read_slang memc_pkg.sv memc_dec_link_check.sv --top memc_dec_link_check
 read_slang --ignore-assertions memc_pkg.sv memc_dec_link.sv memc_dec_link_formal.sv --top memc_dec_link_formal
 prep -top memc_dec_link_formal
 

@@ -1,7 +1,9 @@
 // Sequence rules of the decision link, seen on the records one endpoint sends and offers.
 module memc_dec_link_check
   import memc_pkg::*;
-(
+#(
+    parameter bit Invariants = 1'b0
+) (
     input logic                clk,
     input logic                rst_n,
     input logic                stripe_mode,
@@ -149,50 +151,53 @@ module memc_dec_link_check
   assert property (@(posedge clk) !rst_n || !restart_valid || expect_on_q);
 
   // INVARIANTS
-  // Relations of the endpoint's state to the models above, which k-induction
-  // needs besides the rules. The filter is compared with the model after the
-  // record on the link, because the endpoint sets it one cycle earlier.
-  logic                stale_on_next;
-  logic [PicWidth-1:0] stale_pic_next;
+  // They only help the unbounded proof, so the bounded check leaves them out.
+  if (Invariants) begin : g_invariants
+    // Relations of the endpoint's state to the models above, which k-induction
+    // needs besides the rules. The filter is compared with the model after the
+    // record on the link, because the endpoint sets it one cycle earlier.
+    logic                stale_on_next;
+    logic [PicWidth-1:0] stale_pic_next;
 
-  always_comb begin
-    stale_on_next  = stale_on_q;
-    stale_pic_next = stale_pic_q;
-    if (is_restart) begin
-      stale_on_next  = 1'b1;
-      stale_pic_next = link_pic;
-    end else if (is_decision && !pic_before(link_pic, stale_pic_q)) begin
-      stale_on_next = 1'b0;
+    always_comb begin
+      stale_on_next  = stale_on_q;
+      stale_pic_next = stale_pic_q;
+      if (is_restart) begin
+        stale_on_next  = 1'b1;
+        stale_pic_next = link_pic;
+      end else if (is_decision && !pic_before(link_pic, stale_pic_q)) begin
+        stale_on_next = 1'b0;
+      end
     end
-  end
 
-  input_register_p :
-  assert property (@(posedge clk) !rst_n || (in_valid_q == rtl_in_valid
-      && in_restart_q == rtl_in_restart && in_apply_q == rtl_in_apply && in_pic_q == rtl_in_pic));
-  accepting_p :
-  assert property (@(posedge clk) !rst_n || expect_on_q == (synced || !stripe_mode));
-  queue_pointers_p :
-  assert property (@(posedge clk)
-      !rst_n || (count <= 2'd2 && (write_slot == read_slot) == (count != 2'd1)));
-  queue_empty_p :
-  assert property (@(posedge clk) !rst_n || expect_on_q || count == '0);
-  queue_expect_p :
-  assert property (@(posedge clk) !rst_n || !expect_on_q || expect_pic == expect_q + PicWidth'(count));
-  queue_head_p :
-  assert property (@(posedge clk) !rst_n || count == '0 || slot_pic[read_slot] == expect_q);
-  queue_second_p :
-  assert property (@(posedge clk)
-      !rst_n || count != 2'd2 || slot_pic[!read_slot] == expect_q + 1'b1);
-  synced_received_p :
-  assert property (@(posedge clk) !rst_n || !synced || received_q);
-  restart_in_received_p :
-  assert property (@(posedge clk) !rst_n || !(rtl_in_valid && rtl_in_restart) || received_q);
-  restart_valid_synced_p :
-  assert property (@(posedge clk) !rst_n || !restart_valid || synced || !stripe_mode);
-  filter_p :
-  assert property (@(posedge clk) !rst_n
-      || (filter_on == stale_on_next && (!filter_on || filter_pic == stale_pic_next)));
-  held_asked_p :
-  assert property (@(posedge clk) !rst_n || !restart_held || (asked_q && !is_restart));
+    input_register_p :
+    assert property (@(posedge clk) !rst_n || (in_valid_q == rtl_in_valid
+        && in_restart_q == rtl_in_restart && in_apply_q == rtl_in_apply && in_pic_q == rtl_in_pic));
+    accepting_p :
+    assert property (@(posedge clk) !rst_n || expect_on_q == (synced || !stripe_mode));
+    queue_pointers_p :
+    assert property (@(posedge clk)
+        !rst_n || (count <= 2'd2 && (write_slot == read_slot) == (count != 2'd1)));
+    queue_empty_p :
+    assert property (@(posedge clk) !rst_n || expect_on_q || count == '0);
+    queue_expect_p :
+    assert property (@(posedge clk) !rst_n || !expect_on_q || expect_pic == expect_q + PicWidth'(count));
+    queue_head_p :
+    assert property (@(posedge clk) !rst_n || count == '0 || slot_pic[read_slot] == expect_q);
+    queue_second_p :
+    assert property (@(posedge clk)
+        !rst_n || count != 2'd2 || slot_pic[!read_slot] == expect_q + 1'b1);
+    synced_received_p :
+    assert property (@(posedge clk) !rst_n || !synced || received_q);
+    restart_in_received_p :
+    assert property (@(posedge clk) !rst_n || !(rtl_in_valid && rtl_in_restart) || received_q);
+    restart_valid_synced_p :
+    assert property (@(posedge clk) !rst_n || !restart_valid || synced || !stripe_mode);
+    filter_p :
+    assert property (@(posedge clk) !rst_n
+        || (filter_on == stale_on_next && (!filter_on || filter_pic == stale_pic_next)));
+    held_asked_p :
+    assert property (@(posedge clk) !rst_n || !restart_held || (asked_q && !is_restart));
+  end
 
 endmodule
