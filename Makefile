@@ -126,8 +126,8 @@ mutant-%:
 	@$(MUTANT_RUN) --one $*
 
 # Not in CI. mutant-proofs runs every proof of a surviving mutant, the bounded
-# miters included. mutant-proofs-formal runs only the proofs in formal/mutants,
-# which took about 90 CPU seconds.
+# miters included, in about 10 CPU minutes. mutant-proofs-formal runs only the
+# proofs in formal/mutants, which took about 2 CPU minutes.
 .PHONY: mutant-proofs-formal
 mutant-proofs:
 	@if scripts/mutants/prove $(MUTANT_TABLE); then echo "PASS: mutant-proofs"; else echo "FAIL: mutant-proofs"; exit 1; fi
