@@ -125,9 +125,10 @@ MUTANT_LISTED_-listed := --listed only
 mutant-%:
 	@$(MUTANT_RUN) --one $*
 
-# Not in CI. mutant-proofs runs every proof of a surviving mutant, the bounded
-# miters included, in about 10 CPU minutes. mutant-proofs-formal runs only the
-# proofs in formal/mutants, which took about 2 CPU minutes.
+# mutant-proofs runs every proof of a surviving mutant, the bounded miter of
+# m0027 included, in about 10 CPU minutes, outside CI. mutant-proofs-formal
+# runs the proofs in formal/mutants, about 2 CPU minutes, and is part of make
+# formal.
 .PHONY: mutant-proofs-formal
 mutant-proofs:
 	@if scripts/mutants/prove $(MUTANT_TABLE); then echo "PASS: mutant-proofs"; else echo "FAIL: mutant-proofs"; exit 1; fi
@@ -138,13 +139,12 @@ mutant-proofs-formal:
 
 # FORMAL
 # In CI. The buffer manager's ownership proof, unbounded, at reduced size. The
-# bus rules of the read master (12 cycles) and the sequence rules of the
-# decision link (20 cycles) are bounded checks from reset. Their unbounded
-# proofs, in formal-unbounded and not in CI, close by k-induction in about 40
-# CPU seconds together.
+# bus rules of the read master and the sequence rules of the decision link,
+# bounded from reset (12 and 20 cycles) and unbounded by k-induction (about 40
+# CPU seconds together), and the proofs of the mutants listed as equivalent.
 .PHONY: formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded
 formal:
-	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc)
+	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded mutant-proofs-formal)
 
 formal-fbm:
 	$(call check,formal-fbm,$(BUILD)/formal/fbm.log,\
