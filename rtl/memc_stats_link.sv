@@ -21,7 +21,10 @@ module memc_stats_link
     output logic                link_err_pulse
 );
 
-  localparam int unsigned Slots = 4;
+  // A picture is not decided before its chain record has passed this instance,
+  // and until then the upstream instance holds the buffer it was captured into.
+  // Upstream can therefore run RingMax pictures ahead of the next record sent.
+  localparam int unsigned Slots = MemcCfg.RingMax;
   localparam int unsigned SlotWidth = $clog2(Slots);
 
   function automatic logic pic_before(logic [PicWidth-1:0] a, logic [PicWidth-1:0] b);
@@ -197,6 +200,17 @@ module memc_stats_link
   end
 
   // CHECKS
+  // Only a chain that has restarted since reset counts the same pictures.
+  logic restarted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restarted <= 1'b0;
+    end else if (restart_valid) begin
+      restarted <= 1'b1;
+    end
+  end
+
   first_cycle_quiet_a :
   assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !link_stats_valid_o);
   one_match_a :
@@ -214,5 +228,13 @@ module memc_stats_link
   first_after_restart_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       send && filter_on |-> head.stats.pic == filter_pic);
+  upstream_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_stats_valid_i && restarted && !in_flagged && !out_flag && !filter_on && !restart_valid
+      |-> in_pending);
+  window_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_stats_valid_i && !in_flagged && in_pending && slot_dup == '0 && !restart_valid
+      |-> !(&slot_valid));
 
 endmodule
