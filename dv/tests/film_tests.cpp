@@ -710,9 +710,10 @@ MEMC_CHAIN_TEST(film_stripes, 6140) {
   whole.set_enable(true);
   bench.link_followers.push_back(&whole);
 
-  // Outputs of the stripes by k
+  // Outputs of the stripes by k, with their pairs and phases
   std::map<unsigned, std::vector<uint16_t>> joined;
   std::map<unsigned, unsigned> parts;
+  std::map<unsigned, memc::OutPicture> timing[4];
   for (int i = 0; i < 4; ++i)
     bench.dut(i).sink.picture_done = [&, i](const memc::OutPicture& out,
                                             const std::vector<memc::Beat>& beats) {
@@ -725,6 +726,9 @@ MEMC_CHAIN_TEST(film_stripes, 6140) {
         for (unsigned x = 0; x < layout.core; ++x)
           line[row * width + layout.core * unsigned(i) + x] = luma[row * layout.core + x];
       ++parts[out.k];
+      memc::OutPicture& seen = timing[i][out.k];
+      seen = out;
+      seen.beats.clear();
     };
 
   // Leaving reset in stripe mode ends picture 0 in a restart; the sequence starts after it
@@ -804,20 +808,64 @@ MEMC_CHAIN_TEST(film_stripes, 6140) {
   }
   writes.clear();
 
-  // Joined outputs against the whole-picture model in the seam bands
-  std::map<unsigned, std::vector<uint16_t>> whole_out;
-  for (memc::OutPicture out; whole.pop_output(out);) whole_out[out.k] = output_luma(out.beats);
-  check(whole_out.size() == joined.size(), "the whole-picture model made %zu outputs, the "
-        "stripes %zu", whole_out.size(), joined.size());
+  // Outputs before the restart. Picture 0 is the only picture of its sequence, so its time
+  // t = 0 and 1/2 gives two outputs at alpha 0 from P(0) alone. The restart makes r the next
+  // picture of the time base, so the sequence starts at k = 2 in the stripes and at k = 0 in
+  // the whole-picture model, which took the restart before its first picture.
+  const unsigned early = 120 / 60;
+  for (int i = 0; i < 4; ++i) {
+    const memc::Model& model = *bench.dut(i).model;
+    unsigned before = 0;
+    for (const auto& [k, out] : timing[i]) {
+      if (!memc::pic_before(model.number_of(out.a), r)) continue;
+      check(k == before && model.number_of(out.a) == 0 && out.alpha == 0 && out.single,
+            "stripe %d output %u of picture %u at alpha %u before the restart", i, k,
+            model.number_of(out.a), out.alpha);
+      ++before;
+    }
+    check(before == early, "stripe %d made %u outputs before the restart, the time base gives %u",
+          i, before, early);
+  }
+  for (unsigned k = 0; k < early; ++k) joined.erase(k);
+
+  // Joined outputs against the whole-picture model: the same pairs and phases in every
+  // stripe, a woven frame at alpha 0 bit for bit, and the seam bands for the rest
+  std::map<unsigned, memc::OutPicture> whole_out;
+  for (memc::OutPicture out; whole.pop_output(out);) whole_out[out.k + early] = out;
+  check(whole_out.size() == joined.size(), "the whole-picture model made %zu outputs after the "
+        "restart, the stripes %zu", whole_out.size(), joined.size());
   double worst = INFINITY;
+  unsigned exact = 0, woven_outputs = 0;
   for (const auto& [k, luma] : joined) {
     check(parts[k] == 4, "%u stripes made output %u", parts[k], k);
-    check(whole_out.count(k), "the whole-picture model made no output %u", k);
-    worst = std::min(worst, band_psnr(luma, whole_out[k], layout, band));
+    check(whole_out.count(k), "the whole-picture model made no output %u", k - early);
+    const memc::OutPicture& expected = whole_out[k];
+    const uint16_t b = whole.number_of(expected.a);
+    const uint16_t e = expected.single ? b : whole.number_of(expected.next);
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& model = *bench.dut(i).model;
+      const memc::OutPicture& seen = timing[i][k];
+      const uint16_t seen_e = seen.single ? model.number_of(seen.a) : model.number_of(seen.next);
+      check(model.number_of(seen.a) == b && seen.single == expected.single && seen_e == e &&
+                seen.alpha == expected.alpha,
+            "stripe %d output %u between pictures %u and %u at alpha %u, the whole-picture model "
+            "between %u and %u at alpha %u", i, k, model.number_of(seen.a), seen_e, seen.alpha, b,
+            e, expected.alpha);
+    }
+    const std::vector<uint16_t> reference = output_luma(expected.beats);
+    exact += luma == reference;
+    if (expected.alpha == 0 && whole.woven(expected.a)) {
+      check(luma == reference, "output %u at alpha 0 from the woven frame of picture %u differs "
+            "from the whole-picture model", k, b);
+      ++woven_outputs;
+    }
+    worst = std::min(worst, band_psnr(luma, reference, layout, band));
   }
+  check(woven_outputs > 0, "no output at alpha 0 from a woven frame");
   printf("METRIC: film_stripes %ux%u fields in four stripes, %zu outputs: worst luma PSNR in the "
-         "seam bands %.2f dB against the whole-picture model (target >= %.0f dB)\n", width,
-         height, joined.size(), worst, target_psnr);
+         "seam bands %.2f dB against the whole-picture model (target >= %.0f dB), %u outputs "
+         "equal to it, %u of them at alpha 0 from a woven frame\n", width, height, joined.size(),
+         worst, target_psnr, exact, woven_outputs);
   check(worst >= target_psnr, "seam bands at %.2f dB against the whole-picture model", worst);
   note("film_stripes: %u pictures decided film in all four, %zu film frames woven in each",
        film, woven[0].size());
