@@ -20,13 +20,13 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 2
      - Four stripes of 3:2 film with a changing logo in one stripe. Three stripes lock to film and one stays in video, so objects crossing a seam show at two times.
      - high
-     - Statistics are summed along a stripe link and the leader decides for all four. Drop mode is refused in stripe mode.
-     - ``link`` for the statistics chain, ``refusals`` for drop mode, ``seam`` (four instances against one whole-picture model with a logo in one stripe and a cut seen only in the chain sums: band vectors and PSNR, the cut repeated in all four). Every instance derives its film frames, weave and phases from the broadcast decisions alone: ``film_stripes`` (3:2 film in four stripes, one film decision, the same weaves in all four and the seam bands against the whole-picture model, run in ``make regress`` and failing as a known issue at the end of its input)
+     - Statistics are summed along a stripe link and the leader decides for all four. An instance holds the upstream records of the next eight pictures, as far as the instance before it can run ahead while a film decision waits. Drop mode is refused in stripe mode.
+     - ``link`` for the statistics chain, ``refusals`` for drop mode, ``seam`` (four instances against one whole-picture model with a logo in one stripe and a cut seen only in the chain sums: band vectors and PSNR, the cut repeated in all four). Every instance derives its film frames, weave and phases from the broadcast decisions alone: ``film_stripes`` (3:2 fields in four stripes against one whole-picture model that takes the leader's decisions: the same decision for every picture, the same woven frames in all four, the same pair and phase for every output, outputs at α 0 from a woven frame equal bit for bit and the seam bands at 38 dB or more, run in ``make regress``)
    * - 3
      - 3:2 film is locked and an edit replaces a field. The new field was already woven into the old frame before its statistics existed, so two shots are mixed.
      - high
      - Every field is captured on its own. The weave is decided only after the second field's statistics.
-     - ``film_edit`` (3:2 fields cut inside a period and joined to another scene: the lock ends at the cut or at the first contradicting record, and no picture from the join on is decided film with a partner of the other shot), ``unit-cadence``, ``film_relock`` (two scenes spliced inside a 3:2 period: no P holds fields of two film frames, outputs against the model), ``film_convert`` (woven frames equal the film frames of the clip), ``unit-proc`` for the partner read
+     - ``film_edit`` (3:2 fields cut inside a period and joined to another scene: the lock ends at the cut or at the first contradicting record, and no picture from the join on is decided film with a partner of the other shot), ``unit-cadence``, ``film_relock`` (two scenes spliced inside a 3:2 period: no P holds fields of two film frames, outputs against the model), ``film_convert`` (woven frames equal the film frames of the clip), ``unit-proc`` for the partner read. In four stripes ``film_stripes`` (every stripe weaves the same film frames, each exactly its part of the frame)
    * - 4
      - An object moves 32 lines vertically over a static background. A direct-mapped cache aliases within one block row, the prefetcher stalls on the background and the output waits a DRAM round trip at every object edge.
      - high
@@ -66,7 +66,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - 1080i input locks to 3:2 film. The first output after the lock needs a film frame whose pair is confirmed five fields after its first field, so the output stops for about six pictures.
      - high
      - The output runs with one fixed delay in every mode, long enough for 3:2 film, and the time base stays continuous across a lock or a break.
-     - ``output_delay`` (each output waits for picture *a* + 1 + *L* with film detection on, none without, refusal rule 4 at the grown minimums), ``film_lock`` (lock and unlock on 3:2 and 2:2 clips with the delay in force, outputs against the model), ``film_convert`` (3:2 and 2:2 fields at 120 Hz: outputs step uniformly through every film frame), ``film_relock`` (lock, break and relock in one sequence: output count and numbering follow the time base), ``film_passes`` (only source pictures start passes, rings at their minimum counts)
+     - ``output_delay`` (each output waits for picture *a* + 1 + *L* with film detection on, none without, refusal rule 4 at the grown minimums), ``film_lock`` (lock and unlock on 3:2 and 2:2 clips with the delay in force, outputs against the model), ``film_convert`` (3:2 and 2:2 fields at 120 Hz: outputs step uniformly through every film frame), ``film_relock`` (lock, break and relock in one sequence: output count and numbering follow the time base), ``film_passes`` (only source pictures start passes, rings at their minimum counts). In four stripes ``film_stripes`` (with the delay in force every output takes the pair and phase of the whole-picture model, and no chain record is dropped while the upstream stripes run ahead of the film decisions)
    * - 12
      - Software commits a new source rate in each of the four stripes through its own APB port, and an output picture starts between the writes. From then on the stripes' time bases stay 0.3 of a picture apart and moving objects break at the seams.
      - high
@@ -76,9 +76,9 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - One stripe loses a start of picture and counts every later picture one ahead, or one instance is reset and the other three wait forever for its statistics.
      - high
      - A lost or padded picture or a reset in stripe mode requests a restart, and the leader restarts all four at one picture number.
-     - ``stripe_restart`` (a padded picture, stray beats and a reset of one instance: restart *r* = *n* + 8, all four go on from *r* without a predecessor, then a reset of the leader, after which a restart picture can share a context slot with the last picture before it), ``restart_jump`` (a phase of 64 on the last picture before a restart), ``unit-declink``, ``unit-decide``, and ``model-declink`` outside CI
+     - ``stripe_restart`` (a padded picture, stray beats and a reset of one instance: restart *r* = *n* + 8, all four go on from *r* without a predecessor, then a reset of the leader, after which a restart picture can share a context slot with the last picture before it), ``restart_jump`` (a phase of 64 on the last picture before a restart), ``film_stripes`` (with film detection on, the two outputs of the picture before the start-up restart are made at α 0 from it alone and the time base goes on at *r*), ``unit-declink``, ``unit-decide``, and ``model-declink`` outside CI
    * - 14
      - At a scene cut both vector fields are zero and agree, so the outputs between the shots are blends of two unrelated pictures while the cut ramp is only part of the way to repetition.
      - medium
      - Every output whose source pair spans a cut repeats the nearer picture in full, and the outputs after it ramp back. There is no ramp before the cut, because its decision can be held by a film confirmation until the end of the output delay.
-     - ``cut_ramp`` and ``cut_film`` (a cut in video and in locked 3:2 film, estimated and constant vectors: every output spanning the cut equals the nearer stored picture, the ramp after it, the cut flag in E of the cut picture alone). In film the pair that spans the cut is the last film frame and the cut picture
+     - ``cut_ramp`` and ``cut_film`` (a cut in video and in locked 3:2 film, estimated and constant vectors: every output spanning the cut equals the nearer stored picture, the ramp after it, the cut flag in E of the cut picture alone). In film the pair that spans the cut is the last film frame and the cut picture. In four stripes ``seam`` (a cut seen only in the chain sums is repeated in all four) and ``late_decision`` and ``late_decision_nr`` (the cut decision leaves the leader late, and the passes of the cut picture wait for it). No stripe test has a cut in film
