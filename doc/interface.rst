@@ -208,7 +208,7 @@ The link has no ready. A valid is a one-cycle pulse that carries one picture's r
 
 For each captured picture *n* an instance sends on ``link_stats_o`` the sum of its own statistics of *n* and, in stripe mode when it is not first in the chain, of the record for *n* received on ``link_stats_i``. Sums saturate at the field width. The valid flags are ANDed. The record is sent one or more cycles after the capture of *n* has completed and the input record for *n* has arrived. Records arrive in picture order. An instance holds up to eight input records, one for each of the next eight pictures it has still to send. A record for any other picture is dropped and sets ``ERR_STATUS.LINK``. Standalone, and first in the chain, an instance sends its own statistics.
 
-Eight records are enough, because the upstream instance can run at most eight pictures ahead. Let *n* be the next picture an instance has to send. The detector decides *n* only after the chain record of *n* has passed every instance. Until its decision has been taken, every instance still holds the buffer that capture wrote for *n*, R(*n*) when the processing pass runs and P(*n*) otherwise (see Film in the passes). A ring has at most eight buffers, so the upstream instance cannot have started a picture after *n* + 7. The bound is reached with film detection on, because a film picture is decided up to *L* pictures after its own record (see Output delay) and interlaced film needs rings of 4 + *L* = 8 buffers.
+Eight records are enough, because the upstream instance can run at most eight pictures ahead. Let *n* be the next picture an instance has to send. The detector decides *n* only after the chain record of *n* has passed every instance. Until its decision has been taken, every instance still holds the buffer that capture wrote for *n*, R(*n*) when the processing pass runs and P(*n*) otherwise (see Film in the passes). A ring has at most eight buffers, so the upstream instance cannot have started a picture after *n* + 7. Film detection takes the upstream instance furthest ahead, because a film picture is decided up to *L* pictures after its own record (see Output delay) and interlaced film needs rings of 4 + *L* = 8 buffers.
 
 The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions. A standalone instance holds ``link_decision_valid_o`` low and ignores ``link_decision_i``.
 
