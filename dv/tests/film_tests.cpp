@@ -795,6 +795,25 @@ MEMC_CHAIN_TEST(film_stripes, 6140) {
   }
   check(film >= 10, "%u pictures decided film", film);
 
+  // How many records each instance had sent that the next one had still to send, at most eight
+  unsigned furthest = 0;
+  for (int i = 0; i < 3; ++i) {
+    const std::vector<StatsSeen>& sent = link.stats[i];
+    const std::vector<StatsSeen>& next = link.stats[i + 1];
+    size_t taken = sequence.stats[i + 1];
+    uint16_t last = uint16_t(r - 1);
+    for (size_t n = sequence.stats[i]; n < sent.size(); ++n) {
+      if (sent[n].restart() || memc::pic_before(uint16_t(sent[n].pic()), r)) continue;
+      for (; taken < next.size() && next[taken].cycle <= sent[n].cycle; ++taken)
+        if (!next[taken].restart() && !memc::pic_before(uint16_t(next[taken].pic()), r))
+          last = uint16_t(next[taken].pic());
+      const unsigned ahead = uint16_t(sent[n].pic() - last);
+      check(ahead >= 1 && ahead <= 8, "stripe %d sent picture %u while stripe %d had sent up to "
+            "%u", i, sent[n].pic(), i + 1, last);
+      furthest = std::max(furthest, ahead);
+    }
+  }
+
   // Every stripe wove the same film frames, each exactly the stripe of the film frame
   std::vector<std::pair<unsigned, unsigned>> woven[4];
   for (int i = 0; i < 4; ++i) {
@@ -864,8 +883,9 @@ MEMC_CHAIN_TEST(film_stripes, 6140) {
   check(woven_outputs > 0, "no output at alpha 0 from a woven frame");
   printf("METRIC: film_stripes %ux%u fields in four stripes, %zu outputs: worst luma PSNR in the "
          "seam bands %.2f dB against the whole-picture model (target >= %.0f dB), %u outputs "
-         "equal to it, %u of them at alpha 0 from a woven frame\n", width, height, joined.size(),
-         worst, target_psnr, exact, woven_outputs);
+         "equal to it, %u of them at alpha 0 from a woven frame, up to %u records ahead of "
+         "the next stripe\n", width, height, joined.size(), worst, target_psnr, exact,
+         woven_outputs, furthest);
   check(worst >= target_psnr, "seam bands at %.2f dB against the whole-picture model", worst);
   note("film_stripes: %u pictures decided film in all four, %zu film frames woven in each",
        film, woven[0].size());
