@@ -66,7 +66,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - 1080i input locks to 3:2 film. The first output after the lock needs a film frame whose pair is confirmed five fields after its first field, so the output stops for about six pictures.
      - high
      - The output runs with one fixed delay in every mode, long enough for 3:2 film, and the time base stays continuous across a lock or a break.
-     - ``output_delay`` (each output waits for picture *a* + 1 + *L* with film detection on, none without, refusal rule 4 at the grown minimums), ``film_lock`` (lock and unlock on 3:2 and 2:2 clips with the delay in force, outputs against the model), ``film_convert`` (3:2 and 2:2 fields at 120 Hz: outputs step uniformly through every film frame), ``film_relock`` (lock, break and relock in one sequence: output count and numbering follow the time base), ``film_passes`` (only source pictures start passes, rings at their minimum counts). In four stripes ``film_stripes`` (with the delay in force every output takes the pair and phase of the whole-picture model, and no chain record is dropped while the upstream stripes run ahead of the film decisions)
+     - ``output_delay`` (each output waits for picture *a* + 1 + *L* with film detection on, none without, refusal rule 4 at the grown minimums), ``film_lock`` (lock and unlock on 3:2 and 2:2 clips with the delay in force, outputs against the model), ``film_convert`` (3:2 and 2:2 fields at 120 Hz: outputs step uniformly through every film frame), ``film_relock`` (lock, break and relock in one sequence: output count and numbering follow the time base), ``film_passes`` (only source pictures start passes, rings at their minimum counts). In four stripes ``film_stripes`` (with the delay in force every output takes the pair and phase of the whole-picture model, and no chain record is dropped while each stripe runs ahead of the next one by up to five records, of the eight it may hold)
    * - 12
      - Software commits a new source rate in each of the four stripes through its own APB port, and an output picture starts between the writes. From then on the stripes' time bases stay 0.3 of a picture apart and moving objects break at the seams.
      - high
