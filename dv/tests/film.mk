@@ -2,7 +2,7 @@
 DV_TESTS += film_convert film_relock film_passes film_stripes
 DV_CHAIN_TESTS += film_stripes
 
-# film_stripes takes about 4.7 CPU minutes for four instances on 256x32 fields, more than a
+# film_stripes takes about six CPU minutes for four instances on 256x32 fields, more than a
 # CI share, so only make regress runs it.
 DV_REGRESS += film_stripes
 dv-run-film_stripes film_stripes: DV_TIMEOUT := 3600
