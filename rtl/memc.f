@@ -9,6 +9,7 @@ rtl/memc_seq_context.sv
 rtl/memc_seq_arbiter.sv
 rtl/memc_seq_capture.sv
 rtl/memc_seq_output.sv
+rtl/memc_seq_take.sv
 rtl/memc_seq_estimate.sv
 rtl/memc_seq_process.sv
 rtl/memc_seq_decide.sv

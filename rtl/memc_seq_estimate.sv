@@ -153,9 +153,6 @@ module memc_seq_estimate
   logic bwd_sent_q;
   logic [1:0] dones_q;
   logic post_phase_q;  // estimation of the head picture done
-  logic post_armed_q;  // an E buffer may be free
-  idx_t ero_idx_q;  // E(s)
-  addr_t ero_addr_q;
   logic vpost_sent_q;
   logic gmf_sent_q;
   logic vpost_seen_q;
@@ -227,8 +224,36 @@ module memc_seq_estimate
 
   assign ero_any = ero_due != '0;
 
+  // E BUFFER
+  logic     op_exit;
+  logic     post_armed;  // an E buffer may be free
+  logic     ero_taken;
+  idx_t     ero_held_idx;  // E(s)
+  addr_t    ero_held_addr;
+  fbm_req_t ero_acquire_req;
+  fbm_req_t ero_complete_req;
+
+  memc_seq_take #(
+      .Class(BufEro)
+  ) u_ero (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .acquire     (state_q == PostAcqEro),
+      .complete    (state_q == PostComplete),
+      .pic         (job.pic),
+      .arm         (state_q == EstRetStale && op_exit),
+      .acquire_req (ero_acquire_req),
+      .complete_req(ero_complete_req),
+      .op_done     (op_done),
+      .fbm_rsp     (fbm_rsp),
+      .freed       (freed),
+      .armed       (post_armed),
+      .taken       (ero_taken),
+      .idx         (ero_held_idx),
+      .addr        (ero_held_addr)
+  );
+
   // BUFFER REQUESTS
-  logic op_exit;
 
   always_comb begin
     op_step    = 1'b1;
@@ -304,9 +329,8 @@ module memc_seq_estimate
         op_req.idx = vec_idx_q;
       end
       PostAcqEro: begin
-        op_need    = 1'b1;
-        op_req.op  = FbmAcquireWrite;
-        op_req.cls = BufEro;
+        op_need = 1'b1;
+        op_req  = ero_acquire_req;
       end
       PostAcqVec: begin
         op_need       = job.estimate;
@@ -315,11 +339,8 @@ module memc_seq_estimate
         op_req.reader = ReaderVpost;
       end
       PostComplete: begin
-        op_need    = 1'b1;
-        op_req.op  = FbmComplete;
-        op_req.cls = BufEro;
-        op_req.idx = ero_idx_q;
-        op_req.pic = job.pic;
+        op_need = 1'b1;
+        op_req  = ero_complete_req;
       end
       PostRelVec: begin
         op_need       = job.estimate;
@@ -359,7 +380,7 @@ module memc_seq_estimate
                          || (state_q == PostRun && vpost_sent_q && gmf_sent_q));
   assign post_finished = vpost_seen_q && (!job.estimate || gmf_seen_q);
   assign job_request   = (state_q == EstIdle && job_valid && decided
-                          && (!post_phase_q || post_armed_q))
+                          && (!post_phase_q || post_armed))
                          || (state_q == EstIdle && !job_valid && draining
                              && (vec_valid_q || src_valid_q))
                          || (state_q == EstPass && dones_q == 2'd2)
@@ -400,9 +421,6 @@ module memc_seq_estimate
       bwd_sent_q   <= 1'b0;
       dones_q      <= '0;
       post_phase_q <= 1'b0;
-      post_armed_q <= 1'b0;
-      ero_idx_q    <= '0;
-      ero_addr_q   <= '0;
       vpost_sent_q <= 1'b0;
       gmf_sent_q   <= 1'b0;
       vpost_seen_q <= 1'b0;
@@ -416,7 +434,6 @@ module memc_seq_estimate
       est_wait_q <= est_wait_q + QueueCountWidth'(push_valid && push_job.estimate)
                     - QueueCountWidth'(est_finish)
                     - QueueCountWidth'(state_q == EstSkipPrev && op_exit && job.estimate);
-      if (freed) post_armed_q <= 1'b1;
       if (p_retire_valid) begin
         p_gone_valid_q <= 1'b1;
         p_gone_q       <= p_retire_pic;
@@ -462,7 +479,6 @@ module memc_seq_estimate
             if (op_need) vec_valid_q <= 1'b0;
             temporal_q   <= temporal_hit;
             post_phase_q <= !job.estimate;
-            post_armed_q <= 1'b1;
             state_q      <= job.estimate ? EstAcqVec : PostAcqEro;
           end
         end
@@ -521,14 +537,7 @@ module memc_seq_estimate
         // POST-PROCESSING START
         // Without a free E buffer the task ends and is asked for again once
         // a buffer has been released or retired.
-        PostAcqEro: begin
-          if (op_exit) begin
-            ero_idx_q    <= fbm_rsp.idx;
-            ero_addr_q   <= fbm_rsp.addr;
-            post_armed_q <= fbm_rsp.ok;
-            state_q      <= fbm_rsp.ok ? PostAcqVec : EstIdle;
-          end
-        end
+        PostAcqEro: if (op_exit) state_q <= ero_taken ? PostAcqVec : EstIdle;
         PostAcqVec: begin
           if (op_exit) begin
             vpost_sent_q <= 1'b0;
@@ -564,9 +573,9 @@ module memc_seq_estimate
             vec_idx_q   <= out_idx_q;
             vec_addr_q  <= out_addr_q;
           end
-          ero_q[ero_idx_q].valid <= 1'b1;
-          ero_q[ero_idx_q].spent <= !job.estimate;
-          ero_q[ero_idx_q].prev  <= pair_prev_q;
+          ero_q[ero_held_idx].valid <= 1'b1;
+          ero_q[ero_held_idx].spent <= !job.estimate;
+          ero_q[ero_held_idx].prev  <= pair_prev_q;
           post_phase_q           <= 1'b0;
           state_q                <= EstIdle;
         end
@@ -633,7 +642,7 @@ module memc_seq_estimate
     vpost_cmd.occlusion  = job.occlusion;
     vpost_cmd.divergence = job.divergence;
     vpost_cmd.vec_base   = job.estimate ? out_addr_q : '0;
-    vpost_cmd.ero_base   = ero_addr_q;
+    vpost_cmd.ero_base   = ero_held_addr;
 
     gmf_cmd              = '0;
     gmf_cmd.pic          = job.pic;
@@ -651,8 +660,8 @@ module memc_seq_estimate
   // CONTEXT
   assign ero_valid = state_q == PostComplete && op_exit;
   assign ero_pic = job.pic;
-  assign ero_idx = ero_idx_q;
-  assign ero_addr = ero_addr_q;
+  assign ero_idx = ero_held_idx;
+  assign ero_addr = ero_held_addr;
 
   // PORTS
   // The picture number of a response adds nothing here.
@@ -735,7 +744,7 @@ module memc_seq_estimate
   assert property (@(posedge clk) disable iff (!rst_n) state_q == EstRetStale |-> !follower);
 
   ero_slot_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == EstEnd |-> !ero_q[ero_idx_q].valid);
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == EstEnd |-> !ero_q[ero_held_idx].valid);
 
   decided_before_start_a :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == EstRetStale |-> decided);

@@ -102,9 +102,6 @@ module memc_seq_process
 
   // STATE
   proc_state_e state_q;
-  logic        armed_q;       // a P buffer may be free
-  idx_t        out_idx_q;     // P(s)
-  addr_t       out_addr_q;
   idx_t        ero_idx_q;     // E(s)
   addr_t       ero_addr_q;
   logic        sent_q;
@@ -133,6 +130,7 @@ module memc_seq_process
   logic partner_known;
   logic weave;
   logic start_ready;
+  logic armed;  // a P buffer may be free
 
   assign look_pic      = job.pic;
   // A follower's context can be retired by the output side before its R
@@ -154,8 +152,35 @@ module memc_seq_process
   assign weave         = film_field && partner_hit && partner_ctx.has_pred
                          && partner_ctx.decided && partner_ctx.role == RoleFollower;
   assign start_ready   = job_valid && decided
-                         && (follower || (armed_q && vectors_ready
+                         && (follower || (armed && vectors_ready
                                           && (!film_field || partner_known)));
+
+  // P BUFFER
+  logic     out_taken;
+  idx_t     out_idx;  // P(s)
+  addr_t    out_addr;
+  fbm_req_t out_acquire_req;
+  fbm_req_t out_complete_req;
+
+  memc_seq_take #(
+      .Class(BufProc)
+  ) u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .acquire     (state_q == PrcAcqOut),
+      .complete    (state_q == PrcComplete),
+      .pic         (job.pic),
+      .arm         (sequence_start),
+      .acquire_req (out_acquire_req),
+      .complete_req(out_complete_req),
+      .op_done     (op_done),
+      .fbm_rsp     (fbm_rsp),
+      .freed       (freed),
+      .armed       (armed),
+      .taken       (out_taken),
+      .idx         (out_idx),
+      .addr        (out_addr)
+  );
 
   // BUFFER REQUESTS
   logic op_exit;
@@ -167,9 +192,8 @@ module memc_seq_process
     op_req.cls = BufRaw;
     unique case (state_q)
       PrcAcqOut: begin
-        op_need    = 1'b1;
-        op_req.op  = FbmAcquireWrite;
-        op_req.cls = BufProc;
+        op_need = 1'b1;
+        op_req  = out_acquire_req;
       end
       PrcAcqCur: begin
         op_need       = 1'b1;
@@ -198,11 +222,8 @@ module memc_seq_process
         op_req.reader = ReaderProcVec;
       end
       PrcComplete: begin
-        op_need    = 1'b1;
-        op_req.op  = FbmComplete;
-        op_req.cls = BufProc;
-        op_req.idx = out_idx_q;
-        op_req.pic = job.pic;
+        op_need = 1'b1;
+        op_req  = out_complete_req;
       end
       PrcRelCur: begin
         op_need       = 1'b1;
@@ -252,9 +273,6 @@ module memc_seq_process
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= PrcIdle;
-      armed_q      <= 1'b1;
-      out_idx_q    <= '0;
-      out_addr_q   <= '0;
       ero_idx_q    <= '0;
       ero_addr_q   <= '0;
       sent_q       <= 1'b0;
@@ -268,7 +286,6 @@ module memc_seq_process
       partner_idx_q  <= '0;
       partner_addr_q <= '0;
     end else begin
-      if (freed || sequence_start) armed_q <= 1'b1;
       if (sequence_start) last_valid_q <= 1'b0;
 
       unique case (state_q)
@@ -279,14 +296,7 @@ module memc_seq_process
         // PASS START
         // Without a free P buffer the task ends and is asked for again once
         // a buffer has been released or retired.
-        PrcAcqOut: begin
-          if (op_exit) begin
-            out_idx_q  <= fbm_rsp.idx;
-            out_addr_q <= fbm_rsp.addr;
-            armed_q    <= fbm_rsp.ok;
-            state_q    <= fbm_rsp.ok ? PrcAcqCur : PrcIdle;
-          end
-        end
+        PrcAcqOut: if (op_exit) state_q <= out_taken ? PrcAcqCur : PrcIdle;
         PrcAcqCur: begin
           if (op_exit) begin
             weave_q        <= weave;
@@ -323,8 +333,8 @@ module memc_seq_process
         PrcEnd: begin
           last_valid_q <= 1'b1;
           last_pic_q   <= job.pic;
-          last_idx_q   <= out_idx_q;
-          last_addr_q  <= out_addr_q;
+          last_idx_q   <= out_idx;
+          last_addr_q  <= out_addr;
           state_q      <= PrcIdle;
         end
 
@@ -356,13 +366,13 @@ module memc_seq_process
     cmd.partner_base = weave_q ? partner_addr_q : '0;
     cmd.prev_base    = read_prev ? last_addr_q : '0;
     cmd.ero_base     = read_vec ? ero_addr_q : '0;
-    cmd.out_base     = out_addr_q;
+    cmd.out_base     = out_addr;
   end
 
   assign cmd_valid = state_q == PrcRun && !sent_q;
 
   // CONTEXT
-  assign p_valid        = state_q == PrcAcqOut && op_exit && fbm_rsp.ok;
+  assign p_valid        = out_taken;
   assign p_idx          = fbm_rsp.idx;
   assign p_addr         = fbm_rsp.addr;
   assign complete_valid = state_q == PrcComplete && op_exit;
