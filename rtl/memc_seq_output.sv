@@ -530,88 +530,92 @@ module memc_seq_output
   // output delay and for the decisions of the pictures it reads.
   logic      next_ready;
   logic      base_ends;
-  logic      plan_ok;
-  out_cand_t plan;
 
   assign next_ready = next_hit && next_ctx.complete && next_ctx.decided;
   assign base_ends  = (look_ctx.succ_known && look_ctx.succ_nopred) || jump_here;
 
+  // PLAN SOURCES
+  // A film output is made from b and e of the film pair, a video output from
+  // the base picture and the one after it. Only these picks differ.
+  logic                  plan_free;    // film pair loaded
+  logic                  whole;        // one picture alone at phase 64
+  pic_t                  whole_pic;
+  logic                  whole_ready;
+  pic_t                  base_pick;
+  logic                  base_ready;
+  logic                  alone;        // no blend with a second picture
+  logic [AlphaWidth-1:0] blend_alpha;
+  logic                  blend_ready;
+  // Only the buffers, the settings and the cut of a picked context are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t                  whole_ctx;
+  ctx_t                  base_ctx;
+  ctx_t                  blend_ctx;
+  ctx_t                  a_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    if (film_mode) begin
+      plan_free   = film_state_q == FilmHold;
+      whole       = film_e_ok_q ? film_alpha_q == PhaseNext : phase == PhaseNext;
+      whole_pic   = film_e_ok_q ? film_e_q : look_pic + 1'b1;
+      whole_ready = film_e_ok_q ? e_hit && e_ctx.complete && e_ctx.decided : next_ready;
+      whole_ctx   = film_e_ok_q ? e_ctx : next_ctx;
+      base_pick   = film_b_q;
+      base_ready  = b_hit && b_ctx.complete && b_ctx.decided;
+      base_ctx    = b_ctx;
+      alone       = !film_e_ok_q || film_alpha_q == '0;
+      blend_alpha  = film_alpha_q;
+      blend_ready  = e_hit && e_ctx.complete && e_ctx.decided
+                    && (e_ctx.set.vec_const || e_ctx.ero_valid);
+      blend_ctx    = e_ctx;
+    end else begin
+      plan_free   = 1'b1;
+      whole       = phase == PhaseNext;
+      whole_pic   = look_pic + 1'b1;
+      whole_ready = next_ready;
+      whole_ctx   = next_ctx;
+      base_pick   = base_pic;
+      base_ready  = look_hit && look_ctx.complete && look_ctx.decided;
+      base_ctx    = look_ctx;
+      alone       = phase == '0 || base_ends;
+      blend_alpha  = phase;
+      blend_ready  = look_ctx.succ_known && next_ready
+                    && (next_ctx.set.vec_const || next_ctx.ero_valid);
+      blend_ctx    = next_ctx;
+    end
+  end
+
+  // PLAN
+  logic      plan_ok;
+  out_cand_t plan;
+
+  assign a_ctx = whole ? whole_ctx : base_ctx;
+
   always_comb begin
     plan_ok        = 1'b0;
     plan           = '0;
-    plan.a         = base_pic;
-    plan.a_idx     = look_ctx.p_idx;
-    plan.prev_idx  = look_ctx.p_idx;
-    plan.prev_addr = look_ctx.p_addr;
-    plan.set       = look_ctx.set;
-    if (film_mode) begin
-      if (phase_valid && !cand_valid_q && !rate_step && !jump && delay_met
-          && film_state_q == FilmHold) begin
-        if (!film_e_ok_q && phase == PhaseNext) begin
-          // The next sequence, as for video.
-          if (next_ready) begin
-            plan_ok        = 1'b1;
-            plan.a         = look_pic + 1'b1;
-            plan.a_idx     = next_ctx.p_idx;
-            plan.prev_idx  = next_ctx.p_idx;
-            plan.prev_addr = next_ctx.p_addr;
-            plan.set       = next_ctx.set;
-          end
-        end else if (film_e_ok_q && film_alpha_q == PhaseNext) begin
-          if (e_hit && e_ctx.complete && e_ctx.decided) begin
-            plan_ok        = 1'b1;
-            plan.a         = film_e_q;
-            plan.a_idx     = e_ctx.p_idx;
-            plan.prev_idx  = e_ctx.p_idx;
-            plan.prev_addr = e_ctx.p_addr;
-            plan.set       = e_ctx.set;
-          end
-        end else if (b_hit && b_ctx.complete && b_ctx.decided) begin
-          plan.a         = film_b_q;
-          plan.a_idx     = b_ctx.p_idx;
-          plan.prev_idx  = b_ctx.p_idx;
-          plan.prev_addr = b_ctx.p_addr;
-          plan.set       = b_ctx.set;
-          if (!film_e_ok_q || film_alpha_q == '0) begin
-            plan_ok = 1'b1;
-          end else if (e_hit && e_ctx.complete && e_ctx.decided
-                       && (e_ctx.set.vec_const || e_ctx.ero_valid)) begin
-            plan_ok        = 1'b1;
-            plan.alpha     = film_alpha_q;
-            plan.span      = e_ctx.cut;
-            plan.set       = e_ctx.set;
-            plan.next_idx  = e_ctx.p_idx;
-            plan.next_addr = e_ctx.p_addr;
-            plan.use_ero   = !e_ctx.set.vec_const;
-            plan.ero_idx   = e_ctx.ero_idx;
-            plan.ero_addr  = e_ctx.ero_addr;
-          end
-        end
-      end
-    end else if (phase_valid && !cand_valid_q && !rate_step && !jump && delay_met) begin
-      if (phase == PhaseNext) begin
-        if (next_ready) begin
-          plan_ok        = 1'b1;
-          plan.a         = look_pic + 1'b1;
-          plan.a_idx     = next_ctx.p_idx;
-          plan.prev_idx  = next_ctx.p_idx;
-          plan.prev_addr = next_ctx.p_addr;
-          plan.set       = next_ctx.set;
-        end
-      end else if (look_hit && look_ctx.complete && look_ctx.decided) begin
-        if (phase == '0 || base_ends) begin
+    plan.a         = whole ? whole_pic : base_pick;
+    plan.a_idx     = a_ctx.p_idx;
+    plan.prev_idx  = a_ctx.p_idx;
+    plan.prev_addr = a_ctx.p_addr;
+    plan.set       = a_ctx.set;
+    if (phase_valid && !cand_valid_q && !rate_step && !jump && delay_met && plan_free) begin
+      if (whole) begin
+        plan_ok = whole_ready;
+      end else if (base_ready) begin
+        if (alone) begin
           plan_ok = 1'b1;
-        end else if (look_ctx.succ_known && next_ready
-                     && (next_ctx.set.vec_const || next_ctx.ero_valid)) begin
+        end else if (blend_ready) begin
           plan_ok        = 1'b1;
-          plan.alpha     = phase;
-          plan.span      = next_ctx.cut;
-          plan.set       = next_ctx.set;
-          plan.next_idx  = next_ctx.p_idx;
-          plan.next_addr = next_ctx.p_addr;
-          plan.use_ero   = !next_ctx.set.vec_const;
-          plan.ero_idx   = next_ctx.ero_idx;
-          plan.ero_addr  = next_ctx.ero_addr;
+          plan.alpha     = blend_alpha;
+          plan.span      = blend_ctx.cut;
+          plan.set       = blend_ctx.set;
+          plan.next_idx  = blend_ctx.p_idx;
+          plan.next_addr = blend_ctx.p_addr;
+          plan.use_ero   = !blend_ctx.set.vec_const;
+          plan.ero_idx   = blend_ctx.ero_idx;
+          plan.ero_addr  = blend_ctx.ero_addr;
         end
       end
     end
