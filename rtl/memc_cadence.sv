@@ -92,7 +92,14 @@ module memc_cadence
   in_t    rec;
   logic   take;
 
-  assign in_ready = (state == CadIdle);
+  logic live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign in_ready = live && (state == CadIdle);
   assign take     = in_valid && in_ready;
 
   // SUMS

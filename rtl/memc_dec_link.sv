@@ -67,11 +67,18 @@ module memc_dec_link
   logic                cad_take;
   logic                cad_stale;
 
+  logic live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
   assign restart_take = sender && restart_req && !restart_held
                         && !(filter_on && pic_before(restart_req_pic, filter_pic));
   assign send_restart = restart_held;
   assign send_apply   = apply_held && !restart_held;
-  assign cad_ready    = !restart_held && !apply_held;
+  assign cad_ready    = live && !restart_held && !apply_held;
   assign cad_take     = cad_valid && cad_ready;
   assign cad_stale    = (stripe_mode && !synced) || (filter_on && pic_before(cad_dec.pic, filter_pic));
   assign send_decision = cad_take && sender && !cad_stale;

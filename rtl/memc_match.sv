@@ -85,7 +85,14 @@ module memc_match
   logic                              head_done;
   logic        [  InflightWidth-1:0] inflight;
 
-  assign cmd_ready   = idle;
+  logic live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign cmd_ready   = live && idle;
   assign cmd_tiles_x = TileColWidth'((cmd.width + XWidth'(63)) >> 6);
   assign cmd_fire    = cmd_valid && cmd_ready;
   assign idle        = (pass_state == PassIdle) && !fetch_busy;

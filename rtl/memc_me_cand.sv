@@ -197,8 +197,15 @@ module memc_me_cand
   logic        [  OpenWidth-1:0] blocks_open;  // issued and not yet sent
   logic        [  OpenWidth-1:0] result_count;
 
+  logic live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
   assign cmd_fire   = cmd_valid && cmd_ready;
-  assign cmd_ready  = (state == StIdle);
+  assign cmd_ready  = live && (state == StIdle);
   assign idle       = (state == StIdle);
   assign result_pop = result_valid && result_ready;
 

@@ -69,7 +69,14 @@ module memc_vec_mem
   logic                 write_err;
   logic                 write_finished;
 
-  assign cmd_ready = !busy;
+  logic live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
+  assign cmd_ready = live && !busy;
   assign idle      = !busy;
   assign cmd_take  = cmd_valid && cmd_ready;
   assign finish    = run && write_finished;
