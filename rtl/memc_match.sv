@@ -92,10 +92,10 @@ module memc_match
     else live <= 1'b1;
   end
 
-  assign cmd_ready   = live && idle;
+  assign cmd_ready   = idle;
   assign cmd_tiles_x = TileColWidth'((cmd.width + XWidth'(63)) >> 6);
   assign cmd_fire    = cmd_valid && cmd_ready;
-  assign idle        = (pass_state == PassIdle) && !fetch_busy;
+  assign idle        = live && (pass_state == PassIdle) && !fetch_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
