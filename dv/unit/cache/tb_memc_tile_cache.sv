@@ -263,14 +263,9 @@ module tb_memc_tile_cache #(
   endfunction
 
   // READ CLIENT STAND-IN
-  typedef struct {
-    logic [AddrWidth-1:0] addr;
-    int beats;
-    int sent;
-    longint due;
-  } fill_t;
-
-  fill_t fills[$];
+  // A fill stays open until the cache has seen its last beat.
+  memc_tb_dram #(1) dram = new();
+  int fills_open = 0;
   int latency_low = 150;
   int latency_high = 350;
   int max_outstanding = MemcCfg.AxiMaxOutstanding;
@@ -364,9 +359,9 @@ module tb_memc_tile_cache #(
       beat_last = mem_rdata_valid && mem_rdata.last;
 
       // state before this edge
-      if (idle && (pending > 0 || fills.size() > 0))
+      if (idle && (pending > 0 || fills_open > 0))
         fail($sformatf(
-             "idle with %0d blocks pending and %0d fills outstanding", pending, fills.size()));
+             "idle with %0d blocks pending and %0d fills outstanding", pending, fills_open));
       if (win_valid && pending == 0) fail("window without a pending block");
       if (warm && pending > 0 && win_ready && !win_valid) stall_pass++;
 
@@ -415,18 +410,18 @@ module tb_memc_tile_cache #(
                ));
         else if (!reached[tile])
           fail($sformatf("fill of tile %0d that no accepted block reaches", tile));
-        fills.push_back('{mem_cmd.addr, int'(mem_cmd.beats), 0,
-                        cycle + between(latency_low, latency_high)});
+        dram.push_read(0, mem_cmd, cycle, latency_low, latency_high);
+        fills_open++;
       end
-      if (beat_last) void'(fills.pop_front());
+      if (beat_last) fills_open--;
 
       // passes
       if (pass_fire) begin
-        if (pending > 0 || fills.size() > 0)
+        if (pending > 0 || fills_open > 0)
           fail($sformatf(
                "pass accepted with %0d blocks pending and %0d fills outstanding",
                pending,
-               fills.size()
+               fills_open
                ));
         close_pass();
         cur = plan[plan_index];
@@ -479,21 +474,18 @@ module tb_memc_tile_cache #(
       end
 
       win_ready <= !pass_open || below(100) < cur.win_ready_pct;
-      mem_ready <= fills.size() + mem_fire < max_outstanding && below(100) < mem_ready_pct;
+      mem_ready <= fills_open + mem_fire < max_outstanding && below(100) < mem_ready_pct;
 
       mem_rdata_valid <= 1'b0;
-      mem_rdata <= '{data: {16{next_random()}}, last: 1'(below(2)), err: 1'(below(2))};
-      if (fills.size() > 0 && fills[0].due <= cycle && below(100) < beat_pct) begin
-        addr = fills[0].addr + AddrWidth'(BeatBytes * fills[0].sent);
+      mem_rdata <= idle_rdata();
+      if (dram.pick(cycle, beat_pct) == 0) begin
+        addr = dram.beat_addr(0);
         mem_rdata_valid <= 1'b1;
-        mem_rdata.data  <= beat_data(addr);
-        mem_rdata.last  <= fills[0].sent == fills[0].beats - 1;
-        mem_rdata.err   <= below(100) < err_pct;
-        fills[0].sent++;
+        mem_rdata <= dram.send_beat(0, beat_data(addr), err_pct);
       end
 
       // idle once everything is consumed
-      quiet = pass_open && block_index == blocks.size() && pending == 0 && fills.size() == 0;
+      quiet = pass_open && block_index == blocks.size() && pending == 0 && fills_open == 0;
       quiet_cycles = quiet ? quiet_cycles + 1 : 0;
       if (quiet && idle) idle_seen = 1'b1;
       if (quiet_cycles == IdleDelay && !idle_seen) fail("idle low after every block was consumed");
