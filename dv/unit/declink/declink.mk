@@ -1,6 +1,6 @@
 # DESIGN FILES
 unit_declink_RTL := $(UNIT_COMMON_RTL) rtl/memc_dec_link.sv
-unit_declink_TB := dv/unit/declink/tb_memc_dec_link.sv
+unit_declink_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/declink/tb_memc_dec_link.sv
 unit_declink_DUT := memc_dec_link
 unit_declink_SUMMARY := records sent|decisions taken|strays|link errors|resets
 

@@ -1,5 +1,6 @@
 module tb_memc_dec_link;
   import memc_pkg::*;
+  import memc_tb_pkg::*;
 
   localparam int Stripes = 4;
   localparam int Lead = Stripes - 1;  // last in the chain
@@ -89,21 +90,9 @@ module tb_memc_dec_link;
   end
 
   // RANDOM NUMBERS
-  int unsigned rng = 32'h2545_f491;
-
-  function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    return (n == 0) ? 0 : next_random() % n;
-  endfunction
-
-  function automatic bit chance(int per_mille);
-    return below(1000) < per_mille;
+  // Rates here are finer than the shared package's percent.
+  function automatic bit per_mille(int rate);
+    return below(1000) < rate;
   endfunction
 
   // ERRORS
@@ -138,6 +127,7 @@ module tb_memc_dec_link;
   // One model per instance, stepped on every rising edge with the inputs
   // seen before it. The state is what the outputs show after the edge.
   typedef struct {
+    bit             live;  // past the first edge after reset
     // sender
     bit             restart_wait;
     pic_t           restart_target;
@@ -205,8 +195,9 @@ module tb_memc_dec_link;
     if (valid_o[u] !== m.out_valid) fail($sformatf("unit %0d link valid %b, want %b", u, valid_o[u], m.out_valid));
     if (m.out_valid && rec_o[u] !== m.out_rec)
       fail($sformatf("unit %0d sent %s, want %s", u, show(rec_o[u]), show(m.out_rec)));
-    if (cad_ready[u] !== !(m.restart_wait || m.apply_wait))
-      fail($sformatf("unit %0d detector ready %b, want %b", u, cad_ready[u], !(m.restart_wait || m.apply_wait)));
+    if (cad_ready[u] !== (m.live && !(m.restart_wait || m.apply_wait)))
+      fail($sformatf("unit %0d detector ready %b, want %b", u, cad_ready[u],
+                     m.live && !(m.restart_wait || m.apply_wait)));
     if (dec_valid[u] !== (queue[u].size() != 0))
       fail($sformatf("unit %0d decision valid %b with %0d queued", u, dec_valid[u], queue[u].size()));
     else if (queue[u].size() != 0 && dec[u] !== queue[u][0])
@@ -232,7 +223,7 @@ module tb_memc_dec_link;
       record.apply = 1'b1;
       record.apply_pic = m.apply_target;
       n.apply_wait = 1'b0;
-    end else if (cad_valid[u]) begin
+    end else if (cad_valid[u] && m.live) begin
       if (sender && !(stripe_mode[u] && !m.synced) && !(m.filter_on && pic_before(cad_dec[u].pic, m.filter_pic))) begin
         send = 1'b1;
         record = decision_record(cad_dec[u]);
@@ -249,6 +240,7 @@ module tb_memc_dec_link;
       n.apply_wait = 1'b1;
       n.apply_target = apply_req_pic[u] + PicWidth'(ApplyLead);
     end
+    n.live = 1'b1;
     n.out_valid = send && stripe_mode[u];
     n.loop_valid = send && !stripe_mode[u];
     if (send) n.out_rec = record;
@@ -381,9 +373,9 @@ module tb_memc_dec_link;
     d.phase = 3'(below(5));
     d.weave_prev = below(2);
     d.repeat_pic = below(2);
-    d.cut = chance(100);
+    d.cut = per_mille(100);
     // fields the sender clears
-    if (chance(50)) d.apply_pic = PicWidth'(next_random());
+    if (per_mille(50)) d.apply_pic = PicWidth'(next_random());
     return d;
   endfunction
 
@@ -393,11 +385,11 @@ module tb_memc_dec_link;
     pic_t pending = group[g].capture_next - group[g].decide_next;
 
     // capture, never past a held restart
-    if (!restart_valid[l] && pending < 8 && chance(150)) group[g].capture_next++;
+    if (!restart_valid[l] && pending < 8 && per_mille(150)) group[g].capture_next++;
 
     // detector
     if (!group[g].offering && pic_before(group[g].decide_next, group[g].capture_next) && room_everywhere(g) &&
-        chance(400)) begin
+        per_mille(400)) begin
       cad_dec[l] = random_decision(group[g].decide_next);
       cad_valid[l] = 1'b1;
       group[g].offering = 1'b1;
@@ -407,14 +399,14 @@ module tb_memc_dec_link;
     restart_req[l] = 1'b0;
     apply_req[l] = 1'b0;
     if (pic_before(group[g].decide_next, group[g].capture_next) &&
-        ((chance(3) && !finishing) || ((any_unsynced(g) || needs_restart[g]) && chance(30)))) begin
+        ((per_mille(3) && !finishing) || ((any_unsynced(g) || needs_restart[g]) && per_mille(30)))) begin
       pic_t span = group[g].capture_next - group[g].decide_next;
       restart_req[l] = 1'b1;
       restart_req_pic[l] = group[g].decide_next + PicWidth'(below(span));
     end else begin
       restart_req_pic[l] = PicWidth'(next_random());
     end
-    if (!apply_outstanding(g) && chance(4)) begin
+    if (!apply_outstanding(g) && per_mille(4)) begin
       apply_req[l] = 1'b1;
       apply_req_pic[l] = group[g].capture_next - 1'b1;
     end else begin
@@ -425,11 +417,11 @@ module tb_memc_dec_link;
   // A stripe that is not the leader has no detector, so its inputs carry
   // noise that it must not send.
   task automatic drive_follower(int u);
-    cad_valid[u] = chance(300);
+    cad_valid[u] = per_mille(300);
     cad_dec[u] = link_decision_t'({next_random(), next_random()});
-    restart_req[u] = chance(20);
+    restart_req[u] = per_mille(20);
     restart_req_pic[u] = PicWidth'(next_random());
-    apply_req[u] = chance(20);
+    apply_req[u] = per_mille(20);
     apply_req_pic[u] = PicWidth'(next_random());
   endtask
 
@@ -442,8 +434,8 @@ module tb_memc_dec_link;
     end
     // the sequencer takes a restart before anything of the new sequence
     if (restart_valid[u]) dec_ready[u] = 1'b0;
-    apply_ready[u] = chance(200);
-    restart_ready[u] = chance(300);
+    apply_ready[u] = per_mille(200);
+    restart_ready[u] = per_mille(300);
   endtask
 
   // Sequencer side of instance u at an edge: what it takes.
@@ -472,7 +464,7 @@ module tb_memc_dec_link;
       history[u].delete();
       if (u == leader_of(g)) begin
         group[g].capture_next = restart_pic[u];
-        if (chance(500)) group[g].decide_next = restart_pic[u];  // detector flushed before the stale ones
+        if (per_mille(500)) group[g].decide_next = restart_pic[u];  // detector flushed before the stale ones
       end
     end
     if (apply_valid[u] && apply_ready[u]) begin
@@ -488,7 +480,7 @@ module tb_memc_dec_link;
     bit held = 1'b0;
     inject_valid = 1'b0;
     for (int u = 0; u < Stripes; u++) held |= model[u].apply_held && !apply_ready[u];
-    if (valid_o[Lead] !== 1'b0 || !(chance(4) || (held && chance(100)))) return;
+    if (valid_o[Lead] !== 1'b0 || !(per_mille(4) || (held && per_mille(100)))) return;
     inject_rec = link_decision_t'({next_random(), next_random()});
     case (held ? 2 : below(2))
       0: begin
@@ -604,7 +596,7 @@ module tb_memc_dec_link;
       end
       if (!finishing) drive_stray();
       else inject_valid = 1'b0;
-      garbage_valid = chance(300);
+      garbage_valid = per_mille(300);
       garbage_rec = link_decision_t'({next_random(), next_random()});
     end
   end
@@ -656,8 +648,7 @@ module tb_memc_dec_link;
     static longint unsigned cycles = 200_000;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycles=%d", cycles));
-    rng = 32'h9e37_79b9 ^ (seed * 32'h85eb_ca6b);
-    if (rng == 0) rng = 1;
+    seed_random(seed);
 
     for (int u = 0; u < Units; u++) begin
       stripe_mode[u] = u != Solo;
