@@ -10,7 +10,7 @@ abc pdr
 [script]
 plugin -i slang
 read_slang memc_proof_load.sv --top memc_proof_load
-read_slang --ignore-assertions memc_pkg.sv fakeregfile_128x64.sv memc_fifo.sv memc_ram_1r1w.sv memc_seq_arbiter.sv memc_seq_capture.sv memc_seq_context.sv memc_seq_decide.sv memc_seq_estimate.sv memc_seq_output.sv memc_seq_process.sv memc_seq_rate.sv memc_seq.sv m0224_bind.sv m0309_bind.sv m0311_bind.sv --top memc_seq
+read_slang --ignore-assertions memc_pkg.sv fakeregfile_128x64.sv memc_fifo.sv memc_ram_1r1w.sv memc_seq_arbiter.sv memc_seq_capture.sv memc_seq_context.sv memc_seq_decide.sv memc_seq_take.sv memc_seq_estimate.sv memc_seq_output.sv memc_seq_process.sv memc_seq_rate.sv memc_seq.sv m0224_bind.sv m0309_bind.sv m0311_bind.sv --top memc_seq
 prep -top memc_seq
 delete -output memc_seq/o:*
 opt_clean
@@ -24,6 +24,7 @@ rtl/memc_seq_arbiter.sv
 rtl/memc_seq_capture.sv
 rtl/memc_seq_context.sv
 rtl/memc_seq_decide.sv
+rtl/memc_seq_take.sv
 rtl/memc_seq_estimate.sv
 rtl/memc_seq_output.sv
 rtl/memc_seq_process.sv
