@@ -85,10 +85,17 @@ module memc_match
   logic                              head_done;
   logic        [  InflightWidth-1:0] inflight;
 
+  logic live;  // low in reset and the first cycle after it
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
   assign cmd_ready   = idle;
   assign cmd_tiles_x = TileColWidth'((cmd.width + XWidth'(63)) >> 6);
   assign cmd_fire    = cmd_valid && cmd_ready;
-  assign idle        = (pass_state == PassIdle) && !fetch_busy;
+  assign idle        = live && (pass_state == PassIdle) && !fetch_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
