@@ -51,12 +51,12 @@ and load, as the flow adds them at placement). Only data pins are timed.
      - ``apb_psel`` -> ``apb_prdata``
    * - ``memc_seq``
      - full
-     - 44,796
-     - 11,615
-     - 14
-     - 806
-     - 820
-     - ``u_estimate/u_queue`` read pointer -> ``fbm_req_valid``
+     - 67,329
+     - 16,063
+     - 0
+     - 361
+     - 363
+     - ``link_apply_pic`` -> ``link_err_pulse``
    * - ``memc_axi_rd``
      - full
      - 7,980
@@ -195,7 +195,7 @@ modules. The flat netlist meets the clock on those paths after load repair.
 
 The estimator, post-processing, processing, cadence and decision link rows were timed after those units were written. The up-converter was timed again with its four read clients, so its vector and co-located readers are in its row, and again after the read addresses of the cache banks were given registers of their own. Its netlist as synthesized fails only on those address nets into the macro field, and meets the clock after load repair, where the worst path is the multiply of the picture's tile count from the command. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is.
 
-The ``memc_seq`` row was timed again after the processing side and the context table of 16 entries were added. The ``memc_regs`` row was timed last with the processing and cadence registers, the three interrupt causes of the detector and refusal rule 4 with the output delay. Its synthesis estimate is now worst on the pixel count of the refusal check (54 ps). The ``memc_top`` row was timed last with every unit of the converter, the estimator, post-processing, the up-converter's readers, the processing pass with its three full-size caches of 128 sets, the cadence detector and the decision link included. As synthesized, 4,608 endpoints fail, all on the nets of the macro fields as in the up-converter's row, and after load repair every endpoint meets the clock. The worst path is then the APB read mux (483 ps).
+The ``memc_seq`` row was timed again with film processing and the shared buffer take module. Its worst path runs from the stripe link's apply input through the capture side to the link error output. The ``memc_regs`` row was timed last with the processing and cadence registers, the three interrupt causes of the detector and refusal rule 4 with the output delay. Its synthesis estimate is now worst on the pixel count of the refusal check (54 ps). The ``memc_top`` row was timed last with every unit of the converter, the estimator, post-processing, the up-converter's readers, the processing pass with its three full-size caches of 128 sets, the cadence detector and the decision link included. As synthesized, 4,608 endpoints fail, all on the nets of the macro fields as in the up-converter's row, and after load repair every endpoint meets the clock. The worst path is then the APB read mux (483 ps).
 
 The synthesizer gives spare time back as area, so an estimate of a few ps
 means the clock is met and not that the unit is marginal. The netlist slack is
