@@ -84,7 +84,8 @@ DV_BIN := $(DV_BUILD)/obj/Vmemc_tb_top
 DV_CHAIN_BIN := $(DV_BUILD)/obj_chain/Vmemc_tb_chain
 DV_COV_BIN := $(DV_BUILD)/cov/obj/Vmemc_tb_top
 
-.PHONY: dv-test dv-build dv-selfcheck dv-figures dv-regress coverage dv-coverage-run
+.PHONY: dv-test dv-build dv-selfcheck dv-figures dv-regress coverage dv-coverage-run \
+  dv-coverage-build coverage-report
 
 $(DV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_FLAGS_FILE)
 	@mkdir -p $(DV_BUILD)
@@ -145,35 +146,64 @@ dv-selfcheck: $(DV_BIN)
 	@grep -qx PASS $(DV_BUILD)/logs/harness_selfcheck.status
 
 # COVERAGE
-# Line and branch coverage of the same harness in Verilator. Not part of test.
+# Line and branch coverage of both harnesses in Verilator, over every test but the figure
+# runs. Not part of test. The cover properties of dv/cov go into these builds only.
 DV_COV_VFLAGS := $(subst --build-jobs,--coverage-line --coverage-user --build-jobs,$(DV_VFLAGS))
+DV_COV_SV := $(wildcard dv/cov/*.sv)
+DV_COV_DIR := $(DV_BUILD)/cov
+DV_COV_CHAIN_BIN := $(DV_COV_DIR)/obj_chain/Vmemc_tb_chain
+DV_COV_MIN ?= 90
 
-$(DV_COV_BIN): $(DV_SOURCES) $(DV_RTL_FILES)
-	@mkdir -p $(DV_BUILD)/cov
-	$(COVERAGE_VERILATE) $(DV_COV_VFLAGS) $(DV_RTL) dv/tb/memc_tb_top.sv $(DV_CPP) \
-	  --top-module memc_tb_top -Mdir $(DV_BUILD)/cov/obj > $(DV_BUILD)/cov/build_top.log 2>&1 \
-	  || { tail -n 40 $(DV_BUILD)/cov/build_top.log; exit 1; }
+$(DV_COV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_COV_SV) $(DV_FLAGS_FILE)
+	@mkdir -p $(DV_COV_DIR)
+	$(COVERAGE_VERILATE) $(DV_COV_VFLAGS) $(DV_RTL) $(DV_COV_SV) dv/tb/memc_tb_top.sv $(DV_CPP) \
+	  --top-module memc_tb_top -Mdir $(DV_COV_DIR)/obj > $(DV_COV_DIR)/build_top.log 2>&1 \
+	  || { tail -n 40 $(DV_COV_DIR)/build_top.log; exit 1; }
 
-# The chain test is left out. Its coverage build took more than 10 minutes to compile at two
-# jobs, so the summing of link records in stripe mode is not in these figures.
-DV_COV_TESTS := $(filter-out $(DV_CHAIN_TESTS),$(if $(TEST),$(TEST),$(DV_TESTS)))
+# The chain build took more than 10 minutes to compile at two jobs.
+$(DV_COV_CHAIN_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_COV_SV) $(DV_FLAGS_FILE)
+	@mkdir -p $(DV_COV_DIR)
+	$(COVERAGE_VERILATE) $(DV_COV_VFLAGS) -CFLAGS -DMEMC_TB_CHAIN $(DV_RTL) $(DV_COV_SV) \
+	  dv/tb/memc_tb_chain.sv $(DV_CPP) --top-module memc_tb_chain -Mdir $(DV_COV_DIR)/obj_chain \
+	  > $(DV_COV_DIR)/build_chain.log 2>&1 || { tail -n 40 $(DV_COV_DIR)/build_chain.log; exit 1; }
 
-dv-coverage-run: $(DV_COV_BIN)
-	@rm -f $(DV_BUILD)/cov/*.dat $(addprefix $(DV_BUILD)/cov/logs/,$(addsuffix .status,$(DV_COV_TESTS)))
-	@$(MAKE) --no-print-directory $(DV_RUN_JOBS) $(addprefix dv-run-,$(DV_COV_TESTS)) \
-	  DV_BIN=$(DV_COV_BIN) DV_BUILD=$(DV_BUILD)/cov DV_RUN_FLAGS='+cov_file=$(DV_BUILD)/cov/$$*.dat'
-	@for test in $(DV_COV_TESTS); do \
-	  grep -qx -e PASS -e KNOWN $(DV_BUILD)/cov/logs/$$test.status 2>/dev/null || exit 1; \
-	  [ -s $(DV_BUILD)/cov/$$test.dat ] || { echo "no coverage data from $$test"; exit 1; }; \
-	done
+DV_COV_TESTS := $(filter-out $(DV_FIGURES),$(if $(TEST),$(TEST),$(DV_TESTS)))
+DV_COV_ORDERED := $(foreach test,$(DV_LONGEST),$(filter $(test),$(DV_COV_TESTS))) \
+  $(filter-out $(DV_LONGEST),$(DV_COV_TESTS))
+DV_COV_NEEDS_CHAIN := $(filter $(DV_CHAIN_TESTS),$(DV_COV_TESTS))
 
-# Verilator's summary, over rtl/ and the macro models
+dv-coverage-build: $(DV_COV_BIN) $(if $(DV_COV_NEEDS_CHAIN),$(DV_COV_CHAIN_BIN))
+
+# A known issue still gives its data. A test that fails, or leaves no data, fails the target
+# after the table is printed.
+dv-coverage-run: dv-coverage-build
+	@rm -f $(addprefix $(DV_COV_DIR)/,$(addsuffix .dat,$(DV_COV_TESTS))) \
+	  $(addprefix $(DV_COV_DIR)/logs/,$(addsuffix .status,$(DV_COV_TESTS)))
+	@$(MAKE) --no-print-directory $(DV_RUN_JOBS) $(addprefix dv-run-,$(DV_COV_ORDERED)) \
+	  DV_BIN=$(DV_COV_BIN) DV_CHAIN_BIN=$(DV_COV_CHAIN_BIN) DV_BUILD=$(DV_COV_DIR) \
+	  DV_RUN_FLAGS='+cov_file=$(DV_COV_DIR)/$$*.dat'
+
+# Per file and per unit of rtl/ and the macro models, from the merged data of every run
+coverage-report:
+	@status=0; \
+	for test in $(DV_COV_TESTS); do \
+	  grep -qx -e PASS -e KNOWN $(DV_COV_DIR)/logs/$$test.status 2>/dev/null \
+	    || { echo "failed run: $$test"; status=1; }; \
+	  [ -s $(DV_COV_DIR)/$$test.dat ] || { echo "no coverage data from $$test"; status=1; }; \
+	done; \
+	data=$$(ls $(addprefix $(DV_COV_DIR)/,$(addsuffix .dat,$(DV_COV_TESTS))) 2>/dev/null); \
+	[ -n "$$data" ] || { echo "FAIL: coverage (no data)"; exit 1; }; \
+	$(COVERAGE_REPORT) --write $(DV_COV_DIR)/merged.dat $$data > $(DV_COV_DIR)/merge.log 2>&1 \
+	  && $(COVERAGE_REPORT) --write-info $(DV_COV_DIR)/coverage.info $(DV_COV_DIR)/merged.dat \
+	  && $(COVERAGE_REPORT) --annotate $(DV_COV_DIR)/annotated --annotate-min 1 \
+	    $(DV_COV_DIR)/merged.dat > $(DV_COV_DIR)/annotate.log 2>&1 \
+	  || { tail -n 20 $(DV_COV_DIR)/merge.log $(DV_COV_DIR)/annotate.log; status=1; }; \
+	python3 scripts/coverage_table.py --min $(DV_COV_MIN) \
+	  --files $(FILELIST) $(MACRO_LIST) -- $(DV_COV_DIR)/merged.dat || status=1; \
+	if [ $$status = 0 ]; then echo "PASS: coverage"; else echo "FAIL: coverage"; exit 1; fi
+
 coverage: dv-coverage-run
-	@$(COVERAGE_REPORT) --write-info $(DV_BUILD)/cov/coverage.info $(DV_BUILD)/cov/*.dat
-	@$(COVERAGE_REPORT) --annotate $(DV_BUILD)/cov/annotated --annotate-min 1 \
-	  $(DV_BUILD)/cov/*.dat > $(DV_BUILD)/cov/annotate.log
-	@grep -E '^ *(line|branch) *:|lines with all' $(DV_BUILD)/cov/annotate.log \
-	  || { cat $(DV_BUILD)/cov/annotate.log; echo "FAIL: coverage (no summary)"; exit 1; }
+	@$(MAKE) --no-print-directory coverage-report TEST="$(TEST)"
 
 # ONE TEST
 # build-T compiles, T runs and fails on a failed check. The mutant runner uses
