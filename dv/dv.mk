@@ -85,7 +85,7 @@ DV_CHAIN_BIN := $(DV_BUILD)/obj_chain/Vmemc_tb_chain
 DV_COV_BIN := $(DV_BUILD)/cov/obj/Vmemc_tb_top
 
 .PHONY: dv-test dv-build dv-selfcheck dv-figures dv-regress coverage dv-coverage-run \
-  dv-coverage-build coverage-report
+  dv-coverage-build coverage-report coverage-unit
 
 $(DV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_FLAGS_FILE)
 	@mkdir -p $(DV_BUILD)
@@ -148,7 +148,12 @@ dv-selfcheck: $(DV_BIN)
 # COVERAGE
 # Line and branch coverage of both harnesses in Verilator, over every test but the figure
 # runs. Not part of test. The cover properties of dv/cov go into these builds only.
-DV_COV_VFLAGS := $(subst --build-jobs,--coverage-line --coverage-user --build-jobs,$(DV_VFLAGS))
+# The constructors that register the coverage points are compiled without optimization,
+# because at -O1 they took more than 15 minutes for the harness of one instance. The level of
+# the harness itself goes to OPT_FAST, since the one in CFLAGS would come after OPT_SLOW.
+DV_COV_VFLAGS := $(subst $(DV_CFLAGS),$(filter-out -O%,$(DV_CFLAGS)),\
+  $(subst --build-jobs,--coverage-line --coverage-user --build-jobs,$(DV_VFLAGS))) \
+  -MAKEFLAGS OPT_FAST=-Os -MAKEFLAGS OPT_SLOW=-O0
 DV_COV_SV := $(wildcard dv/cov/*.sv)
 DV_COV_DIR := $(DV_BUILD)/cov
 DV_COV_CHAIN_BIN := $(DV_COV_DIR)/obj_chain/Vmemc_tb_chain
@@ -204,6 +209,25 @@ coverage-report:
 
 coverage: dv-coverage-run
 	@$(MAKE) --no-print-directory coverage-report TEST="$(TEST)"
+
+# UNIT TESTBENCHES
+# The Verilator twins of make regress with coverage, in a build folder of their own, one data
+# file per test and seed. They hold some units only, so their table has no minimum.
+DV_UNIT_COV_DIR := $(BUILD)/unit-cov
+
+coverage-unit:
+	@rm -rf $(DV_UNIT_COV_DIR)/data
+	@mkdir -p $(DV_UNIT_COV_DIR)/data
+	+@status=0; \
+	$(MAKE) --no-print-directory unit-regress UNIT_BUILD=$(DV_UNIT_COV_DIR) \
+	  UNIT_VL_FLAGS='--coverage-line --coverage-user -MAKEFLAGS OPT_SLOW=-O0' \
+	  UNIT_VL_RUN_FLAGS='+verilator+coverage+file+$(abspath $(DV_UNIT_COV_DIR))/data/$$(1).$$$$$$$$seed.dat' \
+	  || status=1; \
+	data=$$(ls $(DV_UNIT_COV_DIR)/data/*.dat 2>/dev/null); \
+	[ -n "$$data" ] || { echo "FAIL: coverage-unit (no data)"; exit 1; }; \
+	python3 scripts/coverage_table.py --partial --files $(FILELIST) $(MACRO_LIST) -- $$data \
+	  || status=1; \
+	if [ $$status = 0 ]; then echo "PASS: coverage-unit"; else echo "FAIL: coverage-unit"; exit 1; fi
 
 # ONE TEST
 # build-T compiles, T runs and fails on a failed check. The mutant runner uses

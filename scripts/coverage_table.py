@@ -125,6 +125,8 @@ def main():
                         help="file lists of the RTL (rtl/memc.f, rtl/memc_macros.f)")
     parser.add_argument("--min", type=float, default=90.0,
                         help="lowest line and branch coverage of a unit, in percent")
+    parser.add_argument("--partial", action="store_true",
+                        help="data of some units only: skip the files without data, no minimum")
     parser.add_argument("--uncovered", action="store_true",
                         help="list the points never hit, file by file")
     parser.add_argument("data", nargs="+", help="coverage data files (.dat)")
@@ -149,6 +151,8 @@ def main():
         if unit is None:
             problems.append(f"{file} belongs to no unit")
             continue
+        if file not in figures and args.partial:
+            continue
         if file not in figures:
             try:
                 declarations = DECLARATIONS_ONLY.search(open(file).read()) is not None
@@ -165,6 +169,8 @@ def main():
     print(f"{'unit':<{width}}  {'line':>20}  {'branch':>20}")
     for unit, totals in units.items():
         print(row(unit, totals, width))
+        if args.partial:
+            continue
         if totals[1] == 0:
             problems.append(f"no coverage data for unit {unit}")
             continue
