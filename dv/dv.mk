@@ -188,7 +188,10 @@ dv-coverage-run: dv-coverage-build
 	  DV_BIN=$(DV_COV_BIN) DV_CHAIN_BIN=$(DV_COV_CHAIN_BIN) DV_BUILD=$(DV_COV_DIR) \
 	  DV_RUN_FLAGS='+cov_file=$(DV_COV_DIR)/$$*.dat'
 
-# Per file and per unit of rtl/ and the macro models, from the merged data of every run
+# Per file and per unit of rtl/ and the macro models, from the merged data of every run. The
+# merged data goes to a folder of its own, so that the data of the runs is not counted twice.
+DV_COV_REPORT := $(DV_COV_DIR)/report
+
 coverage-report:
 	@status=0; \
 	for test in $(DV_COV_TESTS); do \
@@ -198,13 +201,15 @@ coverage-report:
 	done; \
 	data=$$(ls $(addprefix $(DV_COV_DIR)/,$(addsuffix .dat,$(DV_COV_TESTS))) 2>/dev/null); \
 	[ -n "$$data" ] || { echo "FAIL: coverage (no data)"; exit 1; }; \
-	$(COVERAGE_REPORT) --write $(DV_COV_DIR)/merged.dat $$data > $(DV_COV_DIR)/merge.log 2>&1 \
-	  && $(COVERAGE_REPORT) --write-info $(DV_COV_DIR)/coverage.info $(DV_COV_DIR)/merged.dat \
-	  && $(COVERAGE_REPORT) --annotate $(DV_COV_DIR)/annotated --annotate-min 1 \
-	    $(DV_COV_DIR)/merged.dat > $(DV_COV_DIR)/annotate.log 2>&1 \
-	  || { tail -n 20 $(DV_COV_DIR)/merge.log $(DV_COV_DIR)/annotate.log; status=1; }; \
-	python3 scripts/coverage_table.py --min $(DV_COV_MIN) \
-	  --files $(FILELIST) $(MACRO_LIST) -- $(DV_COV_DIR)/merged.dat || status=1; \
+	mkdir -p $(DV_COV_REPORT); \
+	$(COVERAGE_REPORT) --write $(DV_COV_REPORT)/merged.dat $$data > $(DV_COV_REPORT)/merge.log 2>&1 \
+	  && $(COVERAGE_REPORT) --write-info $(DV_COV_REPORT)/coverage.info $(DV_COV_REPORT)/merged.dat \
+	  && $(COVERAGE_REPORT) --annotate $(DV_COV_REPORT)/annotated --annotate-min 1 \
+	    $(DV_COV_REPORT)/merged.dat > $(DV_COV_REPORT)/annotate.log 2>&1 \
+	  || { tail -n 20 $(DV_COV_REPORT)/merge.log $(DV_COV_REPORT)/annotate.log; status=1; }; \
+	python3 scripts/coverage_table.py --min $(DV_COV_MIN) --files $(FILELIST) $(MACRO_LIST) \
+	  -- $(DV_COV_REPORT)/merged.dat > $(DV_COV_REPORT)/table.txt || status=1; \
+	cat $(DV_COV_REPORT)/table.txt; \
 	if [ $$status = 0 ]; then echo "PASS: coverage"; else echo "FAIL: coverage"; exit 1; fi
 
 coverage: dv-coverage-run
