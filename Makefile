@@ -15,7 +15,7 @@ OPEN_PROGRAMS := verilator slang python3 make g++ sby
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
-.PHONY: dv-suite figures regress mutants mutant-proofs formal synth synth-unit timing-unit pnr pnr-unit layout-report equiv-unit gls-cache tools-check clean
+.PHONY: dv-suite figures regress mutants mutants-listed mutant-proofs formal synth synth-unit timing-unit pnr pnr-unit layout-report equiv-unit gls-cache tools-check clean
 
 # check NAME,LOG,COMMAND
 define check
@@ -89,7 +89,7 @@ figures:
 # Not in CI. Every top-level test but the figure runs, those that CI leaves
 # out for their run time among them, and the Verilator twins of the unit tests.
 regress:
-	$(call group,regress,dv-regress unit-regress)
+	$(call group,regress,dv-regress unit-regress mutants-listed)
 
 # ELABORATION
 elab:
@@ -109,27 +109,42 @@ elab-design:
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_RUN := scripts/mutants/run --build $(BUILD) --verilate '$(SIM_VERILATE)' $(MUTANT_TABLE)
 
-mutants:
+# The survivors listed in dv/mutants_survivors.tsv run in mutants-listed, in
+# make regress. Their full runs only repeat a known outcome and took about 19
+# of the CPU minutes of CI.
+mutants mutants-listed: mutants%:
 	@rm -f $(BUILD)/mutants/*/result
 	+-@$(MAKE) --no-print-directory -k $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) \
-	  $(addprefix mutant-,$(shell scripts/mutants/run --list $(MUTANT_TABLE)))
-	@if $(MUTANT_RUN) --report; then echo "PASS: mutants"; else echo "FAIL: mutants"; exit 1; fi
+	  $(addprefix mutant-,$(shell scripts/mutants/run --list $(MUTANT_LISTED_$*) $(MUTANT_TABLE)))
+	@if $(MUTANT_RUN) --report $(MUTANT_LISTED_$*); then echo "PASS: mutants$*"; \
+	else echo "FAIL: mutants$*"; exit 1; fi
+
+MUTANT_LISTED_ := --listed skip
+MUTANT_LISTED_-listed := --listed only
 
 mutant-%:
 	@$(MUTANT_RUN) --one $*
 
-# Not in CI: the equivalence proofs of surviving mutants take about ten minutes.
+# mutant-proofs runs every proof of a surviving mutant, the bounded miter of
+# m0027 included, in about 10 CPU minutes, outside CI. mutant-proofs-formal
+# runs the proofs in formal/mutants, about 2 CPU minutes, and is part of make
+# formal.
+.PHONY: mutant-proofs-formal
 mutant-proofs:
 	@if scripts/mutants/prove $(MUTANT_TABLE); then echo "PASS: mutant-proofs"; else echo "FAIL: mutant-proofs"; exit 1; fi
 
+mutant-proofs-formal:
+	@if scripts/mutants/prove --formal $(MUTANT_TABLE); then echo "PASS: mutant-proofs-formal"; \
+	else echo "FAIL: mutant-proofs-formal"; exit 1; fi
+
 # FORMAL
 # In CI. The buffer manager's ownership proof, unbounded, at reduced size. The
-# bus rules of the read master (12 cycles) and the sequence rules of the
-# decision link (20 cycles) are bounded checks from reset. Their unbounded
-# proofs, in formal-unbounded, were undecided after 15 minutes each.
+# bus rules of the read master and the sequence rules of the decision link,
+# bounded from reset (12 and 20 cycles) and unbounded by k-induction (about 40
+# CPU seconds together), and the proofs of the mutants listed as equivalent.
 .PHONY: formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded
 formal:
-	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc)
+	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded mutant-proofs-formal)
 
 formal-fbm:
 	$(call check,formal-fbm,$(BUILD)/formal/fbm.log,\
