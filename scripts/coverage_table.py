@@ -28,8 +28,13 @@ UNITS = [
                                "memc_eroded_read.sv", "fake*.sv"]),
 ]
 
-# A file that holds only declarations has no points of its own.
-DECLARATIONS_ONLY = re.compile(r"^\s*package\b", re.M)
+# Files whose elaborated code has no procedural block, so Verilator gives them no points. Any
+# other file without points fails the table.
+NO_POINTS = {
+    "memc_pkg.sv": "declarations only",
+    "memc_seq.sv": "instances and continuous assignments only",
+    "memc_ram_sp.sv": "one row of macros in its only instance, no flops and no bank mux",
+}
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 
@@ -74,6 +79,30 @@ def parse_lines(text):
         first, _, last = part.partition("-")
         lines.update(range(int(first), int(last or first) + 1))
     return lines
+
+
+# Verilator 5.052 places the count of a case arm after its statements, so an arm that ends in
+# return is never counted. Such arms are left out of the figures and listed.
+RETURN_ARM = re.compile(r"\breturn\b")
+
+
+def countable(points):
+    sources = {}
+    kept, left_out = {}, []
+    for key, value in points.items():
+        file, line, column, kind = key
+        if kind == "case":
+            if file not in sources:
+                try:
+                    sources[file] = open(file, encoding="latin-1").read().splitlines()
+                except OSError:
+                    sources[file] = []
+            text = sources[file][line - 1] if line <= len(sources[file]) else ""
+            if RETURN_ARM.search(text):
+                left_out.append((file, line, value[0]))
+                continue
+        kept[key] = value
+    return kept, sorted(left_out)
 
 
 # A branch is one arm of an if, else or case, as --coverage-line counts it. A line is covered
@@ -141,6 +170,7 @@ def main():
         print(f"coverage_table: {error}")
         return 1
 
+    points, left_out = countable(points)
     figures = file_figures(points)
     problems = []
     width = max(len(name) for name in rtl + [unit for unit, _ in UNITS])
@@ -154,13 +184,10 @@ def main():
         if file not in figures and args.partial:
             continue
         if file not in figures:
-            try:
-                declarations = DECLARATIONS_ONLY.search(open(file).read()) is not None
-            except OSError:
-                declarations = False
-            if not declarations:
+            reason = NO_POINTS.get(file.rsplit("/", 1)[-1])
+            if reason is None:
                 problems.append(f"no coverage data for {file}")
-            print(f"{file:<{width}}  {'no points':>20}")
+            print(f"{file:<{width}}  no points ({reason or 'missing'})")
             continue
         print(row(file, figures[file], width))
         units[unit] = [a + b for a, b in zip(units[unit], figures[file][:4])]
@@ -186,6 +213,9 @@ def main():
         for file in rtl:
             for line, column, kind in figures.get(file, (0, 0, 0, 0, []))[4]:
                 print(f"uncovered: {file}:{line}:{column} {kind}")
+
+    for file, line, count in left_out:
+        print(f"left out, case arm ending in return: {file}:{line} (count {count})")
 
     for problem in problems:
         print(f"coverage_table: {problem}")
