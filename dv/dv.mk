@@ -165,7 +165,8 @@ $(DV_COV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_COV_SV) $(DV_FLAGS_FILE)
 	  --top-module memc_tb_top -Mdir $(DV_COV_DIR)/obj > $(DV_COV_DIR)/build_top.log 2>&1 \
 	  || { tail -n 40 $(DV_COV_DIR)/build_top.log; exit 1; }
 
-# The chain build took more than 10 minutes to compile at two jobs.
+# The chain build compiles for more than 50 minutes, most of it on one file of the generated
+# code, which one job compiles whatever DV_JOBS is.
 $(DV_COV_CHAIN_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_COV_SV) $(DV_FLAGS_FILE)
 	@mkdir -p $(DV_COV_DIR)
 	$(COVERAGE_VERILATE) $(DV_COV_VFLAGS) -CFLAGS -DMEMC_TB_CHAIN $(DV_RTL) $(DV_COV_SV) \
