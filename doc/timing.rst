@@ -517,16 +517,16 @@ layout-report LAYOUT_UNITS="..."`` naming every unit of the table.
      - 0.4 GB
    * - ``memc_cadence``
      - full
-     - 538
-     - 44
-     - 1762
-     - 19
+     - 527
+     - 53
+     - 1592
+     - 20
      - extracted
-     - 14,807
-     - 1,857
+     - 15,340
+     - 1,885
      - 0
      - 0
-     - 48 %
+     - 49 %
      - 0
      - 0
      - 0
@@ -674,14 +674,15 @@ layout-report LAYOUT_UNITS="..."`` naming every unit of the table.
 Every unit in the table routes with no violation and no antenna fault, and
 all but ``memc_me`` meet setup and hold at both corners with extracted
 parasitics (``memc_me`` misses hold at BC, Deep clock trees below). The rows of
-the seven units without macros are from the earlier run and were not run
-again, because the macro pin blockage leaves a unit without macros unchanged.
-The rows of ``memc_vpost``, ``memc_in_writer``, the two sizes of
-``memc_tile_cache``, ``memc_me`` and ``memc_proc_sets8`` were run with the
-blockage. The wall times were measured
-while the machine carried a load of 14 to 22 on 8 cores, so they are longer
-than on a quiet machine. The worst hold slack at BC is 12 ps in
-``memc_in_writer``, positive but below the repair target of 20 ps.
+the units without macros are from the earlier run, because the macro pin
+blockage leaves a unit without macros unchanged. ``memc_cadence`` was run
+again after its command ready was held low in reset. The rows of
+``memc_vpost``, ``memc_in_writer``, the two sizes of ``memc_tile_cache``,
+``memc_me`` and ``memc_proc_sets8`` were run with the blockage. The wall times
+were measured while the machine carried a load of 10 to 22 on 8 cores, so they
+are longer than on a quiet machine. The worst hold slacks at BC are 6 ps in
+``memc_proc_sets8`` and 12 ps in ``memc_in_writer``, positive but below the
+repair target of 20 ps.
 
 The equivalence check of ``memc_tile_cache_small`` ended undecided at its
 wall budget of 30 minutes twice, the first time with 128 compare points open,
@@ -812,8 +813,8 @@ synthesis ties some of them to a constant, so the two-way check cannot pass.
      - 0.3 GB
    * - ``memc_cadence``
      - equivalent
-     - 32 s
-     - 0.5 GB
+     - 24 s
+     - 0.4 GB
    * - ``memc_gmf``
      - equivalent
      - 9 s
