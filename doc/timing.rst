@@ -551,21 +551,21 @@ layout-report LAYOUT_UNITS="..."`` naming every unit of the table.
      - 0.5 GB
    * - ``memc_seq``
      - full
-     - 289
+     - 177
      - 35
-     - 692
+     - 608
      - 19
      - extracted
-     - 81,862
-     - 11,164
+     - 94,463
+     - 12,773
      - 0
      - 0
-     - 48 %
+     - 49 %
      - 0
      - 0
      - 0
-     - 6 min
-     - 1.2 GB
+     - 9 min
+     - 1.4 GB
    * - ``memc_vpost``
      - full
      - 336
@@ -676,7 +676,8 @@ all but ``memc_me`` meet setup and hold at both corners with extracted
 parasitics (``memc_me`` misses hold at BC, Deep clock trees below). The rows of
 the units without macros are from the earlier run, because the macro pin
 blockage leaves a unit without macros unchanged. ``memc_cadence`` was run
-again after its command ready was held low in reset. The rows of
+again after its command ready was held low in reset, and ``memc_seq`` after
+the shared buffer take module was added. The rows of
 ``memc_vpost``, ``memc_in_writer``, the two sizes of ``memc_tile_cache``,
 ``memc_me`` and ``memc_proc_sets8`` were run with the blockage. The wall times
 were measured while the machine carried a load of 10 to 22 on 8 cores, so they
@@ -821,8 +822,8 @@ synthesis ties some of them to a constant, so the two-way check cannot pass.
      - 0.6 GB
    * - ``memc_seq``
      - equivalent
-     - 149 s
-     - 2.2 GB
+     - 411 s
+     - 2.3 GB
    * - ``memc_vpost``
      - equivalent
      - 49 s
