@@ -400,8 +400,8 @@ these ways:
   The setup and hold repair of the clock tree step runs after this
   (``PORTS_FROM_TREE`` and ``SKIP_CTS_REPAIR_TIMING`` in the unit settings).
 
-Hold is repaired with a target of 20 ps (``HOLD_SLACK_MARGIN``), and
-``syn/cts_hold.tcl`` repeats the repair after the clock tree with a buffer
+Hold is repaired with a target of 20 ps (``HOLD_SLACK_MARGIN``), 50 ps in
+``memc_me`` (Deep clock trees, below), and ``syn/cts_hold.tcl`` repeats the repair after the clock tree with a buffer
 limit of 60 % of the cells instead of the flow's 20 %. ``syn/final_corners.tcl``
 writes the worst slack and the failing endpoints per corner into
 ``6_corners.rpt``, which the table reads. The router stops after 12 passes.
@@ -636,21 +636,21 @@ layout-report LAYOUT_UNITS="..."`` naming every unit of the table.
      - 1.5 GB
    * - ``memc_me``
      - full
-     - 1218
-     - 30
-     - 1606
-     - -11 (14 fail)
+     - 1142
+     - 73
+     - 1678
+     - 31
      - extracted
-     - 131,672
-     - 16,883
+     - 167,725
+     - 19,490
      - 90
      - 25,281
-     - 42 %
+     - 45 %
      - 0
      - 0
      - 0
-     - 37 min
-     - 2.9 GB
+     - 15 min
+     - 2.7 GB
    * - ``memc_proc_sets8``
      - ``Sets 8``
      - 838
@@ -672,8 +672,7 @@ layout-report LAYOUT_UNITS="..."`` naming every unit of the table.
 .. layout table end
 
 Every unit in the table routes with no violation and no antenna fault, and
-all but ``memc_me`` meet setup and hold at both corners with extracted
-parasitics (``memc_me`` misses hold at BC, Deep clock trees below). The rows of
+meets setup and hold at both corners with extracted parasitics. The rows of
 the units without macros are from the earlier run, because the macro pin
 blockage leaves a unit without macros unchanged. ``memc_cadence`` was run
 again after its command ready was held low in reset, and ``memc_seq`` after
@@ -688,8 +687,13 @@ repair target of 20 ps.
 The equivalence check of ``memc_tile_cache_small`` ended undecided at its
 wall budget of 30 minutes twice, the first time with 128 compare points open,
 where the netlist of the earlier layout was proven in 59 s. It counts as
-failed. The check of ``memc_me`` was stopped after 8 minutes at the end of the
-time and is listed as not run, as is that of ``memc_proc_sets8``.
+failed. The check of ``memc_me`` (with the hold target of 50 ps) ended
+undecided after 28 minutes, with 293 compare points open and 983 registers of
+the RTL without a partner in the netlist. It counts as failed. Note that the
+machine's disk was full when it ended, so its certificate could not be
+written, but the search had already run out of its budget.
+``memc_proc_sets8`` is listed as not run, because its check was still running
+when this table was written.
 
 Buffer manager hold
 ~~~~~~~~~~~~~~~~~~~
@@ -745,24 +749,40 @@ compares to the use counts (``u_tags/use_q``), about 40 cells deep across the
 macro field.
 
 The ports of ``memc_upconv``, ``memc_proc`` and ``memc_me`` are now timed
-against their own tree (``syn/port_latency.tcl``, Layout above). In
-``memc_me`` the reference register sits at 559 ps at WC and 315 ps at BC,
-within sinks of 281 to 586 ps at WC, and the hold repair after the tree
+against their own tree (``syn/port_latency.tcl``, Layout above). In the first run of ``memc_me``
+with this port model, the reference register sat at 559 ps at WC and 315 ps
+at BC, within sinks of 281 to 586 ps at WC, and the hold repair after the tree
 started with 3,777 failing endpoints and added 4,524 buffers.
 
 The second layout of ``memc_upconv``, with this port model, was stopped in
 macro placement, after 18 minutes of it (24 minutes of flow, peak 2.0 GB so
 far), so that the other units could run in the time. The machine then carried
-a load of about 22 on 8 cores. Its best stage is still the clock tree step of
-the first run, and the port model has not been tried on it.
+a load of about 22 on 8 cores.
 
-``memc_me`` (full size) now routes with no violation and no antenna fault in
-37 minutes (row in the table above). Its earlier run ended in detailed
-routing with 8,555 violations and unrouted nets. Setup is met at both
-corners, and hold at WC, but hold at BC misses by 10.5 ps at 14 endpoints
-with extracted parasitics. The worst is a register into the write data of a
-macro of the search window (``u_match/u_window``, bank 12). The unit was not
-run again with a larger hold margin.
+The third layout of ``memc_upconv``, again with this port model, was stopped
+in global placement after 15 minutes of flow, because the shared disk was down
+to 3 GB and the run could not reach the clock tree step in the time left.
+Floorplan took 2.3 minutes (427,774 cells and 879 macros, peak 3.1 GB) and
+macro placement 7 minutes at a load of about 12. Its best stage is still the
+clock tree step of the first run, and the port model has not been tried on
+its tree.
+
+``memc_me`` (full size) now routes with no violation and no antenna fault.
+Its earlier run ended in detailed routing with 8,555 violations and unrouted
+nets. With a hold target of 20 ps it met setup at both corners and hold at WC,
+but missed hold at BC by 10.5 ps at 14 endpoints with extracted parasitics.
+The worst was a register into the write data of a macro of the search window
+(``u_match/u_window``, bank 12). The repair after global routing had brought
+these paths to 20 ps, and the incremental global route that follows it,
+around the congested macro columns, took them back to -21.7 ps before
+detailed routing. ``syn/units/memc_me.mk`` therefore sets the hold target to
+50 ps. The unit then meets hold at BC with 31 ps and at WC with 73 ps (row in
+the table above). The margin is paid in area. The clock tree step adds 34,369
+hold buffers instead of 4,524, because 22,382 endpoints lie below 50 ps after
+the tree against 3,777 below 20 ps, and the routed unit has 167,725 cells
+instead of 131,672. Setup at WC drops from 1,218 ps to 1,142 ps. A target
+between 20 and 50 ps was not tried. In this run the reference register sits at
+495 ps at WC and 264 ps at BC, within sinks of 230 to 511 ps at WC.
 
 ``memc_proc`` with 8 of its 128 sets in each cache (``UNIT_PARAMS="Sets 8"``,
 ``UNIT_RUN=memc_proc_sets8``) was run again with the blockage and the port
@@ -841,9 +861,9 @@ synthesis ties some of them to a constant, so the two-way check cannot pass.
      - 287 s
      - 1.6 GB
    * - ``memc_me``
-     - not run
-     -
-     -
+     - inconclusive
+     - 1696 s
+     - 2.7 GB
    * - ``memc_proc_sets8``
      - not run
      -

@@ -8,3 +8,8 @@ export SDC_FILE = $(SYN_DIR)/units/memc_me.sdc
 # repair of the clock tree step waits for that.
 export PORTS_FROM_TREE = 1
 export SKIP_CTS_REPAIR_TIMING = 1
+
+# The write data of the search window's macros lost up to 42 ps of hold
+# between the repair after global routing and the routed layout, where the
+# macro columns are congested. The repair here keeps 50 ps to cover that.
+export HOLD_SLACK_MARGIN = 50
