@@ -692,8 +692,10 @@ undecided after 28 minutes, with 293 compare points open and 983 registers of
 the RTL without a partner in the netlist. It counts as failed. Note that the
 machine's disk was full when it ended, so its certificate could not be
 written, but the search had already run out of its budget.
-``memc_proc_sets8`` is listed as not run, because its check was still running
-when this table was written.
+The check of ``memc_proc_sets8`` ended undecided twice, after 30 minutes and
+again with a budget of 45 minutes (the row above), both times with the same
+212 compare points open in the third cache (``g_cache[2]``) and 2,250
+registers without a partner. It counts as failed.
 
 Buffer manager hold
 ~~~~~~~~~~~~~~~~~~~
@@ -865,9 +867,9 @@ synthesis ties some of them to a constant, so the two-way check cannot pass.
      - 1696 s
      - 2.7 GB
    * - ``memc_proc_sets8``
-     - not run
-     -
-     -
+     - inconclusive
+     - 2619 s
+     - 7.4 GB
 
 .. equiv table end
 
