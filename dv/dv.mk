@@ -165,11 +165,17 @@ $(DV_COV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_COV_SV) $(DV_FLAGS_FILE)
 	  --top-module memc_tb_top -Mdir $(DV_COV_DIR)/obj > $(DV_COV_DIR)/build_top.log 2>&1 \
 	  || { tail -n 40 $(DV_COV_DIR)/build_top.log; exit 1; }
 
-# The chain build compiles for more than 50 minutes, most of it on one file of the generated
-# code, which one job compiles whatever DV_JOBS is.
+# The chain harness keeps its four instances apart, so its generated code is four times that
+# of the harness of one instance (94 MB of fast code). At -Os a file of 1.8 MB of it takes more
+# than 2.5 minutes, and Verilator groups the files into one per build job, which did not compile
+# in an hour. The chain build keeps the files apart, so that both jobs share them and ccache can
+# reuse them, and compiles the fast code at -O1, which takes 13 s for that file. The build then
+# takes 7.5 minutes on two jobs.
+DV_COV_CHAIN_VFLAGS := $(subst OPT_FAST=-Os,OPT_FAST=-O1,$(DV_COV_VFLAGS)) --output-groups 0
+
 $(DV_COV_CHAIN_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_COV_SV) $(DV_FLAGS_FILE)
 	@mkdir -p $(DV_COV_DIR)
-	$(COVERAGE_VERILATE) $(DV_COV_VFLAGS) -CFLAGS -DMEMC_TB_CHAIN $(DV_RTL) $(DV_COV_SV) \
+	$(COVERAGE_VERILATE) $(DV_COV_CHAIN_VFLAGS) -CFLAGS -DMEMC_TB_CHAIN $(DV_RTL) $(DV_COV_SV) \
 	  dv/tb/memc_tb_chain.sv $(DV_CPP) --top-module memc_tb_chain -Mdir $(DV_COV_DIR)/obj_chain \
 	  > $(DV_COV_DIR)/build_chain.log 2>&1 || { tail -n 40 $(DV_COV_DIR)/build_chain.log; exit 1; }
 
