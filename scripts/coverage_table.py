@@ -68,8 +68,9 @@ def read_points(paths):
                 attached = parse_lines(fields.get("S", fields["l"]))
             except (KeyError, ValueError):
                 raise CoverageError(f"{path}:{number}: point without file, line or kind")
-            point = points.setdefault(key, [0, attached])
+            point = points.setdefault(key, [0, set()])
             point[0] += int(match.group(2))
+            point[1] |= attached
     return points
 
 
@@ -106,8 +107,9 @@ def countable(points):
 
 
 # A branch is one arm of an if, else or case, as --coverage-line counts it. A line is covered
-# when every point attached to it was hit. Instances of one module are summed, and the cover
-# properties of --coverage-user are left to their own count.
+# when every point attached to it was hit. Instances of one module are summed, in both
+# harnesses, and so are the lines a point is attached to in either build. The cover properties
+# of --coverage-user are left to their own count.
 def file_figures(points):
     line_counts = defaultdict(dict)
     branches = defaultdict(lambda: [0, 0])
