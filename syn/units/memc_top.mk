@@ -1,1 +1,8 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+export SDC_FILE = $(SYN_DIR)/units/memc_top.sdc
+
+# The whole design is placed flat. Its tree is deeper than that of
+# memc_upconv, so the ports are timed against it as in that unit.
+export PORTS_FROM_TREE = 1
+export SKIP_CTS_REPAIR_TIMING = 1
