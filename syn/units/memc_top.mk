@@ -6,3 +6,8 @@ export SDC_FILE = $(SYN_DIR)/units/memc_top.sdc
 # memc_upconv, so the ports are timed against it as in that unit.
 export PORTS_FROM_TREE = 1
 export SKIP_CTS_REPAIR_TIMING = 1
+
+# Timing-driven global placement was stopped at 7.8 GB, a third of the way
+# through, where the machine had run short of memory. The placement is made
+# for wire length alone, and timing is repaired from the resizer step on.
+export GPL_TIMING_DRIVEN = 0
