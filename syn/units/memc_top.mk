@@ -7,7 +7,10 @@ export SDC_FILE = $(SYN_DIR)/units/memc_top.sdc
 export PORTS_FROM_TREE = 1
 export SKIP_CTS_REPAIR_TIMING = 1
 
-# Timing-driven global placement was stopped at 7.8 GB, a third of the way
-# through, where the machine had run short of memory. The placement is made
-# for wire length alone, and timing is repaired from the resizer step on.
+# Global placement is made for wire length alone, and timing is repaired
+# from the resizer step on. Timing-driven placement was stopped at 7.8 GB, a
+# third of the way through, and the routing estimate of the routability mode
+# took the wire-length placement from 4.6 GB to 7.5 GB, both beside another
+# layout on a machine that had run short of memory.
 export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
