@@ -2,8 +2,8 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 export SDC_FILE = $(SYN_DIR)/units/memc_top.sdc
 
-# The whole design is placed flat. Its tree is deeper than that of
-# memc_upconv, so the ports are timed against it as in that unit.
+# The whole design is placed flat. Its ports are timed against the tree once
+# it is built, as in memc_upconv, whose own tree is 635 to 957 ps deep.
 export PORTS_FROM_TREE = 1
 export SKIP_CTS_REPAIR_TIMING = 1
 
