@@ -8,9 +8,7 @@ export PORTS_FROM_TREE = 1
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # Global placement is made for wire length alone, and timing is repaired
-# from the resizer step on. Timing-driven placement was stopped at 7.8 GB, a
-# third of the way through, and the routing estimate of the routability mode
-# took the wire-length placement from 4.6 GB to 7.5 GB, both beside another
-# layout on a machine that had run short of memory.
+# from the resizer step on. Timing-driven placement reached an overflow of 0.30
+# in 6.5 minutes, with its repair passes still to come, where placement for
+# wire length reached 0.17 in the same time. Both were at 7.5 to 7.8 GB there.
 export GPL_TIMING_DRIVEN = 0
-export GPL_ROUTABILITY_DRIVEN = 0
