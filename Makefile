@@ -15,7 +15,7 @@ OPEN_PROGRAMS := verilator slang python3 make g++ sby
 
 .DEFAULT_GOAL := lint
 .PHONY: lint lint-files lint-verilator lint-slang test elab elab-selftest elab-design
-.PHONY: dv-suite figures regress mutants mutants-listed mutant-proofs formal synth synth-unit timing-unit pnr pnr-unit layout-report equiv-unit gls-cache tools-check clean
+.PHONY: dv-suite figures regress mutants mutants-listed mutant-proofs formal synth synth-unit timing-unit pnr pnr-unit layout-report equiv-unit gls-cache gls-synth gls-top gls-flops tools-check clean
 
 # check NAME,LOG,COMMAND
 define check
@@ -214,6 +214,35 @@ gls-cache:
 	    $(BUILD)/pnr/memc_tile_cache_small/results/asap7/memc_tile_cache/base/6_final.v \
 	    $(BUILD)/gls/memc_tile_cache_small "$(GLS_CONTROL)" dv/unit/cache/tb_memc_tile_cache.sv; then \
 	  echo "PASS: gls-cache"; else echo "FAIL: gls-cache"; exit 1; fi
+
+# Gate-level run of the whole converter. Synthesis of the full-size memc_top
+# was still running at 7.9 GB after 10 minutes, so the run takes
+# memc_gls_small, the converter with 8 cache sets, 4 ways and a look-ahead of
+# 32 (syn/gls/memc_gls_small.sv). GLS_DUT=memc_top takes the full size.
+# gls-top runs the top-level test GLS_TEST on its synthesized netlist from
+# unknown values, with the harness's own checks, known control outputs from
+# the first reset on and a monitor of every flop with a reset. gls-flops then
+# fails if one of those flops went unknown outside syn/gls/reset_exceptions.tsv.
+GLS_DUT ?= memc_gls_small
+GLS_TEST ?= coloc
+GLS_CONFIG := $(if $(filter memc_top,$(GLS_DUT)),syn/config.mk,syn/gls/$(GLS_DUT).mk)
+GLS_NICKNAME := $(if $(filter memc_top,$(GLS_DUT)),memc,$(GLS_DUT))
+GLS_SYNTH_DIR := $(BUILD)/syn/$(GLS_DUT)
+GLS_NETLIST := $(GLS_SYNTH_DIR)/results/asap7/$(GLS_NICKNAME)/base/1_2_yosys.v
+GLS_TOP_DIR := $(BUILD)/gls/$(GLS_DUT)_$(GLS_TEST)
+GLS_FLOPS_DIR := $(BUILD)/gls/$(GLS_DUT)_flops
+
+gls-synth:
+	@if $(SYNTH) $(GLS_CONFIG) $(GLS_SYNTH_DIR); then echo "PASS: gls-synth"; else echo "FAIL: gls-synth"; exit 1; fi
+
+gls-top:
+	@if python3 scripts/reset_flops.py generate $(GLS_NETLIST) $(GLS_DUT) memc_gls_top.u_memc_0 $(GLS_FLOPS_DIR) \
+	    && GLS_MONITOR=$(GLS_FLOPS_DIR)/memc_gls_flops.sv $(GLS_TOP) $(GLS_DUT) $(GLS_NETLIST) $(GLS_TOP_DIR) $(GLS_TEST); then \
+	  echo "PASS: gls-top"; else echo "FAIL: gls-top"; exit 1; fi
+
+gls-flops:
+	@if python3 scripts/reset_flops.py judge $(GLS_FLOPS_DIR) $(GLS_TOP_DIR)/sim.log syn/gls/reset_exceptions.tsv; then \
+	  echo "PASS: gls-flops"; else echo "FAIL: gls-flops"; exit 1; fi
 
 # MACHINE
 tools-check:

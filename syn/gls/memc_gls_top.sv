@@ -260,6 +260,14 @@ module memc_gls_top;
     return unknown;
   endfunction
 
+  // PROGRESS
+  int unsigned edges = 0;
+
+  always @(posedge clk) begin
+    edges++;
+    if (edges % 5000 == 0) $display("GLS: %0d clock edges", edges);
+  end
+
   // HARNESS LOOP
   // Each eval() of the harness is one exchange: its inputs are applied, the
   // netlist settles within one time unit, and the outputs go back.
