@@ -8,3 +8,6 @@ EQUIV := $(TOOLS_DIR)/equiv
 
 # Unit testbench on a routed netlist from unknown values
 GLS := $(TOOLS_DIR)/gls
+
+# Top-level harness test on a converter netlist from unknown values
+GLS_TOP := $(TOOLS_DIR)/gls-top
