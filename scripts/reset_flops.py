@@ -259,6 +259,10 @@ endmodule
 # JUDGE
 def judge(args):
     out = Path(args.out)
+    for path in (out / "reset_flops.tsv", Path(args.log), Path(args.exceptions)):
+        if not path.is_file():
+            print("%s is missing" % path)
+            return 1
     flops = {}
     with open(out / "reset_flops.tsv") as table:
         next(table)
@@ -289,7 +293,7 @@ def judge(args):
                 sys.exit("unparsed monitor line: %s" % line.strip())
             unknown.append((flops[key], int(match.group(3))))
     if metric is None or int(metric[2]) == 0:
-        print("FAIL: the monitor of the flops with a reset did not run or took no sample")
+        print("the monitor of the flops with a reset did not run or took no sample")
         return 1
 
     failures = collections.OrderedDict()
