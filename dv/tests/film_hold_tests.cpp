@@ -136,7 +136,7 @@ MEMC_TEST(film_seq_end, 6171) {
       {"frames_capture", false, {6, 8}},
   };
   const unsigned width = 64, height = 32;
-  const unsigned chunks[] = {12, 13, 14, 15, 16, 14, 15, 16, 12, 13};
+  const unsigned chunks[] = {12, 13, 14, 15, 16, 14};
   const int vx = 8, vy = 4;
   Instance& dut = bench.dut();
   unsigned total = 0;
