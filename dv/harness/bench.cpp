@@ -922,7 +922,7 @@ void Instance::sample(uint64_t cycle, bool out_of_reset) {
     check(!*p.s_vid_tready && !*p.m_vid_tvalid && !*p.awvalid && !*p.wvalid && !*p.arvalid &&
               !*p.rready && !*p.bready && !*p.pready && !*p.irq && !*p.stats_valid_o &&
               !*p.decision_valid_o,
-          "outputs not quiet during reset or the first cycle after it (cycle %" PRIu64
+          "outputs not quiet during reset or its release (cycle %" PRIu64
           "): tready %u tvalid %u awvalid %u wvalid %u arvalid %u rready %u bready %u pready %u "
           "irq %u link %u %u",
           cycle, *p.s_vid_tready, *p.m_vid_tvalid, *p.awvalid, *p.wvalid, *p.arvalid, *p.rready,
@@ -1094,6 +1094,22 @@ Bench::Bench(int argc, char** argv, const std::string& test, uint64_t seed)
   top->rst_n = 1;
   drive_own_resets(top, own_rst_n_);
   top->eval();
+
+  // The clock runs before the first reset, with the assertions off because the state is
+  // random. The reset registers behind the synchronizer are then high, so the first reset
+  // reaches every flop through a falling edge. A reset net that started low would make no
+  // edge, and the simulator would keep its flops random until the first clock edge, where
+  // silicon holds them in reset from the start.
+  context_->assertOn(false);
+  for (unsigned edge = 0; edge < kPowerUpEdges; ++edge) {
+    top->clk = 1;
+    top->eval();
+    context_->timeInc(1);
+    top->clk = 0;
+    top->eval();
+    context_->timeInc(1);
+  }
+  context_->assertOn(true);
 }
 
 Bench::~Bench() {
@@ -1131,7 +1147,11 @@ void Bench::drive_link(bool valid, const std::vector<uint8_t>& stats) {
 
 
 bool Bench::out_of_reset(int instance) const {
-  return own_rst_n_[instance] && cycle_ > own_release_[instance];
+  return own_rst_n_[instance] && cycle_ >= own_release_[instance] + kResetRelease;
+}
+
+bool Bench::clocked(int instance) const {
+  return own_rst_n_[instance] && cycle_ + 1 >= own_release_[instance] + kResetRelease;
 }
 
 void Bench::reset_instance(int i, unsigned cycles) {
@@ -1149,6 +1169,7 @@ void Bench::reset_instance(int i, unsigned cycles) {
   run(cycles);
   own_rst_n_[i] = true;
   own_release_[i] = cycle_;
+  run(kResetRelease - 1);
   idle_ = 0;
 }
 
@@ -1232,7 +1253,7 @@ void Bench::eval_half(bool clock) {
 }
 
 void Bench::step() {
-  bool out_of_reset = rst_n_ && cycle_ > reset_release_;
+  bool out_of_reset = rst_n_ && cycle_ >= reset_release_ + kResetRelease;
   for (auto& instance : instances_)
     instance->drive(cycle_, !(out_of_reset && this->out_of_reset(instance->index)));
 
@@ -1258,7 +1279,7 @@ void Bench::step() {
     const memc::Decision record = link_due_.front().record;
     link_due_.pop_front();
     for (auto& instance : instances_)
-      if (own_rst_n_[instance->index]) instance->link_event(record);
+      if (clocked(instance->index)) instance->link_event(record);
     for (memc::Model* follower : link_followers) follower->link_record(record);
   }
 
@@ -1302,7 +1323,8 @@ void Bench::run_until(const std::function<bool()>& done, const char* what) {
   }
 }
 
-// Reset is asserted at once, as it is asynchronous, and released just after a rising edge.
+// Reset is asserted at once, as it is asynchronous, and released half a cycle before a
+// rising edge.
 void Bench::reset(unsigned cycles, bool mid_traffic) {
   TbTop* top = static_cast<TbTop*>(top_);
   rst_n_ = false;
@@ -1311,10 +1333,12 @@ void Bench::reset(unsigned cycles, bool mid_traffic) {
   for (auto& instance : instances_) instance->reset_state();
   for (auto& model : before_reset_) model.reset();
   link_due_.clear();
+
   if (mid_traffic) note("reset asserted at cycle %" PRIu64, cycle_);
   run(cycles);
   rst_n_ = true;
   reset_release_ = cycle_;
+  run(kResetRelease - 1);
   idle_ = 0;
 }
 

@@ -475,6 +475,12 @@ class Bench {
   uint64_t cycle() const { return cycle_; }
   uint64_t seed() const { return seed_; }
 
+  // Cycles with every output quiet after rst_n rises, the one that ends at the
+  // first edge with rst_n high counted as the first (doc/interface.rst, Reset)
+  static constexpr unsigned kResetRelease = 4;
+
+  // Returns in the last of those cycles, so a transfer presented next is
+  // presented in the last quiet cycle and may be accepted in the cycle after it.
   void reset(unsigned cycles = 8, bool mid_traffic = false);
   void step();
   void run(unsigned cycles);
@@ -505,6 +511,7 @@ class Bench {
 
  private:
   void eval_half(bool clock);
+  static constexpr unsigned kPowerUpEdges = 8;  // clock edges before the first reset
 
   std::unique_ptr<VerilatedContext> context_;
   void* top_;
@@ -512,7 +519,7 @@ class Bench {
   uint64_t cycle_ = 0, seed_;
   uint64_t idle_ = 0;
   bool rst_n_ = false;
-  uint64_t reset_release_ = 0;  // first edge with rst_n high
+  uint64_t reset_release_ = 0;  // cycle that ends at the first edge with rst_n high
   bool link_valid_ = false;
   std::vector<uint8_t> link_stats_;
 
@@ -528,6 +535,7 @@ class Bench {
   void leader_record(const memc::Decision&, uint64_t cycle);
   void chain_stats(int instance, const std::vector<uint8_t>& bits);
   bool out_of_reset(int instance) const;
+  bool clocked(int instance) const;  // its logic takes the coming edge
 };
 
 // SETTINGS AND PICTURES
