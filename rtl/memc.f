@@ -68,4 +68,5 @@ rtl/memc_vpost.sv
 rtl/memc_gmf_resid.sv
 rtl/memc_gmf_div.sv
 rtl/memc_gmf.sv
+rtl/memc_reset_sync.sv
 rtl/memc_top.sv

@@ -85,6 +85,39 @@ module memc_top
     output logic [ 41:0] link_decision_o
 );
 
+  // RESET
+  // rst_n is released through the synchronizer, and each unit takes its reset
+  // from a register of its own, so the layout builds one tree per unit.
+  typedef enum int unsigned {
+    ResetRegs,
+    ResetSeq,
+    ResetFbm,
+    ResetCapture,
+    ResetUpconv,
+    ResetMe,
+    ResetVpost,
+    ResetGmf,
+    ResetProc,
+    ResetAxiRd,
+    ResetAxiWr,
+    ResetCadence,
+    ResetDecLink,
+    ResetUnits
+  } reset_unit_e;
+
+  localparam int unsigned ResetStages = 2;
+
+  logic [ResetUnits-1:0] unit_rst_n;
+
+  memc_reset_sync #(
+      .Stages(ResetStages),
+      .Copies(ResetUnits)
+  ) u_reset_sync (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rst_n_o(unit_rst_n)
+  );
+
   // AXI MASTER
   localparam int unsigned UpReadClients = 4;
   localparam int unsigned ProcReadClients = 4;
@@ -231,7 +264,7 @@ module memc_top
       .Cfg(Cfg)
   ) u_regs (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n[ResetRegs]),
       .apb_psel        (apb_psel),
       .apb_penable     (apb_penable),
       .apb_pwrite      (apb_pwrite),
@@ -289,7 +322,7 @@ module memc_top
       .Cfg(Cfg)
   ) u_seq (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n[ResetSeq]),
       .ctrl_enable       (ctrl_enable),
       .pend_valid        (pend_valid),
       .pend_set          (pend_set),
@@ -379,7 +412,7 @@ module memc_top
       .Cfg(Cfg)
   ) u_fbm (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n[ResetFbm]),
       .req_valid (fbm_req_valid),
       .req_ready (fbm_req_ready),
       .req       (fbm_req),
@@ -402,7 +435,7 @@ module memc_top
       .Cfg(Cfg)
   ) u_capture (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n[ResetCapture]),
       .s_vid_tvalid      (s_vid_tvalid),
       .s_vid_tready      (s_vid_tready),
       .s_vid_tdata       (s_vid_tdata),
@@ -449,7 +482,7 @@ module memc_top
       .ReadClients(UpReadClients)
   ) u_upconv (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n[ResetUpconv]),
       .cmd_valid     (up_cmd_valid),
       .cmd_ready     (up_cmd_ready),
       .cmd           (up_cmd),
@@ -474,7 +507,7 @@ module memc_top
       .Cfg(Cfg)
   ) u_me (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n[ResetMe]),
       .cmd_valid        (me_cmd_valid),
       .cmd_ready        (me_cmd_ready),
       .cmd              (me_cmd),
@@ -503,7 +536,7 @@ module memc_top
   // POST-PROCESSING
   memc_vpost u_vpost (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n[ResetVpost]),
       .cmd_valid    (vpost_cmd_valid),
       .cmd_ready    (vpost_cmd_ready),
       .cmd          (vpost_cmd),
@@ -530,7 +563,7 @@ module memc_top
 
   memc_gmf u_gmf (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n[ResetGmf]),
       .clear       (gmf_clear),
       .cmd_valid   (gmf_cmd_valid),
       .cmd_ready   (gmf_cmd_ready),
@@ -552,7 +585,7 @@ module memc_top
       .FieldWays(4)
   ) u_proc (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n[ResetProc]),
       .cmd_valid     (proc_cmd_valid),
       .cmd_ready     (proc_cmd_ready),
       .cmd           (proc_cmd),
@@ -582,7 +615,7 @@ module memc_top
       .Cfg(Cfg)
   ) u_axi_rd (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n[ResetAxiRd]),
       .cmd_valid  (rd_valid),
       .cmd_ready  (rd_ready),
       .cmd        (rd_cmd),
@@ -597,7 +630,7 @@ module memc_top
       .Cfg(Cfg)
   ) u_axi_wr (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n[ResetAxiWr]),
       .cmd_valid  (wr_valid),
       .cmd_ready  (wr_ready),
       .cmd        (wr_cmd),
@@ -654,7 +687,7 @@ module memc_top
   // CADENCE DETECTOR
   memc_cadence u_cadence (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n[ResetCadence]),
       .in_valid    (cad_valid),
       .in_ready    (cad_ready),
       .in_rec      (cad_rec),
@@ -678,7 +711,7 @@ module memc_top
 
   memc_dec_link u_dec_link (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (unit_rst_n[ResetDecLink]),
       .stripe_mode          (link_stripe_mode),
       .leader               (link_leader),
       .cad_valid            (cad_out_valid),
@@ -719,10 +752,10 @@ module memc_top
   };
 
   // CHECKS
-  // Nothing leaves the block in the first cycle after reset.
+  // Nothing leaves the block before the units have left reset.
   logic reset_seen;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen <= 1'b0;
+  always_ff @(posedge clk or negedge unit_rst_n[ResetRegs]) begin
+    if (!unit_rst_n[ResetRegs]) reset_seen <= 1'b0;
     else reset_seen <= 1'b1;
   end
 
