@@ -211,6 +211,11 @@ MEMC_CHAIN_TEST(stripe_restart, 4020) {
     ++number;
     const size_t half = kSmall.width(reset) * kSmall.height / 8;
     bench.run_until([&] { return dut.accepted_beats.size() >= half; }, "half a picture");
+
+    // The downstream instance ORs the flag into the next record it sends, which is that of
+    // the first picture whose record the reset instance has not sent yet.
+    const uint16_t unsent =
+        link.stats[reset].empty() ? 0 : uint16_t(link.stats[reset].back().pic() + 1);
     bench.reset_instance(reset, 8);
     bring_up(dut);
     traffic(dut, 0.85, 0.85, 60, 40);
@@ -223,7 +228,7 @@ MEMC_CHAIN_TEST(stripe_restart, 4020) {
     if (reset == 3)
       r = expect_restart(bench, link, from, 0, 0, what);
     else
-      r = expect_restart(bench, link, from, interrupted, uint16_t(interrupted + 1), what);
+      r = expect_restart(bench, link, from, unsent, uint16_t(interrupted + 1), what);
     if (reset == 3) leader_model = link.mark();
     go_on(r, from, what);
   }
