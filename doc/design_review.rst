@@ -82,3 +82,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - Every output whose source pair spans a cut repeats the nearer picture in full, and the outputs after it ramp back. There is no ramp before the cut, because its decision can be held by a film confirmation until the end of the output delay.
      - ``cut_ramp`` and ``cut_film`` (a cut in video and in locked 3:2 film, estimated and constant vectors: every output spanning the cut equals the nearer stored picture, the ramp after it, the cut flag in E of the cut picture alone). In film the pair that spans the cut is the last film frame and the cut picture. In four stripes ``seam`` (a cut seen only in the chain sums is repeated in all four) and ``late_decision`` and ``late_decision_nr`` (the cut decision leaves the leader late, and the passes of the cut picture wait for it). No stripe test has a cut in film
+   * - 15
+     - ``rst_n`` reaches about 75,000 flops directly and may rise at any point of a cycle. Flops close to the pin leave reset one edge before those far from it, so a unit can take a command from a neighbour that still holds its reset values, and the layout cannot time the release as a normal net.
+     - high
+     - Two flops synchronize the release, and a register per unit drives that unit's reset tree. Every flop is still reset asynchronously. The ports stay quiet for four cycles of the release (Interface specification, Reset).
+     - ``reset`` (reset alone, an APB write and a start of picture in the last quiet cycle, reset with reads in flight), ``reset_mid``, ``me_reset``, ``proc_reset``, ``stripe_restart`` (reset of one instance in the chain); the harness checks the outputs quiet in every cycle of the release and ``apb_pready``, ``m_axi_rready`` and ``m_axi_bready`` high from cycle 5. The synchronizer's assertions check the release after three edges and the copies equal. Mutants m0430 to m0434 (a stage skipped, the release not synchronized, the copies not asserted, one unit on ``rst_n`` directly, a third stage) are killed by ``reset``.

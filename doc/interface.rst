@@ -3,7 +3,7 @@ Interface specification
 
 Brno-MEMC converts a stream of progressive or interlaced pictures into a stream of output pictures at a higher picture rate. Every input picture is captured into DRAM, and every output picture is interpolated from two captured pictures along motion vectors. This document gives everything that is seen at the ports and registers. A verifier can write the transaction model and the tests from it without the RTL.
 
-All ports are synchronous to ``clk`` (320 MHz). ``rst_n`` is the only reset. It is asynchronous on assertion and must be deasserted synchronously to ``clk``.
+All ports are synchronous to ``clk`` (320 MHz). ``rst_n`` is the only reset. It is asynchronous on assertion and may be released at any time, because the block synchronizes its release (see Reset).
 
 Features marked *not in this build* are specified so that software and the model can be written now, but a commit that asks for them is refused (see Refusal rules).
 
@@ -77,7 +77,7 @@ AXI4 master
 - ``arqos`` = 1 for the output-path clients and 0 for the others, ``awqos`` = 0;
 - the client number of the table below as ``arid`` or ``awid``.
 
-At most 64 read bursts are outstanding. Of these, 24 are kept for the output-path clients, so other clients issue only while fewer than 40 reads are outstanding. ``rready`` and ``bready`` are held high except during reset and the first cycle after it. The master expects responses in order within an ID and accepts any order across IDs, including read beats of different IDs interleaved. W beats of a burst are sent only after its AW has been accepted, in AW order. The interconnect and the memory are reset with the block.
+At most 64 read bursts are outstanding. Of these, 24 are kept for the output-path clients, so other clients issue only while fewer than 40 reads are outstanding. ``rready`` and ``bready`` are held high except during reset and its release (see Reset). The master expects responses in order within an ID and accepts any order across IDs, including read beats of different IDs interleaved. W beats of a burst are sent only after its AW has been accepted, in AW order. The interconnect and the memory are reset with the block.
 
 .. list-table:: AXI IDs
    :header-rows: 1
@@ -154,7 +154,7 @@ At most 64 read bursts are outstanding. Of these, 24 are kept for the output-pat
 APB4
 ~~~~
 
-``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12 bits), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3), ``apb_pready``, ``apb_prdata`` (32) and ``apb_pslverr`` follow APB4. ``apb_pready`` is high in every access phase except during reset and the first cycle after it, so accesses take two cycles. ``apb_pstrb`` is honoured per byte. ``apb_pprot`` is ignored. An access to an unmapped address completes with ``apb_pslverr`` high, reads zero and changes nothing. A write to a read-only register is ignored without an error.
+``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12 bits), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3), ``apb_pready``, ``apb_prdata`` (32) and ``apb_pslverr`` follow APB4. ``apb_pready`` is high in every access phase except during reset and its release (see Reset), so accesses take two cycles. ``apb_pstrb`` is honoured per byte. ``apb_pprot`` is ignored. An access to an unmapped address completes with ``apb_pslverr`` high, reads zero and changes nothing. A write to a read-only register is ignored without an error.
 
 Interrupt
 ~~~~~~~~~
@@ -215,7 +215,29 @@ The restart bit changes these rules as Restart requests gives. The decision link
 Reset
 -----
 
-While ``rst_n`` is low and in the first cycle after it rises, ``s_vid_tready``, ``m_vid_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_bready``, ``apb_pready``, ``irq``, ``link_stats_valid_o`` and ``link_decision_valid_o`` are low. An APB access or a stream beat presented in that first cycle is not accepted before the second cycle. Reset returns every register to its reset value, clears every pass, every buffer and its ownership and all outstanding-transaction counts, and discards the committed settings. The next picture after reset is picture 0 of a new sequence.
+Reset returns every register to its reset value, clears every pass, every buffer and its ownership and all outstanding-transaction counts, and discards the committed settings. The next picture after reset is picture 0 of a new sequence.
+
+``rst_n`` resets the block asynchronously, without waiting for a clock edge. Its release passes through two synchronizer flops and then one register per unit, so the logic stays in reset up to the third rising edge of ``clk`` at which ``rst_n`` is high and takes its first step at the fourth. Cycle 1 of the release is the cycle that ends with the first of these edges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Outputs
+     - Transfers
+   * - ``rst_n`` low
+     - quiet
+     - none accepted
+   * - 1 to 4
+     - quiet
+     - none accepted
+   * - 5 on
+     - as specified
+     - accepted as specified
+
+While the outputs are quiet, ``s_vid_tready``, ``m_vid_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_bready``, ``apb_pready``, ``irq``, ``link_stats_valid_o`` and ``link_decision_valid_o`` are low. From cycle 5 on ``apb_pready`` is high in every access phase and ``m_axi_rready`` and ``m_axi_bready`` are high. An APB access or a stream beat may be presented in any cycle of the release and is accepted in cycle 5 at the earliest. An APB access whose setup phase is in cycle 4 therefore completes in cycle 5.
+
+The first flop of the synchronizer can resolve either way when ``rst_n`` rises within its recovery time before an edge. Seen from the pin, the outputs then stay quiet for four or five cycles after ``rst_n`` rises.
 
 Register map
 ------------
@@ -2039,7 +2061,7 @@ Where two events meet
 - ``IRQ_STATUS`` set by the design and cleared by APB in one cycle: the bit stays set.
 - Two readers of one buffer: both are served, in any order.
 - A retire racing a reader's release: the buffer becomes free after both, in either order.
-- A start-of-picture beat or an APB access in the first cycle after reset: not accepted before the second cycle.
+- A start-of-picture beat or an APB access in the release of reset: not accepted before cycle 5 of the release (see Reset).
 
 Stripe decisions
 ----------------
