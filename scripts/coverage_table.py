@@ -25,7 +25,7 @@ UNITS = [
     ("cadence and decision link", ["memc_cadence.sv", "memc_dec_link.sv"]),
     ("processing pass shell", ["memc_proc*.sv"]),
     ("top and shared blocks", ["memc_top.sv", "memc_pkg.sv", "memc_fifo.sv", "memc_ram_*.sv",
-                               "memc_eroded_read.sv", "fake*.sv"]),
+                               "memc_eroded_read.sv", "memc_reset_sync.sv", "fake*.sv"]),
 ]
 
 # Files whose elaborated code has no procedural block, so Verilator gives them no points. Any
