@@ -68,7 +68,7 @@ struct Handover {
   std::mutex mutex;
   std::condition_variable wake;
   bool inputs_due = false, outputs_due = false, finished = false;
-  bool unknown = false;
+  bool unknown = false, assertions = true;
   std::vector<uint32_t> inputs = std::vector<uint32_t>(kInputWords);
   std::vector<uint32_t> outputs = std::vector<uint32_t>(kOutputWords);
   std::thread harness;
@@ -108,6 +108,7 @@ void Vmemc_tb_top::eval() {
   {
     std::unique_lock<std::mutex> lock(handover.mutex);
     handover.inputs = inputs_;
+    handover.assertions = context_->assertOn();
     handover.inputs_due = true;
     handover.wake.notify_all();
     handover.wake.wait(lock, [] { return handover.outputs_due; });
@@ -135,14 +136,15 @@ extern "C" void memc_gls_start(const char* options, int input_bits, int output_b
   handover.harness = std::thread(run_harness);
 }
 
-// Returns 0 once the harness has ended, else 1 with the inputs of the next eval()
+// Returns 0 once the harness has ended, else the inputs of the next eval() and
+// 1 with the harness's assertions on or 2 with them off
 extern "C" int memc_gls_inputs(svBitVecVal* values) {
   std::unique_lock<std::mutex> lock(handover.mutex);
   handover.wake.wait(lock, [] { return handover.inputs_due || handover.finished; });
   if (!handover.inputs_due) return 0;
   handover.inputs_due = false;
   for (unsigned word = 0; word < kInputWords; ++word) values[word] = handover.inputs[word];
-  return 1;
+  return handover.assertions ? 1 : 2;
 }
 
 // An x or z output bit reaches the harness as 1. unknown fails the harness at this eval().

@@ -298,6 +298,8 @@ module memc_gls_top;
     bit    [1181:0] values;
     bit             unknown;
     int             status;
+    int             turn;
+    bit             asserting;
 
     foreach (Plusargs[index]) begin
       if ($value$plusargs({Plusargs[index], "=%s"}, value)) begin
@@ -305,10 +307,18 @@ module memc_gls_top;
       end
     end
     memc_gls_start(options, $bits(inputs), $bits(outputs));
+    asserting = 1;
 
-    while (memc_gls_inputs(
-        values
-    )) begin
+    // The harness turns the design's assertions off while it clocks the
+    // design before the first reset, and the RTL of rtl/memc.f has them.
+    forever begin
+      turn = memc_gls_inputs(values);
+      if (turn == 0) break;
+      if ((turn == 1) != asserting) begin
+        asserting = turn == 1;
+        if (asserting) $asserton;
+        else $assertoff;
+      end
       inputs = values;
       #1;
       if (!rst_n) reset_seen = 1;
