@@ -112,10 +112,11 @@ module memc_tile_cache
   end
 
   // REACH
-  logic  look_valid;
-  logic  look_commit;
+  logic look_valid;
+  logic look_commit;
   look_t look;
-  logic  reach_busy;
+  logic [1:0][SetWidth-1:0] next_set;
+  logic reach_busy;
 
   memc_tile_cache_reach #(
       .Sets          (Sets),
@@ -136,6 +137,7 @@ module memc_tile_cache
       .look_valid   (look_valid),
       .look_ready   (look_commit),
       .look         (look),
+      .next_set     (next_set),
       .busy         (reach_busy)
   );
 
@@ -151,6 +153,10 @@ module memc_tile_cache
   logic  [SetWidth-1:0]                    fill_set;
   logic  [WayWidth-1:0]                    fill_way;
   desc_t                                   head;
+  desc_t                                   queue_out;
+  logic                                    queue_valid;
+  logic                                    head_valid;
+  logic                                    head_load;
 
   memc_tile_cache_tags #(
       .Ways     (Ways),
@@ -164,6 +170,7 @@ module memc_tile_cache
       .look_valid   (look_valid),
       .look_commit  (look_commit),
       .look_set     (look.set),
+      .next_set     (next_set),
       .look_tag     (look.tag),
       .look_two_cols(look.two_cols),
       .look_two_rows(look.two_rows),
@@ -175,8 +182,13 @@ module memc_tile_cache
       .release_set  (head.set),
       .release_way  (head.way),
       .release_used (head_used),
+      .query_valid  (head_valid),
+      .query_load   (head_load),
+      .query_queued (queue_valid),
       .query_set    (head.set),
       .query_way    (head.way),
+      .queue_set    (queue_out.set),
+      .queue_way    (queue_out.way),
       .query_filled (head_filled),
       .fill_done    (fill_done),
       .fill_set     (fill_set),
@@ -267,15 +279,11 @@ module memc_tile_cache
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
 
   desc_t                       desc_in;
-  desc_t                       queue_out;
   desc_t                       next_head;
   logic                        queue_push;
   logic                        queue_in_ready;
-  logic                        queue_valid;
   logic                        queue_pop;
   logic  [QueueCountWidth-1:0] queue_count;
-  logic                        head_valid;
-  logic                        head_load;
   logic                        head_pop;
   logic  [ DescCountWidth-1:0] desc_count;
 

@@ -9,19 +9,20 @@ module memc_tile_cache_reach
     parameter type look_t = logic,
     localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic       [      XWidth-1:0] last_x,         // W-1
-    input  logic       [      XWidth-1:0] last_chroma,    // W/2-1
-    input  logic       [      YWidth-1:0] last_y,         // H-1
-    input  logic       [TileColWidth-1:0] tiles_per_row,
-    input  logic                          blk_valid,
-    output logic                          blk_ready,
-    input  cache_blk_t                    blk,
-    output logic                          look_valid,
-    input  logic                          look_ready,
-    output look_t                         look,
-    output logic                          busy
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic       [      XWidth-1:0]               last_x,         // W-1
+    input  logic       [      XWidth-1:0]               last_chroma,    // W/2-1
+    input  logic       [      YWidth-1:0]               last_y,         // H-1
+    input  logic       [TileColWidth-1:0]               tiles_per_row,
+    input  logic                                        blk_valid,
+    output logic                                        blk_ready,
+    input  cache_blk_t                                  blk,
+    output logic                                        look_valid,
+    input  logic                                        look_ready,
+    output look_t                                       look,
+    output logic       [             1:0][SetWidth-1:0] next_set,       // head after a take
+    output logic                                        busy
 );
 
   localparam int unsigned TileShift = $clog2(MemcCfg.TileWidth);  // 5
@@ -172,7 +173,6 @@ module memc_tile_cache_reach
   logic  [TileIndexWidth-1:0] row_base_q;
   geom_t                      geom_q;
   logic                       fifo_ready;
-  logic  [               1:0] fifo_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid3 <= 1'b0;
@@ -217,28 +217,69 @@ module memc_tile_cache_reach
     end
   end
 
+  // LOOK-UP HEAD
+  // The head sits in a register of its own in front of a one-entry queue, so
+  // the set of the next head is known a cycle ahead and the way state can be
+  // read into registers. Head and queue hold two blocks, as the look-ahead
+  // FIFO did, so the rate and the cycle counts are those of a two-entry FIFO.
+  look_t next_look;
+  look_t queue_out;
+  logic  head_load;
+  logic  queue_push;
+  logic  queue_pop;
+  logic  queue_valid;
+  logic  queue_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  take;
+
+  assign fifo_ready = !(look_valid && queue_valid);
+  assign take       = valid3 && fifo_ready;
+  assign head_load  = !look_valid || look_ready;
+  assign queue_push = take && (queue_valid || !head_load);
+  assign queue_pop  = head_load && queue_valid;
+  assign next_look  = queue_valid ? queue_out : look_in;
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) next_set[c] = next_look.set[c];
+  end
+
   memc_fifo #(
       .T    (look_t),
-      .Depth(2)
+      .Depth(1)
   ) u_look_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid3),
-      .in_ready (fifo_ready),
+      .in_valid (queue_push),
+      .in_ready (queue_in_ready),
       .in_data  (look_in),
-      .out_valid(look_valid),
-      .out_ready(look_ready),
-      .out_data (look),
-      .count    (fifo_count)
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_out),
+      .count    (queue_count)
   );
 
-  assign busy = valid1 || valid2 || valid3 || (fifo_count != '0);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) look_valid <= 1'b0;
+    else if (head_load) look_valid <= queue_valid || take;
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) look <= next_look;
+  end
+
+  assign busy = valid1 || valid2 || valid3 || look_valid;
 
   // CHECKS
   // Chroma must stay within the luma tile pair, as it does when cx16 is the
   // chroma position of the same block.
   pair_reach_a :
   assert property (@(posedge clk) disable iff (!rst_n) valid2 |-> column_last <= column + 1'b1);
+  look_queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_in_ready);
+  look_queue_behind_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid |-> look_valid);
   blk_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n) valid1 && !ready2 |=> $stable(blk_q));
 

@@ -16,6 +16,7 @@ module memc_tile_cache_tags
     input logic look_valid,
     output logic look_commit,
     input logic [1:0][SetWidth-1:0] look_set,  // [column]
+    input logic [1:0][SetWidth-1:0] next_set,  // head after a commit
     input logic [1:0][1:0][TagWidth-1:0] look_tag,  // [column][row]
     input logic look_two_cols,
     input logic look_two_rows,
@@ -29,8 +30,13 @@ module memc_tile_cache_tags
     input logic [1:0][1:0][WayWidth-1:0] release_way,
     input logic [1:0][1:0] release_used,
     // FILL STATE
+    input logic query_valid,
+    input logic query_load,  // head descriptor replaced
+    input logic query_queued,  // new head from the queue, else the look-up
     input logic [1:0][SetWidth-1:0] query_set,
     input logic [1:0][1:0][WayWidth-1:0] query_way,
+    input logic [1:0][SetWidth-1:0] queue_set,
+    input logic [1:0][1:0][WayWidth-1:0] queue_way,
     output logic [1:0][1:0] query_filled,
     input logic fill_done,
     input logic [SetWidth-1:0] fill_set,
@@ -47,20 +53,34 @@ module memc_tile_cache_tags
   typedef logic [Ways-1:0][WayWidth-1:0] set_rank_t;
   typedef logic [Ways-1:0][TagWidth-1:0] set_tag_t;
 
-  logic      [Ways-1:0]                         valid_q                    [Sets];
-  logic      [Ways-1:0]                         filled_q                   [Sets];
-  set_use_t                                     use_q                      [Sets];
-  set_rank_t                                    rank_q                     [Sets];
-  set_tag_t                                     tag_q                      [Sets];
+  logic      [Ways-1:0] valid_q [Sets];
+  logic      [Ways-1:0] filled_q[Sets];
+  set_use_t             use_q   [Sets];
+  set_rank_t            rank_q  [Sets];
+  set_tag_t             tag_q   [Sets];
+
+  typedef struct packed {
+    logic [Ways-1:0] valid;
+    logic [Ways-1:0] filled;
+    set_use_t        uses;
+    set_rank_t       rank;
+    set_tag_t        tag;
+  } row_t;
+
+  // Way state of the head's two sets, loaded the cycle before the look-up
+  // with this cycle's updates applied.
+  row_t      [1:0]                         row_q;
+  row_t      [1:0]                         row_d;
+  logic                                    row_load;
 
   // LOOKUP PER COLUMN
-  logic      [     1:0]                         column_ok;
-  logic      [     1:0][Ways-1:0]               touch;
-  logic      [     1:0][Ways-1:0]               alloc;
-  set_rank_t [     1:0]                         next_rank;
-  logic      [     1:0][     1:0][UseWidth-1:0] chosen_use;  // checks only
-  logic      [     1:0][     1:0]               chosen_valid;
-  logic      [     1:0][     1:0]               chosen_filled;
+  logic      [1:0]                         column_ok;
+  logic      [1:0][Ways-1:0]               touch;
+  logic      [1:0][Ways-1:0]               alloc;
+  set_rank_t [1:0]                         next_rank;
+  logic      [1:0][     1:0][UseWidth-1:0] chosen_use;  // checks only
+  logic      [1:0][     1:0]               chosen_valid;
+  logic      [1:0][     1:0]               chosen_filled;
 
   for (genvar c = 0; c < 2; c++) begin : g_column
     logic      [    Ways-1:0]               set_valid;
@@ -83,11 +103,11 @@ module memc_tile_cache_tags
     logic      [         1:0][WayWidth-1:0] way_sel;
     logic      [WayWidth-1:0]               old_rank;
 
-    assign set_valid  = valid_q[look_set[c]];
-    assign set_filled = filled_q[look_set[c]];
-    assign set_use    = use_q[look_set[c]];
-    assign set_rank   = rank_q[look_set[c]];
-    assign set_tag    = tag_q[look_set[c]];
+    assign set_valid  = row_q[c].valid;
+    assign set_filled = row_q[c].filled;
+    assign set_use    = row_q[c].uses;
+    assign set_rank   = row_q[c].rank;
+    assign set_tag    = row_q[c].tag;
 
     assign used[0]    = (c == 0) || look_two_cols;
     assign used[1]    = used[0] && look_two_rows;
@@ -211,6 +231,67 @@ module memc_tile_cache_tags
     end
   end
 
+  // ROW REGISTERS
+  // Both candidates for the next look-up take the updates of this cycle: the
+  // head's own rows when it stays, the rows of the next head when it commits.
+  // The commit only selects between them.
+  assign row_load = !look_valid || look_commit;
+
+  for (genvar c = 0; c < 2; c++) begin : g_row
+    row_t [1:0]               base;
+    logic [1:0][SetWidth-1:0] base_set;
+    row_t [1:0]               stepped;
+
+    assign base[0] = row_q[c];
+    assign base_set[0] = look_set[c];
+    assign base[1] = '{
+            valid: valid_q[next_set[c]],
+            filled: filled_q[next_set[c]],
+            uses: use_q[next_set[c]],
+            rank: rank_q[next_set[c]],
+            tag: tag_q[next_set[c]]
+        };
+    assign base_set[1] = next_set[c];
+
+    for (genvar k = 0; k < 2; k++) begin : g_step
+      logic [Ways-1:0] up;
+      logic [Ways-1:0] down;
+
+      always_comb begin
+        stepped[k] = base[k];
+        up = '0;
+        down = '0;
+        for (int j = 0; j < 2; j++) begin
+          if (look_commit && (look_set[j] == base_set[k])) begin
+            stepped[k].valid  = stepped[k].valid | alloc[j];
+            stepped[k].filled = stepped[k].filled & ~alloc[j];
+            stepped[k].rank   = next_rank[j];
+            for (int r = 0; r < 2; r++) begin
+              if (look_miss[j][r]) stepped[k].tag[look_way[j][r]] = look_tag[j][r];
+            end
+            up = up | touch[j];
+          end
+          if (release_valid && (release_set[j] == base_set[k])) down = down | release_mask[j];
+        end
+        if (fill_done && (fill_set == base_set[k])) stepped[k].filled[fill_way] = 1'b1;
+        if (clear) begin
+          stepped[k].valid  = '0;
+          stepped[k].filled = '0;
+        end
+        for (int w = 0; w < Ways; w++) begin
+          if (up[w] && !down[w]) stepped[k].uses[w] = base[k].uses[w] + 1'b1;
+          else if (down[w] && !up[w]) stepped[k].uses[w] = base[k].uses[w] - 1'b1;
+        end
+      end
+    end
+
+    assign row_d[c] = row_load ? stepped[1] : stepped[0];
+  end
+
+  always_ff @(posedge clk) begin
+    row_q <= row_d;
+  end
+
   // WAY STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,17 +334,40 @@ module memc_tile_cache_tags
   end
 
   // FILL STATE QUERY
+  // The fill state of the head descriptor is registered as well. A new head
+  // from the look-up takes its hits from the row registers, and its misses
+  // start unfilled. Commits never touch the ways of queued blocks, because
+  // those are in use.
+  logic [1:0][1:0] filled_q_head;
+  logic [1:0][1:0] filled_hold;
+  logic [1:0][1:0] filled_queued;
+  logic [1:0][1:0] filled_fresh;
+
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       for (int r = 0; r < 2; r++) begin
-        query_filled[c][r] = filled_q[query_set[c]][query_way[c][r]];
+        filled_hold[c][r] = filled_q_head[c][r] || (fill_done && (fill_set == query_set[c])
+            && (fill_way == query_way[c][r]));
+        filled_queued[c][r] = filled_q[queue_set[c]][queue_way[c][r]] || (fill_done
+            && (fill_set == queue_set[c]) && (fill_way == queue_way[c][r]));
+        filled_fresh[c][r] = !look_miss[c][r] && (row_q[c].filled[look_way[c][r]] || (fill_done
+            && (fill_set == look_set[c]) && (fill_way == look_way[c][r])));
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (query_load) filled_q_head <= query_queued ? filled_queued : filled_fresh;
+    else filled_q_head <= filled_hold;
+  end
+
+  assign query_filled = filled_q_head;
+
   // CHECKS
   logic [1:0][1:0][UseWidth-1:0] release_use;
   logic                          any_in_use;
+  logic [1:0]                    row_current;
+  logic [1:0][1:0]               query_current;
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -273,6 +377,20 @@ module memc_tile_cache_tags
     end
     any_in_use = 1'b0;
     for (int s = 0; s < Sets; s++) any_in_use = any_in_use || (use_q[s] != '0);
+    for (int c = 0; c < 2; c++) begin
+      for (int r = 0; r < 2; r++) begin
+        query_current[c][r] = !release_used[c][r]
+            || (filled_q_head[c][r] == filled_q[query_set[c]][query_way[c][r]]);
+      end
+      row_current[c] = (row_q[c].valid == valid_q[look_set[c]])
+          && (row_q[c].filled == filled_q[look_set[c]]) && (row_q[c].uses == use_q[look_set[c]])
+          && (row_q[c].rank == rank_q[look_set[c]]);
+      for (int w = 0; w < Ways; w++) begin
+        if (valid_q[look_set[c]][w] && (row_q[c].tag[w] != tag_q[look_set[c]][w])) begin
+          row_current[c] = 1'b0;
+        end
+      end
+    end
   end
 
   for (genvar c = 0; c < 2; c++) begin : g_check_column
@@ -299,6 +417,10 @@ module memc_tile_cache_tags
         look_commit && g_column[c].used[1] |-> look_way[c][0] != look_way[c][1]);
   end
 
+  row_current_a :
+  assert property (@(posedge clk) disable iff (!rst_n) look_valid |-> &row_current);
+  query_current_a :
+  assert property (@(posedge clk) disable iff (!rst_n) query_valid |-> &query_current);
   sets_distinct_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       look_valid && look_two_cols |-> look_set[0] != look_set[1]);
