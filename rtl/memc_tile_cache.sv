@@ -116,6 +116,7 @@ module memc_tile_cache
   logic look_commit;
   look_t look;
   logic [1:0][SetWidth-1:0] next_set;
+  logic [1:0][1:0][TagWidth-1:0] next_tag;
   logic reach_busy;
 
   memc_tile_cache_reach #(
@@ -138,6 +139,7 @@ module memc_tile_cache
       .look_ready   (look_commit),
       .look         (look),
       .next_set     (next_set),
+      .next_tag     (next_tag),
       .busy         (reach_busy)
   );
 
@@ -171,6 +173,7 @@ module memc_tile_cache
       .look_commit  (look_commit),
       .look_set     (look.set),
       .next_set     (next_set),
+      .next_tag     (next_tag),
       .look_tag     (look.tag),
       .look_two_cols(look.two_cols),
       .look_two_rows(look.two_rows),

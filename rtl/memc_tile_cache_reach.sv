@@ -9,20 +9,21 @@ module memc_tile_cache_reach
     parameter type look_t = logic,
     localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic       [      XWidth-1:0]               last_x,         // W-1
-    input  logic       [      XWidth-1:0]               last_chroma,    // W/2-1
-    input  logic       [      YWidth-1:0]               last_y,         // H-1
-    input  logic       [TileColWidth-1:0]               tiles_per_row,
-    input  logic                                        blk_valid,
-    output logic                                        blk_ready,
-    input  cache_blk_t                                  blk,
-    output logic                                        look_valid,
-    input  logic                                        look_ready,
-    output look_t                                       look,
-    output logic       [             1:0][SetWidth-1:0] next_set,       // head after a take
-    output logic                                        busy
+    input logic clk,
+    input logic rst_n,
+    input logic [XWidth-1:0] last_x,  // W-1
+    input logic [XWidth-1:0] last_chroma,  // W/2-1
+    input logic [YWidth-1:0] last_y,  // H-1
+    input logic [TileColWidth-1:0] tiles_per_row,
+    input logic blk_valid,
+    output logic blk_ready,
+    input cache_blk_t blk,
+    output logic look_valid,
+    input logic look_ready,
+    output look_t look,
+    output logic [1:0][SetWidth-1:0] next_set,  // head after a take
+    output logic [1:0][1:0][TagWidth-1:0] next_tag,
+    output logic busy
 );
 
   localparam int unsigned TileShift = $clog2(MemcCfg.TileWidth);  // 5
@@ -218,51 +219,44 @@ module memc_tile_cache_reach
   end
 
   // LOOK-UP HEAD
-  // The head sits in a register of its own in front of a one-entry queue, so
-  // the set of the next head is known a cycle ahead and the way state can be
-  // read into registers. Head and queue hold two blocks, as the look-ahead
-  // FIFO did, so the rate and the cycle counts are those of a two-entry FIFO.
+  // The head sits in a register of its own with one spare entry behind it, so
+  // the sets of the next head are known a cycle ahead and the way state can
+  // be read into registers. Head and spare hold two blocks, as the look-ahead
+  // FIFO did, so rate and cycle counts are those of a two-entry FIFO.
   look_t next_look;
-  look_t queue_out;
+  look_t spare;
+  logic  spare_valid;
+  logic  spare_push;
+  logic  spare_pop;
   logic  head_load;
-  logic  queue_push;
-  logic  queue_pop;
-  logic  queue_valid;
-  logic  queue_in_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic  take;
 
-  assign fifo_ready = !(look_valid && queue_valid);
+  assign fifo_ready = !(look_valid && spare_valid);
   assign take       = valid3 && fifo_ready;
   assign head_load  = !look_valid || look_ready;
-  assign queue_push = take && (queue_valid || !head_load);
-  assign queue_pop  = head_load && queue_valid;
-  assign next_look  = queue_valid ? queue_out : look_in;
+  assign spare_push = take && !head_load;
+  assign spare_pop  = head_load && spare_valid;
+  assign next_look  = spare_valid ? spare : look_in;
 
   always_comb begin
-    for (int c = 0; c < 2; c++) next_set[c] = next_look.set[c];
+    for (int c = 0; c < 2; c++) begin
+      next_set[c] = next_look.set[c];
+      next_tag[c] = next_look.tag[c];
+    end
   end
 
-  memc_fifo #(
-      .T    (look_t),
-      .Depth(1)
-  ) u_look_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (queue_push),
-      .in_ready (queue_in_ready),
-      .in_data  (look_in),
-      .out_valid(queue_valid),
-      .out_ready(queue_pop),
-      .out_data (queue_out),
-      .count    (queue_count)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) spare_valid <= 1'b0;
+    else if (spare_push || spare_pop) spare_valid <= spare_push;
+  end
+
+  always_ff @(posedge clk) begin
+    if (spare_push) spare <= look_in;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) look_valid <= 1'b0;
-    else if (head_load) look_valid <= queue_valid || take;
+    else if (head_load) look_valid <= spare_valid || take;
   end
 
   always_ff @(posedge clk) begin
@@ -276,10 +270,10 @@ module memc_tile_cache_reach
   // chroma position of the same block.
   pair_reach_a :
   assert property (@(posedge clk) disable iff (!rst_n) valid2 |-> column_last <= column + 1'b1);
-  look_queue_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_in_ready);
-  look_queue_behind_a :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_valid |-> look_valid);
+  spare_behind_head_a :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> look_valid);
+  spare_one_move_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(spare_push && spare_pop));
   blk_stable_a :
   assert property (@(posedge clk) disable iff (!rst_n) valid1 && !ready2 |=> $stable(blk_q));
 

@@ -18,6 +18,7 @@ module memc_tile_cache_tags
     input logic [1:0][SetWidth-1:0] look_set,  // [column]
     input logic [1:0][SetWidth-1:0] next_set,  // head after a commit
     input logic [1:0][1:0][TagWidth-1:0] look_tag,  // [column][row]
+    input logic [1:0][1:0][TagWidth-1:0] next_tag,
     input logic look_two_cols,
     input logic look_two_rows,
     input logic desc_ready,
@@ -68,10 +69,15 @@ module memc_tile_cache_tags
   } row_t;
 
   // Way state of the head's two sets, loaded the cycle before the look-up
-  // with this cycle's updates applied.
+  // with this cycle's updates applied. The tag compares and idle ways are
+  // loaded with it.
   row_t      [1:0]                         row_q;
   row_t      [1:0]                         row_d;
-  logic                                    row_load;
+  logic      [1:0][     1:0][    Ways-1:0] hit_q;
+  logic      [1:0][     1:0][    Ways-1:0] hit_d;
+  logic      [1:0][Ways-1:0]               idle_q;
+  logic      [1:0][Ways-1:0]               idle_d;
+  logic                                    row_keep;
 
   // LOOKUP PER COLUMN
   logic      [1:0]                         column_ok;
@@ -87,7 +93,6 @@ module memc_tile_cache_tags
     logic      [    Ways-1:0]               set_filled;
     set_use_t                               set_use;
     set_rank_t                              set_rank;
-    set_tag_t                               set_tag;
     logic      [         1:0]               used;
     logic      [         1:0][    Ways-1:0] hit_mask;
     logic      [         1:0]               hit;
@@ -107,7 +112,6 @@ module memc_tile_cache_tags
     assign set_filled = row_q[c].filled;
     assign set_use    = row_q[c].uses;
     assign set_rank   = row_q[c].rank;
-    assign set_tag    = row_q[c].tag;
 
     assign used[0]    = (c == 0) || look_two_cols;
     assign used[1]    = used[0] && look_two_rows;
@@ -117,14 +121,13 @@ module memc_tile_cache_tags
       for (int r = 0; r < 2; r++) begin
         hit_way[r] = '0;
         for (int w = 0; w < Ways; w++) begin
-          hit_mask[r][w] = set_valid[w] && (set_tag[w] == look_tag[c][r]);
+          hit_mask[r][w] = hit_q[c][r][w];
           if (hit_mask[r][w]) hit_way[r] = hit_way[r] | WayWidth'(w);
         end
         hit[r] = |hit_mask[r];
       end
       for (int w = 0; w < Ways; w++) begin
-        free[w] = (set_use[w] == '0) && !(used[0] && hit_mask[0][w])
-            && !(used[1] && hit_mask[1][w]);
+        free[w] = idle_q[c][w] && !(used[0] && hit_mask[0][w]) && !(used[1] && hit_mask[1][w]);
       end
     end
 
@@ -233,17 +236,22 @@ module memc_tile_cache_tags
 
   // ROW REGISTERS
   // Both candidates for the next look-up take the updates of this cycle: the
-  // head's own rows when it stays, the rows of the next head when it commits.
-  // The commit only selects between them.
-  assign row_load = !look_valid || look_commit;
+  // head's own rows when it stays, the rows of the next head when it moves on.
+  // The commit of the head only selects between them, so the rows of the next
+  // head take the head's updates whenever it is valid.
+  assign row_keep = look_valid && !look_commit;
 
   for (genvar c = 0; c < 2; c++) begin : g_row
-    row_t [1:0]               base;
-    logic [1:0][SetWidth-1:0] base_set;
-    row_t [1:0]               stepped;
+    row_t [1:0]                             base;
+    logic [1:0][SetWidth-1:0]               base_set;
+    logic [1:0][         1:0][TagWidth-1:0] probe;
+    row_t [1:0]                             stepped;
+    logic [1:0][         1:0][    Ways-1:0] hit;
+    logic [1:0][    Ways-1:0]               idle;
 
     assign base[0] = row_q[c];
     assign base_set[0] = look_set[c];
+    assign probe[0] = look_tag[c];
     assign base[1] = '{
             valid: valid_q[next_set[c]],
             filled: filled_q[next_set[c]],
@@ -252,22 +260,31 @@ module memc_tile_cache_tags
             tag: tag_q[next_set[c]]
         };
     assign base_set[1] = next_set[c];
+    assign probe[1] = next_tag[c];
 
     for (genvar k = 0; k < 2; k++) begin : g_step
-      logic [Ways-1:0] up;
-      logic [Ways-1:0] down;
+      logic [Ways-1:0]           up;
+      logic [Ways-1:0]           down;
+      logic [     1:0][Ways-1:0] same;
 
       always_comb begin
         stepped[k] = base[k];
         up = '0;
         down = '0;
+        for (int r = 0; r < 2; r++) begin
+          for (int w = 0; w < Ways; w++) same[r][w] = (base[k].tag[w] == probe[k][r]);
+        end
         for (int j = 0; j < 2; j++) begin
-          if (look_commit && (look_set[j] == base_set[k])) begin
+          if ((k == 1) && look_valid && (look_set[j] == base_set[k])) begin
             stepped[k].valid  = stepped[k].valid | alloc[j];
             stepped[k].filled = stepped[k].filled & ~alloc[j];
             stepped[k].rank   = next_rank[j];
-            for (int r = 0; r < 2; r++) begin
-              if (look_miss[j][r]) stepped[k].tag[look_way[j][r]] = look_tag[j][r];
+            for (int m = 0; m < 2; m++) begin
+              if (look_miss[j][m]) begin
+                stepped[k].tag[look_way[j][m]] = look_tag[j][m];
+                for (int r = 0; r < 2; r++)
+                same[r][look_way[j][m]] = (look_tag[j][m] == probe[k][r]);
+              end
             end
             up = up | touch[j];
           end
@@ -279,17 +296,29 @@ module memc_tile_cache_tags
           stepped[k].filled = '0;
         end
         for (int w = 0; w < Ways; w++) begin
-          if (up[w] && !down[w]) stepped[k].uses[w] = base[k].uses[w] + 1'b1;
-          else if (down[w] && !up[w]) stepped[k].uses[w] = base[k].uses[w] - 1'b1;
+          if (up[w] && !down[w]) begin
+            stepped[k].uses[w] = base[k].uses[w] + 1'b1;
+            idle[k][w] = 1'b0;
+          end else if (down[w] && !up[w]) begin
+            stepped[k].uses[w] = base[k].uses[w] - 1'b1;
+            idle[k][w] = (base[k].uses[w] == UseWidth'(1));
+          end else begin
+            idle[k][w] = (base[k].uses[w] == '0);
+          end
         end
+        for (int r = 0; r < 2; r++) hit[k][r] = stepped[k].valid & same[r];
       end
     end
 
-    assign row_d[c] = row_load ? stepped[1] : stepped[0];
+    assign row_d[c]  = row_keep ? stepped[0] : stepped[1];
+    assign hit_d[c]  = row_keep ? hit[0] : hit[1];
+    assign idle_d[c] = row_keep ? idle[0] : idle[1];
   end
 
   always_ff @(posedge clk) begin
-    row_q <= row_d;
+    row_q  <= row_d;
+    hit_q  <= hit_d;
+    idle_q <= idle_d;
   end
 
   // WAY STATE
@@ -388,6 +417,13 @@ module memc_tile_cache_tags
       for (int w = 0; w < Ways; w++) begin
         if (valid_q[look_set[c]][w] && (row_q[c].tag[w] != tag_q[look_set[c]][w])) begin
           row_current[c] = 1'b0;
+        end
+        if (idle_q[c][w] != (use_q[look_set[c]][w] == '0)) row_current[c] = 1'b0;
+        for (int r = 0; r < 2; r++) begin
+          if (hit_q[c][r][w] != (valid_q[look_set[c]][w]
+              && (tag_q[look_set[c]][w] == look_tag[c][r]))) begin
+            row_current[c] = 1'b0;
+          end
         end
       end
     end
