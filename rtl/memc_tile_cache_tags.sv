@@ -53,6 +53,25 @@ module memc_tile_cache_tags
   typedef logic [Ways-1:0][UseWidth-1:0] set_use_t;
   typedef logic [Ways-1:0][WayWidth-1:0] set_rank_t;
   typedef logic [Ways-1:0][TagWidth-1:0] set_tag_t;
+  typedef logic [UseWidth-1:0] use_t;
+
+  // Count steps as bit flips, not adders. Synthesis shares one adder between
+  // the two steps of a count and puts its carry chain behind the commit.
+  function automatic use_t count_up(input use_t value);
+    use_t low;
+    for (int i = 0; i < UseWidth; i++) begin
+      low = use_t'((1 << i) - 1);
+      count_up[i] = value[i] ^ ((value & low) == low);
+    end
+  endfunction
+
+  function automatic use_t count_down(input use_t value);
+    use_t low;
+    for (int i = 0; i < UseWidth; i++) begin
+      low = use_t'((1 << i) - 1);
+      count_down[i] = value[i] ^ ((value & low) == '0);
+    end
+  endfunction
 
   logic      [Ways-1:0] valid_q [Sets];
   logic      [Ways-1:0] filled_q[Sets];
@@ -297,10 +316,10 @@ module memc_tile_cache_tags
         end
         for (int w = 0; w < Ways; w++) begin
           if (up[w] && !down[w]) begin
-            stepped[k].uses[w] = base[k].uses[w] + 1'b1;
+            stepped[k].uses[w] = count_up(base[k].uses[w]);
             idle[k][w] = 1'b0;
           end else if (down[w] && !up[w]) begin
-            stepped[k].uses[w] = base[k].uses[w] - 1'b1;
+            stepped[k].uses[w] = count_down(base[k].uses[w]);
             idle[k][w] = (base[k].uses[w] == UseWidth'(1));
           end else begin
             idle[k][w] = (base[k].uses[w] == '0);
@@ -345,8 +364,8 @@ module memc_tile_cache_tags
           filled_q[s] <= '0;
         end
         for (int w = 0; w < Ways; w++) begin
-          if (use_up[s][w] && !use_down[s][w]) use_q[s][w] <= use_q[s][w] + 1'b1;
-          else if (use_down[s][w] && !use_up[s][w]) use_q[s][w] <= use_q[s][w] - 1'b1;
+          if (use_up[s][w] && !use_down[s][w]) use_q[s][w] <= count_up(use_q[s][w]);
+          else if (use_down[s][w] && !use_up[s][w]) use_q[s][w] <= count_down(use_q[s][w]);
         end
       end
     end
