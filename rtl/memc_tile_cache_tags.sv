@@ -73,12 +73,6 @@ module memc_tile_cache_tags
     end
   endfunction
 
-  logic      [Ways-1:0] valid_q [Sets];
-  logic      [Ways-1:0] filled_q[Sets];
-  set_use_t             use_q   [Sets];
-  set_rank_t            rank_q  [Sets];
-  set_tag_t             tag_q   [Sets];
-
   typedef struct packed {
     logic [Ways-1:0] valid;
     logic [Ways-1:0] filled;
@@ -87,25 +81,60 @@ module memc_tile_cache_tags
     set_tag_t        tag;
   } row_t;
 
+  typedef struct packed {
+    logic [1:0][SetWidth-1:0]      set;
+    logic [1:0][Ways-1:0]          alloc;
+    logic [1:0][Ways-1:0]          touch;
+    set_rank_t [1:0]               rank;
+    logic [1:0][1:0]               miss;
+    logic [1:0][1:0][WayWidth-1:0] way;
+    logic [1:0][1:0][TagWidth-1:0] tag;
+  } commit_t;
+
+  // A commit waiting in the write-back registers, folded into a row read.
+  function automatic row_t fold(input row_t row, input logic [SetWidth-1:0] set,
+                                input logic pending, input commit_t wb);
+    fold = row;
+    for (int j = 0; j < 2; j++) begin
+      if (pending && (wb.set[j] == set)) begin
+        fold.valid  = fold.valid | wb.alloc[j];
+        fold.filled = fold.filled & ~wb.alloc[j];
+        fold.rank   = wb.rank[j];
+        for (int m = 0; m < 2; m++) begin
+          if (wb.miss[j][m]) fold.tag[wb.way[j][m]] = wb.tag[j][m];
+        end
+        for (int w = 0; w < Ways; w++) begin
+          if (wb.touch[j][w]) fold.uses[w] = count_up(row.uses[w]);
+        end
+      end
+    end
+  endfunction
+
+  logic      [Ways-1:0]                         valid_q                    [Sets];
+  logic      [Ways-1:0]                         filled_q                   [Sets];
+  set_use_t                                     use_q                      [Sets];
+  set_rank_t                                    rank_q                     [Sets];
+  set_tag_t                                     tag_q                      [Sets];
+
   // Way state of the head's two sets, loaded the cycle before the look-up
   // with this cycle's updates applied. The tag compares and idle ways are
   // loaded with it.
-  row_t      [1:0]                         row_q;
-  row_t      [1:0]                         row_d;
-  logic      [1:0][     1:0][    Ways-1:0] hit_q;
-  logic      [1:0][     1:0][    Ways-1:0] hit_d;
-  logic      [1:0][Ways-1:0]               idle_q;
-  logic      [1:0][Ways-1:0]               idle_d;
-  logic                                    row_keep;
+  row_t      [     1:0]                         row_q;
+  row_t      [     1:0]                         row_d;
+  logic      [     1:0][     1:0][    Ways-1:0] hit_q;
+  logic      [     1:0][     1:0][    Ways-1:0] hit_d;
+  logic      [     1:0][Ways-1:0]               idle_q;
+  logic      [     1:0][Ways-1:0]               idle_d;
+  logic                                         row_keep;
 
   // LOOKUP PER COLUMN
-  logic      [1:0]                         column_ok;
-  logic      [1:0][Ways-1:0]               touch;
-  logic      [1:0][Ways-1:0]               alloc;
-  set_rank_t [1:0]                         next_rank;
-  logic      [1:0][     1:0][UseWidth-1:0] chosen_use;  // checks only
-  logic      [1:0][     1:0]               chosen_valid;
-  logic      [1:0][     1:0]               chosen_filled;
+  logic      [     1:0]                         column_ok;
+  logic      [     1:0][Ways-1:0]               touch;
+  logic      [     1:0][Ways-1:0]               alloc;
+  set_rank_t [     1:0]                         next_rank;
+  logic      [     1:0][     1:0][UseWidth-1:0] chosen_use;  // checks only
+  logic      [     1:0][     1:0]               chosen_valid;
+  logic      [     1:0][     1:0]               chosen_filled;
 
   for (genvar c = 0; c < 2; c++) begin : g_column
     logic      [    Ways-1:0]               set_valid;
@@ -224,6 +253,28 @@ module memc_tile_cache_tags
 
   assign look_commit = look_valid && desc_ready && (&column_ok) && (miss_room || !(|look_miss));
 
+  // WRITE-BACK
+  // Commits reach the way state a cycle later, from registers, so that the
+  // commit does not fan out over every set. Reads of the way state fold the
+  // waiting commit in.
+  logic    wb_valid;
+  commit_t wb_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_valid <= 1'b0;
+    else wb_valid <= look_commit;
+  end
+
+  always_ff @(posedge clk) begin
+    wb_q.set   <= look_set;
+    wb_q.alloc <= alloc;
+    wb_q.touch <= touch;
+    wb_q.rank  <= next_rank;
+    wb_q.miss  <= look_miss;
+    wb_q.way   <= look_way;
+    wb_q.tag   <= look_tag;
+  end
+
   // RELEASE MASKS
   logic [1:0][Ways-1:0] release_mask;
 
@@ -245,7 +296,7 @@ module memc_tile_cache_tags
       use_up[s]   = '0;
       use_down[s] = '0;
       for (int c = 0; c < 2; c++) begin
-        if (look_commit && (look_set[c] == SetWidth'(s))) use_up[s] = use_up[s] | touch[c];
+        if (wb_valid && (wb_q.set[c] == SetWidth'(s))) use_up[s] = use_up[s] | wb_q.touch[c];
         if (release_valid && (release_set[c] == SetWidth'(s))) begin
           use_down[s] = use_down[s] | release_mask[c];
         end
@@ -271,13 +322,18 @@ module memc_tile_cache_tags
     assign base[0] = row_q[c];
     assign base_set[0] = look_set[c];
     assign probe[0] = look_tag[c];
-    assign base[1] = '{
+    assign base[1] = fold(
+        '{
             valid: valid_q[next_set[c]],
             filled: filled_q[next_set[c]],
             uses: use_q[next_set[c]],
             rank: rank_q[next_set[c]],
             tag: tag_q[next_set[c]]
-        };
+        },
+        next_set[c],
+        wb_valid,
+        wb_q
+    );
     assign base_set[1] = next_set[c];
     assign probe[1] = next_tag[c];
 
@@ -352,10 +408,10 @@ module memc_tile_cache_tags
     end else begin
       for (int s = 0; s < Sets; s++) begin
         for (int c = 0; c < 2; c++) begin
-          if (look_commit && (look_set[c] == SetWidth'(s))) begin
-            valid_q[s]  <= valid_q[s] | alloc[c];
-            filled_q[s] <= filled_q[s] & ~alloc[c];
-            rank_q[s]   <= next_rank[c];
+          if (wb_valid && (wb_q.set[c] == SetWidth'(s))) begin
+            valid_q[s]  <= valid_q[s] | wb_q.alloc[c];
+            filled_q[s] <= filled_q[s] & ~wb_q.alloc[c];
+            rank_q[s]   <= wb_q.rank[c];
           end
         end
         if (fill_done && (fill_set == SetWidth'(s))) filled_q[s][fill_way] <= 1'b1;
@@ -364,18 +420,18 @@ module memc_tile_cache_tags
           filled_q[s] <= '0;
         end
         for (int w = 0; w < Ways; w++) begin
-          if (use_up[s][w] && !use_down[s][w]) use_q[s][w] <= count_up(use_q[s][w]);
-          else if (use_down[s][w] && !use_up[s][w]) use_q[s][w] <= count_down(use_q[s][w]);
+          if (use_up[s][w] && !use_down[s][w]) use_q[s][w] <= use_q[s][w] + 1'b1;
+          else if (use_down[s][w] && !use_up[s][w]) use_q[s][w] <= use_q[s][w] - 1'b1;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (look_commit) begin
+    if (wb_valid) begin
       for (int c = 0; c < 2; c++) begin
         for (int r = 0; r < 2; r++) begin
-          if (look_miss[c][r]) tag_q[look_set[c]][look_way[c][r]] <= look_tag[c][r];
+          if (wb_q.miss[c][r]) tag_q[wb_q.set[c]][wb_q.way[c][r]] <= wb_q.tag[c][r];
         end
       end
     end
@@ -384,9 +440,11 @@ module memc_tile_cache_tags
   // FILL STATE QUERY
   // The fill state of the head descriptor is registered as well. A new head
   // from the look-up takes its hits from the row registers, and its misses
-  // start unfilled. Commits never touch the ways of queued blocks, because
-  // those are in use.
+  // start unfilled. The commits of this cycle never touch the ways of queued
+  // blocks, because those are in use, but the queued block's own commit can
+  // still wait in the write-back registers.
   logic [1:0][1:0] filled_q_head;
+  logic [1:0][1:0] queued_alloc;
   logic [1:0][1:0] filled_hold;
   logic [1:0][1:0] filled_queued;
   logic [1:0][1:0] filled_fresh;
@@ -396,7 +454,14 @@ module memc_tile_cache_tags
       for (int r = 0; r < 2; r++) begin
         filled_hold[c][r] = filled_q_head[c][r] || (fill_done && (fill_set == query_set[c])
             && (fill_way == query_way[c][r]));
-        filled_queued[c][r] = filled_q[queue_set[c]][queue_way[c][r]] || (fill_done
+        queued_alloc[c][r] = 1'b0;
+        for (int j = 0; j < 2; j++) begin
+          if (wb_valid && (wb_q.set[j] == queue_set[c]) && wb_q.alloc[j][queue_way[c][r]]) begin
+            queued_alloc[c][r] = 1'b1;
+          end
+        end
+        filled_queued[c][r] = (filled_q[queue_set[c]][queue_way[c][r]] && !queued_alloc[c][r])
+            || (fill_done
             && (fill_set == queue_set[c]) && (fill_way == queue_way[c][r]));
         filled_fresh[c][r] = !look_miss[c][r] && (row_q[c].filled[look_way[c][r]] || (fill_done
             && (fill_set == look_set[c]) && (fill_way == look_way[c][r])));
@@ -416,6 +481,8 @@ module memc_tile_cache_tags
   logic                          any_in_use;
   logic [1:0]                    row_current;
   logic [1:0][1:0]               query_current;
+  row_t [1:0]                    row_now;
+  row_t [1:0]                    query_now;
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -426,21 +493,42 @@ module memc_tile_cache_tags
     any_in_use = 1'b0;
     for (int s = 0; s < Sets; s++) any_in_use = any_in_use || (use_q[s] != '0);
     for (int c = 0; c < 2; c++) begin
+      row_now[c] = fold(
+        '{
+            valid: valid_q[look_set[c]],
+            filled: filled_q[look_set[c]],
+            uses: use_q[look_set[c]],
+            rank: rank_q[look_set[c]],
+            tag: tag_q[look_set[c]]
+        },
+        look_set[c],
+        wb_valid,
+        wb_q
+      );
+      query_now[c] = fold(
+        '{
+            valid: valid_q[query_set[c]],
+            filled: filled_q[query_set[c]],
+            uses: use_q[query_set[c]],
+            rank: rank_q[query_set[c]],
+            tag: tag_q[query_set[c]]
+        },
+        query_set[c],
+        wb_valid,
+        wb_q
+      );
       for (int r = 0; r < 2; r++) begin
         query_current[c][r] = !release_used[c][r]
-            || (filled_q_head[c][r] == filled_q[query_set[c]][query_way[c][r]]);
+            || (filled_q_head[c][r] == query_now[c].filled[query_way[c][r]]);
       end
-      row_current[c] = (row_q[c].valid == valid_q[look_set[c]])
-          && (row_q[c].filled == filled_q[look_set[c]]) && (row_q[c].uses == use_q[look_set[c]])
-          && (row_q[c].rank == rank_q[look_set[c]]);
+      row_current[c] = (row_q[c].valid == row_now[c].valid)
+          && (row_q[c].filled == row_now[c].filled) && (row_q[c].uses == row_now[c].uses)
+          && (row_q[c].rank == row_now[c].rank);
       for (int w = 0; w < Ways; w++) begin
-        if (valid_q[look_set[c]][w] && (row_q[c].tag[w] != tag_q[look_set[c]][w])) begin
-          row_current[c] = 1'b0;
-        end
-        if (idle_q[c][w] != (use_q[look_set[c]][w] == '0)) row_current[c] = 1'b0;
+        if (row_now[c].valid[w] && (row_q[c].tag[w] != row_now[c].tag[w])) row_current[c] = 1'b0;
+        if (idle_q[c][w] != (row_now[c].uses[w] == '0)) row_current[c] = 1'b0;
         for (int r = 0; r < 2; r++) begin
-          if (hit_q[c][r][w] != (valid_q[look_set[c]][w]
-              && (tag_q[look_set[c]][w] == look_tag[c][r]))) begin
+          if (hit_q[c][r][w] != (row_now[c].valid[w] && (row_now[c].tag[w] == look_tag[c][r]))) begin
             row_current[c] = 1'b0;
           end
         end
@@ -480,7 +568,8 @@ module memc_tile_cache_tags
   assert property (@(posedge clk) disable iff (!rst_n)
       look_valid && look_two_cols |-> look_set[0] != look_set[1]);
   clear_unused_a :
-  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !any_in_use && !look_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> !any_in_use && !look_valid && !wb_valid);
   fill_in_flight_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_done |-> valid_q[fill_set][fill_way] && !filled_q[fill_set][fill_way]);
