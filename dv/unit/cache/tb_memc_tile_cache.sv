@@ -82,6 +82,7 @@ module tb_memc_tile_cache #(
     int win_ready_pct;
     int blk_valid_pct;
     bit pause;  // starts only after idle is seen
+    bit quick_fills;
   } pass_plan_t;
 
   pass_plan_t plan[$];
@@ -131,6 +132,15 @@ module tb_memc_tile_cache #(
       p.win_ready_pct = below(2) ? 100 : between(40, 95);
       p.blk_valid_pct = below(2) ? 100 : between(30, 95);
       p.pause = below(3) == 0;
+      // A slow block stream and quick fills let the descriptor queue run
+      // empty while the sets are full, so evicting look-ups go straight to
+      // the head.
+      p.quick_fills = n == 2;
+      if (p.quick_fills) begin
+        p.height = 64;
+        p.win_ready_pct = 100;
+        p.blk_valid_pct = 15;
+      end
       plan.push_back(p);
     end
   endfunction
@@ -156,6 +166,7 @@ module tb_memc_tile_cache #(
       p.win_ready_pct = 100;
       p.blk_valid_pct = 100;
       p.pause = 1'b0;
+      p.quick_fills = 1'b0;
       plan.push_back(p);
     end
   endfunction
@@ -428,6 +439,8 @@ module tb_memc_tile_cache #(
         plan_index++;
         new_picture(cur);
         plan_blocks(cur);
+        latency_low  = cur.quick_fills ? 8 : 150;
+        latency_high = cur.quick_fills ? 24 : 350;
         block_index = 0;
         pass_open = 1'b1;
         warm = 1'b0;
