@@ -10,5 +10,5 @@ export SKIP_CTS_REPAIR_TIMING = 1
 # Global placement is made for wire length alone, and timing is repaired
 # from the resizer step on. Timing-driven placement reached an overflow of 0.30
 # in 6.5 minutes, with its repair passes still to come, where placement for
-# wire length reached 0.17 in the same time. Both were at 7.5 to 7.8 GB there.
+# wire length reached 0.17 in the same time. Both were at 7.4 GB there.
 export GPL_TIMING_DRIVEN = 0
