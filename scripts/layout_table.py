@@ -65,14 +65,19 @@ def corner_slacks(path):
 
 
 def run_figures(path):
+    # A run that went on from an earlier call (PNR_CONTINUE) has one pair of
+    # figures per call: the wall times add up and the peak is the largest.
     text = need(path).read_text()
-    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
-    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
-    if not wall or not peak:
-        raise ReportError(f"{path} has no wall time or peak memory")
-    parts = [float(part) for part in wall.group(1).split(":")]
-    minutes = (parts[0] * 60 + parts[1] + parts[2] / 60) if len(parts) == 3 else parts[0] + parts[1] / 60
-    return f"{minutes:.0f} min", f"{int(peak.group(1)) / 1024 / 1024:.1f} GB"
+    walls = re.findall(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
+    peaks = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not walls or len(walls) != len(peaks):
+        raise ReportError(f"{path} has no wall time or peak memory for each call")
+    minutes = 0.0
+    for wall in walls:
+        parts = [float(part) for part in wall.split(":")]
+        minutes += (parts[0] * 60 + parts[1] + parts[2] / 60) if len(parts) == 3 else parts[0] + parts[1] / 60
+    peak = max(int(value) for value in peaks)
+    return f"{minutes:.0f} min", f"{peak / 1024 / 1024:.1f} GB"
 
 
 def macro_sizes(masters):
