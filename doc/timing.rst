@@ -91,11 +91,11 @@ and load, as the flow adds them at placement). Only data pins are timed.
      - ``u_link/u_own`` read pointer -> ``u_link/link_stats_o``
    * - ``memc_upconv``
      - full, four read clients
-     - 432,607
-     - 71,890
-     - 2
+     - 427,314
+     - 73,116
+     - 114
      - -115
-     - 488
+     - 746
      - ``cmd`` -> ``u_vecread/issue_left`` (tile count of the picture)
    * - ``memc_match``
      - full
@@ -193,7 +193,7 @@ at the boundaries of the kept tag modules (the look-ahead set of the processing
 pass's caches, -70 ps), where the estimate splits the budget between the
 modules. The flat netlist meets the clock on those paths after load repair.
 
-The estimator, post-processing, processing, cadence and decision link rows were timed after those units were written. The up-converter was timed again with its four read clients, so its vector and co-located readers are in its row, and again after the read addresses of the cache banks were given registers of their own. Its netlist as synthesized fails only on those address nets into the macro field, and meets the clock after load repair, where the worst path is the multiply of the picture's tile count from the command. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is.
+The estimator, post-processing, processing, cadence and decision link rows were timed after those units were written. The up-converter was timed again with its four read clients, so its vector and co-located readers are in its row, and again after the read addresses of the cache banks were given registers of their own. Its netlist as synthesized fails only on those address nets into the macro field, and meets the clock after load repair, where the worst path is the multiply of the picture's tile count from the command. The row was timed last after the way-state look-up of the tile cache was pipelined. Its synthesis estimate is now 114 ps, against -39 ps for the netlist of the fourth layout (Deep clock trees, below), which has 5,234 more cells. The fitter's estimate misses the clock by 3 ps on the remainder of its shift-subtract divider, while its netlist meets it with 277 ps after repair. The processing pass is timed with 16 sets in each of its three caches, as the tile cache row is.
 
 The ``memc_seq`` row was timed again with film processing and the shared buffer take module. Its worst path runs from the stripe link's apply input through the capture side to the link error output. The ``memc_regs`` row was timed last with the processing and cadence registers, the three interrupt causes of the detector and refusal rule 4 with the output delay. Its synthesis estimate is now worst on the pixel count of the refusal check (54 ps). The ``memc_top`` row was timed last with every unit of the converter, the estimator, post-processing, the up-converter's readers, the processing pass with its three full-size caches of 128 sets, the cadence detector and the decision link included. As synthesized, 4,608 endpoints fail, all on the nets of the macro fields as in the up-converter's row, and after load repair every endpoint meets the clock. The worst path is then the APB read mux (483 ps).
 
@@ -359,10 +359,14 @@ Full design
 The way state of ``memc_tile_cache_tags`` is built from flops, and its tag
 array (128 sets by 96 bits) is over the default memory limit of 4096 bits, so
 ``syn/config.mk`` raises ``SYNTH_MEMORY_MAX_BITS`` to 16384. With it the whole
-design synthesizes in under two minutes (the row ``memc_top`` above). The way state of
-the two full-size tile caches (``u_tags``) makes up 281,562 of its 482,021
-cells. Its 901 macros hold 78 % of the cell area. In ``memc_in_writer`` the 54
-macros hold 63 % of the area, and in ``memc_upconv`` the 847 macros hold 80 %.
+design synthesizes (the row ``memc_top`` above). In the last run, ``make
+synth`` gave 1,220,983 cells, 234,522 of them registers, in 14 minutes with a
+peak of 6.4 GB, at a load of about 28 on the 8 cores of the machine. By the
+synthesizer's own rough count, 47 % of the gates come from the way state of
+the five full-size tile caches (``memc_tile_cache_tags``). At floorplan the
+design has 1,217,339 standard cells and 1,829 macros, and the macros hold
+516,271 um² of the 696,117 um² of cell area (74 %). In ``memc_in_writer`` the 54
+macros hold 63 % of the area, and in ``memc_upconv`` the 879 macros hold 80 %.
 
 Layout
 ------
@@ -399,6 +403,8 @@ these ways:
   (``-reference_pin``), so that each corner gets the latency of its own tree.
   The setup and hold repair of the clock tree step runs after this
   (``PORTS_FROM_TREE`` and ``SKIP_CTS_REPAIR_TIMING`` in the unit settings).
+  ``memc_top`` is set up the same way, with the virtual port clock in its own
+  SDC.
 
 Hold is repaired with a target of 20 ps (``HOLD_SLACK_MARGIN``), 50 ps in
 ``memc_me`` (Deep clock trees, below), and ``syn/cts_hold.tcl`` repeats the repair after the clock tree with a buffer
@@ -651,6 +657,23 @@ layout-report LAYOUT_UNITS="..."`` naming every unit of the table.
      - 0
      - 15 min
      - 2.7 GB
+   * - ``memc_upconv``
+     - full
+     - 340
+     - 25
+     - 734
+     - 8
+     - extracted
+     - 736,517
+     - 78,702
+     - 879
+     - 246,908
+     - 42 %
+     - 0
+     - 0
+     - 0
+     - 147 min
+     - 11.8 GB
    * - ``memc_proc_sets8``
      - ``Sets 8``
      - 838
@@ -678,11 +701,12 @@ blockage leaves a unit without macros unchanged. ``memc_cadence`` was run
 again after its command ready was held low in reset, and ``memc_seq`` after
 the shared buffer take module was added. The rows of
 ``memc_vpost``, ``memc_in_writer``, the two sizes of ``memc_tile_cache``,
-``memc_me`` and ``memc_proc_sets8`` were run with the blockage. The wall times
+``memc_me``, ``memc_upconv`` and ``memc_proc_sets8`` were run with the blockage. The wall times
 were measured while the machine carried a load of 10 to 22 on 8 cores, so they
 are longer than on a quiet machine. The worst hold slacks at BC are 6 ps in
-``memc_proc_sets8`` and 12 ps in ``memc_in_writer``, positive but below the
-repair target of 20 ps.
+``memc_proc_sets8``, 8 ps in ``memc_upconv`` and 12 ps in ``memc_in_writer``,
+positive but below the repair target of 20 ps. ``memc_upconv`` ran on three
+cores instead of two.
 
 The equivalence check of ``memc_tile_cache_small`` ended undecided at its
 wall budget of 30 minutes twice, the first time with 128 compare points open,
@@ -756,18 +780,94 @@ with this port model, the reference register sat at 559 ps at WC and 315 ps
 at BC, within sinks of 281 to 586 ps at WC, and the hold repair after the tree
 started with 3,777 failing endpoints and added 4,524 buffers.
 
-The second layout of ``memc_upconv``, with this port model, was stopped in
-macro placement, after 18 minutes of it (24 minutes of flow, peak 2.0 GB so
-far), so that the other units could run in the time. The machine then carried
-a load of about 22 on 8 cores.
+The second and third layouts of ``memc_upconv``, with this port model, were
+stopped before the tree, in macro placement (after 24 minutes of flow) and in
+global placement (after 15 minutes), the first to leave the machine to the
+other units and the second because the shared disk was down to 3 GB.
 
-The third layout of ``memc_upconv``, again with this port model, was stopped
-in global placement after 15 minutes of flow, because the shared disk was down
-to 3 GB and the run could not reach the clock tree step in the time left.
-Floorplan took 2.3 minutes (427,774 cells and 879 macros, peak 3.1 GB) and
-macro placement 7 minutes at a load of about 12. Its best stage is still the
-clock tree step of the first run, and the port model has not been tried on
-its tree.
+The fourth layout of ``memc_upconv`` (``make pnr-unit UNIT=memc_upconv``) is
+the first to pass the clock tree step. It used the RTL from before the
+way-state look-up of the tile cache was pipelined. The netlist has 432,528
+cells and 879 macros at floorplan, in a core of 773,992 um². The stages took the times
+below on three cores of the shared machine, at a load of 15 to 30 on its 8
+cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - Peak memory
+   * - Floorplan, with the flow's setup repair
+     - 5.5 min
+     - 3.0 GB
+   * - Macro placement
+     - 7.3 min
+     - 2.0 GB
+   * - Taps and power grid
+     - 0.7 min
+     - 1.5 GB
+   * - Global placement, both passes and pin placement
+     - 17.5 min
+     - 5.2 GB
+   * - Resizer
+     - 3.4 min
+     - 3.1 GB
+   * - Detailed placement
+     - 6.5 min
+     - 3.3 GB
+   * - Clock tree, with ``syn/cts_hold.tcl``
+     - 19.8 min
+     - 7.0 GB
+   * - Global route, with its repair
+     - 10.8 min
+     - 6.7 GB
+   * - Detailed routing
+     - 58.2 min
+     - 11.8 GB
+   * - Fill, GDS and final report with extraction
+     - 4.4 min
+     - 6.8 GB
+
+The tree has 73,638 sinks, 7,960 buffers and 12 to 21 levels, with a latency
+of 635 to 957 ps and a skew of 322 ps at WC. It took 3.3 minutes, and the
+repair in ``syn/cts_hold.tcl`` took 14.6 minutes more. The ports are timed
+against ``g_picture[1].u_cache/u_tags/use_q[75][8]``, at 909 ps at WC and
+528 ps at BC. With the tree propagated, 6,331 endpoints missed setup, the
+worst by 282 ps on the way-state look-up of the tile cache
+(``u_tags/use_q``). The setup repair met every endpoint and ended at +309 ps,
+with 111,113 cells resized, 16,436 buffers added, 23,759 removed and 3,514
+cones of logic rebuilt. Hold then failed at 4,152 endpoints by up to 31 ps,
+and 5,311 buffers closed it to the target of 20 ps. The second hold repair of
+``syn/cts_hold.tcl`` found nothing left to do. The port model thus removes
+the hold problem of the first run, where 23,474 endpoints failed by up to
+858 ps against the virtual port clock.
+
+After global routing, with its own repair and global-route parasitics, no
+endpoint fails. The worst setup slack is 265 ps at WC, still on the way-state
+look-up (``u_reach/u_look_fifo`` read pointer to ``u_tags/use_q``), and the
+worst hold slack is 20 ps at BC. That repair added 5,405 more hold buffers at
+920 endpoints. The unit then has 736,517
+cells (78,702 um²) beside its 879 macros (246,908 um²). The global route
+left an overflow of 1,158 tracks on 1,150 edges of the grid.
+
+Detailed routing started from 60,518 violations after its first pass, which
+took 46 minutes, and had 4,917 left after the fourth, most of them M4
+spacing and V6 cut spacing, 3 after the fifth and none after the sixth. The
+unit routes with no violation and no antenna fault. The router leaves out of its count 84 faults
+that it places among cells, supplies and blockages (the first a short on
+M5), as it did in ``memc_me`` (11) and ``memc_proc_sets8`` (21). We have not
+examined them. With extracted parasitics the unit meets setup by 340 ps at WC
+and 734 ps at BC, and hold by 25 ps at WC and 8 ps at BC (row
+``memc_upconv`` in the table above). The BC hold slack is positive but below
+the repair target of 20 ps, as in ``memc_proc_sets8``. The flow took 147
+minutes in all, with a peak of 11.8 GB in detailed routing.
+
+The first try of this global route was killed when the machine ran out of
+memory, at 5.0 GB of its own, while other layouts ran beside it. The stage
+was started again from the stored clock tree result with ``PNR_CONTINUE=1``
+(see ``tools/README.rst``). The figures above are those of the second try,
+and the 147 minutes of the table include the 10 minutes of the first.
 
 ``memc_me`` (full size) now routes with no violation and no antenna fault.
 Its earlier run ended in detailed routing with 8,555 violations and unrouted
@@ -796,8 +896,90 @@ violation in 31 minutes (peak 4.1 GB) and meets setup and hold at both
 corners with extracted parasitics (row ``memc_proc_sets8`` in the table
 above). At full size the unit was not run.
 
-``memc_top`` was not placed. At 1,126,033 cells and 901 macros it is larger
-than ``memc_upconv``, which did not get past the clock tree in the time.
+``memc_top`` was placed flat for the first time, with the settings of
+``syn/units/memc_top.mk`` (``make pnr-unit UNIT=memc_top``). They are those
+of ``syn/config.mk``, with an SDC of its own that times the ports as in the
+units with deep trees (``syn/units/memc_top.sdc``), and the port model of
+``syn/port_latency.tcl``. The run started from the netlist of ``make synth``,
+which is synthesized against ``syn/memc.sdc``. ``make pnr-unit UNIT=memc_top``
+would synthesize against the unit's SDC, which differs only in the virtual
+port clock and in the hold uncertainty. The core is 1,741,125 um², filled to
+40 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - Peak memory
+   * - Floorplan, with the flow's setup repair
+     - 9.9 min
+     - 8.0 GB
+   * - Macro placement
+     - 26.4 min
+     - 4.6 GB
+   * - Taps and power grid
+     - 4.4 min
+     - 3.6 GB
+   * - Global placement without pins, and pin placement
+     - 4.9 min
+     - 2.5 GB
+   * - Global placement, stopped (first attempt, timing-driven)
+     - 6.5 min
+     - 7.4 GB
+   * - Global placement (second attempt, wire length)
+     - 3.9 min
+     - 7.4 GB
+   * - Resizer
+     - 2.6 min
+     - 8.1 GB
+   * - Detailed placement, result not written
+     - 2.4 min
+     - 8.4 GB
+
+The first attempt used the stock placement settings. Its timing-driven global
+placement was stopped by hand after 6.5 minutes, at 7.4 GB and an overflow of
+0.30 at iteration 80, because the machine had less than 2 GB of memory left
+while ``memc_upconv`` and the layouts of other units ran beside it.
+
+The second attempt places for wire length alone (``GPL_TIMING_DRIVEN = 0``),
+with timing repaired from the resizer step on, and goes on from the stored
+pin placement of the first (``PNR_CONTINUE=1``). Its global placement reached
+an overflow of 0.17 at iteration 120 in about 6.7 minutes at 4.6 GB, and
+there its memory rose to 6.9 to 7.4 GB. It was started five times beside the
+global and detailed routing of ``memc_upconv`` (5.0 to 7.5 GB), and every start
+was stopped: three when the machine had less than 1.8 GB free (two of them
+before iteration 120), and two at iteration 120, when our two layouts
+together came to the 14 GB that we had for them. One of these starts ran
+without the routability mode (``GPL_ROUTABILITY_DRIVEN = 0``), and its memory
+rose at the same point, so that mode is kept. The sixth start, once
+``memc_upconv`` had finished, placed the design in 3.9 minutes (155
+iterations, overflow 0.099, peak 7.4 GB; the time in the table). After global
+placement, with an ideal clock and before any repair, the worst register path
+misses setup by 22,225 ps at WC, from ``u_axi_rd/live_q`` on a net that is not
+yet buffered, and the reset misses its recovery checks by up to 19.7 ns. The resizer then fixed
+55,552 slew and 13,455 load violations with 168,295 buffers on 50,088 nets.
+
+After detailed placement, still with an ideal clock, the worst register path
+misses setup by 2,521 ps at WC. It runs from the read pointer of the
+ownership FIFO of the stripe link (``u_capture/u_link/u_own``) to
+``u_capture/u_link/link_stats_o`` and arrives at 5,566 ps, almost all of it
+in buffers and wire. The same path meets the clock by 701 ps in the netlist of
+``memc_in_writer`` alone (table above), so in the flat placement its loads lie
+far apart. Detailed placement wrote its reports, but the shared disk was full
+when it came to write its result, so the run stopped there, before the clock
+tree step. We then removed the stored stages of ``memc_top`` to give the disk
+back.
+
+The best stage of ``memc_top`` is therefore detailed placement, with the
+timing above from an ideal clock. It reached neither the clock tree nor
+routing, and its slack at the two corners after a tree is not known. From
+global placement on it needs 7.4 to 8.4 GB, so it can run only where no other
+large layout runs beside it. Both attempts used the RTL from before the way-state
+look-up of the tile cache was pipelined and before the reset synchronizer
+was added. A hierarchical layout, with the routed units as hard blocks
+(abstract LEF and timing models written from their final layouts), was not
+tried, because ``memc_proc`` has not been placed at full size.
 
 Equivalence
 ~~~~~~~~~~~
@@ -866,6 +1048,10 @@ synthesis ties some of them to a constant, so the two-way check cannot pass.
      - inconclusive
      - 1696 s
      - 2.7 GB
+   * - ``memc_upconv``
+     - not run
+     -
+     -
    * - ``memc_proc_sets8``
      - inconclusive
      - 2619 s
@@ -907,8 +1093,8 @@ Not covered:
   builds a tree for it (-213 ps in ``memc_fbm``), so they were left out of
   the netlist timing. The layout times them.
 - ``memc_tile_cache`` alone at 128 sets (182,160 cells and 386 macros) was
-  synthesized but not placed. It is in ``memc_upconv``, which was stopped in
-  the clock tree step.
+  synthesized but not placed by us. Two of them are in ``memc_upconv`` (Deep
+  clock trees, above).
 - Sign-off DRC of the GDS. The counts in the table are the router's own.
 
 The reads that could pass the end of an array (an index wider than its
