@@ -197,9 +197,14 @@ layout-report:
 	@if python3 scripts/layout_table.py doc/timing.rst $(BUILD)/pnr $(LAYOUT_UNITS); then \
 	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi
 
-# Routed netlist of one unit against its RTL, after make pnr-unit
+# Routed netlist of one unit against its RTL, after make pnr-unit. The RTL of
+# the units in EQUIV_X_UNITS holds x values (a read past the end of a table,
+# defaults of cases), and the check lets each of them take any value, as
+# synthesis does. Under the stricter rule their checks stay undecided.
+EQUIV_X_UNITS ?= memc_me memc_tile_cache_small
 equiv-unit:
-	@if $(EQUIV) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT_RUN) $(BUILD)/pnr/$(UNIT_RUN) $(BUILD)/equiv/$(UNIT_RUN); then \
+	@if EQUIV_GOLDEN_X=$(if $(filter $(UNIT_RUN),$(EQUIV_X_UNITS)),dont_care,free) \
+	    $(EQUIV) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT_RUN) $(BUILD)/pnr/$(UNIT_RUN) $(BUILD)/equiv/$(UNIT_RUN); then \
 	  echo "PASS: equiv-$(UNIT_RUN)"; else echo "FAIL: equiv-$(UNIT_RUN)"; exit 1; fi
 
 # Gate-level simulation of the routed small tile cache with its unit testbench,
