@@ -201,7 +201,7 @@ layout-report:
 # the units in EQUIV_X_UNITS holds x values (a read past the end of a table,
 # defaults of cases), and the check lets each of them take any value, as
 # synthesis does. Under the stricter rule their checks stay undecided.
-EQUIV_X_UNITS ?= memc_me memc_tile_cache_small
+EQUIV_X_UNITS ?= memc_me memc_tile_cache_small memc_proc_sets8
 equiv-unit:
 	@if EQUIV_GOLDEN_X=$(if $(filter $(UNIT_RUN),$(EQUIV_X_UNITS)),dont_care,free) \
 	    $(EQUIV) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT_RUN) $(BUILD)/pnr/$(UNIT_RUN) $(BUILD)/equiv/$(UNIT_RUN); then \
