@@ -803,11 +803,69 @@ Equivalence
 ~~~~~~~~~~~
 
 ``make equiv-unit UNIT=<unit>`` proves the routed netlist of a unit equal to
-its RTL, with the macros as black boxes compared at their pins. The check is
-guided by the inner stages of the synthesis that the layout started from, and
-it runs one way: after two cycles of reset, every power-up of the netlist acts
-as one of the RTL. Registers without a reset power up unknown in the RTL, and
-synthesis ties some of them to a constant, so the two-way check cannot pass.
+its RTL, with the macros as black boxes compared at their pins. It runs two
+checks, and both must pass:
+
+- The RTL against the synthesized netlist that the layout started from,
+  guided by the inner stages of that synthesis. This check runs one way:
+  after two cycles of reset, every power-up of the netlist acts as one of the
+  RTL. Registers without a reset power up unknown in the RTL, and synthesis
+  ties some of them to a constant, so the two-way check cannot pass.
+- The synthesized netlist against the routed one, from the first cycle, with
+  each register paired to the register of the same name. The layout keeps
+  the registers of the synthesis under their names and adds buffers, resizes
+  cells and builds the clock tree, so this check takes seconds.
+
+Together they show that every power-up of the routed netlist acts, after
+reset, as one of the RTL. The first ten rows of the table were proved earlier
+in a single check of the RTL against the routed netlist, and their layouts
+were not run again. The last three rows give the two checks in this order.
+Their layouts were made again from the RTL of this branch, with the tile
+cache before its way-state change, and reached the slacks of the layout table
+exactly.
+
+In the last three rows the x values of the RTL are taken as don't-care
+(``EQUIV_X_UNITS`` in the Makefile). They come from reads past the end of a
+table whose length is not a power of two, in ``memc_fifo`` (the descriptor
+FIFO of the tile cache with 31 entries, the output FIFO of the de-interlacer
+with 12) and in ``memc_me_cand_select`` (the candidate bank of 20 entries),
+and from case selections that match no arm. Under the checker's default rule
+the netlist has to agree with the RTL whatever value such an x holds, so the
+checker must also show that no x reaches a compared point in any state after
+reset, and that search did not end in the time. With the x taken as
+don't-care the RTL allows any value there, as synthesis reads it. By reading,
+each of these indexes is reset and wraps before the end of its table, or is
+loaded before the entry it selects is used, so no x is reached after reset,
+but no check proves that. A netlist that differed from the RTL only where the
+RTL gives x would pass. Tables of a power-of-two length, or reads guarded
+against the end, would let the default rule be used again.
+
+What had left the three checks undecided:
+
+- The registers without a partner are the registers that synthesis merged
+  with a twin, tied to a constant or removed as unread, and in
+  ``memc_proc_sets8`` also those that the layout removed. In ``memc_me`` the
+  983 are 520 merged bits, 268 tied to 0 and 241 unread bits (20,717 register
+  bits in the RTL, 19,734 in both netlists). The hold buffers play no part,
+  and the second check pairs all 19,734 registers. In ``memc_proc_sets8`` the
+  2,250 are 1,932 from synthesis and 318 that the floorplan step removed as
+  dead logic. The second check compares every register that the routed
+  netlist keeps, and passes with the 318 left out because nothing reads them.
+- The open compare points follow from the x values, not from the layout. The
+  RTL of ``memc_me`` against its synthesized netlist, under the default rule,
+  was still undecided after 15 minutes, and passed in 182 s with the x as
+  don't-care. The small tile cache was stopped undecided after 11 minutes
+  under the default rule. The processing pass at 8 sets was not run again
+  under the default rule, and we did not find which x its open points in
+  ``g_cache[2]`` depended on.
+
+We planted faults in copies of the netlists to see that each check can fail.
+An inverter of the match unit of ``memc_me`` turned into a buffer in the
+routed netlist was found by the second check in 20 s. An AND gate that drives
+``pass_ready`` of the small tile cache turned into an OR gate in the
+synthesized netlist was found by the first check in 578 s. An inverter of a
+FIFO pointer of the same netlist left the first check undecided at its budget
+of 30 minutes, which also fails.
 
 .. equiv table begin
 
@@ -816,60 +874,74 @@ synthesis ties some of them to a constant, so the two-way check cannot pass.
 
    * - Unit
      - Result
+     - x in the RTL
      - Wall time
      - Peak memory
    * - ``memc_regs``
      - equivalent
+     - free
      - 15 s
      - 0.4 GB
    * - ``memc_fbm``
      - equivalent
+     - free
      - 22 s
      - 0.3 GB
    * - ``memc_axi_rd``
      - equivalent
+     - free
      - 12 s
      - 0.3 GB
    * - ``memc_axi_wr``
      - equivalent
+     - free
      - 8 s
      - 0.3 GB
    * - ``memc_cadence``
      - equivalent
+     - free
      - 24 s
      - 0.4 GB
    * - ``memc_gmf``
      - equivalent
+     - free
      - 9 s
      - 0.6 GB
    * - ``memc_seq``
      - equivalent
+     - free
      - 411 s
      - 2.3 GB
    * - ``memc_vpost``
      - equivalent
+     - free
      - 49 s
      - 1.0 GB
    * - ``memc_in_writer``
      - equivalent
+     - free
      - 143 s
      - 1.9 GB
-   * - ``memc_tile_cache_small``
-     - inconclusive
-     - 1703 s
-     - 4.5 GB
    * - ``memc_tile_cache_sets16``
      - equivalent
+     - free
      - 287 s
      - 1.6 GB
+   * - ``memc_tile_cache_small``
+     - equivalent
+     - don't-care
+     - 102 s + 9 s
+     - 1.6 GB, 0.2 GB
    * - ``memc_me``
-     - inconclusive
-     - 1696 s
-     - 2.7 GB
+     - equivalent
+     - don't-care
+     - 196 s + 26 s
+     - 3.5 GB, 0.5 GB
    * - ``memc_proc_sets8``
-     - inconclusive
-     - 2619 s
-     - 7.4 GB
+     - equivalent
+     - don't-care
+     - 213 s + 22 s
+     - 5.6 GB, 0.6 GB
 
 .. equiv table end
 
