@@ -10,6 +10,7 @@ BEGIN = ".. layout table begin"
 END = ".. layout table end"
 EQUIV_BEGIN = ".. equiv table begin"
 EQUIV_END = ".. equiv table end"
+EQUIV_COLUMNS = ("Unit", "Result", "x in the RTL", "Wall time", "Peak memory")
 CORNERS = ("WC", "BC")
 
 COLUMNS = (
@@ -158,24 +159,36 @@ def unit_row(work):
     ]
 
 
-def equiv_row(work, layout):
-    report_path = work / "report.json"
-    if not work.is_dir():
-        return [f"``{work.name}``", "not run", "", ""]
-    routed = sorted((layout / "results" / "asap7").glob("*/base/6_final.v"))
-    if len(routed) != 1 or need(work / "in" / "net.v").read_bytes() != routed[0].read_bytes():
-        raise ReportError(f"{work} did not check the netlist of {layout}")
-    report = json.loads(need(report_path).read_text())
+def equiv_step(work):
+    # Verdict, wall time in s, peak memory in KB and x rule of one check
+    report_path = need(work / "report.json")
+    report = json.loads(report_path.read_text())
     if "verdict" not in report:
         raise ReportError(f"{report_path} has no verdict")
     times = re.search(r"wall ([\d.]+) s, peak (\d+) KB", need(work / "time.txt").read_text())
     if not times:
         raise ReportError(f"{work / 'time.txt'} has no wall time")
+    golden_x = re.search(r"^golden_x: (\S+)$", need(work / "job.yaml").read_text(), re.M)
+    return report["verdict"].lower(), float(times.group(1)), int(times.group(2)), golden_x
+
+
+def equiv_row(work, layout):
+    if not work.is_dir():
+        return [f"``{work.name}``", "not run", "", "", ""]
+    routed = sorted((layout / "results" / "asap7").glob("*/base/6_final.v"))
+    checked = need(work / "layout" / "in" / "net.v")
+    if len(routed) != 1 or checked.read_bytes() != routed[0].read_bytes():
+        raise ReportError(f"{work} did not check the netlist of {layout}")
+    steps = [equiv_step(work / step) for step in ("synthesis", "layout")]
+    if not steps[0][3]:
+        raise ReportError(f"{work / 'synthesis' / 'job.yaml'} has no golden_x")
+    verdicts = [step[0] for step in steps if step[0] != "equivalent"]
     return [
         f"``{work.name}``",
-        report["verdict"].lower(),
-        f"{float(times.group(1)):.0f} s",
-        f"{int(times.group(2)) / 1024 / 1024:.1f} GB",
+        verdicts[0] if verdicts else "equivalent",
+        {"free": "free", "dont_care": "don't-care"}[steps[0][3].group(1)],
+        " + ".join(f"{step[1]:.0f} s" for step in steps),
+        ", ".join(f"{step[2] / 1024 / 1024:.1f} GB" for step in steps),
     ]
 
 
@@ -237,7 +250,7 @@ def main():
             else:
                 raise ReportError(f"no layout of {unit} in {pnr} and no row in {doc}")
         text = replace_between(text, BEGIN, END, table(rows))
-        text = replace_between(text, EQUIV_BEGIN, EQUIV_END, table(equiv_rows, ("Unit", "Result", "Wall time", "Peak memory")))
+        text = replace_between(text, EQUIV_BEGIN, EQUIV_END, table(equiv_rows, EQUIV_COLUMNS))
     except ReportError as error:
         print(f"layout_table: {error}", file=sys.stderr)
         return 1
