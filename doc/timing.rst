@@ -820,9 +820,11 @@ Together they show that every power-up of the routed netlist acts, after
 reset, as one of the RTL. The first ten rows of the table were proved earlier
 in a single check of the RTL against the routed netlist, and their layouts
 were not run again. The last three rows give the two checks in this order.
-Their layouts were made again from the RTL of this branch, with the tile
-cache before its way-state change, and reached the slacks of the layout table
-exactly.
+Their layouts were made again. That of ``memc_me`` reached the slacks of the
+layout table exactly. Those of the small tile cache and the processing pass
+were made from the tile cache with its way state loaded a cycle ahead. Both
+were also checked from the tile cache before that change, with the same
+result (small tile cache 102 s + 9 s, processing pass 213 s + 22 s).
 
 In the last three rows the x values of the RTL are taken as don't-care
 (``EQUIV_X_UNITS`` in the Makefile). They come from reads past the end of a
@@ -836,7 +838,8 @@ reset, and that search did not end in the time. With the x taken as
 don't-care the RTL allows any value there, as synthesis reads it. By reading,
 each of these indexes is reset and wraps before the end of its table, or is
 loaded before the entry it selects is used, so no x is reached after reset,
-but no check proves that. A netlist that differed from the RTL only where the
+but no check proves that, and the case selections were not read one by one.
+A netlist that differed from the RTL only where the
 RTL gives x would pass. Tables of a power-of-two length, or reads guarded
 against the end, would let the default rule be used again.
 
@@ -854,18 +857,18 @@ What had left the three checks undecided:
 - The open compare points follow from the x values, not from the layout. The
   RTL of ``memc_me`` against its synthesized netlist, under the default rule,
   was still undecided after 15 minutes, and passed in 182 s with the x as
-  don't-care. The small tile cache was stopped undecided after 11 minutes
-  under the default rule. The processing pass at 8 sets was not run again
-  under the default rule, and we did not find which x its open points in
-  ``g_cache[2]`` depended on.
+  don't-care. The small tile cache, before the way-state change, was stopped
+  undecided after 11 minutes under the default rule. The processing pass at
+  8 sets was not run again under the default rule, and we did not find which
+  x its open points in ``g_cache[2]`` depended on.
 
 We planted faults in copies of the netlists to see that each check can fail.
 An inverter of the match unit of ``memc_me`` turned into a buffer in the
 routed netlist was found by the second check in 20 s. An AND gate that drives
-``pass_ready`` of the small tile cache turned into an OR gate in the
-synthesized netlist was found by the first check in 578 s. An inverter of a
-FIFO pointer of the same netlist left the first check undecided at its budget
-of 30 minutes, which also fails.
+``pass_ready`` of the small tile cache turned into an OR gate in its
+synthesized netlist (before the way-state change) was found by the first
+check in 578 s. An inverter of a FIFO pointer of the same netlist left the
+first check undecided at its budget of 30 minutes, which also fails.
 
 .. equiv table begin
 
@@ -930,8 +933,8 @@ of 30 minutes, which also fails.
    * - ``memc_tile_cache_small``
      - equivalent
      - don't-care
-     - 102 s + 9 s
-     - 1.6 GB, 0.2 GB
+     - 61 s + 8 s
+     - 1.7 GB, 0.2 GB
    * - ``memc_me``
      - equivalent
      - don't-care
