@@ -851,9 +851,11 @@ What had left the three checks undecided:
   983 are 520 merged bits, 268 tied to 0 and 241 unread bits (20,717 register
   bits in the RTL, 19,734 in both netlists). The hold buffers play no part,
   and the second check pairs all 19,734 registers. In ``memc_proc_sets8`` the
-  2,250 are 1,932 from synthesis and 318 that the floorplan step removed as
-  dead logic. The second check compares every register that the routed
-  netlist keeps, and passes with the 318 left out because nothing reads them.
+  2,250 of the undecided check were 1,932 from synthesis and 318 that the
+  floorplan step removed as dead logic. After the way-state change they are
+  1,835 and 318 (43,282 bits in the RTL, 41,447 synthesized, 41,129 routed).
+  The second check compares every register that the routed netlist keeps,
+  and passes with the 318 left out because nothing reads them.
 - The open compare points follow from the x values, not from the layout. The
   RTL of ``memc_me`` against its synthesized netlist, under the default rule,
   was still undecided after 15 minutes, and passed in 182 s with the x as
@@ -943,8 +945,8 @@ first check undecided at its budget of 30 minutes, which also fails.
    * - ``memc_proc_sets8``
      - equivalent
      - don't-care
-     - 213 s + 22 s
-     - 5.6 GB, 0.6 GB
+     - 129 s + 13 s
+     - 5.7 GB, 0.6 GB
 
 .. equiv table end
 
