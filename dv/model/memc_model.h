@@ -313,10 +313,11 @@ unsigned match_sad(const std::vector<uint8_t>& grid, const std::vector<uint8_t>&
 void parametric_vector(const GmfParams&, unsigned width, unsigned height, unsigned bx,
                        unsigned by, int& vx, int& vy);
 
-// One pass. temporal is the same field of s-1, or null when s-1 has none.
+// One pass. temporal is the same field of s-1, or null when s-1 has none. lattice_offset is
+// the entry that block 0 starts the probe lattice at, 0 for a picture without temporal vectors.
 VecField estimate_pass(const std::vector<uint8_t>& grid, const std::vector<uint8_t>& ref,
                        const PassGeometry&, const VecField* temporal, const MePenalty&,
-                       const GmfParams&, bool backward);
+                       const GmfParams&, bool backward, unsigned lattice_offset = 0);
 
 // Bytes of a V buffer, F then B, as the interface specification lays them out
 std::vector<uint8_t> pack_vec_buffer(const VecField& forward, const VecField& backward,
@@ -901,6 +902,7 @@ class Model {
   unsigned vec_taken_ = 0;  // V buffers given since the ring load
   GmfParams params_;        // zero at a new sequence, then the last fit
   std::map<size_t, GmfParams> params_used_;
+  unsigned lattice_offset_ = 0;  // probe lattice offset of the last estimated picture
 
   // BUFFERS GIVEN SINCE THE RING LOAD
   unsigned raw_taken_ = 0, proc_taken_ = 0, dec_taken_ = 0;

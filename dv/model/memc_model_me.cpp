@@ -34,6 +34,11 @@ enum Candidate : unsigned {
 };
 
 constexpr unsigned ProbePairs = 6;
+constexpr unsigned LatticeSize = 256;
+
+// Offset added per estimated picture, close to 256 divided by the golden ratio, so that the
+// offsets of successive pictures fall far from each other and from those before them
+constexpr unsigned LatticeStride = 157;
 
 struct Vector {
   int x = 0, y = 0;
@@ -50,8 +55,8 @@ Vector lattice_entry(unsigned k) {
 
 // Probe m of block n, the lattice entry scaled down by 1, 2 or 4. Every entry
 // is a multiple of 64 by 32, so the division is exact.
-Vector probe_step(unsigned n, unsigned m) {
-  const Vector entry = lattice_entry((6 * n + m) % 256);
+Vector probe_step(unsigned n, unsigned m, unsigned offset) {
+  const Vector entry = lattice_entry((ProbePairs * n + m + offset) % LatticeSize);
   const int scale = 1 << (m % 3);
   return {entry.x / scale, entry.y / scale};
 }
@@ -145,7 +150,8 @@ void parametric_vector(const GmfParams& params, unsigned width, unsigned height,
 // RECURSIVE SEARCH
 VecField estimate_pass(const std::vector<uint8_t>& grid, const std::vector<uint8_t>& ref,
                        const PassGeometry& geometry, const VecField* temporal,
-                       const MePenalty& penalty, const GmfParams& params, bool backward) {
+                       const MePenalty& penalty, const GmfParams& params, bool backward,
+                       unsigned lattice_offset) {
   const Grid g = grid_of(geometry.width, geometry.height);
   check_plane(grid, g, "grid");
   check_plane(ref, g, "reference");
@@ -195,7 +201,7 @@ VecField estimate_pass(const std::vector<uint8_t>& grid, const std::vector<uint8
     const int* step = Updates[n % 16];
     candidates[CandPreviousUpdate] = {previous.x + step[0], previous.y + step[1]};
     for (unsigned m = 0; m < ProbePairs; ++m) {
-      const Vector probe = probe_step(n, m);
+      const Vector probe = probe_step(n, m, lattice_offset);
       candidates[CandFirstProbe + 2 * m] = {candidates[CandAhead].x + probe.x,
                                             candidates[CandAhead].y + probe.y};
       candidates[CandFirstProbe + 2 * m + 1] = {candidates[CandAhead].x - probe.x,
@@ -284,10 +290,13 @@ void Model::estimate_from(size_t pic, size_t before_pic) {
   const VecField* temporal_backward =
       backward_before == backward_.end() || cut ? nullptr : &backward_before->second;
 
+  // the lattice moves on by one stride per picture since the last one without temporal vectors
+  lattice_offset_ = temporal_forward ? (lattice_offset_ + LatticeStride) % LatticeSize : 0;
+
   forward_[pic] = estimate_pass(grid_prev, grid_next, forward_geometry, temporal_forward,
-                                s.penalty, params_, false);
+                                s.penalty, params_, false, lattice_offset_);
   backward_[pic] = estimate_pass(grid_next, grid_prev, backward_geometry, temporal_backward,
-                                 s.penalty, params_, true);
+                                 s.penalty, params_, true, lattice_offset_);
   params_used_[pic] = params_;
   vec_index_[pic] = vec_taken_ % s.rings[RingVec].count;
   ++vec_taken_;

@@ -2053,16 +2053,20 @@ static void test_estimation_model() {
   estimating.me_enable = true;
   const PassGeometry g = geometry_of(width, height);
 
-  // the Model's passes against direct calls with the inputs the text names
+  // the Model's passes against direct calls with the inputs the text names. The probe lattice
+  // moves on by 157 entries per picture after picture 3, the first without temporal vectors.
   auto passes_match = [&](unsigned pic, bool temporal) {
+    const unsigned offset = temporal ? (157 * (pic - 3)) % 256 : 0;
     const VecField* f = model.forward(pic);
     const VecField* b = model.backward(pic);
     if (!f || !b) return false;
     const Settings& s = model.settings_of(pic);
     const VecField want_f = estimate_pass(model.decimated(pic - 1), model.decimated(pic), g,
-                                          temporal ? model.forward(pic - 1) : nullptr, s.penalty, GmfParams(), false);
+                                          temporal ? model.forward(pic - 1) : nullptr, s.penalty, GmfParams(), false,
+                                          offset);
     const VecField want_b = estimate_pass(model.decimated(pic), model.decimated(pic - 1), g,
-                                          temporal ? model.backward(pic - 1) : nullptr, s.penalty, GmfParams(), true);
+                                          temporal ? model.backward(pic - 1) : nullptr, s.penalty, GmfParams(), true,
+                                          offset);
     return same_field(*f, want_f) && same_field(*b, want_b);
   };
 
