@@ -22,7 +22,9 @@ Convergence after a cut
 
 After a cut the temporal candidates and the parametric vector are zero, and the spatial candidates carry whatever the first blocks found. A block finds its true vector only when one of its probes lands close enough that the SAD there beats the incumbent. On detailed content that means within two or three pixels, because the SAD of an 8x8 block of the decimated plane falls toward the true vector only within a few pixels of it, and elsewhere it is about as high as at any wrong vector. This is why each block takes six lattice entries with both signs, two of them at half and two at a quarter of the lattice spacing, and why probes are taken relative to the ahead vector, so that a block that is already close looks near its own neighbourhood.
 
-Once one block holds the true vector, the previous-block and ahead candidates carry it along its row and into the rows below within the same pass, and the parametric candidate carries it across the picture once the fit holds. Upward it moves only through the temporal candidate below, one block row per picture. A vector found low in a small picture therefore reaches the top rows late. This is the case in ``me_pan_short`` on 128x192 pictures moving 64 lines per picture, where the interior blocks are the top six rows and the fit cannot lock because the blocks below them have no match inside the plane.
+Once one block holds the true vector, the previous-block and ahead candidates carry it along its row and into the rows below within the same pass, and the parametric candidate carries it across the picture once the fit holds. Upward it moves only through the temporal candidate below, one block row per picture.
+
+A false vector spreads the same way. A block whose ahead vector is false probes around that vector, so a region that takes a false vector early in a pass keeps it until one of its probes lands near the true vector. With a fixed lattice every block would try the same entries in every picture, and such a region could keep its false vector for several pictures. This happened on the first film pairs after the lock (``film_vectors``): the video pairs before the lock alternate between zero motion and a whole film frame, so the first pair of each kind starts from vectors that do not fit it. The same held for a vector that few probes reach. From a zero ahead vector only entry 1 at full scale gives 256 quarter pels vertically, and on a 128x192 picture only block 85, below the interior, tried it. The lattice therefore starts at an offset that moves on by 157 entries per picture, so a block tries other entries in each picture. ``memc_me`` keeps the offset of the last picture and clears it for a picture without temporal candidates.
 
 Interfaces
 ----------
@@ -62,7 +64,7 @@ Every stream is valid/ready with the usual rules: a source holds valid and data 
 
 The read client ports are ``*_rd_valid``, ``*_rd_ready``, ``*_rd_cmd``, ``*_rdata_valid`` and ``*_rdata``, and the write client ports are ``vec_wr_valid``, ``vec_wr_ready``, ``vec_wr_cmd``, ``vec_wdata_valid``, ``vec_wdata_ready``, ``vec_wdata``, ``vec_wr_done_valid`` and ``vec_wr_done_err``, as on the AXI master (``memc_axi_rd``, ``memc_axi_wr``). A read client raises ``rd_valid`` only when it has room for every beat of the command, because read data has no ready.
 
-The shell accepts a command only when all three units are idle. It computes the field bases (F at the buffer base, B at ``base + BH*VP``) and the parity phase, passes the model parameters unchanged, counts the cycles of the pass and ORs the ``err`` bits of its read data and write acknowledgements into ``done.axi_err``.
+The shell accepts a command only when all three units are idle. It computes the field bases (F at the buffer base, B at ``base + BH*VP``), the parity phase and the probe lattice offset, passes the model parameters unchanged, counts the cycles of the pass and ORs the ``err`` bits of its read data and write acknowledgements into ``done.axi_err``. The offset is set by the forward command of each picture and given to the candidate generator for both passes.
 
 The sequencer clears ``temporal_valid`` when *s*-1 has no vectors and when *s* is decided with a cut, and the vector memory then offers zero temporal candidates without reading V(*s*-1). For a cut it also clears the fitter before the forward pass, so ``params`` is zero in both commands of *s*.
 
@@ -80,6 +82,10 @@ The sequencer clears ``temporal_valid`` when *s*-1 has no vectors and when *s* i
      - in, out, in
      - ``cand_cmd_t``
      - one pass; ``cmd_ready`` is high while idle
+   * - ``lattice_offset``
+     - in
+     - 8 bits
+     - probe lattice entry of block 0, sampled with the command
    * - ``neigh_valid``, ``neigh_ready``, ``neigh``
      - in, out, in
      - ``me_neigh_t``

@@ -1236,9 +1236,11 @@ The probes reach across the whole vector range, so that a block far from its tru
 
 ``L[k] = (64*(i - 8), 32*(j - 8))`` in quarter pels, where ``i = 8*k0 + 4*k2 + 2*k4 + k6`` and ``j = 8*k1 + 4*k3 + 2*k5 + k7``.
 
-Block *n* takes six entries, and probe *m* is that entry scaled down by 1, 2 or 4:
+Block *n* takes six entries from an offset *o* of the picture, and probe *m* is that entry scaled down by 1, 2 or 4:
 
-``S[m] = L[(6*n + m) mod 256] / 2^(m mod 3)``, both components divided exactly.
+``S[m] = L[(6*n + m + o) mod 256] / 2^(m mod 3)``, both components divided exactly.
+
+The offset is 0 for a picture estimated without temporal candidates. For any other picture it is ``(o' + 157) mod 256``, where *o'* is the offset of its source predecessor *s*'. Both passes of a picture use the same offset. Without it a block would try the same entries in every picture, so a false vector that the spatial candidates spread over a region could hold it for several pictures, and a vector that only one block of a small picture can reach would be found late. 157 is close to 256 divided by the golden ratio, which keeps the offsets of successive pictures far apart.
 
 Each probe is tried with both signs, so both ends of the range are reached from every ahead vector in every pass. The bits of *k* are interleaved and reversed, so that neighbouring blocks probe far apart and the first blocks of a pass already spread evenly over the range. The scaled probes cover the 64 by 32 pixels around the ahead vector at 8 by 4 and at 4 by 2 pixels, because on detailed content a SAD falls toward the true vector only within a few pixels of it. The small steps of *U* then refine the vector to a quarter pel.
 
