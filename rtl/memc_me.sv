@@ -46,6 +46,8 @@ module memc_me
   localparam int unsigned RowPixelShift = $clog2(MeBlockPixels * DataWidth / $bits(block_vec_t));
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam logic signed [3:0] PhaseHalfRow = 4'sd4;  // eighths of a decimated row
+  localparam int unsigned LatticeWidth = 8;  // 256 probe lattice entries
+  localparam logic [LatticeWidth-1:0] LatticeStride = LatticeWidth'(157);
 
   typedef enum logic [1:0] {
     StIdle,
@@ -126,6 +128,20 @@ module memc_me
   end
 
   assign field_offset = AddrWidth'(field_beats) << BeatShift;
+
+  // PROBE LATTICE OFFSET
+  // Both passes of a picture take the offset that its forward command sets.
+  // The stride is close to 256 divided by the golden ratio, so that the
+  // offsets of successive pictures stay far apart.
+  logic [LatticeWidth-1:0] lattice_offset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lattice_offset <= '0;
+    end else if (cmd_take && !cmd.backward) begin
+      lattice_offset <= cmd.temporal_valid ? lattice_offset + LatticeStride : '0;
+    end
+  end
 
   // UNIT COMMANDS
   cand_cmd_t    cand_cmd;
@@ -236,24 +252,27 @@ module memc_me
   logic        result_valid;
   logic        result_ready;
 
-  memc_me_cand u_cand (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cmd_valid   (cand_cmd_valid),
-      .cmd_ready   (cand_cmd_ready),
-      .cmd         (cand_cmd),
-      .neigh_valid (neigh_valid),
-      .neigh_ready (neigh_ready),
-      .neigh       (neigh),
-      .cand_valid  (cand_valid),
-      .cand_ready  (cand_ready),
-      .cand        (cand),
-      .res_valid   (res_valid),
-      .res         (res),
-      .result_valid(result_valid),
-      .result_ready(result_ready),
-      .result      (result),
-      .idle        (cand_idle)
+  memc_me_cand #(
+      .ProbeWidth(LatticeWidth)
+  ) u_cand (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd_valid     (cand_cmd_valid),
+      .cmd_ready     (cand_cmd_ready),
+      .cmd           (cand_cmd),
+      .lattice_offset(lattice_offset),
+      .neigh_valid   (neigh_valid),
+      .neigh_ready   (neigh_ready),
+      .neigh         (neigh),
+      .cand_valid    (cand_valid),
+      .cand_ready    (cand_ready),
+      .cand          (cand),
+      .res_valid     (res_valid),
+      .res           (res),
+      .result_valid  (result_valid),
+      .result_ready  (result_ready),
+      .result        (result),
+      .idle          (cand_idle)
   );
 
   memc_match #(
@@ -355,6 +374,9 @@ module memc_me
   phase_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       match_cmd_valid |-> match_cmd.phase_y inside {-4'sd4, 4'sd0, 4'sd4});
+  lattice_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state inside {StIssue, StRun} |-> $stable(lattice_offset));
   field_offset_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_cmd_valid |-> field_offset[BeatShift-1:0] == '0 && row_beats != '0);

@@ -6,14 +6,16 @@ module memc_me_cand
     parameter type neigh_t = me_neigh_t,
     parameter type cand_t = match_cand_t,
     parameter type res_t = match_res_t,
-    parameter type result_t = block_vec_t
+    parameter type result_t = block_vec_t,
+    parameter int unsigned ProbeWidth = 8  // probe lattice of 16 by 16 steps
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic cmd_valid,
-    output logic cmd_ready,
-    input  cmd_t cmd,
+    input  logic                  cmd_valid,
+    output logic                  cmd_ready,
+    input  cmd_t                  cmd,
+    input  logic [ProbeWidth-1:0] lattice_offset, // entry of block 0
 
     input  logic   neigh_valid,
     output logic   neigh_ready,
@@ -42,7 +44,6 @@ module memc_me_cand
   localparam logic [SlotWidth-1:0] ParamSlot = SlotWidth'(NumCands - 3);
   localparam logic [SlotWidth-1:0] PrevSlot = SlotWidth'(NumCands - 2);
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(NumCands - 1);
-  localparam int unsigned ProbeWidth = 8;  // probe lattice of 16 by 16 steps
   localparam int unsigned PairWidth = $clog2(NumProbes / 2);
   localparam logic [ProbeWidth-1:0] ProbeStride = ProbeWidth'(NumProbes / 2);
 
@@ -158,7 +159,7 @@ module memc_me_cand
   row_t                          by;
   logic                          dir_left;
   logic        [UpdateWidth-1:0] update_index;  // n mod 16
-  logic        [ ProbeWidth-1:0] probe_base;  // 6n mod 256
+  logic        [ ProbeWidth-1:0] probe_base;  // 6n plus the offset, mod 256
   logic        [  SlotWidth-1:0] slot_next;
   logic        [ ProbeWidth-1:0] probe_base_next;
   step_t                         probe_step;  // of the current slot
@@ -254,7 +255,7 @@ module memc_me_cand
       by           <= '0;
       dir_left     <= 1'b0;
       update_index <= '0;
-      probe_base   <= '0;
+      probe_base   <= lattice_offset;
       slot         <= '0;
       issue_done   <= 1'b0;
     end else if (issue_go) begin
@@ -352,7 +353,7 @@ module memc_me_cand
     probe_base_next = probe_base;
     if (cmd_fire) begin
       slot_next       = '0;
-      probe_base_next = '0;
+      probe_base_next = lattice_offset;
     end else if (issue_go) begin
       slot_next = (slot == LastSlot) ? '0 : slot + 1'b1;
       if (slot == LastSlot) probe_base_next = probe_base + ProbeStride;

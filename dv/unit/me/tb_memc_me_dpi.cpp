@@ -254,15 +254,20 @@ int me_case(int seed, int width, int height, int interlaced, int bottoms, int ki
       c.regions[RegionVecPrev].bytes =
           memc::pack_vec_buffer(previous[0], previous[1], c.width, c.height);
 
+    // The cases follow each other as pictures of one run, so the probe lattice moves on by
+    // 157 entries after each case with a temporal field and starts again at 0 without one.
+    static unsigned lattice_offset = 0;
+    lattice_offset = c.temporal ? (lattice_offset + 157) % 256 : 0;
+
     geometry.grid_bottom = c.bottom[1];
     geometry.ref_bottom = c.bottom[2];
     c.forward = memc::estimate_pass(c.planes[1], c.planes[2], geometry,
                                     c.temporal ? &previous[0] : nullptr, c.penalty, c.params,
-                                    false);
+                                    false, lattice_offset);
     std::swap(geometry.grid_bottom, geometry.ref_bottom);
     c.backward = memc::estimate_pass(c.planes[2], c.planes[1], geometry,
                                      c.temporal ? &previous[1] : nullptr, c.penalty,
-                                     c.params, true);
+                                     c.params, true, lattice_offset);
     c.expected = memc::pack_vec_buffer(c.forward, c.backward, c.width, c.height);
   } catch (const std::exception& e) {
     std::printf("model refused the case: %s\n", e.what());
