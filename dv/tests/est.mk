@@ -1,11 +1,10 @@
 # Vector accuracy on the generator's default band, short versions for CI
 DV_TESTS += me_pan_short pan_zoom_short me_lattice
 
-# me_pan_short and pan_zoom_short: on textures up to 0.18 cycles per pixel the probes of the
-# specified search lock onto false matches, so the share within a quarter pel falls short of
-# 95%, in the model as in the design. The range ends (0, 256) and (0, -256) and the backward
-# field of the pan with zoom miss it too.
-DV_KNOWN_ISSUES += me_pan_short pan_zoom_short
+# pan_zoom_short: F of the pan with zoom on 256x96 pictures misses the vector target by one
+# block, in the model as in the design, because the fit underestimates the vertical zoom of a
+# 96-line picture.
+DV_KNOWN_ISSUES += pan_zoom_short
 
 # The seam on the photograph, a figure run beside seam. Its 100,000 cycles in the chain build
 # take as long as seam itself, which the CI budget cannot spare twice.
@@ -14,7 +13,7 @@ DV_CHAIN_TESTS += seam_photo
 DV_FIGURES += seam_photo
 dv-run-seam_photo seam_photo: DV_TIMEOUT := 3600
 
-# upc_accuracy: on the default band the first output of the (16, -8) pan, and the first three
+# upc_accuracy: on the default band the first two outputs of the (16, -8) pan, and the first three
 # outputs of the photograph, fall below 38 dB. They are made on the vectors of the first
 # pictures of the sequence, which the search has not yet found, in the model as in the design.
 DV_KNOWN_ISSUES += upc_accuracy
