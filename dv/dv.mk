@@ -25,9 +25,8 @@ DV_TESTS := throughput me_throughput me_pan smoke alpha0_exact rates alpha64 vec
   capture_dram irq commit_drain enable_gap stats_regs reset_mid me_static me_edge me_random \
   me_axi_err me_reset post_fields pan_zoom upc_vectors upc_accuracy coloc
 DV_CHAIN_TESTS := link
-# me_pan: the search misses the vector target at +256 quarter pels vertically on small tall
-# pictures, in the model and the design alike, which stay bit-exact.
-DV_KNOWN_ISSUES ?= me_pan
+# Each fragment adds its own known issues.
+DV_KNOWN_ISSUES ?=
 TEST ?=
 
 # The longest runs get limits of their own. The cycle watchdog still applies.
