@@ -151,6 +151,7 @@ module memc_seq_output
     OutRetire,
     OutWalk,
     OutFollower,
+    OutClose,
     OutEnd
   } out_state_e;
 
@@ -286,11 +287,12 @@ module memc_seq_output
   logic jump_here;
   logic jump_behind;
   logic jump_ahead;
+  logic close_due;  // P of the last output outlived its sequence
 
   assign jump_here   = jump_valid && jump_head.last == base_pic;
   assign jump_behind = jump_valid && jump_head.last + 1'b1 == base_pic;
   assign jump_ahead  = jump_here && phase_valid && phase == PhaseNext;
-  assign jump        = jump_behind && !cand_valid_q && !rate_step;
+  assign jump        = jump_behind && !cand_valid_q && !rate_step && !close_due;
   assign jump_pop    = jump;
 
   assign look_pic  = jump_ahead ? jump_head.first - 1'b1 : base_pic;
@@ -724,14 +726,27 @@ module memc_seq_output
         op_req.op  = FbmRetire;
         op_req.idx = follower_idx;
       end
+      OutClose: begin
+        op_need    = ret_valid_q;
+        op_req.op  = FbmRetire;
+        op_req.idx = ret_idx_q;
+      end
       default: op_step = 1'b0;
     endcase
   end
 
   assign op_exit = op_step && (!op_need || op_done);
 
+  // SEQUENCE END
+  // Once the time base has passed the last picture of a sequence, no later
+  // output reads P of that picture, so it is retired at once. Otherwise a
+  // restart or a chain break would keep it until the next sequence has its
+  // first output. The jump of the time base waits, because it hides the end.
+  assign close_due = ret_valid_q && ret_pic_q + 1'b1 == base_pic && !cand_valid_q
+                     && (jump_behind || (film_hit[Behind-1] && film_win[Behind-1].ended));
+
   // TASKS
-  assign release_request = rel_pending_q != '0 || follower_valid;
+  assign release_request = rel_pending_q != '0 || follower_valid || close_due;
   assign follower_pop    = state_q == OutFollower && op_exit;
   logic trail_request;
 
@@ -782,7 +797,9 @@ module memc_seq_output
       unique case (state_q)
         OutIdle: begin
           if (release_grant) begin
-            state_q <= follower_valid ? OutFollower : OutRelPrev;
+            if (follower_valid) state_q <= OutFollower;
+            else if (rel_pending_q != '0) state_q <= OutRelPrev;
+            else state_q <= OutClose;
           end else if (output_grant) begin
             walk_pic_q <= ret_pic_q + 1'b1;
             trail_q    <= !cand_valid_q;
@@ -824,6 +841,12 @@ module memc_seq_output
           else if (op_exit) walk_pic_q <= walk_pic_q + 1'b1;
         end
         OutFollower: if (op_exit) state_q <= OutIdle;
+        OutClose: begin
+          if (op_exit) begin
+            ret_valid_q <= 1'b0;
+            state_q     <= OutIdle;
+          end
+        end
         OutEnd: begin
           up_cmd_valid_q               <= 1'b1;
           up_cmd_q.out_pic             <= out_k_q;
@@ -908,7 +931,8 @@ module memc_seq_output
   // CONTEXT RETIRE
   // The drain retires P(a) on this side's behalf while this side is idle.
   assign retire_valid = (state_q == OutRetire && op_exit && op_need) || (ret_drop && ret_valid_q)
-                        || (state_q == OutWalk && walk_live && op_exit);
+                        || (state_q == OutWalk && walk_live && op_exit)
+                        || (state_q == OutClose && op_exit && op_need);
   assign retire_pic = state_q == OutWalk ? walk_pic_q : ret_pic_q;
 
   // PORTS
@@ -1087,5 +1111,10 @@ module memc_seq_output
 
   drain_retire_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) ret_drop |-> state_q == OutIdle);
+
+  // P is closed only at the end of a sequence, never inside one.
+  close_at_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_due |-> !window_hit[0] || !window[0].has_pred);
 
 endmodule
