@@ -210,6 +210,8 @@ For each captured picture *n* an instance sends on ``link_stats_o`` the sum of i
 
 Eight records are enough, because the upstream instance can run at most eight pictures ahead. Let *n* be the next picture an instance has to send. The detector decides *n* only after the chain record of *n* has passed every instance. Until its decision has been taken, every instance still holds the buffer that capture wrote for *n*, R(*n*) when the processing pass runs and P(*n*) otherwise (see Film in the passes). A ring has at most eight buffers, so the upstream instance cannot have started a picture after *n* + 7. Film detection takes the upstream instance furthest ahead, because a film picture is decided up to *L* pictures after its own record (see Output delay) and interlaced film needs rings of 4 + *L* = 8 buffers.
 
+Own records wait for their upstream records in a queue of two. Let *n* be the next picture an instance has to send. While the records of *n* and *n* + 1 wait, the capture of *n* + 2 does not complete (``IRQ_STATUS.IN_DONE`` waits with it), and because an instance has at most two pictures in capture, the start of picture of *n* + 4 is held until the record of *n* has been sent, whatever buffers are free. An instance in the chain therefore runs at most four pictures ahead of the records it has received. The chain cannot deadlock on this, because the first instance sends its records without waiting.
+
 The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions. A standalone instance holds ``link_decision_valid_o`` low and ignores ``link_decision_i``.
 
 Reset
@@ -1103,7 +1105,7 @@ Captured pictures are numbered 0, 1, 2 and so on from reset, in 16 bits, wrappin
 
 While ``CTRL.ENABLE`` is 0, or no commit has been applied and none is pending, the input accepts and discards every beat without an error. Otherwise a start-of-picture beat is held (``s_vid_tready`` low) until the sequencer has given the picture its buffers, then accepted as the first beat of the picture. Clearing ``ENABLE`` takes effect at the next start of picture. A start-of-picture beat that is held while ``ENABLE`` goes low stays held until the sequencer would accept it, once its buffers are free. It is then discarded with its picture if ``ENABLE`` is still low, like every beat while ``ENABLE`` is 0, without a number, a count or an error, and a pending set stays pending. If ``ENABLE`` is high again by then, the picture is captured. A picture whose capture starts after ``ENABLE`` has been low in any cycle since the previous capture started, a picture that follows a dropped picture, and the first picture after a restart have no predecessor.
 
-The capture of a picture needs a free D buffer and a free P buffer, or a free R buffer when the processing pass runs. In stall mode the start-of-picture beat waits until both are free. In drop mode, if either is missing when the start of picture arrives, the picture is dropped: its beats are accepted and discarded up to the next start of picture, ``DROP_COUNT`` is incremented, ``ERR_STATUS.DROPPED`` and ``IRQ_STATUS.IN_DONE`` are set, and the next captured picture has no predecessor.
+The capture of a picture needs a free D buffer and a free P buffer, or a free R buffer when the processing pass runs. In stripe mode it also waits for room for its own statistics record (see Stripe link). In stall mode the start-of-picture beat waits until both are free. In drop mode, if either is missing when the start of picture arrives, the picture is dropped: its beats are accepted and discarded up to the next start of picture, ``DROP_COUNT`` is incremented, ``ERR_STATUS.DROPPED`` and ``IRQ_STATUS.IN_DONE`` are set, and the next captured picture has no predecessor.
 
 Line and picture errors
 ~~~~~~~~~~~~~~~~~~~~~~~
