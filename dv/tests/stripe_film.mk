@@ -6,10 +6,3 @@ DV_CHAIN_TESTS += stripe_cut_32 stripe_cut_22 stripe_ahead stripe_ahead_film
 # seconds, stripe_cut_22 338 and stripe_ahead_film 140, so all four run in make regress only.
 DV_REGRESS += stripe_cut_32 stripe_cut_22 stripe_ahead stripe_ahead_film
 dv-run-stripe_cut_32 stripe_cut_32 dv-run-stripe_cut_22 stripe_cut_22: DV_TIMEOUT := 2400
-
-# stripe_ahead: with progressive video, eight D and P buffers and capture writing P, stripe 0
-# captures only seven pictures after the start-up restart before it waits, and the test expects
-# eight. P(0) should be retired when the restart ends its sequence, after its outputs have been
-# sent. Where capture writes R (stripe_ahead_film, and progressive video with noise reduction
-# in a probe) stripe 0 reaches eight.
-DV_KNOWN_ISSUES += stripe_ahead
