@@ -126,30 +126,19 @@ struct Tally {
 };
 
 // READ SHARE AT FULL HEIGHT
-// The paced 24 to 120 run of upc_throughput at 3840x1080, with noise reduction on, so capture,
-// both estimation passes, post-processing, the processing pass and the up-converter on E with
-// co-located reads all share the port. Pictures 0 and 1 are sent at once and picture n + 2
-// with the first beat of output 5n + 1. The share and the output rate are taken from the first
-// beat of output 1 to the last beat of output 5 * periods. +height gives other sizes.
+// The paced run of upc_throughput at 3840x1080, with noise reduction on, so capture, both
+// estimation passes, post-processing, the processing pass and the up-converter on E with
+// co-located reads all share the port. +height gives other sizes.
 void bandwidth_run(Bench& bench, unsigned every) {
   const unsigned width = 3840;
   const unsigned height = option_number(bench, "height", 1080);
-  const unsigned periods = option_number(bench, "periods", 1);
-  const unsigned pictures = periods + 2;
-  const double target_pixels = 3.6, target_share = 0.60;
-  check(periods >= 1 && pictures <= 8, "%u periods asked for, 1 to 6 fit the rings", periods);
+  PacedRun paced(bench, width, height, option_number(bench, "periods", 1));
+  const unsigned pictures = paced.pictures();
   Instance& dut = bench.dut();
-  dut.retain = 8;
-  bench.reset();
-  bench.watchdog = 50000;
-  if (!bench.cycle_budget) bench.cycle_budget = uint64_t(16 + 4 * periods) * width * height / 4;
+  if (!bench.cycle_budget)
+    bench.cycle_budget = uint64_t(16 + 4 * paced.periods()) * width * height / 4;
   note("cycle budget %" PRIu64, bench.cycle_budget);
-  bring_up(dut);
-  traffic(dut, 1.0, 1.0, 250, 50);
-  dut.dram.config.r_gap = 0.0;
-  dut.dram.config.ar_ready = 1.0;
-  dut.dram.config.aw_ready = 1.0;
-  dut.dram.config.w_ready = 1.0;
+  paced.bring_up_fast();
   const memc::Settings s = bandwidth_settings(width, height);
   dut.commit(s);
   dut.track_passes(s);
@@ -183,27 +172,10 @@ void bandwidth_run(Bench& bench, unsigned every) {
   for (Image& image : images) paste_regions(image, regions, canvases, bench.rng, step_x, step_y);
   canvases.clear();
 
-  struct Mark {
-    uint64_t cycle = 0, reads = 0, pixels = 0, active = 0, lines = 0;
-    uint64_t by_id[kReadIds] = {};
-  };
-  const unsigned last_k = 5 * periods;
-  Mark start, end;
-  auto mark = [&](Mark& at) {
-    at.cycle = bench.cycle();
-    at.reads = dut.dram.read_beats;
-    at.pixels = dut.sink.pixels;
-    at.active = dut.sink.active_cycles();
-    at.lines = dut.sink.line_cycles;
-    for (unsigned id = 0; id < kReadIds; ++id) at.by_id[id] = dut.dram.read_beats_by_id[id];
-  };
-
   // Outputs at alpha 0 read neither E nor co-located tiles
   Tally all, window;
-  uint64_t reads_at_last_output = 0;
   dut.sink.picture_done = [&](const memc::OutPicture& picture, const std::vector<memc::Beat>&) {
-    reads_at_last_output = dut.dram.read_beats;
-    if (picture.k == last_k) mark(end);
+    paced.output_done(picture);
     note("output %u (a %u, alpha %u) done at cycle %" PRIu64, picture.k, picture.a,
          picture.alpha, bench.cycle());
     if (picture.alpha == 0) return;
@@ -212,115 +184,38 @@ void bandwidth_run(Bench& bench, unsigned every) {
     std::optional<memc::BlockField> field = dut.model->output_blocks(picture.k);
     check(field.has_value(), "model holds no block controls of output %u", picture.k);
     all.add(*field);
-    if (picture.k >= 1 && picture.k <= last_k) window.add(*field);
+    if (picture.k >= 1 && picture.k <= paced.last_output()) window.add(*field);
   };
-
-  // Every output has the same number of beats, so the first beat of output 5n + 1 is known
-  // from the count
-  const uint64_t picture_beats = uint64_t(width) * height / 4;
-  unsigned sent = 0, period_started = 0;
-  dut.on_cycle = [&](uint64_t) {
-    if (!dut.sink.fire() || sent >= pictures ||
-        dut.sink.beats != (5 * period_started + 1) * picture_beats + 1)
-      return;
-    if (period_started == 0) {
-      // The beat just taken belongs to output 1
-      mark(start);
-      start.pixels -= 4;
-      start.active -= 1;
-    }
-    ++period_started;
-    dut.send(images[sent++]);
-  };
-
-  const uint64_t colocated_beats = dut.dram.read_beats_by_id[kReadColocated];
-  const uint64_t colocated_bursts = dut.dram.read_bursts_by_id[kReadColocated];
-  dut.send(images[sent++]);
-  dut.send(images[sent++]);
-  bench.run_until([&] { return sent == pictures; }, "paced pictures sent");
-
-  // The figures are printed even when the outputs differ from the model
-  std::string mismatch;
-  try {
-    drain_and_check(dut);
-  } catch (const Failure& failure) {
-    mismatch = failure.what();
-  }
-  dut.sink.picture_done = nullptr;
-  dut.on_cycle = nullptr;
-  dut.on_write_ack = nullptr;
-  check(end.cycle > start.cycle, "outputs 1 to %u were not all seen", last_k);
-
-  // Every pass of pictures 2 on must end inside the measured periods
-  std::string passes;
-  bool inside = dut.me_passes.size() == 2 * (pictures - 1);
-  auto within = [&](const char* what, unsigned pic, uint64_t cycle) {
-    inside &= cycle > start.cycle && cycle < end.cycle;
-    char text[96];
-    snprintf(text, sizeof text, " picture %u %s ends at %+" PRId64, pic, what,
-             int64_t(cycle) - int64_t(start.cycle));
-    passes += text;
-  };
-  for (const Instance::MePass& pass : dut.me_passes)
-    if (pass.slot + 1 >= 2) within(pass.backward ? "backward" : "forward", pass.slot + 1, pass.end);
-  for (unsigned pic = 2; pic < pictures; ++pic) {
-    within("post-processing", pic, post_end[pic]);
-    const int slot = dut.model->proc_buffer_index(pic);
-    check(slot >= 0 && slot < 8, "model gives picture %u P buffer %d", pic, slot);
-    within("processing", pic, proc_end[unsigned(slot)]);
-  }
 
   // Co-located reads against the model's blocks. A tile that crosses a 4 KB boundary is read
   // as two bursts.
-  const uint64_t beats = dut.dram.read_beats_by_id[kReadColocated] - colocated_beats;
-  const uint64_t bursts = dut.dram.read_bursts_by_id[kReadColocated] - colocated_bursts;
+  const uint64_t colocated_beats = dut.dram.read_beats_by_id[kReadColocated];
+  const uint64_t colocated_bursts = dut.dram.read_bursts_by_id[kReadColocated];
+  const std::string mismatch = paced.run(images, [&] {
+    const uint64_t beats = dut.dram.read_beats_by_id[kReadColocated] - colocated_beats;
+    const uint64_t bursts = dut.dram.read_bursts_by_id[kReadColocated] - colocated_bursts;
+    check(beats == 12 * all.tiles, "%" PRIu64 " read beats of ID 3, the model's blocks need %"
+          PRIu64 " tiles of two pictures", beats, all.tiles);
+    check(bursts * 6 >= beats && bursts * 3 <= beats, "%" PRIu64 " bursts of ID 3 for %" PRIu64
+          " beats, one or two per six-beat tile expected", bursts, beats);
+  });
 
-  const double window_cycles = double(end.cycle - start.cycle + 1);
-  const double window_pixels = double(end.pixels - start.pixels);
-  const double pixels_per_cycle = window_pixels / double(end.active - start.active);
-  const double per_line = window_pixels / double(end.lines - start.lines);
-  const double share = double(end.reads - start.reads) / window_cycles;
-  const double all_pixels = double(dut.sink.pixels) / double(dut.sink.active_cycles());
-  const uint64_t span = dut.sink.last_beat_cycle - dut.first_input_cycle + 1;
-  const double all_share = double(reads_at_last_output) / double(span);
-  std::string clients;
-  for (unsigned id = 0; id < kReadIds; ++id) {
-    char text[32];
-    snprintf(text, sizeof text, " %u:%.1f%%", id,
-             100.0 * double(end.by_id[id] - start.by_id[id]) / window_cycles);
-    clients += text;
+  paced.estimation_pass_ends();
+  for (unsigned pic = 2; pic < pictures; ++pic) {
+    paced.pass_end("post-processing", pic, post_end[pic]);
+    const int slot = dut.model->proc_buffer_index(pic);
+    check(slot >= 0 && slot < 8, "model gives picture %u P buffer %d", pic, slot);
+    paced.pass_end("processing", pic, proc_end[unsigned(slot)]);
   }
-  printf("METRIC: %s %ux%u 24->120 latency 250, estimated vectors, noise reduction, "
-         "outputs 1 to %u (%u source periods): %.3f pixels/cycle over active pictures (target "
-         ">= %.1f), %.3f within lines, AXI read data %.1f%% of %.0f cycles (target <= %.0f%%)\n",
-         test_name().c_str(), width, height, last_k, periods, pixels_per_cycle, target_pixels,
-         per_line, 100.0 * share, window_cycles, 100.0 * target_share);
-  printf("METRIC: %s %ux%u read beats asked on AR per cycle by ID over the same "
-         "outputs:%s\n", test_name().c_str(), width, height, clients.c_str());
-  printf("METRIC: %s %ux%u whole run: %.3f pixels/cycle over active pictures, AXI read "
-         "data %.1f%% of %" PRIu64 " cycles from the first input beat; %.1f%% of blocks took "
-         "the median in the measured outputs, %.1f%% in all, %" PRIu64 " co-located tiles\n",
-         test_name().c_str(), width, height, all_pixels, 100.0 * all_share, span,
-         window.median_percent(), all.median_percent(), all.tiles);
-  note("passes in the measured periods of %.0f cycles:%s", window_cycles, passes.c_str());
-  fflush(stdout);
 
+  char blocks[160];
+  snprintf(blocks, sizeof blocks, "%.1f%% of blocks took the median in the measured outputs, "
+           "%.1f%% in all, %" PRIu64 " co-located tiles", window.median_percent(),
+           all.median_percent(), all.tiles);
+  const PacedRun::Figures figures =
+      paced.report("estimated vectors, noise reduction", kReadIds, blocks);
   check(mismatch.empty(), "%s", mismatch.c_str());
-  check(beats == 12 * all.tiles, "%" PRIu64 " read beats of ID 3, the model's blocks need %" PRIu64
-        " tiles of two pictures", beats, all.tiles);
-  check(bursts * 6 >= beats && bursts * 3 <= beats, "%" PRIu64 " bursts of ID 3 for %" PRIu64
-        " beats, one or two per six-beat tile expected", bursts, beats);
-  check(inside, "a pass of a paced picture ended outside the measured periods, so they are not "
-        "in steady state:%s", passes.c_str());
-  check(window.outputs == 4 * periods, "%u outputs between two pictures measured, %u expected",
-        window.outputs, 4 * periods);
-  check(window.median_percent() >= 10.0 && window.moving > window.blocks / 2,
-        "stimulus too tame: %.1f%% of blocks took the median and %" PRIu64 " of %" PRIu64
-        " moved", window.median_percent(), window.moving, window.blocks);
-  check(pixels_per_cycle >= target_pixels, "%.3f pixels per cycle, target %.1f", pixels_per_cycle,
-        target_pixels);
-  check(share <= target_share, "AXI read share %.1f%%, target %.0f%%", 100.0 * share,
-        100.0 * target_share);
+  paced.check_figures(figures, window);
 }
 
 }  // namespace

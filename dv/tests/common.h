@@ -2,10 +2,12 @@
 
 #include "bench.h"
 
+#include <cinttypes>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <functional>
 #include <sstream>
 
 namespace tb {
@@ -109,6 +111,14 @@ inline void traffic(Instance& dut, double valid, double ready, unsigned latency,
   dut.sink.ready_chance = ready;
   dut.dram.config.latency_mean = latency;
   dut.dram.config.latency_jitter = jitter;
+}
+
+// No gaps on R and every request taken at once, so only the latency holds the design back
+inline void eager_dram(Instance& dut) {
+  dut.dram.config.r_gap = 0.0;
+  dut.dram.config.ar_ready = 1.0;
+  dut.dram.config.aw_ready = 1.0;
+  dut.dram.config.w_ready = 1.0;
 }
 
 // Base of one buffer of a ring
@@ -264,6 +274,184 @@ inline Image field_of(const Image& frame, bool bottom) {
   }
   return field;
 }
+
+// PACED RUN AT 24 TO 120
+// Pictures 0 and 1 are sent at once and picture n + 2 with the first beat of output 5n + 1, so
+// outputs 5n + 1 to 5n + 5 (four between pictures n and n + 1 and one at alpha 0) run beside
+// the passes of one source picture, as at a steady 24 Hz input. The figures are taken from the
+// first beat of output 1 to the last beat of output 5 * periods.
+class PacedRun {
+ public:
+  struct Mark {
+    uint64_t cycle = 0, reads = 0, pixels = 0, active = 0, lines = 0;
+    uint64_t by_id[16] = {};
+  };
+
+  struct Figures {
+    double window_cycles = 0, pixels_per_cycle = 0, per_line = 0, share = 0;
+    double all_pixels = 0, all_share = 0;
+    uint64_t span = 0;
+  };
+
+  static constexpr double kTargetPixels = 3.6, kTargetShare = 0.60;
+
+  PacedRun(Bench& bench, unsigned width, unsigned height, unsigned periods)
+      : bench_(bench), dut_(bench.dut()), width_(width), height_(height), periods_(periods) {
+    check(periods >= 1 && pictures() <= 8, "%u periods asked for, 1 to 6 fit the rings", periods);
+  }
+
+  unsigned periods() const { return periods_; }
+  unsigned pictures() const { return periods_ + 2; }
+  unsigned last_output() const { return 5 * periods_; }
+  const Mark& start() const { return start_; }
+  const Mark& end() const { return end_; }
+
+  // Latency 250 and no other wait in the DRAM, and a sink that never stalls
+  void bring_up_fast() {
+    dut_.retain = 8;
+    bench_.reset();
+    bench_.watchdog = 50000;
+    tb::bring_up(dut_);
+    traffic(dut_, 1.0, 1.0, 250, 50);
+    eager_dram(dut_);
+  }
+
+  // Called for every output from the sink's picture_done
+  void output_done(const memc::OutPicture& picture) {
+    reads_at_last_output_ = dut_.dram.read_beats;
+    if (picture.k == last_output()) mark(end_);
+  }
+
+  // Sends the pictures paced and drains. A mismatch in the drain or in checks is returned
+  // rather than thrown, so that the figures can be printed before the test fails.
+  std::string run(const std::vector<Image>& images, const std::function<void()>& checks = nullptr) {
+    check(images.size() == pictures(), "%zu pictures for %u paced ones", images.size(),
+          pictures());
+
+    // Every output has the same number of beats, so the first beat of output 5n + 1 is known
+    // from the count
+    const uint64_t picture_beats = uint64_t(width_) * height_ / 4;
+    dut_.on_cycle = [this, &images, picture_beats](uint64_t) {
+      if (!dut_.sink.fire() || sent_ >= pictures() ||
+          dut_.sink.beats != (5 * period_started_ + 1) * picture_beats + 1)
+        return;
+      if (period_started_ == 0) {
+        // The beat just taken belongs to output 1
+        mark(start_);
+        start_.pixels -= 4;
+        start_.active -= 1;
+      }
+      ++period_started_;
+      dut_.send(images[sent_++]);
+    };
+    dut_.send(images[sent_++]);
+    dut_.send(images[sent_++]);
+    bench_.run_until([&] { return sent_ == pictures(); }, "paced pictures sent");
+
+    std::string mismatch;
+    try {
+      drain_and_check(dut_);
+      if (checks) checks();
+    } catch (const Failure& failure) {
+      mismatch = failure.what();
+    }
+    dut_.sink.picture_done = nullptr;
+    dut_.on_cycle = nullptr;
+    dut_.on_write_ack = nullptr;
+    check(end_.cycle > start_.cycle, "outputs 1 to %u were not all seen", last_output());
+    return mismatch;
+  }
+
+  // Every pass of pictures 2 on must end inside the measured periods, or they are not in
+  // steady state
+  void pass_end(const char* what, unsigned picture, uint64_t cycle) {
+    inside_ &= cycle > start_.cycle && cycle < end_.cycle;
+    char text[96];
+    snprintf(text, sizeof text, " picture %u %s ends at %+" PRId64, picture, what,
+             int64_t(cycle) - int64_t(start_.cycle));
+    passes_ += text;
+  }
+
+  void estimation_pass_ends() {
+    inside_ &= dut_.me_passes.size() == 2 * (pictures() - 1);
+    for (const Instance::MePass& pass : dut_.me_passes)
+      if (pass.slot + 1 >= 2)
+        pass_end(pass.backward ? "backward" : "forward", pass.slot + 1, pass.end);
+  }
+
+  // Prints the figures of the measured periods and of the whole run, with the conditions of
+  // the run, the read share of IDs 0 to read_ids - 1 and the block figures of the test.
+  Figures report(const std::string& conditions, unsigned read_ids, const std::string& blocks) {
+    Figures f;
+    f.window_cycles = double(end_.cycle - start_.cycle + 1);
+    const double window_pixels = double(end_.pixels - start_.pixels);
+    f.pixels_per_cycle = window_pixels / double(end_.active - start_.active);
+    f.per_line = window_pixels / double(end_.lines - start_.lines);
+    f.share = double(end_.reads - start_.reads) / f.window_cycles;
+    f.all_pixels = double(dut_.sink.pixels) / double(dut_.sink.active_cycles());
+    f.span = dut_.sink.last_beat_cycle - dut_.first_input_cycle + 1;
+    f.all_share = double(reads_at_last_output_) / double(f.span);
+    std::string clients;
+    for (unsigned id = 0; id < read_ids && id < 16; ++id) {
+      char text[32];
+      snprintf(text, sizeof text, " %u:%.1f%%", id,
+               100.0 * double(end_.by_id[id] - start_.by_id[id]) / f.window_cycles);
+      clients += text;
+    }
+
+    const char* name = test_name().c_str();
+    printf("METRIC: %s %ux%u 24->120 latency 250, %s, outputs 1 to %u (%u source periods): "
+           "%.3f pixels/cycle over active pictures (target >= %.1f), %.3f within lines, AXI "
+           "read data %.1f%% of %.0f cycles (target <= %.0f%%)\n",
+           name, width_, height_, conditions.c_str(), last_output(), periods_,
+           f.pixels_per_cycle, kTargetPixels, f.per_line, 100.0 * f.share, f.window_cycles,
+           100.0 * kTargetShare);
+    printf("METRIC: %s %ux%u read beats asked on AR per cycle by ID over the same outputs:%s\n",
+           name, width_, height_, clients.c_str());
+    printf("METRIC: %s %ux%u whole run: %.3f pixels/cycle over active pictures, AXI read data "
+           "%.1f%% of %" PRIu64 " cycles from the first input beat; %s\n",
+           name, width_, height_, f.all_pixels, 100.0 * f.all_share, f.span, blocks.c_str());
+    note("passes in the measured periods of %.0f cycles:%s", f.window_cycles, passes_.c_str());
+    fflush(stdout);
+    return f;
+  }
+
+  // Checked after the figures are printed. The window tally counts the block controls of
+  // the outputs between two pictures in the measured periods.
+  template <class Tally>
+  void check_figures(const Figures& f, const Tally& window) const {
+    check(inside_, "a pass of a paced picture ended outside the measured periods, so they are "
+          "not in steady state:%s", passes_.c_str());
+    check(window.outputs == 4 * periods_, "%u outputs between two pictures measured, %u "
+          "expected", window.outputs, 4 * periods_);
+    check(window.median_percent() >= 10.0 && window.moving > window.blocks / 2,
+          "stimulus too tame: %.1f%% of blocks took the median and %" PRIu64 " of %" PRIu64
+          " moved", window.median_percent(), window.moving, window.blocks);
+    check(f.pixels_per_cycle >= kTargetPixels, "%.3f pixels per cycle, target %.1f",
+          f.pixels_per_cycle, kTargetPixels);
+    check(f.share <= kTargetShare, "AXI read share %.1f%%, target %.0f%%", 100.0 * f.share,
+          100.0 * kTargetShare);
+  }
+
+ private:
+  void mark(Mark& at) {
+    at.cycle = bench_.cycle();
+    at.reads = dut_.dram.read_beats;
+    at.pixels = dut_.sink.pixels;
+    at.active = dut_.sink.active_cycles();
+    at.lines = dut_.sink.line_cycles;
+    for (unsigned id = 0; id < 16; ++id) at.by_id[id] = dut_.dram.read_beats_by_id[id];
+  }
+
+  Bench& bench_;
+  Instance& dut_;
+  unsigned width_, height_, periods_;
+  unsigned sent_ = 0, period_started_ = 0;
+  Mark start_, end_;
+  uint64_t reads_at_last_output_ = 0;
+  std::string passes_;
+  bool inside_ = true;
+};
 
 // PULL-DOWN CLIPS
 // Clips of dv/scripts/pulldown.py and the pull-down patterns, shared by the cadence and film

@@ -165,29 +165,16 @@ unsigned option_number(Bench& bench, const char* name, unsigned fallback) {
 }  // namespace
 
 // THROUGHPUT ON ESTIMATED VECTORS
-// Everything that runs at 24 to 120: capture, both estimation passes, post-processing and
-// the up-converter on E with co-located reads. Pictures 0 and 1 are sent at once and picture
-// n + 2 with the first beat of output 5n + 1, so outputs 5n + 1 to 5n + 5 (four between
-// pictures n and n + 1 and one at alpha 0) run beside one capture, estimation and
-// post-processing pass, as they would at a steady 24 Hz input. The targets are checked over
-// those source periods.
+// Everything that runs at 24 to 120 in the paced run: capture, both estimation passes,
+// post-processing and the up-converter on E with co-located reads. The targets are checked
+// over the measured source periods.
 MEMC_TEST(upc_throughput, 3060) {
   const unsigned width = 3840;
   const unsigned height = option_number(bench, "height", 64);
-  const unsigned periods = option_number(bench, "periods", 1);
-  const unsigned pictures = periods + 2;
-  const double target_pixels = 3.6, target_share = 0.60;
-  check(periods >= 1 && pictures <= 8, "%u periods asked for, 1 to 6 fit the E ring", periods);
+  PacedRun paced(bench, width, height, option_number(bench, "periods", 1));
+  const unsigned pictures = paced.pictures();
   Instance& dut = bench.dut();
-  dut.retain = 8;
-  bench.reset();
-  bench.watchdog = 50000;
-  bring_up(dut);
-  traffic(dut, 1.0, 1.0, 250, 50);
-  dut.dram.config.r_gap = 0.0;
-  dut.dram.config.ar_ready = 1.0;
-  dut.dram.config.aw_ready = 1.0;
-  dut.dram.config.w_ready = 1.0;
+  paced.bring_up_fast();
   memc::Settings s = upc_settings(width, height, 24, 120, 2, 16);
   dut.commit(s);
   dut.track_passes(s);
@@ -206,132 +193,34 @@ MEMC_TEST(upc_throughput, 3060) {
   for (unsigned n = 0; n < pictures; ++n)
     images.push_back(regions_picture(width, height, n, 10, 2, 13, regions, bench.rng, 12, 4));
 
-  // Source periods from the first beat of output 1 to the last beat of output 5 * periods
-  struct Mark {
-    uint64_t cycle = 0, reads = 0, pixels = 0, active = 0, lines = 0;
-    uint64_t by_id[16] = {};
-  };
-  const unsigned last_k = 5 * periods;
-  Mark start, end;
-  auto mark = [&](Mark& at) {
-    at.cycle = bench.cycle();
-    at.reads = dut.dram.read_beats;
-    at.pixels = dut.sink.pixels;
-    at.active = dut.sink.active_cycles();
-    at.lines = dut.sink.line_cycles;
-    for (unsigned id = 0; id < 16; ++id) at.by_id[id] = dut.dram.read_beats_by_id[id];
-  };
-  uint64_t reads_at_last_output = 0;
-  unsigned sent = 0, period_started = 0;
   BlockTally tally, window_tally;
   tally_outputs(dut, tally, width, height, [&](const memc::OutPicture& picture) {
-    reads_at_last_output = dut.dram.read_beats;
-    if (picture.k == last_k) mark(end);
-    if (picture.alpha > 0 && picture.k >= 1 && picture.k <= last_k) {
+    paced.output_done(picture);
+    if (picture.alpha > 0 && picture.k >= 1 && picture.k <= paced.last_output()) {
       std::optional<memc::BlockField> field = dut.model->output_blocks(picture.k);
       if (field) window_tally.add(picture, *field, width, height);
     }
   });
 
-  // Every output has the same number of beats, so the first beat of output 5n + 1 is known
-  // from the count
-  const uint64_t picture_beats = uint64_t(width) * height / 4;
-  dut.on_cycle = [&](uint64_t) {
-    if (!dut.sink.fire() || sent >= pictures ||
-        dut.sink.beats != (5 * period_started + 1) * picture_beats + 1)
-      return;
-    if (period_started == 0) {
-      // The beat just taken belongs to output 1
-      mark(start);
-      start.pixels -= 4;
-      start.active -= 1;
-    }
-    ++period_started;
-    dut.send(images[sent++]);
-  };
-
   const uint64_t coloc_beats = dut.dram.read_beats_by_id[3];
   const uint64_t coloc_bursts = dut.dram.read_bursts_by_id[3];
-  dut.send(images[sent++]);
-  dut.send(images[sent++]);
-  bench.run_until([&] { return sent == pictures; }, "paced pictures sent");
-
-  // The figures are printed even when the outputs differ from the model
-  std::string mismatch;
-  try {
-    drain_and_check(dut);
+  const std::string mismatch = paced.run(images, [&] {
     check_coloc_beats(dut, tally, coloc_beats, coloc_bursts, "upc_throughput");
-  } catch (const Failure& failure) {
-    mismatch = failure.what();
-  }
-  dut.sink.picture_done = nullptr;
-  dut.on_cycle = nullptr;
-  dut.on_write_ack = nullptr;
-  check(end.cycle > start.cycle, "outputs 1 to %u were not all seen", last_k);
+  });
 
-  // The passes of pictures 2 on must have run inside the measured periods
-  std::string passes;
-  bool inside = dut.me_passes.size() == 2 * (pictures - 1);
-  for (const Instance::MePass& pass : dut.me_passes) {
-    const unsigned pic = pass.slot + 1;
-    if (pic < 2) continue;
-    inside &= pass.end > start.cycle && pass.end < end.cycle;
-    char text[96];
-    snprintf(text, sizeof text, " picture %u %s ends at +%" PRIu64, pic,
-             pass.backward ? "backward" : "forward", pass.end - start.cycle);
-    passes += text;
-  }
-  for (unsigned pic = 2; pic < pictures; ++pic) {
-    inside &= post_end[pic] > start.cycle && post_end[pic] < end.cycle;
-    char text[96];
-    snprintf(text, sizeof text, " picture %u post-processing ends at +%" PRIu64, pic,
-             post_end[pic] - start.cycle);
-    passes += text;
-  }
+  paced.estimation_pass_ends();
+  for (unsigned pic = 2; pic < pictures; ++pic)
+    paced.pass_end("post-processing", pic, post_end[pic]);
 
-  const double window_cycles = double(end.cycle - start.cycle + 1);
-  const double window_pixels = double(end.pixels - start.pixels);
-  const double pixels_per_cycle = window_pixels / double(end.active - start.active);
-  const double per_line = double(window_pixels) / double(end.lines - start.lines);
-  const double share = double(end.reads - start.reads) / window_cycles;
-  const double all_pixels = double(dut.sink.pixels) / double(dut.sink.active_cycles());
-  const uint64_t span = dut.sink.last_beat_cycle - dut.first_input_cycle + 1;
-  const double all_share = double(reads_at_last_output) / double(span);
-  std::string clients;
-  for (unsigned id = 0; id < 8; ++id) {
-    char text[32];
-    snprintf(text, sizeof text, " %u:%.1f%%", id,
-             100.0 * double(end.by_id[id] - start.by_id[id]) / window_cycles);
-    clients += text;
-  }
-  printf("METRIC: upc_throughput %ux%u 24->120 latency 250, estimated vectors, outputs 1 to %u "
-         "(%u source periods): %.3f pixels/cycle over active pictures (target >= %.1f), %.3f "
-         "within lines, AXI read data %.1f%% of %.0f cycles (target <= %.0f%%)\n",
-         width, height, last_k, periods, pixels_per_cycle, target_pixels, per_line,
-         100.0 * share, window_cycles, 100.0 * target_share);
-  printf("METRIC: upc_throughput %ux%u read beats asked on AR per cycle by ID over the same "
-         "outputs:%s\n", width, height, clients.c_str());
-  printf("METRIC: upc_throughput %ux%u whole run: %.3f pixels/cycle over active pictures, AXI "
-         "read data %.1f%% of %" PRIu64 " cycles from the first input beat; %.1f%% of blocks "
-         "took the median in the measured outputs, %.1f%% in all, %" PRIu64 " tiles read by ID 3\n",
-         width, height, all_pixels, 100.0 * all_share, span, window_tally.median_percent(),
-         tally.median_percent(), tally.coloc_tiles);
-  note("passes in the measured periods of %.0f cycles:%s", window_cycles, passes.c_str());
-  fflush(stdout);
+  char blocks[160];
+  snprintf(blocks, sizeof blocks, "%.1f%% of blocks took the median in the measured outputs, "
+           "%.1f%% in all, %" PRIu64 " tiles read by ID 3", window_tally.median_percent(),
+           tally.median_percent(), tally.coloc_tiles);
+  const PacedRun::Figures figures = paced.report("estimated vectors", 8, blocks);
   check(mismatch.empty(), "%s", mismatch.c_str());
-  check(inside, "a pass of a paced picture ended outside the measured periods, so they are not "
-        "in steady state:%s", passes.c_str());
-  check(window_tally.outputs == 4 * periods, "%u outputs between two pictures measured, %u expected",
-        window_tally.outputs, 4 * periods);
-  check(window_tally.median_percent() >= 10.0 && window_tally.moving > window_tally.blocks / 2,
-        "stimulus too tame: %.1f%% of blocks took the median and %" PRIu64 " of %" PRIu64
-        " moved", window_tally.median_percent(), window_tally.moving, window_tally.blocks);
-  check(pixels_per_cycle >= target_pixels, "%.3f pixels per cycle, target %.1f", pixels_per_cycle,
-        target_pixels);
-  check(all_pixels >= target_pixels, "%.3f pixels per cycle over the whole run, target %.1f",
-        all_pixels, target_pixels);
-  check(share <= target_share, "AXI read share %.1f%%, target %.0f%%", 100.0 * share,
-        100.0 * target_share);
+  paced.check_figures(figures, window_tally);
+  check(figures.all_pixels >= PacedRun::kTargetPixels, "%.3f pixels per cycle over the whole "
+        "run, target %.1f", figures.all_pixels, PacedRun::kTargetPixels);
 }
 
 // AXI ERRORS ON THE VECTOR AND CO-LOCATED READS
