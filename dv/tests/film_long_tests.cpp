@@ -140,6 +140,67 @@ bool film_stretch(const Clip& clip, const Pattern& pattern, unsigned lock_period
   return last >= first;
 }
 
+// Film frames that the pull-down weaves between two pictures of a film stretch
+std::vector<std::pair<unsigned, unsigned>> defined_weaves(const Clip& clip, const Pattern& pattern,
+                                                          const std::vector<int>& phase,
+                                                          unsigned first, unsigned last) {
+  std::vector<std::pair<unsigned, unsigned>> frames;
+  for (unsigned n = first; n <= last; ++n)
+    if (pattern.weave(unsigned(phase[n])) && !pattern.repeat(unsigned(phase[n])))
+      frames.push_back({0, clip.pictures[n].frame});
+  return frames;
+}
+
+// Film frames held whole by the P buffers of the passes, in order. A pass may hold two
+// fields of one film frame or one field, never fields of two frames, and a whole frame must
+// be exactly the film frame of the clip.
+std::vector<std::pair<unsigned, unsigned>> woven_frames(
+    const PassOutputs& passes, const Clip& clip,
+    const std::map<std::pair<unsigned, unsigned>, memc::Frame>& film) {
+  std::vector<std::pair<unsigned, unsigned>> woven;
+  for (size_t n = 0; n < passes.frames.size(); ++n) {
+    const Content content = identify(passes.frames[n], clip);
+    check(!content.mixed, "pass %zu (P buffer %u) holds fields of two film frames", n,
+          passes.slots[n]);
+    if (!content.whole) continue;
+    const auto frame = film.find({content.scene, content.frame});
+    check(frame != film.end() && frame->second.y == passes.frames[n].y &&
+              frame->second.c == passes.frames[n].c,
+          "pass %zu holds both fields of film frame %u:%u but differs from it", n,
+          content.scene, content.frame);
+    woven.push_back({content.scene, content.frame});
+  }
+  return woven;
+}
+
+// RUNS
+void start_run(Bench& bench, Instance& dut) {
+  bench.reset();
+  bring_up(dut);
+  traffic(dut, 0.9, 0.9, 60, 40);
+}
+
+// Raw ring of its own 1 GB above base, and as many D buffers as raw ones
+void size_rings(memc::Settings& s, uint64_t base, unsigned count, unsigned proc_count) {
+  memc::Ring& raw = s.rings[memc::RingRaw];
+  raw.base = base + 0x40000000;
+  raw.stride = page_round(memc::ring_buffer_bytes(s, memc::RingRaw));
+  raw.count = count;
+  s.rings[memc::RingDec].count = count;
+  s.rings[memc::RingProc].count = proc_count;
+}
+
+// With a film enable set the last pictures wait for records that never come, so ENABLE goes
+// low once every picture is captured, which ends the sequence.
+void run_clip(Bench& bench, Instance& dut, const Clip& clip, unsigned pictures) {
+  for (const ClipPicture& picture : clip.pictures) dut.send(picture.image, picture.bottom);
+  bench.run_until([&] { return dut.source.empty(); }, "pictures accepted");
+  bench.run_until([&] { return dut.link_records.size() >= pictures; },
+                  "statistics of the last picture");
+  dut.set_enable(false);
+  drain_and_check(dut);
+}
+
 }  // namespace
 
 // LONG FILM
@@ -171,9 +232,7 @@ MEMC_TEST(film_long, 6150) {
   const auto film = clip_frames(clip);
 
   // Settings: D and R at 4 + L and P at 3 + L, with L = 4 for fields
-  bench.reset();
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  start_run(bench, dut);
   const uint64_t base = 0x100000000ull;
   memc::Settings s = settings(width, height, 60, 120, base);
   s.interlaced = true;
@@ -182,21 +241,11 @@ MEMC_TEST(film_long, 6150) {
   s.vec_y = vy;
   s.cad.film_32 = s.cad.film_22 = true;
   s.cad.lock_periods = 1;
-  memc::Ring& raw = s.rings[memc::RingRaw];
-  raw.base = base + 0x40000000;
-  raw.stride = page_round(memc::ring_buffer_bytes(s, memc::RingRaw));
-  raw.count = 8;
-  s.rings[memc::RingDec].count = 8;
-  s.rings[memc::RingProc].count = 7;
+  size_rings(s, base, 8, 7);
   check(dut.commit(s) == 0, "settings with the rings at their minimum refused");
 
   PassOutputs passes(dut, s);
-  for (const ClipPicture& picture : clip.pictures) dut.send(picture.image, picture.bottom);
-  bench.run_until([&] { return dut.source.empty(); }, "pictures accepted");
-  bench.run_until([&] { return dut.link_records.size() >= pictures; },
-                  "statistics of the last picture");
-  dut.set_enable(false);
-  drain_and_check(dut);
+  run_clip(bench, dut, clip, pictures);
   check(dut.model->sequences() == 1, "the model counts %u sequences", dut.model->sequences());
   check(dut.sink.pictures_seen() == 2 * pictures, "%u outputs, the time base gives %u",
         dut.sink.pictures_seen(), 2 * pictures);
@@ -226,19 +275,8 @@ MEMC_TEST(film_long, 6150) {
         number_list(model_slots).c_str());
 
   // Woven frames: each exactly a film frame, and the frames the model weaves, in order
-  std::vector<std::pair<unsigned, unsigned>> woven, expected;
-  for (size_t n = 0; n < passes.frames.size(); ++n) {
-    const Content content = identify(passes.frames[n], clip);
-    check(!content.mixed, "pass %zu (P buffer %u) holds fields of two film frames", n,
-          passes.slots[n]);
-    if (!content.whole) continue;
-    const auto frame = film.find({content.scene, content.frame});
-    check(frame != film.end() && frame->second.y == passes.frames[n].y &&
-              frame->second.c == passes.frames[n].c,
-          "pass %zu holds both fields of film frame %u:%u but differs from it", n,
-          content.scene, content.frame);
-    woven.push_back({content.scene, content.frame});
-  }
+  const std::vector<std::pair<unsigned, unsigned>> woven = woven_frames(passes, clip, film);
+  std::vector<std::pair<unsigned, unsigned>> expected;
   for (unsigned n = 0; n < pictures; ++n)
     if (dut.model->source_picture(n) && dut.model->woven(n)) {
       check(n + 1 < pictures && clip.same_frame(n, n + 1), "the model weaves picture %u with "
@@ -256,12 +294,10 @@ MEMC_TEST(film_long, 6150) {
   check(film_stretch(part_32, pattern_32, s.cad.lock_periods, first, last),
         "the 3:2 part gives no lock by the definition");
   const std::vector<int> phase = pulldown_phases(part_32, pattern_32);
-  std::vector<std::pair<unsigned, unsigned>> woven_32, defined_32;
+  std::vector<std::pair<unsigned, unsigned>> woven_32;
   for (const auto& frame : woven)
     if (frame.first == 0) woven_32.push_back(frame);
-  for (unsigned n = first; n <= last; ++n)
-    if (pattern_32.weave(unsigned(phase[n])) && !pattern_32.repeat(unsigned(phase[n])))
-      defined_32.push_back({0, clip.pictures[n].frame});
+  const auto defined_32 = defined_weaves(clip, pattern_32, phase, first, last);
   check(woven_32 == defined_32, "3:2 part: woven film frames%s, the pull-down gives%s from "
         "picture %u to %u", frame_list(woven_32).c_str(), frame_list(defined_32).c_str(), first,
         last);
@@ -298,9 +334,7 @@ MEMC_TEST(pass_no_partner, 6153) {
   const std::vector<Phase> phases = phase_sequence(rate_in, rate_out, 64);
 
   for (const Run& run : runs) {
-    bench.reset();
-    bring_up(dut);
-    traffic(dut, 0.9, 0.9, 60, 40);
+    start_run(bench, dut);
     const unsigned height = run.interlaced ? 2 * lines : lines;
     const uint64_t base = 0x100000000ull;
     memc::Settings s = settings(width, height, rate_in, rate_out, base);
@@ -309,12 +343,7 @@ MEMC_TEST(pass_no_partner, 6153) {
     s.vec_const = true;
     s.vec_x = 4;
     s.vec_y = -2;
-    memc::Ring& raw = s.rings[memc::RingRaw];
-    raw.base = base + 0x40000000;
-    raw.stride = page_round(memc::ring_buffer_bytes(s, memc::RingRaw));
-    raw.count = 4;
-    s.rings[memc::RingDec].count = 4;
-    s.rings[memc::RingProc].count = 3;
+    size_rings(s, base, 4, 3);
     check(dut.commit(s) == 0, "%s: settings refused", run.name);
 
     const unsigned beats_per_output = (width / 4) * height;
@@ -438,31 +467,19 @@ MEMC_TEST(film_vectors, 6151) {
              "--vy %d", run.pattern, run.vx, run.vy);
     const Clip clip = pulldown_clip(bench, run.name, options, width, height, run.pictures);
 
-    bench.reset();
-    bring_up(dut);
-    traffic(dut, 0.9, 0.9, 60, 40);
+    start_run(bench, dut);
     const uint64_t base = 0x100000000ull;
     memc::Settings s = me_settings(width, height, 60, 120, base);
     s.interlaced = true;
     s.out_interlaced = true;  // half the output beats, to keep the run short
     s.cad.film_32 = s.cad.film_22 = true;
     s.cad.lock_periods = 1;
-    memc::Ring& raw = s.rings[memc::RingRaw];
-    raw.base = base + 0x40000000;
-    raw.stride = page_round(memc::ring_buffer_bytes(s, memc::RingRaw));
-    raw.count = 8;
-    s.rings[memc::RingDec].count = 8;
-    s.rings[memc::RingProc].count = 8;
+    size_rings(s, base, 8, 8);
     s.rings[memc::RingEro].count = 8;
     check(dut.commit(s) == 0, "%s: settings refused", run.name);
 
     VecWrites vectors(dut, s);
-    for (const ClipPicture& picture : clip.pictures) dut.send(picture.image, picture.bottom);
-    bench.run_until([&] { return dut.source.empty(); }, "pictures accepted");
-    bench.run_until([&] { return dut.link_records.size() >= run.pictures; },
-                    "statistics of the last picture");
-    dut.set_enable(false);
-    drain_and_check(dut);
+    run_clip(bench, dut, clip, run.pictures);
 
     // Estimated pictures of the model, in order, against the V buffers completed
     std::vector<unsigned> estimated, model_slots;
@@ -541,9 +558,7 @@ MEMC_TEST(film_1080i, 6152) {
   clip.lines = height / 2;
   const auto film = clip_frames(clip);
 
-  bench.reset();
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  start_run(bench, dut);
   const uint64_t base = 0x100000000ull;
   memc::Settings s = settings(width, height, 60, 120, base);
   s.interlaced = true;
@@ -553,40 +568,18 @@ MEMC_TEST(film_1080i, 6152) {
   s.vec_y = vy;
   s.cad.film_32 = true;
   s.cad.lock_periods = 1;
-  memc::Ring& raw = s.rings[memc::RingRaw];
-  raw.base = base + 0x40000000;
-  raw.stride = page_round(memc::ring_buffer_bytes(s, memc::RingRaw));
-  raw.count = 8;
-  s.rings[memc::RingDec].count = 8;
-  s.rings[memc::RingProc].count = 7;
+  size_rings(s, base, 8, 7);
   check(dut.commit(s) == 0, "settings refused");
 
   PassOutputs passes(dut, s);
-  for (const ClipPicture& picture : clip.pictures) dut.send(picture.image, picture.bottom);
-  bench.run_until([&] { return dut.source.empty(); }, "pictures accepted");
-  bench.run_until([&] { return dut.link_records.size() >= pictures; },
-                  "statistics of the last picture");
-  dut.set_enable(false);
-  drain_and_check(dut);
+  run_clip(bench, dut, clip, pictures);
 
   unsigned first = 0, last = 0;
   check(film_stretch(clip, pattern, s.cad.lock_periods, first, last),
         "the clip gives no lock by the definition");
   const std::vector<int> phase = pulldown_phases(clip, pattern);
-  std::vector<std::pair<unsigned, unsigned>> woven, defined;
-  for (size_t n = 0; n < passes.frames.size(); ++n) {
-    const Content content = identify(passes.frames[n], clip);
-    check(!content.mixed, "pass %zu holds fields of two film frames", n);
-    if (!content.whole) continue;
-    const auto frame = film.find({content.scene, content.frame});
-    check(frame != film.end() && frame->second.y == passes.frames[n].y &&
-              frame->second.c == passes.frames[n].c,
-          "pass %zu holds both fields of film frame %u but differs from it", n, content.frame);
-    woven.push_back({content.scene, content.frame});
-  }
-  for (unsigned n = first; n <= last; ++n)
-    if (pattern.weave(unsigned(phase[n])) && !pattern.repeat(unsigned(phase[n])))
-      defined.push_back({0, clip.pictures[n].frame});
+  const auto woven = woven_frames(passes, clip, film);
+  const auto defined = defined_weaves(clip, pattern, phase, first, last);
   check(woven == defined, "woven film frames%s, the pull-down gives%s from picture %u to %u",
         frame_list(woven).c_str(), frame_list(defined).c_str(), first, last);
   check(woven.size() >= 3, "%zu film frames woven", woven.size());
