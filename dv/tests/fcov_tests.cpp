@@ -15,10 +15,7 @@ MEMC_TEST(fcov_outstanding, 8101) {
   bench.watchdog = 50000;
   bring_up(dut);
   traffic(dut, 1.0, 1.0, 250, 0);
-  dut.dram.config.r_gap = 0.0;
-  dut.dram.config.ar_ready = 1.0;
-  dut.dram.config.aw_ready = 1.0;
-  dut.dram.config.w_ready = 1.0;
+  eager_dram(dut);
   memc::Settings s = settings(width, height, 60, 120);
   s.vec_x = 40;
   s.vec_y = 8;
@@ -66,41 +63,23 @@ MEMC_TEST(fcov_refusals, 8102) {
   note("count and stride refusals checked on the five rings");
 }
 
-// 3:2 FILM IN FRAMES
-// film_lock locks to its progressive 3:2 clip two pictures before the end, so the
-// decisions at phases 2 to 4 come from this longer clip, locked after two periods.
-MEMC_TEST(fcov_film_frames, 8103) {
-  const unsigned width = 96, height = 32, pictures = 30;
-  Instance& dut = bench.dut();
-  dut.retain = 40;
-  Clip clip = pulldown_clip(bench, "frames_32", "--pattern 23 --scan frames", width, height,
-                            pictures);
+namespace {
+
+void start_run(Bench& bench, Instance& dut) {
   bench.reset();
   bring_up(dut);
   traffic(dut, 0.9, 0.9, 60, 40);
+}
+
+// Progressive 3:2 film at 60 Hz in and out, locked after two periods
+memc::Settings frame_film_settings(unsigned width, unsigned height) {
   memc::Settings s = settings(width, height, 60, 60);
   s.rings[memc::RingDec].count = 8;
   s.rings[memc::RingProc].count = 8;
   s.cad.film_32 = true;
   s.cad.lock_periods = 2;
-  dut.commit(s);
-  for (const ClipPicture& picture : clip.pictures) dut.send(picture.image, picture.bottom);
-  drain_and_check(dut);
-
-  unsigned film = 0, phases = 0;
-  for (unsigned n = 0; n < pictures; ++n) {
-    const memc::Decision& decision = dut.model->decision(n);
-    if (decision.cadence != memc::Cad32) continue;
-    ++film;
-    phases |= 1u << decision.phase;
-  }
-  check(phases == 0x1F, "the model decided %u pictures as 3:2 film, at phases 0x%x, all five "
-        "expected", film, phases);
-  note("%u pictures decided as 3:2 film, %u outputs against the model", film,
-       dut.sink.pictures_seen());
+  return s;
 }
-
-namespace {
 
 // SETTINGS FOR 3:2 FIELDS
 // Eight buffers in every ring, enough for the minimum counts grown by the output delay
@@ -134,6 +113,33 @@ void end_sequence(Bench& bench, Instance& dut, unsigned pictures) {
 
 }  // namespace
 
+// 3:2 FILM IN FRAMES
+// film_lock locks to its progressive 3:2 clip two pictures before the end, so the
+// decisions at phases 2 to 4 come from this longer clip, locked after two periods.
+MEMC_TEST(fcov_film_frames, 8103) {
+  const unsigned width = 96, height = 32, pictures = 30;
+  Instance& dut = bench.dut();
+  dut.retain = 40;
+  Clip clip = pulldown_clip(bench, "frames_32", "--pattern 23 --scan frames", width, height,
+                            pictures);
+  start_run(bench, dut);
+  dut.commit(frame_film_settings(width, height));
+  for (const ClipPicture& picture : clip.pictures) dut.send(picture.image, picture.bottom);
+  drain_and_check(dut);
+
+  unsigned film = 0, phases = 0;
+  for (unsigned n = 0; n < pictures; ++n) {
+    const memc::Decision& decision = dut.model->decision(n);
+    if (decision.cadence != memc::Cad32) continue;
+    ++film;
+    phases |= 1u << decision.phase;
+  }
+  check(phases == 0x1F, "the model decided %u pictures as 3:2 film, at phases 0x%x, all five "
+        "expected", film, phases);
+  note("%u pictures decided as 3:2 film, %u outputs against the model", film,
+       dut.sink.pictures_seen());
+}
+
 // ERRORS OF THE PARTNER READER AND THE E WRITER
 // Every read of ID 9 and every write of ID 2 gets SLVERR. The partner field is
 // read only for woven fields, so the clip is 3:2 film in fields, with estimation
@@ -145,9 +151,7 @@ MEMC_TEST(fcov_partner_err, 8104) {
   dut.retain = 32;
   Clip clip = pulldown_clip(bench, "fields_32", "--pattern 23 --scan fields", width, height,
                             fields);
-  bench.reset();
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  start_run(bench, dut);
   dut.dram.errors.push_back(id_errors(kReadPartner, true));
   dut.dram.errors.push_back(id_errors(kWriteEroded, false));
   memc::Settings s = field_film_settings(width, height, true, 120);
@@ -174,9 +178,7 @@ MEMC_TEST(fcov_parity_break, 8105) {
   dut.retain = 32;
   Clip clip = pulldown_clip(bench, "fields_32", "--pattern 23 --scan fields", width, height,
                             fields);
-  bench.reset();
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  start_run(bench, dut);
   memc::Settings s = field_film_settings(width, height, false, 120);
   s.out_interlaced = true;
   dut.commit(s);
@@ -256,15 +258,8 @@ MEMC_TEST(fcov_film_restart, 8108) {
   dut.retain = 40;
   Clip clip = pulldown_clip(bench, "frames_32", "--pattern 23 --scan frames", width, height,
                             pictures);
-  bench.reset();
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
-  memc::Settings s = settings(width, height, 60, 60);
-  s.rings[memc::RingDec].count = 8;
-  s.rings[memc::RingProc].count = 8;
-  s.cad.film_32 = true;
-  s.cad.lock_periods = 2;
-  dut.commit(s);
+  start_run(bench, dut);
+  dut.commit(frame_film_settings(width, height));
   for (unsigned n = 0; n < pictures; ++n) {
     if (n == restart_at) {
       bench.run_until([&] { return dut.source.empty(); }, "pictures before the restart accepted");
