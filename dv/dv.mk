@@ -11,13 +11,14 @@ DV_JOBS ?= $(shell nproc)
 DV_RUN_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(DV_JOBS))
 DV_TIMEOUT ?= 900
 
-# The harness is built with TEST_VERILATE, which runs the tests several times as
-# fast. The chain harness of four instances stays with the simulator, because
-# Verilator compiles it for longer than the chain tests run. The mutant copies
-# set DV_VERILATE to the simulator as well, because their builds must be quick
-# and most of their runs end early.
+# Both harnesses are built with TEST_VERILATE, which runs the tests several
+# times as fast. The chain harness of four instances takes about 12 CPU minutes
+# to build there, against about 25 CPU minutes that its tests took in the
+# simulator. The mutant copies set DV_VERILATE to the simulator, and the chain
+# follows it, because their builds must be quick and most of their runs end
+# early.
 DV_VERILATE ?= $(TEST_VERILATE)
-DV_CHAIN_VERILATE ?= $(SIM_VERILATE)
+DV_CHAIN_VERILATE ?= $(DV_VERILATE)
 
 # Tests in run order. Known issues still print FAIL but do not fail the target.
 DV_TESTS := throughput me_throughput me_pan smoke alpha0_exact rates alpha64 vector interlaced_out \
@@ -93,9 +94,13 @@ $(DV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_FLAGS_FILE)
 	  --top-module memc_tb_top -Mdir $(DV_BUILD)/obj > $(DV_BUILD)/build_top.log 2>&1 \
 	  || { tail -n 40 $(DV_BUILD)/build_top.log; exit 1; }
 
+# The chain's generated code is four times that of one instance. Verilator keeps its files
+# apart, because one file per build job would take one compiler several gigabytes.
+DV_CHAIN_VFLAGS = $(DV_VFLAGS) $(if $(filter $(TEST_VERILATE),$(DV_CHAIN_VERILATE)),--output-groups 0)
+
 $(DV_CHAIN_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_FLAGS_FILE)
 	@mkdir -p $(DV_BUILD)
-	$(DV_CHAIN_VERILATE) $(DV_VFLAGS) -CFLAGS -DMEMC_TB_CHAIN $(DV_RTL) dv/tb/memc_tb_chain.sv \
+	$(DV_CHAIN_VERILATE) $(DV_CHAIN_VFLAGS) -CFLAGS -DMEMC_TB_CHAIN $(DV_RTL) dv/tb/memc_tb_chain.sv \
 	  $(DV_CPP) --top-module memc_tb_chain -Mdir $(DV_BUILD)/obj_chain \
 	  > $(DV_BUILD)/build_chain.log 2>&1 || { tail -n 40 $(DV_BUILD)/build_chain.log; exit 1; }
 
