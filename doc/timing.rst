@@ -859,8 +859,9 @@ What had left the three checks undecided:
 - The open compare points follow from the x values, not from the layout. The
   RTL of ``memc_me`` against its synthesized netlist, under the default rule,
   was still undecided after 15 minutes, and passed in 182 s with the x as
-  don't-care. The small tile cache, before the way-state change, was stopped
-  undecided after 11 minutes under the default rule. The processing pass at
+  don't-care. The small tile cache under the default rule was stopped
+  undecided after 11 minutes before the way-state change, and ended
+  undecided at its budget of 20 minutes after it. The processing pass at
   8 sets was not run again under the default rule, and we did not find which
   x its open points in ``g_cache[2]`` depended on.
 
