@@ -820,11 +820,12 @@ Together they show that every power-up of the routed netlist acts, after
 reset, as one of the RTL. The first ten rows of the table were proved earlier
 in a single check of the RTL against the routed netlist, and their layouts
 were not run again. The last three rows give the two checks in this order.
-Their layouts were made again. That of ``memc_me`` reached the slacks of the
-layout table exactly. Those of the small tile cache and the processing pass
-were made from the tile cache with its way state loaded a cycle ahead. Both
-were also checked from the tile cache before that change, with the same
-result (small tile cache 102 s + 9 s, processing pass 213 s + 22 s).
+Their layouts were made again from the current RTL: ``memc_me`` with the
+probe lattice offset kept in the estimation shell, and the small tile cache
+and the processing pass with the way state loaded a cycle ahead. The three
+were also checked before these changes, with the same result (``memc_me``
+196 s + 26 s, its layout at the slacks of the layout table exactly, small
+tile cache 102 s + 9 s, processing pass 213 s + 22 s).
 
 In the last three rows the x values of the RTL are taken as don't-care
 (``EQUIV_X_UNITS`` in the Makefile). They come from reads past the end of a
@@ -848,9 +849,12 @@ What had left the three checks undecided:
 - The registers without a partner are the registers that synthesis merged
   with a twin, tied to a constant or removed as unread, and in
   ``memc_proc_sets8`` also those that the layout removed. In ``memc_me`` the
-  983 are 520 merged bits, 268 tied to 0 and 241 unread bits (20,717 register
-  bits in the RTL, 19,734 in both netlists). The hold buffers play no part,
-  and the second check pairs all 19,734 registers. In ``memc_proc_sets8`` the
+  983 are the difference of 20,717 register bits in the RTL and 19,734 in
+  both netlists. The record of the synthesis lists 1,029 such bits (520
+  merged, 268 tied to 0, 241 unread), and we did not trace the 46 that it
+  counts more than the check. The hold buffers play no part, and the second
+  check pairs all 19,734 registers. After the RTL change the counts are
+  20,725 and 19,744. In ``memc_proc_sets8`` the
   2,250 of the undecided check were 1,932 from synthesis and 318 that the
   floorplan step removed as dead logic. After the way-state change they are
   1,835 and 318 (43,282 bits in the RTL, 41,447 synthesized, 41,129 routed).
@@ -941,7 +945,7 @@ first check undecided at its budget of 30 minutes, which also fails.
    * - ``memc_me``
      - equivalent
      - don't-care
-     - 196 s + 26 s
+     - 50 s + 9 s
      - 3.5 GB, 0.5 GB
    * - ``memc_proc_sets8``
      - equivalent
