@@ -217,7 +217,7 @@ GLS_CONTROL := {$(subst $() ,$(GLS_COMMA),$(GLS_PORTS))}
 gls-cache:
 	@if $(GLS) tb_memc_tile_cache_small $(GLS_BENCH) memc_tile_cache \
 	    $(BUILD)/pnr/memc_tile_cache_small/results/asap7/memc_tile_cache/base/6_final.v \
-	    $(BUILD)/gls/memc_tile_cache_small "$(GLS_CONTROL)" dv/unit/cache/tb_memc_tile_cache.sv; then \
+	    $(BUILD)/gls/memc_tile_cache_small "$(GLS_CONTROL)" dv/unit/common/memc_tb_pkg.sv dv/unit/cache/tb_memc_tile_cache.sv; then \
 	  echo "PASS: gls-cache"; else echo "FAIL: gls-cache"; exit 1; fi
 
 # Gate-level run of the whole converter. Synthesis of the full-size memc_top
