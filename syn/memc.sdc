@@ -17,3 +17,10 @@ set_output_delay -clock clk -min $port_delay_min [all_outputs]
 
 set_load 5 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# RESET
+# rst_n is released through the reset synchronizer, whose first stage may go
+# metastable, so no path from the port is timed. The registered copies that
+# drive the unit reset trees are timed as register paths with recovery and
+# removal checks.
+set_false_path -from [get_ports rst_n]

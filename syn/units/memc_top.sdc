@@ -27,3 +27,10 @@ set_output_delay -clock clk_far -min $output_min [all_outputs]
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 5 [all_outputs]
+
+# RESET
+# rst_n is released through the reset synchronizer, whose first stage may go
+# metastable, so no path from the port is timed. The registered copies that
+# drive the unit reset trees are timed as register paths with recovery and
+# removal checks.
+set_false_path -from [get_ports rst_n]
