@@ -625,37 +625,37 @@ layout-report LAYOUT_UNITS="..."`` naming every unit of the table.
      - 1.5 GB
    * - ``memc_tile_cache_small``
      - ``Ways 4 Sets 8 Lookahead 32``
-     - 892
-     - 66
-     - 1552
-     - 14
+     - 874
+     - 63
+     - 1524
+     - 13
      - extracted
-     - 57,465
-     - 6,791
+     - 65,360
+     - 7,426
      - 48
      - 13,483
-     - 43 %
+     - 44 %
      - 0
      - 0
      - 0
-     - 16 min
-     - 1.3 GB
+     - 10 min
+     - 1.4 GB
    * - ``memc_me``
      - full
-     - 1142
-     - 73
-     - 1678
-     - 31
+     - 1310
+     - 67
+     - 1685
+     - 37
      - extracted
-     - 167,725
-     - 19,490
+     - 166,053
+     - 19,366
      - 90
      - 25,281
      - 45 %
      - 0
      - 0
      - 0
-     - 15 min
+     - 9 min
      - 2.7 GB
    * - ``memc_upconv``
      - full
@@ -676,21 +676,21 @@ layout-report LAYOUT_UNITS="..."`` naming every unit of the table.
      - 11.8 GB
    * - ``memc_proc_sets8``
      - ``Sets 8``
-     - 838
-     - 26
-     - 1540
-     - 6
+     - 906
+     - 22
+     - 1542
+     - 14
      - extracted
-     - 240,039
-     - 29,316
+     - 251,222
+     - 30,796
      - 165
      - 46,348
      - 42 %
      - 0
      - 0
      - 0
-     - 31 min
-     - 3.9 GB
+     - 19 min
+     - 4.0 GB
 
 .. layout table end
 
@@ -701,25 +701,17 @@ blockage leaves a unit without macros unchanged. ``memc_cadence`` was run
 again after its command ready was held low in reset, and ``memc_seq`` after
 the shared buffer take module was added. The rows of
 ``memc_vpost``, ``memc_in_writer``, the two sizes of ``memc_tile_cache``,
-``memc_me``, ``memc_upconv`` and ``memc_proc_sets8`` were run with the blockage. The wall times
-were measured while the machine carried a load of 10 to 22 on 8 cores, so they
-are longer than on a quiet machine. The worst hold slacks at BC are 6 ps in
-``memc_proc_sets8``, 8 ps in ``memc_upconv`` and 12 ps in ``memc_in_writer``,
-positive but below the repair target of 20 ps. ``memc_upconv`` ran on three
-cores instead of two.
-
-The equivalence check of ``memc_tile_cache_small`` ended undecided at its
-wall budget of 30 minutes twice, the first time with 128 compare points open,
-where the netlist of the earlier layout was proven in 59 s. It counts as
-failed. The check of ``memc_me`` (with the hold target of 50 ps) ended
-undecided after 28 minutes, with 293 compare points open and 983 registers of
-the RTL without a partner in the netlist. It counts as failed. Note that the
-machine's disk was full when it ended, so its certificate could not be
-written, but the search had already run out of its budget.
-The check of ``memc_proc_sets8`` ended undecided twice, after 30 minutes and
-again with a budget of 45 minutes (the row above), both times with the same
-212 compare points open in the third cache (``g_cache[2]``) and 2,250
-registers without a partner. It counts as failed.
+``memc_me``, ``memc_upconv`` and ``memc_proc_sets8`` were run with the blockage. The rows of
+``memc_tile_cache_small``, ``memc_me`` and ``memc_proc_sets8`` are from the
+last runs, made from the RTL with the pipelined way-state look-up of the tile
+cache and the moving probe lattice of the estimator, and are the layouts of
+the equivalence table below. ``memc_upconv`` was made from the RTL before the
+look-up change. The wall times were measured while the machine carried a
+load of 10 to 32 on 8 cores, so they are longer than on a quiet machine. The
+worst hold slacks at BC are 8 ps in ``memc_upconv``, 12 ps in
+``memc_in_writer``, 13 ps in ``memc_tile_cache_small`` and 14 ps in
+``memc_proc_sets8``, positive but below the repair target of 20 ps.
+``memc_upconv`` ran on three cores instead of two.
 
 Buffer manager hold
 ~~~~~~~~~~~~~~~~~~~
