@@ -192,7 +192,7 @@ pnr-unit: synth-unit
 
 # Layout table of doc/timing.rst from the flow's reports of these units
 LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_gmf memc_seq \
-  memc_vpost memc_in_writer memc_tile_cache_sets16 memc_tile_cache_small memc_me memc_upconv memc_proc_sets8
+  memc_vpost memc_in_writer memc_tile_cache memc_tile_cache_sets16 memc_tile_cache_small memc_me memc_upconv memc_proc_sets8
 layout-report:
 	@if python3 scripts/layout_table.py doc/timing.rst $(BUILD)/pnr $(LAYOUT_UNITS); then \
 	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi
@@ -201,7 +201,7 @@ layout-report:
 # the units in EQUIV_X_UNITS holds x values (a read past the end of a table,
 # defaults of cases), and the check lets each of them take any value, as
 # synthesis does. Under the stricter rule their checks stay undecided.
-EQUIV_X_UNITS ?= memc_me memc_tile_cache_small memc_proc_sets8
+EQUIV_X_UNITS ?= memc_me memc_tile_cache memc_tile_cache_small memc_proc_sets8
 equiv-unit:
 	@if EQUIV_GOLDEN_X=$(if $(filter $(UNIT_RUN),$(EQUIV_X_UNITS)),dont_care,free) \
 	    $(EQUIV) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT_RUN) $(BUILD)/pnr/$(UNIT_RUN) $(BUILD)/equiv/$(UNIT_RUN); then \

@@ -606,6 +606,23 @@ layout-report LAYOUT_UNITS="..."`` naming every unit of the table.
      - 0
      - 25 min
      - 2.0 GB
+   * - ``memc_tile_cache``
+     - full
+     - 378
+     - 63
+     - 1265
+     - 16
+     - extracted
+     - 348,706
+     - 37,156
+     - 386
+     - 108,426
+     - 43 %
+     - 0
+     - 0
+     - 0
+     - 16 min
+     - 5.1 GB
    * - ``memc_tile_cache_sets16``
      - ``Sets 16 Ways 8``
      - 627
@@ -1106,6 +1123,11 @@ first check undecided at its budget of 30 minutes, which also fails.
      - free
      - 143 s
      - 1.9 GB
+   * - ``memc_tile_cache``
+     - equivalent
+     - don't-care
+     - 123 s + 8 s
+     - 5.7 GB, 0.7 GB
    * - ``memc_tile_cache_sets16``
      - equivalent
      - free
