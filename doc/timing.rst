@@ -730,6 +730,18 @@ worst hold slacks at BC are 8 ps in ``memc_upconv``, 12 ps in
 ``memc_proc_sets8``, positive but below the repair target of 20 ps.
 ``memc_upconv`` ran on three cores instead of two.
 
+``memc_tile_cache`` at full size (128 sets of 8 ways, 386 macros) was laid
+out for the first time from the RTL with the pipelined way-state look-up. It
+routes with no violation in 16 minutes at a peak of 5.1 GB, on a machine that
+was otherwise quiet, and meets setup and hold at both corners with extracted
+parasitics. The look-up is no longer among its worst paths: after placement,
+with an ideal clock, the worst setup path ran from the fill-order FIFO
+(``u_fill/u_order_fifo``) to the read command (``u_issue/mem_cmd``) with
++587 ps at WC, where the look-up had missed by 119 ps in ``memc_upconv``
+before the change. Its hold slack at BC, 16 ps, is below the repair target.
+An earlier run of the same unit, on a machine with a load of about 30, was
+stopped in detailed routing at the memory share it had.
+
 Buffer manager hold
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1189,9 +1201,6 @@ Not covered:
 - The reset net before placement. Its recovery checks fail before the flow
   builds a tree for it (-213 ps in ``memc_fbm``), so they were left out of
   the netlist timing. The layout times them.
-- ``memc_tile_cache`` alone at 128 sets (182,160 cells and 386 macros) was
-  synthesized but not placed by us. Two of them are in ``memc_upconv`` (Deep
-  clock trees, above).
 - Sign-off DRC of the GDS. The counts in the table are the router's own.
 
 The reads that could pass the end of an array (an index wider than its
