@@ -915,7 +915,25 @@ sinks of 374 to 616 ps at WC. The hold repair after the tree started with
 added about 70,000 against the virtual port clock. It now routes with no
 violation in 31 minutes (peak 4.1 GB) and meets setup and hold at both
 corners with extracted parasitics (row ``memc_proc_sets8`` in the table
-above). At full size the unit was not run.
+above).
+
+``memc_proc`` at full size (three caches of 128 sets, 470,728 cells and 595
+macros in the netlist) was run once, from the RTL with the pipelined way-state
+look-up, on an otherwise quiet machine (``make pnr-unit UNIT=memc_proc``,
+three cores). It passed floorplan, placement and the clock tree in 13
+minutes at a peak of 7.0 GB. After the tree the register paths need a period
+of 2,743 ps against 3,125 ps, and the only setup failure is the recovery check
+of the ``rst_n`` port at -116 ps, which the unit's SDC times with the delay of
+a data input, while in the converter the unit's reset comes from a register
+of the reset synchronizer. The hold repair of the tree step added 12,311
+buffers. Global routing then stopped with congestion after 14 minutes
+(GRT-0116): 2,193 nets must cross a channel between four data macros of the
+second cache (``g_cache[1].u_cache/u_data``) that has 1,792 tracks, and 1.4 %
+of the die asks for more than detailed routing can fill. The best stage of the
+processing pass at full size is therefore the clock tree. The next attempt
+should give the macros of each cache more room (a wider halo or channel in
+macro placement, or a lower utilization) and time the reset port as a
+register output. It was not run in the time.
 
 ``memc_top`` was placed flat for the first time, with the settings of
 ``syn/units/memc_top.mk`` (``make pnr-unit UNIT=memc_top``). They are those
