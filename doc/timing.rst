@@ -1038,17 +1038,20 @@ checks, and both must pass:
   cells and builds the clock tree, so this check takes seconds.
 
 Together they show that every power-up of the routed netlist acts, after
-reset, as one of the RTL. The first ten rows of the table were proved earlier
-in a single check of the RTL against the routed netlist, and their layouts
-were not run again. The last three rows give the two checks in this order.
-Their layouts were made again from the current RTL: ``memc_me`` with the
+reset, as one of the RTL. The rows of the units without macros, the
+post-processor, the input writer and the tile cache at 16 sets were proved
+earlier in a single check of the RTL against the routed netlist, and their
+layouts were not run again. The rows of the tile cache at full size and at 8
+sets, the estimator and the processing pass at 8 sets give the two checks in
+this order. The full-size tile cache was laid out for the first time from the
+current RTL (123 s + 8 s). The other three layouts were made again from it: ``memc_me`` with the
 probe lattice offset kept in the estimation shell, and the small tile cache
 and the processing pass with the way state loaded a cycle ahead. The three
 were also checked before these changes, with the same result (``memc_me``
 196 s + 26 s, its layout at the slacks of the layout table exactly, small
 tile cache 102 s + 9 s, processing pass 213 s + 22 s).
 
-In the last three rows the x values of the RTL are taken as don't-care
+In these four rows the x values of the RTL are taken as don't-care
 (``EQUIV_X_UNITS`` in the Makefile). They come from reads past the end of a
 table whose length is not a power of two, in ``memc_fifo`` (the descriptor
 FIFO of the tile cache with 31 entries, the output FIFO of the de-interlacer
