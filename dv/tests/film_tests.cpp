@@ -796,23 +796,7 @@ MEMC_CHAIN_TEST(film_stripes, 6140) {
   check(film >= 10, "%u pictures decided film", film);
 
   // How many records each instance had sent that the next one had still to send, at most eight
-  unsigned furthest = 0;
-  for (int i = 0; i < 3; ++i) {
-    const std::vector<StatsSeen>& sent = link.stats[i];
-    const std::vector<StatsSeen>& next = link.stats[i + 1];
-    size_t taken = sequence.stats[i + 1];
-    uint16_t last = uint16_t(r - 1);
-    for (size_t n = sequence.stats[i]; n < sent.size(); ++n) {
-      if (sent[n].restart() || memc::pic_before(uint16_t(sent[n].pic()), r)) continue;
-      for (; taken < next.size() && next[taken].cycle <= sent[n].cycle; ++taken)
-        if (!next[taken].restart() && !memc::pic_before(uint16_t(next[taken].pic()), r))
-          last = uint16_t(next[taken].pic());
-      const unsigned ahead = uint16_t(sent[n].pic() - last);
-      check(ahead >= 1 && ahead <= 8, "stripe %d sent picture %u while stripe %d had sent up to "
-            "%u", i, sent[n].pic(), i + 1, last);
-      furthest = std::max(furthest, ahead);
-    }
-  }
+  const unsigned furthest = link.furthest_ahead(sequence, r);
 
   // Every stripe wove the same film frames, each exactly the stripe of the film frame
   std::vector<std::pair<unsigned, unsigned>> woven[4];

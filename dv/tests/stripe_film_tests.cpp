@@ -151,28 +151,6 @@ void end_chain(Bench& bench, unsigned captured, memc::Model* whole) {
   }
 }
 
-// Records each stripe sent while the next stripe had not yet sent them, at most
-unsigned furthest_ahead(const LinkMonitor& link, const LinkMonitor::Mark& sequence, uint16_t r) {
-  unsigned furthest = 0;
-  for (int i = 0; i < 3; ++i) {
-    const std::vector<StatsSeen>& sent = link.stats[i];
-    const std::vector<StatsSeen>& next = link.stats[i + 1];
-    size_t taken = sequence.stats[i + 1];
-    uint16_t last = uint16_t(r - 1);
-    for (size_t n = sequence.stats[i]; n < sent.size(); ++n) {
-      if (sent[n].restart() || memc::pic_before(uint16_t(sent[n].pic()), r)) continue;
-      for (; taken < next.size() && next[taken].cycle <= sent[n].cycle; ++taken)
-        if (!next[taken].restart() && !memc::pic_before(uint16_t(next[taken].pic()), r))
-          last = uint16_t(next[taken].pic());
-      const unsigned ahead = uint16_t(sent[n].pic() - last);
-      check(ahead >= 1 && ahead <= 8, "stripe %d sent picture %u while stripe %d had sent up to "
-            "%u", i, sent[n].pic(), i + 1, last);
-      furthest = std::max(furthest, ahead);
-    }
-  }
-  return furthest;
-}
-
 // A SCENE CUT IN LOCKED FILM
 struct CutRun {
   const char* name;
@@ -384,7 +362,7 @@ void run_cut(Bench& bench, const CutRun& run) {
   printf("METRIC: %s four stripes of %ux%u, cut at field %u after %u film fields: %zu outputs "
          "equal to the whole-picture model, %u across the cut, %u ramped, up to %u records "
          "ahead on the stripe link\n", run.name, width, height, run.cut_at, film, joined.size(),
-         spanning, ramped, furthest_ahead(link, sequence, r));
+         spanning, ramped, link.furthest_ahead(sequence, r));
   fflush(stdout);
 }
 
@@ -471,7 +449,7 @@ void run_ahead(Bench& bench, const char* name, bool fields) {
   end_chain(bench, pictures + 1, nullptr);
   const unsigned decisions = check_decisions(bench, link, sequence, name);
   check(decisions == pictures, "%s: %u decisions for %u pictures", name, decisions, pictures);
-  const unsigned furthest = furthest_ahead(link, sequence, r);
+  const unsigned furthest = link.furthest_ahead(sequence, r);
   check(furthest == 8, "%s: stripe 0 ran %u records ahead of stripe 1, eight expected", name,
         furthest);
   printf("METRIC: %s four stripes of %ux%u, stripe 1 held: stripe 0 ran %u records ahead, no "

@@ -2,6 +2,7 @@
 
 #include "common.h"
 
+#include <algorithm>
 #include <cinttypes>
 
 namespace tb {
@@ -70,6 +71,29 @@ class LinkMonitor {
     for (size_t n = from.stats[i]; n < stats[i].size(); ++n)
       if (stats[i][n].restart()) return &stats[i][n];
     return nullptr;
+  }
+
+  // Records each stripe sent from picture r on while the next stripe had not yet sent them,
+  // at most. Every count must lie between one and the eight records the link holds.
+  unsigned furthest_ahead(const Mark& sequence, uint16_t r) const {
+    unsigned furthest = 0;
+    for (int i = 0; i < 3; ++i) {
+      const std::vector<StatsSeen>& sent = stats[i];
+      const std::vector<StatsSeen>& next = stats[i + 1];
+      size_t taken = sequence.stats[i + 1];
+      uint16_t last = uint16_t(r - 1);
+      for (size_t n = sequence.stats[i]; n < sent.size(); ++n) {
+        if (sent[n].restart() || memc::pic_before(uint16_t(sent[n].pic()), r)) continue;
+        for (; taken < next.size() && next[taken].cycle <= sent[n].cycle; ++taken)
+          if (!next[taken].restart() && !memc::pic_before(uint16_t(next[taken].pic()), r))
+            last = uint16_t(next[taken].pic());
+        const unsigned ahead = uint16_t(sent[n].pic() - last);
+        check(ahead >= 1 && ahead <= 8, "stripe %d sent picture %u while stripe %d had sent up to "
+              "%u", i, sent[n].pic(), i + 1, last);
+        furthest = std::max(furthest, ahead);
+      }
+    }
+    return furthest;
   }
 };
 
