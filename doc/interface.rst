@@ -333,6 +333,13 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - RO
      - 0
      - a processing pass is running or a captured picture waits for one
+   * - 
+     - 
+     - ``VPOST_BUSY``
+     - 7
+     - RO
+     - 0
+     - a picture captured with ``ME_ENABLE`` waits for its post-processing and fit or is in them
    * - 0x010
      - ``IRQ_STATUS``
      - ``IN_DONE``
@@ -1049,6 +1056,31 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - picture after the last scene cut
 
 Ring *c* is 0 for R (raw), 1 for D (decimated), 2 for V (F and B vectors), 3 for E (eroded) and 4 for P (processed). The counters wrap. Registers from ``SIZE`` to ``RING_COUNT[4]``, ``ME_PENALTY``, ``ME_PENALTY_PARAM``, ``VPOST_CTRL``, ``GMF_CTRL``, ``DEINT_CTRL``, ``NR_CTRL``, ``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` are working registers. They read back what was written. The design uses them only through a commit.
+
+Busy bits and pass results
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An APB read returns the registers as they stand in its access cycle. A register that is updated at a clock edge reads its old value in the access cycle that ends with that edge and its new value from the next one.
+
+Three bits of ``STATUS`` follow the passes of the captured pictures. Each counts the pictures that still need its passes and reads 1 while that count is nonzero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Pictures counted
+     - Results
+   * - ``ME_BUSY``
+     - pictures with a predecessor captured with ``ME_ENABLE``, until both estimation passes have ended or the decision makes the picture a follower
+     - ``ME_CYCLES``
+   * - ``VPOST_BUSY``
+     - pictures captured with ``ME_ENABLE``, until the post-processing pass and the fit have ended or the decision makes the picture a follower
+     - ``VEC_*``, ``VPOST_CYCLES``, ``GMF_P1`` to ``GMF_P4``, ``GMF_STATUS``
+   * - ``PROC_BUSY``
+     - pictures captured to R, until the processing pass has ended or the decision makes the picture a follower
+     - ``PROC_CYCLES``
+
+A picture is counted from the same clock edge that sets ``IRQ_STATUS.IN_DONE`` for it. It leaves the count at least one cycle after the edge that updates the results of its last pass, so a read that finds the bit clear, made after ``IN_DONE`` of a picture, finds the results of that picture and of every picture before it. A pass that updates no result (a picture without a predecessor runs no fit, and a fit cut short by a clear changes nothing) still ends before its picture leaves the count. Software that waits for a result polls the bit, not the result registers.
 
 Settings, commits and refusal
 -----------------------------

@@ -40,6 +40,7 @@ module memc_regs
     input  logic                         out_busy,
     input  logic                         draining,
     input  logic                         me_busy,
+    input  logic                         vpost_busy,
     input  logic                         proc_busy,
     input  logic                         me_done_valid,
     input  logic        [          31:0] me_done_cycles,
@@ -812,7 +813,15 @@ module memc_regs
         AddrCtrl: read_word = {30'd0, commit_busy, enable_q};
         AddrStatus:
         read_word = {
-          25'd0, proc_busy, me_busy, draining, out_busy, in_busy, configured_q, pend_valid_q
+          24'd0,
+          vpost_busy,
+          proc_busy,
+          me_busy,
+          draining,
+          out_busy,
+          in_busy,
+          configured_q,
+          pend_valid_q
         };
         AddrIrqStatus: read_word = 32'(irq_status_q);
         AddrIrqEnable: read_word = 32'(irq_enable_q);

@@ -28,6 +28,7 @@ module memc_seq
     output logic                       out_busy,
     output logic                       draining,
     output logic                       me_busy,
+    output logic                       vpost_busy,
     output logic                       proc_busy,
 
     // buffer manager
@@ -638,6 +639,7 @@ module memc_seq
       .fbm_rsp         (fbm_rsp),
       .freed           (freed),
       .me_busy         (me_busy),
+      .vpost_busy      (vpost_busy),
       .me_cmd_valid    (me_cmd_valid),
       .me_cmd_ready    (me_cmd_ready),
       .me_cmd          (me_cmd),

@@ -45,6 +45,7 @@ module memc_seq_estimate
 
     // registers
     output logic me_busy,
+    output logic vpost_busy,
 
     // estimator
     output logic    me_cmd_valid,
@@ -676,6 +677,7 @@ module memc_seq_estimate
 
   assign quiet   = state_q == EstIdle && !job_valid && !vec_valid_q && !src_valid_q && !ero_held;
   assign me_busy = est_wait_q != '0;
+  assign vpost_busy = job_valid;
 
   // CHECKS
   // Only the E buffer of a new pass may be refused.
@@ -758,6 +760,14 @@ module memc_seq_estimate
 
   fit_only_with_vectors_a :
   assert property (@(posedge clk) disable iff (!rst_n) gmf_cmd_valid |-> job.estimate);
+
+  // The busy bits fall a cycle after the result registers load at the latest.
+  me_results_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n) est_finish |-> !me_done_valid);
+
+  vpost_results_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_pop |-> !me_done_valid && !vpost_done_valid && !gmf_done_valid);
 
   grant_when_requested_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> request);

@@ -163,6 +163,7 @@ module memc_top
   logic                            out_busy;
   logic                            draining;
   logic                            me_busy;
+  logic                            vpost_busy;
   logic                            proc_busy;
 
   logic                            fbm_req_valid;
@@ -294,6 +295,7 @@ module memc_top
       .out_busy        (out_busy),
       .draining        (draining),
       .me_busy         (me_busy),
+      .vpost_busy      (vpost_busy),
       .proc_busy       (proc_busy),
       .me_done_valid   (me_done_valid),
       .me_done_cycles  (me_done.cycles),
@@ -341,6 +343,7 @@ module memc_top
       .out_busy          (out_busy),
       .draining          (draining),
       .me_busy           (me_busy),
+      .vpost_busy        (vpost_busy),
       .proc_busy         (proc_busy),
       .fbm_req_valid     (fbm_req_valid),
       .fbm_req_ready     (fbm_req_ready),
