@@ -58,7 +58,24 @@ module memc_fifo #(
     end
 
     assign out_valid = (count != '0);
-    assign out_data  = store[read_ptr];
+
+    // A depth that is not a power of two leaves pointer values past the last
+    // entry. They are never reached, and the read is built as an AND-OR of the
+    // entries so that they read zero rather than an unknown value.
+    if (2 ** PtrWidth == Depth) begin : g_read_whole
+      assign out_data = store[read_ptr];
+    end else begin : g_read_guarded
+      logic [DataWidth-1:0] read_bits;
+
+      always_comb begin
+        read_bits = '0;
+        for (int i = 0; i < Depth; i++) begin
+          read_bits |= DataWidth'(store[i]) & {DataWidth{read_ptr == PtrWidth'(i)}};
+        end
+      end
+
+      assign out_data = T'(read_bits);
+    end
 
     filled_valid_a :
     assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> out_valid);

@@ -89,7 +89,17 @@ module memc_me_cand_select
     if (issue_valid) bank[issue_bank][issue_count] <= issue_vec;
   end
 
-  assign res_q_vec = bank[res_q_bank][res_q_count];
+  // The bank is not a power of two long. The count never passes its last
+  // slot, and the read is an AND-OR of the entries, so a count past it would
+  // read zero rather than an unknown value.
+  always_comb begin
+    res_q_vec = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < NumCands; i++) begin
+        if (res_q_bank == b[0] && res_q_count == CountWidth'(i)) res_q_vec |= bank[b][i];
+      end
+    end
+  end
 
   // RESULT ORDER
   always_ff @(posedge clk or negedge rst_n) begin
