@@ -1127,6 +1127,8 @@ A *sequence* is a run of pictures captured with the same width, height, input fo
 
 A commit that changes only other settings (rates, guards, output format, vector, penalties, the other cadence fields, drop mode and link bits) takes effect with the picture that applies it and does not start a new sequence.
 
+A sequence also ends without a drain where its chain breaks: at a dropped picture, at a picture captured after ``ENABLE`` was low, and at a restart. The next sequence then keeps the rings, and the buffers of the old one are retired as their last readers finish, P of the last output once the time base has passed the last picture of the old sequence (see Time base and phase).
+
 Capture
 -------
 
@@ -1825,7 +1827,7 @@ Followers start no estimation, post-processing or processing pass and get no V, 
 - P that capture wrote for a follower (progressive input with noise reduction off) is retired when its decision has been taken.
 - D(*n*) of every picture is read by the statistics of *n*\+1 and *n*\+2. D of a follower is retired once its decision has been taken and the capture of *n*\+2 is complete, or *n*\+2 is known not to follow it in the sequence. D of a source picture is also read by the estimation of the next source picture, and it is retired once that estimation has finished as well, or that picture is known not to exist in the sequence.
 
-Every buffer is also retired when its sequence ends. Passes of one kind run in picture order over the source pictures.
+Every buffer is also retired when its sequence ends. P of the last source picture of a sequence is not held for its followers: it is retired once the time base has passed the last follower (see Time base and phase), and the contexts of those followers go with it. Passes of one kind run in picture order over the source pictures.
 
 Stripes, cuts and edits
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1949,7 +1951,7 @@ With *L* = 0 no picture is film, *b* is *a_k* and *e* is *a_k* + 1, and the outp
 
 A restart numbers the next captured picture *r* instead of *n* + 1, where *n* is the last picture started before it. The time base takes *r* as the picture after *n* and is otherwise unchanged, so *a* + 1 above means *r* where *a* is *n*. A restart taken before the first picture after reset makes *r* the picture at *t_0*. Picture numbers in display times are counted in the same way.
 
-A buffer of P is retired when no later output can use it, that is, once an output with a later *b* has started or its sequence has ended. A P buffer of a follower is retired as Film in the passes gives.
+A buffer of P is retired when no later output can use it, that is, once an output with a later *b* has started or the time base has passed the last picture of its sequence. At the end of a sequence P(*b*) of the last output is retired once every output with *a_k* up to the last picture *n* of the sequence has started, also when followers of *b* lie between *b* and *n*. A restart or a chain break therefore never keeps it until the first output of the next sequence. An output whose video phase is 64 and which is made from the first picture of the next sequence retires P(*b*) when it starts. A P buffer of a follower is retired as Film in the passes gives.
 
 Output delay
 ~~~~~~~~~~~~

@@ -116,6 +116,7 @@ module memc_seq_output
     addr_t                 ero_addr;
     logic [AlphaWidth-1:0] alpha;
     logic                  span;       // P(a+1) decided with a cut
+    logic                  ahead;      // a is the picture after the base, not b or e
     out_set_t              set;
   } out_cand_t;
 
@@ -160,6 +161,7 @@ module memc_seq_output
   logic                          ret_valid_q;
   pic_t                          ret_pic_q;
   idx_t                          ret_idx_q;
+  logic                          ret_ahead_q;   // a read past the base, at a phase of 64
   ref_t                          ref_prev_q     [     Slots];
   ref_t                          ref_next_q     [     Slots];
   ref_t                          ref_vec_q      [     Slots];
@@ -598,6 +600,7 @@ module memc_seq_output
     plan_ok        = 1'b0;
     plan           = '0;
     plan.a         = whole ? whole_pic : base_pick;
+    plan.ahead     = whole && !(film_mode && film_e_ok_q);
     plan.a_idx     = a_ctx.p_idx;
     plan.prev_idx  = a_ctx.p_idx;
     plan.prev_addr = a_ctx.p_addr;
@@ -739,11 +742,28 @@ module memc_seq_output
 
   // SEQUENCE END
   // Once the time base has passed the last picture of a sequence, no later
-  // output reads P of that picture, so it is retired at once. Otherwise a
-  // restart or a chain break would keep it until the next sequence has its
-  // first output. The jump of the time base waits, because it hides the end.
-  assign close_due = ret_valid_q && ret_pic_q + 1'b1 == base_pic && !cand_valid_q
-                     && (jump_behind || (film_hit[Behind-1] && film_win[Behind-1].ended));
+  // output reads P of the last b, so it is retired at once, also when
+  // followers of b end the sequence. Otherwise a restart or a chain break
+  // would keep it until the next sequence has its first output. The jump of
+  // the time base waits, because it hides the end.
+  // An output at a phase of 64 may have read the first picture of the next
+  // sequence, whose number can lie anywhere after a restart, so it is kept.
+  logic end_behind;  // base_pic - 1 ends its sequence
+  logic [Behind:1] close_tail;  // b is base_pic - d, and only followers come after it
+
+  assign end_behind = jump_behind || (film_hit[Behind-1] && film_win[Behind-1].ended);
+
+  always_comb begin
+    for (int d = 1; d <= Behind; d++) begin
+      close_tail[d] = ret_pic_q + PicWidth'(d) == base_pic;
+      for (int i = Behind - d + 1; i < Behind; i++) begin
+        close_tail[d] &= film_hit[i] && film_win[i].has_pred && film_win[i].decided
+                         && film_win[i].role == RoleFollower;
+      end
+    end
+  end
+
+  assign close_due = ret_valid_q && !ret_ahead_q && close_tail != '0 && !cand_valid_q && end_behind;
 
   // TASKS
   assign release_request = rel_pending_q != '0 || follower_valid || close_due;
@@ -767,6 +787,7 @@ module memc_seq_output
       ret_valid_q    <= 1'b0;
       ret_pic_q      <= '0;
       ret_idx_q      <= '0;
+      ret_ahead_q    <= 1'b0;
       hold_head_q    <= '0;
       hold_tail_q    <= '0;
       hold_count_q   <= '0;
@@ -841,10 +862,14 @@ module memc_seq_output
           else if (op_exit) walk_pic_q <= walk_pic_q + 1'b1;
         end
         OutFollower: if (op_exit) state_q <= OutIdle;
+        // The followers after the closed picture lose their contexts as in
+        // a walk. Its pass has finished, so no pass reads a partner among them.
         OutClose: begin
           if (op_exit) begin
             ret_valid_q <= 1'b0;
-            state_q     <= OutIdle;
+            walk_pic_q  <= ret_pic_q + 1'b1;
+            trail_q     <= 1'b1;
+            state_q     <= op_need ? OutWalk : OutIdle;
           end
         end
         OutEnd: begin
@@ -882,6 +907,7 @@ module memc_seq_output
           ret_valid_q  <= 1'b1;
           ret_pic_q    <= cand_q.a;
           ret_idx_q    <= cand_q.a_idx;
+          ret_ahead_q  <= cand_q.ahead;
           out_k_q      <= out_k_q + 1'b1;
           cand_valid_q <= 1'b0;
           base_seen_q  <= 1'b1;
@@ -1112,9 +1138,14 @@ module memc_seq_output
   drain_retire_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) ret_drop |-> state_q == OutIdle);
 
-  // P is closed only at the end of a sequence, never inside one.
+  // P is closed only at the end of a sequence, never inside one, and only
+  // for a picture behind the base.
   close_at_end_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       close_due |-> !window_hit[0] || !window[0].has_pred);
+
+  close_behind_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_due |-> base_pic - ret_pic_q >= PicWidth'(1) && base_pic - ret_pic_q <= PicWidth'(Behind));
 
 endmodule
