@@ -2196,7 +2196,9 @@ The leader passes a chain record with the bit set to the detector as a flush, be
 Reset of one instance
 ~~~~~~~~~~~~~~~~~~~~~
 
-An instance that is reset and brought back into stripe mode drops the records it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record until the leader's first flagged chain record has arrived and its restart has been sent.
+An instance that is reset and brought back into stripe mode drops the decisions and applies it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record until the leader's first flagged chain record has arrived and its restart has been sent.
+
+Until it takes its first restart, a reset instance applies the rules of Stripe link to the records on ``link_stats_i`` as they stand, with picture 0 as the next picture it has to send. This holds before its first commit as well, while it is standalone, and then the restart bit of a record is ignored. Its upstream neighbour goes on numbering its own pictures, so a record from it is dropped and sets ``ERR_STATUS.LINK`` unless the record is for one of the next eight pictures the reset instance has to send or, once the reset instance is in stripe mode, carries the restart bit. A record that is kept adds to a flagged own record, which the leader takes as a flush. Software therefore clears ``ERR_STATUS`` of a reset instance after all four instances have taken the restart, and reads ``ERR_STATUS.LINK`` of that instance only from then on.
 
 Checks and limits
 ~~~~~~~~~~~~~~~~~
