@@ -405,6 +405,10 @@ module memc_seq_process
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid |-> state_q == PrcRun && sent_q && !done_q);
 
+  // PROC_BUSY falls a cycle after PROC_CYCLES loads at the earliest.
+  results_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n) job_pop |-> !done_valid);
+
   pass_has_job_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q != PrcIdle |-> job_valid);
