@@ -1827,7 +1827,7 @@ Followers start no estimation, post-processing or processing pass and get no V, 
 - P that capture wrote for a follower (progressive input with noise reduction off) is retired when its decision has been taken.
 - D(*n*) of every picture is read by the statistics of *n*\+1 and *n*\+2. D of a follower is retired once its decision has been taken and the capture of *n*\+2 is complete, or *n*\+2 is known not to follow it in the sequence. D of a source picture is also read by the estimation of the next source picture, and it is retired once that estimation has finished as well, or that picture is known not to exist in the sequence.
 
-Every buffer is also retired when its sequence ends. P of the last source picture of a sequence is not held for its followers: it is retired once the time base has passed the last follower (see Time base and phase), and the contexts of those followers go with it. Passes of one kind run in picture order over the source pictures.
+Every buffer is also retired when its sequence ends. P of the last source picture of a sequence is not held for the followers after it. It is retired once the time base has passed the last of them (see Time base and phase). Passes of one kind run in picture order over the source pictures.
 
 Stripes, cuts and edits
 ~~~~~~~~~~~~~~~~~~~~~~~
