@@ -333,6 +333,13 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - RO
      - 0
      - a processing pass is running or a captured picture waits for one
+   * - 
+     - 
+     - ``VPOST_BUSY``
+     - 7
+     - RO
+     - 0
+     - a picture captured with ``ME_ENABLE`` waits for its post-processing and fit or is in them
    * - 0x010
      - ``IRQ_STATUS``
      - ``IN_DONE``
@@ -1050,6 +1057,31 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
 
 Ring *c* is 0 for R (raw), 1 for D (decimated), 2 for V (F and B vectors), 3 for E (eroded) and 4 for P (processed). The counters wrap. Registers from ``SIZE`` to ``RING_COUNT[4]``, ``ME_PENALTY``, ``ME_PENALTY_PARAM``, ``VPOST_CTRL``, ``GMF_CTRL``, ``DEINT_CTRL``, ``NR_CTRL``, ``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` are working registers. They read back what was written. The design uses them only through a commit.
 
+Busy bits and pass results
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An APB read returns the registers as they stand in its access cycle. A register that is updated at a clock edge reads its old value in the access cycle that ends with that edge and its new value from the next one.
+
+Three bits of ``STATUS`` follow the passes of the captured pictures. Each counts the pictures that still need its passes and reads 1 while that count is nonzero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Pictures counted
+     - Results
+   * - ``ME_BUSY``
+     - pictures with a predecessor captured with ``ME_ENABLE``, until both estimation passes have ended or the decision makes the picture a follower
+     - ``ME_CYCLES``
+   * - ``VPOST_BUSY``
+     - pictures captured with ``ME_ENABLE``, until the post-processing pass and the fit have ended or the decision makes the picture a follower
+     - ``VEC_*``, ``VPOST_CYCLES``, ``GMF_P1`` to ``GMF_P4``, ``GMF_STATUS``
+   * - ``PROC_BUSY``
+     - pictures captured to R, until the processing pass has ended or the decision makes the picture a follower
+     - ``PROC_CYCLES``
+
+A picture is counted from the same clock edge that sets ``IRQ_STATUS.IN_DONE`` for it. It leaves the count at least one cycle after the edge that updates the results of its last pass, so a read that finds the bit clear, made after ``IN_DONE`` of a picture, finds the results of that picture and of every picture before it. A pass that updates no result (a picture without a predecessor runs no fit, and a fit cut short by a clear changes nothing) still ends before its picture leaves the count. Software that waits for a result polls the bit, not the result registers.
+
 Settings, commits and refusal
 -----------------------------
 
@@ -1094,6 +1126,8 @@ Sequences
 A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting, ``ME_ENABLE``, rings and film enables (``CAD_CTRL.FILM_32`` and ``FILM_22``, which set the output delay and the ring minimums). When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
 
 A commit that changes only other settings (rates, guards, output format, vector, penalties, the other cadence fields, drop mode and link bits) takes effect with the picture that applies it and does not start a new sequence.
+
+A sequence also ends without a drain where its chain breaks: at a dropped picture, at a picture captured after ``ENABLE`` was low, and at a restart. The next sequence then keeps the rings, and the buffers of the old one are retired as their last readers finish, P of the last output once the time base has passed the last picture of the old sequence (see Time base and phase).
 
 Capture
 -------
@@ -1793,7 +1827,7 @@ Followers start no estimation, post-processing or processing pass and get no V, 
 - P that capture wrote for a follower (progressive input with noise reduction off) is retired when its decision has been taken.
 - D(*n*) of every picture is read by the statistics of *n*\+1 and *n*\+2. D of a follower is retired once its decision has been taken and the capture of *n*\+2 is complete, or *n*\+2 is known not to follow it in the sequence. D of a source picture is also read by the estimation of the next source picture, and it is retired once that estimation has finished as well, or that picture is known not to exist in the sequence.
 
-Every buffer is also retired when its sequence ends. Passes of one kind run in picture order over the source pictures.
+Every buffer is also retired when its sequence ends. P of the last source picture of a sequence is not held for the followers after it. It is retired once the time base has passed the last of them (see Time base and phase). Passes of one kind run in picture order over the source pictures.
 
 Stripes, cuts and edits
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1917,7 +1951,7 @@ With *L* = 0 no picture is film, *b* is *a_k* and *e* is *a_k* + 1, and the outp
 
 A restart numbers the next captured picture *r* instead of *n* + 1, where *n* is the last picture started before it. The time base takes *r* as the picture after *n* and is otherwise unchanged, so *a* + 1 above means *r* where *a* is *n*. A restart taken before the first picture after reset makes *r* the picture at *t_0*. Picture numbers in display times are counted in the same way.
 
-A buffer of P is retired when no later output can use it, that is, once an output with a later *b* has started or its sequence has ended. A P buffer of a follower is retired as Film in the passes gives.
+A buffer of P is retired when no later output can use it, that is, once an output with a later *b* has started or the time base has passed the last picture of its sequence. At the end of a sequence P(*b*) of the last output is retired once every output with *a_k* up to the last picture *n* of the sequence has started, also when followers of *b* lie between *b* and *n*. A restart or a chain break therefore never keeps it until the first output of the next sequence. An output whose video phase is 64 and which is made from the first picture of the next sequence retires P(*b*) when it starts. A P buffer of a follower is retired as Film in the passes gives.
 
 Output delay
 ~~~~~~~~~~~~
@@ -2162,7 +2196,9 @@ The leader passes a chain record with the bit set to the detector as a flush, be
 Reset of one instance
 ~~~~~~~~~~~~~~~~~~~~~
 
-An instance that is reset and brought back into stripe mode drops the records it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record until the leader's first flagged chain record has arrived and its restart has been sent.
+An instance that is reset and brought back into stripe mode drops the decisions and applies it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record until the leader's first flagged chain record has arrived and its restart has been sent.
+
+Until it takes its first restart, a reset instance applies the rules of Stripe link to the records on ``link_stats_i`` as they stand, with picture 0 as the next picture it has to send. This holds before its first commit as well, while it is standalone, and then the restart bit of a record is ignored. Its upstream neighbour goes on numbering its own pictures, so a record from it is dropped and sets ``ERR_STATUS.LINK`` unless the record is for one of the next eight pictures the reset instance has to send or, once the reset instance is in stripe mode, carries the restart bit. A record that is kept adds to a flagged own record, which the leader takes as a flush. Software therefore clears ``ERR_STATUS`` of a reset instance after all four instances have taken the restart, and reads ``ERR_STATUS.LINK`` of that instance only from then on.
 
 Checks and limits
 ~~~~~~~~~~~~~~~~~
