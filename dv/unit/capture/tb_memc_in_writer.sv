@@ -103,22 +103,7 @@ module tb_memc_in_writer;
   );
 
   // Second generator for the stand-ins, apart from the stimulus plan
-  int unsigned rng_bus = 32'h8765_4321;
-
-  function automatic int unsigned next_random_bus();
-    rng_bus ^= rng_bus << 13;
-    rng_bus ^= rng_bus >> 17;
-    rng_bus ^= rng_bus << 5;
-    return rng_bus;
-  endfunction
-
-  function automatic int unsigned below_bus(int unsigned n);
-    return (n == 0) ? 0 : next_random_bus() % n;
-  endfunction
-
-  function automatic bit chance_bus(int unsigned percent);
-    return below_bus(100) < percent;
-  endfunction
+  memc_tb_random bus = new(32'h8765_4321);
 
   // ERRORS
   int errors = 0;
@@ -515,8 +500,8 @@ module tb_memc_in_writer;
           void'(stream_q.pop_front());
           capture_en = e.value[0];
           gap_left = 2;
-        end else if (gap_percent > 0 && chance_bus(gap_percent)) begin
-          gap_left = below_bus(gap_max);
+        end else if (gap_percent > 0 && bus.chance(gap_percent)) begin
+          gap_left = bus.below(gap_max);
         end else begin
           cur_entry = stream_q.pop_front();
           s_vid_tvalid = 1'b1;
@@ -564,8 +549,8 @@ module tb_memc_in_writer;
       if (c.prev_valid) c.prev_base = dec_addr(chain_dbuf[0]);
       if (c.same_valid) c.same_base = dec_addr(chain_dbuf[1]);
     end
-    if (!c.prev_valid) c.prev_base = dec_addr(below_bus(Rings));
-    if (!c.same_valid) c.same_base = dec_addr(below_bus(Rings));
+    if (!c.prev_valid) c.prev_base = dec_addr(bus.below(Rings));
+    if (!c.same_valid) c.same_base = dec_addr(bus.below(Rings));
     return c;
   endfunction
 
@@ -580,7 +565,7 @@ module tb_memc_in_writer;
       if (sop_taken) begin
         sop_ready = 1'b0;
         seq_state = SeqWait;
-        seq_wait = below_bus(seq_delay_max + 1);
+        seq_wait = bus.below(seq_delay_max + 1);
         sop_taken = 1'b0;
       end
       if (cmd_taken) begin
@@ -592,7 +577,7 @@ module tb_memc_in_writer;
         SeqIdle:
         if (sop_valid) begin
           seq_state = SeqSop;
-          seq_wait = below_bus(seq_delay_max + 1);
+          seq_wait = bus.below(seq_delay_max + 1);
         end
         SeqSop:
         if (seq_wait > 0) seq_wait--;
@@ -666,9 +651,9 @@ module tb_memc_in_writer;
       wr_done_valid = 1'b0;
       wr_done_err = 1'b0;
     end else begin
-      wr_ready = chance_bus(ready_percent);
+      wr_ready = bus.chance(ready_percent);
       wdata_ready = 1'b0;
-      if (writes.size() > 0) wdata_ready = chance_bus(ready_percent);
+      if (writes.size() > 0) wdata_ready = bus.chance(ready_percent);
       wr_done_valid = 1'b0;
       wr_done_err = 1'b0;
       if (write_dones.size() > 0 && write_dones[0].due <= cycle) begin
@@ -694,7 +679,7 @@ module tb_memc_in_writer;
       rd_ready = 1'b0;
       rd_rdata_valid = 1'b0;
     end else begin
-      rd_ready = chance_bus(ready_percent);
+      rd_ready = bus.chance(ready_percent);
       rd_rdata_valid = 1'b0;
       if (read_beats.size() > 0 && read_beats[0].due <= cycle) begin
         automatic read_beat_t b = read_beats.pop_front();
@@ -726,12 +711,12 @@ module tb_memc_in_writer;
   function automatic pic_stats_t random_record(logic [PicWidth-1:0] pic);
     pic_stats_t r;
     r.pic = pic;
-    r.prev_valid = chance_bus(80);
-    r.same_valid = chance_bus(70);
-    r.sad_prev = chance_bus(10) ? 32'hffff_ffff - below_bus(1000) : next_random_bus() % 32'h0100_0000;
-    r.sad_same = chance_bus(10) ? 32'hffff_ffff - below_bus(1000) : next_random_bus() % 32'h0100_0000;
+    r.prev_valid = bus.chance(80);
+    r.same_valid = bus.chance(70);
+    r.sad_prev = bus.chance(10) ? 32'hffff_ffff - bus.below(1000) : bus.next() % 32'h0100_0000;
+    r.sad_same = bus.chance(10) ? 32'hffff_ffff - bus.below(1000) : bus.next() % 32'h0100_0000;
     for (int b = 0; b < HistBins; b++)
-    r.hist[b] = chance_bus(10) ? 24'hff_ffff - 24'(below_bus(500)) : 24'(below_bus(1 << 20));
+    r.hist[b] = bus.chance(10) ? 24'hff_ffff - 24'(bus.below(500)) : 24'(bus.below(1 << 20));
     return r;
   endfunction
 
@@ -740,7 +725,7 @@ module tb_memc_in_writer;
       done_ready = 1'b0;
       link_stats_valid_i = 1'b0;
     end else begin
-      done_ready = measuring || chance_bus(ready_percent);
+      done_ready = measuring || bus.chance(ready_percent);
       link_stats_valid_i = 1'b0;
       if (link_sends.size() > 0 && link_sends[0].due <= cycle) begin
         automatic link_send_t l = link_sends.pop_front();
@@ -809,13 +794,13 @@ module tb_memc_in_writer;
     link_loose[int'(cmd.pic)] = 1'b0;
     if (cmd.stripe_mode && !cmd.chain_first) begin
       link_send_t l;
-      l.due = cycle + below_bus(link_delay_max);
+      l.due = cycle + bus.below(link_delay_max);
       if (link_sends.size() > 0 && link_sends[$].due >= l.due) l.due = link_sends[$].due + 1;
       l.rec = random_record(cmd.pic);
       l.bogus = 1'b0;
       l.capture = rec_issued - 1;
       link_sends.push_back(l);
-      if (bogus_links && chance_bus(25)) begin
+      if (bogus_links && bus.chance(25)) begin
         l.due++;
         l.rec = random_record(cmd.pic + 16'h4000);
         l.bogus = 1'b1;
@@ -994,10 +979,10 @@ module tb_memc_in_writer;
           wcount[key] = wcount.exists(key) ? wcount[key] + 1 : 1;
           if (writes[i].got == writes[i].beats) begin
             automatic write_done_t d;
-            d.due = cycle + 1 + below_bus(write_latency);
+            d.due = cycle + 1 + bus.below(write_latency);
             if (d.due <= last_done_due) d.due = last_done_due + 1;
             last_done_due = d.due;
-            d.err = write_err_per_mille > 0 && below_bus(1000) < write_err_per_mille;
+            d.err = write_err_per_mille > 0 && bus.below(1000) < write_err_per_mille;
             d.slot = writes[i].slot;
             write_dones.push_back(d);
           end
@@ -1028,16 +1013,16 @@ module tb_memc_in_writer;
           if (c.same_valid && rd_cmd.addr >= c.same_base && rd_cmd.addr < c.same_base + size) known = 1'b1;
         end
         if (!known) fail($sformatf("read at %h outside the D(n-1) and D(n-2) of open captures", rd_cmd.addr));
-        t = cycle + 2 + below_bus(read_latency);
+        t = cycle + 2 + bus.below(read_latency);
         if (t <= last_read_due) t = last_read_due + 1;
         for (int b = 0; b < int'(rd_cmd.beats); b++) begin
           automatic read_beat_t rb;
           rb.due = t;
           rb.addr = rd_cmd.addr + AddrWidth'(b * 64);
           rb.last = b == int'(rd_cmd.beats) - 1;
-          rb.err = read_err_per_mille > 0 && below_bus(1000) < read_err_per_mille;
+          rb.err = read_err_per_mille > 0 && bus.below(1000) < read_err_per_mille;
           read_beats.push_back(rb);
-          t += 1 + (chance_bus(20) ? below_bus(4) : 0);
+          t += 1 + (bus.chance(20) ? bus.below(4) : 0);
         end
         last_read_due = t;
       end
@@ -1379,8 +1364,8 @@ module tb_memc_in_writer;
     void'($value$plusargs("mode=%s", run_mode));
     late_links = $test$plusargs("late_links");
     seed_random(seed);
-    rng_bus = 32'h7f4a_7c15 ^ (seed * 32'hc2b2_ae35);
-    if (rng_bus == 0) rng_bus = 1;
+    bus.state = 32'h7f4a_7c15 ^ (seed * 32'hc2b2_ae35);
+    if (bus.state == 0) bus.state = 1;
 
     // Reset with a start of picture already waiting. The reset starts with
     // an edge, because the flops reset asynchronously and a level from time

@@ -9,10 +9,15 @@ package memc_tb_pkg;
     if (rng == 0) rng = 1;
   endfunction
 
+  function automatic int unsigned xorshift(int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
   function automatic int unsigned next_random();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
+    rng = xorshift(rng);
     return rng;
   endfunction
 
@@ -27,6 +32,32 @@ package memc_tb_pkg;
   function automatic bit chance(int percent);
     return below(100) < percent;
   endfunction
+
+  function automatic bit per_mille(int rate);
+    return below(1000) < rate;
+  endfunction
+
+  // A stream of its own, for stand-ins that must not shift the stimulus plan
+  class memc_tb_random;
+    int unsigned state;
+
+    function new(int unsigned seed);
+      state = seed;
+    endfunction
+
+    function int unsigned next();
+      state = xorshift(state);
+      return state;
+    endfunction
+
+    function int unsigned below(int unsigned n);
+      return (n == 0) ? 0 : next() % n;
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+  endclass
 
   // Read data of a cycle without a beat
   function automatic mem_rdata_t idle_rdata();

@@ -89,12 +89,6 @@ module tb_memc_dec_link;
     rec_i[Solo]   = garbage_rec;
   end
 
-  // RANDOM NUMBERS
-  // Rates here are finer than the shared package's percent.
-  function automatic bit per_mille(int rate);
-    return below(1000) < rate;
-  endfunction
-
   // ERRORS
   int errors = 0;
   longint cycle = 0;
