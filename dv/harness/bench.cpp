@@ -247,10 +247,15 @@ Instance::Instance(Bench& bench, int number, const Ports& ports, uint64_t seed)
     accepted_beats.push_back(beat);
     model_beat(beat);
   };
-  dram.read_issued = [this](unsigned id, uint64_t, unsigned, uint64_t cycle) {
+  dram.read_issued = [this](unsigned id, uint64_t address, unsigned beats, uint64_t cycle) {
     if ((id == 5 || id == 6) && !pass_first_read_) pass_first_read_ = cycle;
+    queue_access({BufferAccess::kRead, id, address, beats, cycle});
+  };
+  dram.read_done = [this](unsigned id, uint64_t address, unsigned beats, uint64_t cycle) {
+    queue_access({BufferAccess::kReadDone, id, address, beats, cycle});
   };
   dram.write_done = [this](unsigned id, uint64_t address, unsigned beats, uint8_t, uint64_t cycle) {
+    queue_access({BufferAccess::kWrite, id, address, beats, cycle});
     if (on_write_ack) on_write_ack(id, address, beats, cycle);
     if (id != 1) return;
     auto end = field_ends_.lower_bound(address);
@@ -304,6 +309,11 @@ void Instance::reset_state() {
   drop_query_ = commit_hold_ = false;
   irq_enable = 0;
   picture_open_ = false;
+  watch_loads_ = 0;
+  for (RingWatch& watch : ring_watch_) watch = RingWatch();
+  open_reads_.clear();
+  accesses_.clear();
+  takes_ = out_of_turn_ = skips_unread_ = 0;
 }
 
 void Instance::model_beat(const memc::Beat& beat) {
@@ -322,6 +332,14 @@ void Instance::push_event(const Event& event) {
 }
 
 void Instance::flush_model() {
+  size_t applied = 0;
+  auto replay = [&] {
+    while (!accesses_.empty() && accesses_.front().after <= applied) {
+      buffer_access(accesses_.front());
+      accesses_.pop_front();
+    }
+  };
+  replay();
   for (const Event& event : events_) {
     switch (event.kind) {
       case Event::kBeat:
@@ -353,8 +371,12 @@ void Instance::flush_model() {
         model->chain_record(event.stats, event.flag);
         break;
     }
+    if (event.kind != Event::kDropped) ++applied;
+    replay();
   }
   events_.clear();
+  applied = SIZE_MAX;
+  replay();
   pop_outputs();
 }
 
@@ -566,6 +588,7 @@ void Instance::run_into_pass(unsigned tiles) {
 
 // END OF TEST CHECKS
 void Instance::check_counters(uint32_t err_mask) {
+  check_buffer_takes();
   unsigned captured = model->captured();
   uint32_t in_count = read(reg::kInCount);
   check(in_count == captured, "IN_COUNT %u, model captured %u", in_count, captured);
@@ -756,6 +779,169 @@ unsigned Instance::check_vectors() {
     check(cycles == me_passes.back().cycles,
           "ME_CYCLES reads %u at the end, %u after the last pass", cycles, me_passes.back().cycles);
   return checked;
+}
+
+// BUFFER TAKES
+namespace {
+
+const char* const kRingNames[5] = {"R", "D", "V", "E", "P"};
+
+// Rings each write ID fills
+bool writes_ring(unsigned id, unsigned ring) {
+  switch (id) {
+    case 0: return ring == memc::RingRaw || ring == memc::RingDec || ring == memc::RingProc;
+    case 1: return ring == memc::RingVec;
+    case 2: return ring == memc::RingEro;
+    case 3: return ring == memc::RingProc;
+    default: return false;
+  }
+}
+
+bool overlaps(uint64_t address, uint64_t end, uint64_t base, uint64_t size) {
+  return address < base + size && base < end;
+}
+
+}  // namespace
+
+// While model events wait for a drop to be resolved, the accesses wait with them, so that
+// each is checked against the rings the model had loaded when it was made.
+void Instance::queue_access(BufferAccess access) {
+  if (events_.empty() && accesses_.empty()) {
+    buffer_access(access);
+    return;
+  }
+  access.after = 0;
+  for (const Event& event : events_) access.after += event.kind != Event::kDropped;
+  accesses_.push_back(access);
+}
+
+void Instance::buffer_access(const BufferAccess& access) {
+  switch (access.kind) {
+    case BufferAccess::kWrite:
+      buffer_write(access.id, access.address, access.beats, access.cycle);
+      break;
+    case BufferAccess::kRead:
+      buffer_read(access.id, access.address, access.beats, access.cycle);
+      break;
+    case BufferAccess::kReadDone:
+      for (auto open = open_reads_.begin(); open != open_reads_.end(); ++open)
+        if (open->id == access.id && open->address == access.address) {
+          open_reads_.erase(open);
+          break;
+        }
+      break;
+  }
+}
+
+// Rings are loaded only when every buffer is free, before the first picture of a sequence is
+// captured, so the model has seen that picture start before the design writes for it. A write
+// to a buffer other than the one its ring is filling, or to the first byte of that one again,
+// takes the buffer for the next picture of the ring.
+void Instance::buffer_write(unsigned id, uint64_t address, unsigned beats, uint64_t cycle) {
+  if (id > 3) return;
+  if (model->ring_loads() != watch_loads_) {
+    watch_loads_ = model->ring_loads();
+    watch_settings_ = model->loaded_settings();
+    for (unsigned ring = 0; ring < 5; ++ring) {
+      ring_watch_[ring].last = -1;
+      ring_watch_[ring].buffers.assign(watch_settings_.rings[ring].count, BufferState());
+    }
+  }
+
+  const memc::Settings& s = watch_settings_;
+  for (unsigned ring = 0; ring < 5; ++ring) {
+    const memc::Ring& r = s.rings[ring];
+    if (!writes_ring(id, ring) || !r.count || address < r.base ||
+        address >= r.base + uint64_t(r.count) * r.stride)
+      continue;
+    const unsigned slot = unsigned((address - r.base) / r.stride);
+    const uint64_t offset = (address - r.base) % r.stride, size = memc::ring_buffer_bytes(s, ring);
+    check(offset + 64ull * beats <= size, "AXI write id %u at 0x%llx (%u beats) runs past %s "
+          "buffer %u, which holds %llu bytes", id, (unsigned long long)address, beats,
+          kRingNames[ring], slot, (unsigned long long)size);
+    RingWatch& watch = ring_watch_[ring];
+    BufferState& buffer = watch.buffers[slot];
+    if (int(slot) != watch.last || !buffer.writing || offset == 0) take_buffer(ring, slot, cycle);
+    buffer.written += 64ull * beats;
+    if (buffer.written >= size) buffer.writing = false;
+    return;
+  }
+  fail("AXI write id %u at 0x%llx (%u beats) lies in no buffer of the rings it writes", id,
+       (unsigned long long)address, beats);
+}
+
+// A buffer is taken only when it is free: nothing reads it, and every buffer the ring passes
+// over is held. The first buffer given after a load is buffer 0. The model then follows the
+// design's choice.
+void Instance::take_buffer(unsigned ring, unsigned slot, uint64_t cycle) {
+  RingWatch& watch = ring_watch_[ring];
+  const memc::Ring& r = watch_settings_.rings[ring];
+  const uint64_t size = memc::ring_buffer_bytes(watch_settings_, ring);
+  const uint64_t base = r.base + uint64_t(slot) * r.stride;
+  for (const OpenRead& read : open_reads_)
+    check(!overlaps(read.address, read.end, base, size), "%s buffer %u taken at cycle %llu while "
+          "a read of id %u at 0x%llx is outstanding", kRingNames[ring], slot,
+          (unsigned long long)cycle, read.id, (unsigned long long)read.address);
+
+  check(watch.last >= 0 || slot == 0, "first %s buffer taken after the ring load is buffer %u, "
+        "not buffer 0", kRingNames[ring], slot);
+  const unsigned in_turn = watch.last < 0 ? 0 : (unsigned(watch.last) + 1) % r.count;
+  if (slot != in_turn) ++out_of_turn_;
+  for (unsigned passed = in_turn; passed != slot; passed = (passed + 1) % r.count) {
+    BufferState& held = watch.buffers[passed];
+    check(held.used, "%s buffer %u taken at cycle %llu out of turn, while buffer %u, never "
+          "taken since the ring load, was free", kRingNames[ring], slot,
+          (unsigned long long)cycle, passed);
+    held.skipped = true;
+    for (const OpenRead& read : open_reads_)
+      if (overlaps(read.address, read.end, r.base + uint64_t(passed) * r.stride, size))
+        held.skipped = false;
+  }
+
+  BufferState& buffer = watch.buffers[slot];
+  if (buffer.skipped) ++skips_unread_;
+  buffer = BufferState();
+  buffer.used = buffer.writing = true;
+  watch.last = int(slot);
+  ++takes_;
+  model->buffer_seen(ring, slot);
+}
+
+// No buffer is read while it is written. A read of a buffer that a take passed over shows
+// that it was held.
+void Instance::buffer_read(unsigned id, uint64_t address, unsigned beats, uint64_t cycle) {
+  const uint64_t end = address + 64ull * beats;
+  open_reads_.push_back({id, address, end});
+  if (!watch_loads_) return;
+  const memc::Settings& s = watch_settings_;
+  for (unsigned ring = 0; ring < 5; ++ring) {
+    RingWatch& watch = ring_watch_[ring];
+    const memc::Ring& r = s.rings[ring];
+    const uint64_t size = memc::ring_buffer_bytes(s, ring);
+    for (unsigned slot = 0; slot < watch.buffers.size(); ++slot) {
+      BufferState& buffer = watch.buffers[slot];
+      if (!overlaps(address, end, r.base + uint64_t(slot) * r.stride, size)) continue;
+      check(!buffer.writing, "AXI read id %u at 0x%llx at cycle %llu reads %s buffer %u while it "
+            "is written (%llu of %llu bytes)", id, (unsigned long long)address,
+            (unsigned long long)cycle, kRingNames[ring], slot,
+            (unsigned long long)buffer.written, (unsigned long long)size);
+      buffer.skipped = false;
+    }
+  }
+}
+
+unsigned Instance::check_buffer_takes() {
+  std::string counts;
+  for (unsigned ring = 0; ring < 5; ++ring) {
+    const unsigned seen = model->buffers_seen(ring), taken = model->buffers_taken(ring);
+    check(seen == taken, "design took %u %s buffers, the model %u", seen, kRingNames[ring],
+          taken);
+    counts += " " + std::to_string(seen) + " " + kRingNames[ring];
+  }
+  note("buffers taken:%s; %u out of turn, %u passed over and taken again without a read seen "
+       "between", counts.c_str(),
+       out_of_turn_, skips_unread_);
+  return takes_;
 }
 
 // PROCESSED AND RAW PICTURES

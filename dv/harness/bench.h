@@ -169,8 +169,10 @@ class Dram {
   uint64_t read_bursts_by_id[16] = {}, write_bursts_by_id[16] = {};
   uint64_t read_beats_by_id[16] = {};  // asked for on AR
 
-  // Called at the edge of each AR handshake and each B handshake
+  // Called at the edge of each AR handshake, of the last R beat of a burst and of each B
+  // handshake
   std::function<void(unsigned id, uint64_t address, unsigned beats, uint64_t cycle)> read_issued;
+  std::function<void(unsigned id, uint64_t address, unsigned beats, uint64_t cycle)> read_done;
   std::function<void(unsigned id, uint64_t address, unsigned beats, uint8_t resp, uint64_t cycle)>
       write_done;
 
@@ -375,6 +377,11 @@ class Instance {
   void run_into_pass(unsigned tiles);
   void check_irq_steady();
 
+  // Every buffer the design took against the rule of Buffers in the interface specification,
+  // and the model's takes against the design's, on a quiet design. Returns the takes.
+  unsigned check_buffer_takes();
+  unsigned takes_out_of_turn() const { return out_of_turn_; }
+
   // Estimation passes, seen from the acknowledgement of the last row of each field
   struct MePass {
     unsigned slot = 0;  // V buffer
@@ -457,6 +464,41 @@ class Instance {
   std::map<uint64_t, std::pair<unsigned, bool>> field_ends_;  // last beat address, slot, backward
   uint64_t pass_first_read_ = 0;
   uint64_t me_cycles_due_ = 0;
+
+  // BUFFER TAKES
+  struct BufferState {
+    bool used = false;     // taken since the rings of its set were first used
+    bool writing = false;
+    bool skipped = false;  // passed over by a take, no read of it seen since
+    uint64_t written = 0;
+  };
+  struct RingWatch {
+    int last = -1;  // last buffer given
+    std::vector<BufferState> buffers;
+  };
+  struct OpenRead {
+    unsigned id;
+    uint64_t address, end;
+  };
+  unsigned watch_loads_ = 0;  // ring loads of the model the watch has taken on
+  memc::Settings watch_settings_;
+  RingWatch ring_watch_[5];
+  std::vector<OpenRead> open_reads_;
+  struct BufferAccess {
+    enum Kind { kWrite, kRead, kReadDone } kind;
+    unsigned id;
+    uint64_t address;
+    unsigned beats;
+    uint64_t cycle;
+    size_t after = 0;  // model events to apply first
+  };
+  std::deque<BufferAccess> accesses_;
+  void queue_access(BufferAccess access);
+  void buffer_access(const BufferAccess& access);
+  unsigned takes_ = 0, out_of_turn_ = 0, skips_unread_ = 0;
+  void buffer_write(unsigned id, uint64_t address, unsigned beats, uint64_t cycle);
+  void buffer_read(unsigned id, uint64_t address, unsigned beats, uint64_t cycle);
+  void take_buffer(unsigned ring, unsigned slot, uint64_t cycle);
 };
 
 unsigned record_pic(const std::vector<uint8_t>& record);

@@ -238,6 +238,7 @@ void Dram::update(uint64_t cycle) {
     if (response(burst.address + uint64_t(burst.beat) * kBeatBytes, 1, true, unsigned(r_id_)))
       read_error_ids |= 1u << r_id_;
     if (burst.beat == burst.len) {
+      if (read_done) read_done(burst.id, burst.address, burst.len + 1, cycle);
       reads_[r_id_].pop_front();
       --outstanding;
       r_current_ = -1;

@@ -543,7 +543,11 @@ void Model::start_picture(const Beat& beat) {
   if (new_sequence) {
     flush_detector();
     ++sequences_;
-    if (load_rings) vec_taken_ = raw_taken_ = proc_taken_ = dec_taken_ = ero_taken_ = 0;
+    if (load_rings) {
+      vec_taken_ = raw_taken_ = proc_taken_ = dec_taken_ = ero_taken_ = 0;
+      ++ring_loads_;
+      loaded_ = current_;
+    }
     params_ = GmfParams();
   }
 
@@ -646,11 +650,12 @@ void Model::finish_picture() {
   picture.restart_bit = picture.settings.stripe_mode && restart_flag_;
   decs_[pic] = std::move(dec);
   picture.complete = true;
-  picture.dec_index = static_cast<int>(dec_taken_++ % picture.settings.rings[RingDec].count);
+  const Ring* rings = picture.settings.rings;
+  picture.dec_index = take_buffer(RingDec, pic, dec_taken_++ % rings[RingDec].count);
   if (picture.processed)
-    picture.raw_index = static_cast<int>(raw_taken_++ % picture.settings.rings[RingRaw].count);
+    picture.raw_index = take_buffer(RingRaw, pic, raw_taken_++ % rings[RingRaw].count);
   if (!picture.processed)
-    picture.proc_index = static_cast<int>(proc_taken_++ % picture.settings.rings[RingProc].count);
+    picture.proc_index = take_buffer(RingProc, pic, proc_taken_++ % rings[RingProc].count);
   ++captured_;
   open_frame_ = nullptr;
   in_state_ = InState::Idle;
@@ -1073,7 +1078,32 @@ void Model::process(size_t pic, bool weave) {
   ProcCounts counts;
   frames_[pic] = process_picture(job, counts);
   proc_counts_[pic] = counts;
-  picture.proc_index = static_cast<int>(proc_taken_++ % s.rings[RingProc].count);
+  picture.proc_index = take_buffer(RingProc, pic, proc_taken_++ % s.rings[RingProc].count);
+}
+
+// TAKEN BUFFERS
+int Model::take_buffer(unsigned ring, size_t pic, unsigned in_turn) {
+  const size_t turn = takers_[ring].size();
+  takers_[ring].push_back(pic);
+  return static_cast<int>(turn < seen_slots_[ring].size() ? seen_slots_[ring][turn] : in_turn);
+}
+
+void Model::place_buffer(unsigned ring, size_t pic, unsigned slot) {
+  Picture& picture = pictures_.at(pic);
+  switch (ring) {
+    case RingRaw: picture.raw_index = static_cast<int>(slot); break;
+    case RingDec: picture.dec_index = static_cast<int>(slot); break;
+    case RingProc: picture.proc_index = static_cast<int>(slot); break;
+    case RingEro: picture.ero_index = static_cast<int>(slot); break;
+    default: vec_index_[pic] = slot; break;
+  }
+}
+
+void Model::buffer_seen(unsigned ring, unsigned slot) {
+  if (ring >= 5) throw std::invalid_argument("buffer_seen: no ring " + std::to_string(ring));
+  const size_t turn = seen_slots_[ring].size();
+  seen_slots_[ring].push_back(slot);
+  if (turn < takers_[ring].size()) place_buffer(ring, takers_[ring][turn], slot);
 }
 
 bool Model::processed(unsigned pic) const {

@@ -659,6 +659,15 @@ class Model {
   int dec_buffer_index(unsigned pic) const;
   int ero_buffer_index(unsigned pic) const;  // -1 when not post-processed
 
+  // Where the specification leaves a choice, the design may take a buffer out of turn. The
+  // harness gives every buffer the design was seen to take, in the order of each ring's
+  // takes, and the picture with that turn gets it in place of the ring order.
+  void buffer_seen(unsigned ring, unsigned slot);
+  unsigned buffers_seen(unsigned ring) const { return unsigned(seen_slots_[ring].size()); }
+  unsigned buffers_taken(unsigned ring) const { return unsigned(takers_[ring].size()); }
+  unsigned ring_loads() const { return ring_loads_; }
+  const Settings& loaded_settings() const { return loaded_; }  // of the last ring load
+
   // FILM IN THE PASSES
   // Roles of a decided picture. A source picture is video in the passes or the first picture
   // of a film frame, and every other picture is a follower of its frame. Each throws while
@@ -906,6 +915,12 @@ class Model {
 
   // BUFFERS GIVEN SINCE THE RING LOAD
   unsigned raw_taken_ = 0, proc_taken_ = 0, dec_taken_ = 0;
+  int take_buffer(unsigned ring, size_t pic, unsigned in_turn);
+  void place_buffer(unsigned ring, size_t pic, unsigned slot);
+  std::vector<size_t> takers_[5];         // pictures in the order they took a buffer
+  std::vector<unsigned> seen_slots_[5];  // buffers the design took, in the same order
+  unsigned ring_loads_ = 0;
+  Settings loaded_;
 
   // PROCESSING
   std::map<size_t, ProcCounts> proc_counts_;

@@ -298,8 +298,7 @@ void Model::estimate_from(size_t pic, size_t before_pic) {
   backward_[pic] = estimate_pass(grid_next, grid_prev, backward_geometry, temporal_backward,
                                  s.penalty, params_, true, lattice_offset_);
   params_used_[pic] = params_;
-  vec_index_[pic] = vec_taken_ % s.rings[RingVec].count;
-  ++vec_taken_;
+  vec_index_[pic] = unsigned(take_buffer(RingVec, pic, vec_taken_++ % s.rings[RingVec].count));
 }
 
 const VecField* Model::forward(unsigned pic) const {

@@ -294,7 +294,7 @@ GmfDouble gmf_fit_double(const std::vector<GmfSample>& samples) {
 // fit of s ends before the estimation of s+1, so the parameters are updated here.
 void Model::post_process(size_t pic) {
   const Settings& s = pictures_[pic].settings;
-  pictures_[pic].ero_index = static_cast<int>(ero_taken_++ % s.rings[RingEro].count);
+  pictures_[pic].ero_index = take_buffer(RingEro, pic, ero_taken_++ % s.rings[RingEro].count);
   VecStats stats;
   stats.pic = pictures_[pic].number;
   const VecField* f = forward(static_cast<unsigned>(pic));

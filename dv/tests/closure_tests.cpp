@@ -143,9 +143,6 @@ static void late_decisions(Bench& bench, bool nr) {
     raw.base = 0x140000000ull;
     raw.stride = uint32_t((memc::ring_buffer_bytes(base, memc::RingRaw) + 4095) & ~uint64_t(4095));
     raw.count = 6;
-    // The start of the early cut picture in the leader must not wait for a D buffer: one it
-    // gives back moves the R ring on, which the model cannot follow
-    base.rings[memc::RingDec].count = 6;
   }
   for (int i = 0; i < 4; ++i) {
     s[i] = stripe_settings(base, layout, i);

@@ -36,9 +36,10 @@ unsigned ahead_of_output(Instance& dut) {
 // are let through, and so on to the end of the clip. Followers give their buffers back at
 // their decisions while the output keeps the source pictures it still needs, so the capture
 // runs further ahead of a held output in film than in video, up to eight source pictures in
-// the P ring. Every output is compared with the model. The buffers left in DRAM are not,
-// because the model gives buffers in ring order, while a follower that gives its buffer back
-// ahead of a held source picture lets the design take that buffer out of turn.
+// the P ring. A follower that gives its buffer back ahead of a held source picture lets the
+// design take that buffer out of turn. The harness checks every take against the buffer rule
+// and the model follows it, so every output and the P and R buffers left in DRAM are compared
+// with the model.
 MEMC_TEST(film_hold, 6170) {
   const HoldRun runs[] = {
       {"frames_32", "--pattern 23 --scan frames --source texture --second texture --splice 27 3",
@@ -104,6 +105,8 @@ MEMC_TEST(film_hold, 6170) {
                     "statistics of the last picture");
     dut.set_enable(false);
     drain_and_check(dut);
+    const unsigned compared = dut.check_proc_buffers();
+    check(compared > 0, "%s: no P or R buffer left to compare with the model", run.name);
 
     unsigned film = 0, followers = 0;
     for (unsigned n = 0; n < run.pictures; ++n) {
@@ -113,8 +116,9 @@ MEMC_TEST(film_hold, 6170) {
     check(film >= 12 && followers >= 6, "%s: %u pictures decided film, %u followers", run.name,
           film, followers);
     printf("METRIC: film_hold %s: %u holds of the output, capture up to %u pictures ahead of "
-           "the next output, %u film pictures, %u followers, %u outputs against the model\n", run.name,
-           holds, furthest, film, followers, dut.sink.pictures_seen());
+           "the next output, %u film pictures, %u followers, %u outputs and %u P and R buffers "
+           "against the model, %u buffers taken out of turn\n", run.name, holds, furthest, film,
+           followers, dut.sink.pictures_seen(), compared, dut.takes_out_of_turn());
     fflush(stdout);
   }
 }
