@@ -628,7 +628,9 @@ MEMC_TEST(upc_vectors, 3030) {
 // UP-CONVERSION ACCURACY
 // Alpha one half on translating textures and on the photograph panned and zoomed: luma PSNR
 // against the scene rendered at the true midpoint, and the fixed-point output against the
-// model's double build.
+// model's double build. The PSNR target holds, as the vector target does, from the sixth
+// estimated picture of the sequence on, so it applies to the outputs made on its vectors and
+// later ones. The outputs before it are printed without a target.
 MEMC_TEST(upc_accuracy, 3040) {
   struct Scene {
     int vx, vy;
@@ -636,7 +638,7 @@ MEMC_TEST(upc_accuracy, 3040) {
   };
   const Scene scenes[] = {{16, -8, false}, {10, 6, false}, {10, 6, true}};
   const double zoom = 1.01;
-  const unsigned width = 192, height = 96, pictures = 5;
+  const unsigned width = 192, height = 96, pictures = 8, settled = 6;
   const double target_psnr = 38.0, target_share = 99.5;
   const bool ffmpeg = have_ffmpeg();
   if (!ffmpeg) note("ffmpeg is not installed, so the PSNR is computed in the harness only");
@@ -716,18 +718,24 @@ MEMC_TEST(upc_accuracy, 3040) {
       const double share_y = 100.0 * measure.within_y / measure.samples;
       const double share_c = 100.0 * measure.within_c / measure.samples;
       const double figure = ffmpeg ? measure.psnr_ffmpeg : measure.psnr_harness;
+      const bool targeted = measure.a + 1 >= settled;
+      char target[64];
+      if (targeted)
+        snprintf(target, sizeof target, "target >= %.0f dB", target_psnr);
+      else
+        snprintf(target, sizeof target, "no target before estimated picture %u", settled);
       printf("METRIC: upc_accuracy %ux%u %s, output %u between %u and %u at alpha 32: luma PSNR "
-             "%.2f dB %s(harness %.2f dB, target >= %.0f dB), within 1 LSB of the double build "
+             "%.2f dB %s(harness %.2f dB, %s), within 1 LSB of the double build "
              "Y %.2f%% C %.2f%% (target >= %.1f%%)\n",
              width, height, label, measure.k, measure.a, measure.a + 1, figure,
-             ffmpeg ? "from ffmpeg " : "", measure.psnr_harness, target_psnr, share_y, share_c,
+             ffmpeg ? "from ffmpeg " : "", measure.psnr_harness, target, share_y, share_c,
              target_share);
       if (ffmpeg && std::isfinite(figure))
         check(std::fabs(figure - measure.psnr_harness) < 0.05,
               "ffmpeg gives %.3f dB, the harness %.3f dB for output %u", figure,
               measure.psnr_harness, measure.k);
       char text[160];
-      if (figure < target_psnr) {
+      if (targeted && !(figure >= target_psnr)) {
         snprintf(text, sizeof text, "%s output %u: PSNR %.2f dB, target %.0f dB", label,
                  measure.k, figure, target_psnr);
         failures.push_back(text);

@@ -274,11 +274,15 @@ void run_seam(Bench& bench, const char* test, bool photo) {
   // Pictures: 0 runs into the restart, 1 to 8 are the sequence, cut at sequence picture 7
   SeamScene pan = seam_scene(bench, "pan", width, height, vx, vy, sequence + 1, 51, true, photo);
   SeamScene other = seam_scene(bench, "other", width, height, vx, vy, sequence + 1, 52, false);
+  // The photograph differs more from picture to picture than the texture, so its second scene
+  // must be darker to make a cut by Scene cuts of the interface specification. At the
+  // texture's level of 80 the chain sums give 16 P = 62.6 AP at the cut, short of RATIO (64).
+  const int dark_level = photo ? 40 : 80;
   std::vector<Image> pictures = pan.pictures;
   for (unsigned t = cut_at + 1; t <= sequence; ++t)
     for (unsigned row = 0; row < height; ++row)
       for (unsigned x = 0; x < cut_edge; ++x) {
-        const int darker = (int(other.pictures[t].luma(x, row)) - 502) / 4 + 80;
+        const int darker = (int(other.pictures[t].luma(x, row)) - 502) / 4 + dark_level;
         pictures[t].luma(x, row) = uint16_t(std::clamp(darker, 0, 1023));
         pictures[t].chroma(x, row) = other.pictures[t].chroma(x, row);
       }
@@ -392,7 +396,9 @@ void run_seam(Bench& bench, const char* test, bool photo) {
                   -vy, backward);
   }
 
-  // Up-conversion in the bands, against the true midpoint and the whole-picture model
+  // Up-conversion in the bands, against the true midpoint and the whole-picture model. As for
+  // the vectors, the target holds for the outputs made on the vectors of the measured picture
+  // and later ones, and the earlier outputs are printed without it.
   double worst_truth = INFINITY, worst_whole = INFINITY;
   std::vector<std::string> failures;
   for (unsigned a = 0; a + 1 < cut_at; ++a) {
@@ -401,14 +407,20 @@ void run_seam(Bench& bench, const char* test, bool photo) {
     check(whole_half.count(a) == 1, "whole-picture model made no output at alpha 32 after %u", a);
     const double truth = band_psnr(joined[a], pan.halves[a + 1].y, layout, band);
     const double model = band_psnr(joined[a], whole_half[a], layout, band);
+    const bool targeted = a + 1 >= measured;
+    char target[64];
+    if (targeted)
+      snprintf(target, sizeof target, "target >= %.0f dB", target_psnr);
+    else
+      snprintf(target, sizeof target, "no target before sequence picture %u", measured);
     printf("METRIC: %s %s, output between sequence pictures %u and %u at alpha 32: luma PSNR in "
            "the seam bands %.2f dB against the true midpoint and %.2f dB against the "
-           "whole-picture model (target >= %.0f dB)\n", test, content, a, a + 1, truth, model,
-           target_psnr);
+           "whole-picture model (%s)\n", test, content, a, a + 1, truth, model, target);
+    if (!targeted) continue;
     worst_truth = std::min(worst_truth, truth);
     worst_whole = std::min(worst_whole, model);
     char text[128];
-    if (truth < target_psnr || model < target_psnr) {
+    if (!(truth >= target_psnr) || !(model >= target_psnr)) {
       snprintf(text, sizeof text, "output %u to %u: %.2f dB to the truth, %.2f dB to the "
                "whole-picture model", a, a + 1, truth, model);
       failures.push_back(text);
@@ -416,7 +428,7 @@ void run_seam(Bench& bench, const char* test, bool photo) {
   }
   printf("METRIC: %s %ux%u in four stripes, %s, (%d, %d) quarter pels: F %.1f%% of %u and B "
          "%.1f%% of %u band blocks within a quarter pel at picture %u (target >= %.0f%%), worst "
-         "band PSNR %.2f dB to the truth and %.2f dB to the whole-picture model\n", test, width,
+         "band PSNR from there on %.2f dB to the truth and %.2f dB to the whole-picture model\n", test, width,
          height, content, vx, vy, forward.percent(), forward.blocks, backward.percent(),
          backward.blocks, measured, target_vectors, worst_truth, worst_whole);
   fflush(stdout);
