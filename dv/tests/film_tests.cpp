@@ -733,17 +733,9 @@ MEMC_CHAIN_TEST(film_stripes, 6140) {
 
   // Leaving reset in stripe mode ends picture 0 in a restart; the sequence starts after it
   LinkMonitor link;
-  bench.link_models = true;
-  bench.reset();
-  link.attach(bench);
-  for (int i = 0; i < 4; ++i) bring_up(bench.dut(i));
+  const uint16_t r = start_stripes(bench, link, layout, s, clip.pictures[0].image,
+                                   clip.pictures[0].bottom);
   for (int i = 0; i < 4; ++i) traffic(bench.dut(i), 0.95, 0.98, 60, 40);
-  commit_stripes(bench, s);
-  LinkMonitor::Mark from = link.mark();
-  for (int i = 0; i < 4; ++i)
-    bench.dut(i).send(stripe_of(clip.pictures[0].image, layout, i), clip.pictures[0].bottom);
-  wait_accepted(bench);
-  const uint16_t r = expect_restart(bench, link, from, 0, 0, "leaving reset");
   const LinkMonitor::Mark sequence = link.mark();
 
   std::vector<std::unique_ptr<ProcWrites>> writes;

@@ -176,8 +176,9 @@ inline void commit_stripes(Bench& bench, const memc::Settings (&s)[4]) {
   }
 }
 
-inline void send_whole(Bench& bench, const StripeLayout& layout, const Image& whole) {
-  for (int i = 0; i < 4; ++i) bench.dut(i).send(stripe_of(whole, layout, i));
+inline void send_whole(Bench& bench, const StripeLayout& layout, const Image& whole,
+                       bool bottom = false) {
+  for (int i = 0; i < 4; ++i) bench.dut(i).send(stripe_of(whole, layout, i), bottom);
 }
 
 inline void wait_accepted(Bench& bench) {
@@ -248,7 +249,8 @@ inline void stripe_traffic(Bench& bench) {
 // sequence. Leaving reset in stripe mode flags the own records, so picture 0 ends in a
 // restart before the sequence proper starts.
 inline uint16_t start_stripes(Bench& bench, LinkMonitor& link, const StripeLayout& layout,
-                              const memc::Settings (&s)[4], const Image& first) {
+                              const memc::Settings (&s)[4], const Image& first,
+                              bool bottom = false) {
   bench.link_models = true;
   bench.reset();
   link.attach(bench);
@@ -256,7 +258,7 @@ inline uint16_t start_stripes(Bench& bench, LinkMonitor& link, const StripeLayou
   stripe_traffic(bench);
   commit_stripes(bench, s);
   LinkMonitor::Mark from = link.mark();
-  send_whole(bench, layout, first);
+  send_whole(bench, layout, first, bottom);
   wait_accepted(bench);
   return expect_restart(bench, link, from, 0, 0, "leaving reset");
 }
