@@ -13,16 +13,6 @@ DV_CHAIN_TESTS += seam_photo
 DV_FIGURES += seam_photo
 dv-run-seam_photo seam_photo: DV_TIMEOUT := 3600
 
-# upc_accuracy: on the default band the first two outputs of the (16, -8) pan, and the first three
-# outputs of the photograph, fall below 38 dB. They are made on the vectors of the first
-# pictures of the sequence, which the search has not yet found, in the model as in the design.
-DV_KNOWN_ISSUES += upc_accuracy
-
-# seam: on the default band the first output of the sequence falls below 38 dB in the seam
-# bands, made on the vectors of its first estimated picture, while the later outputs and the
-# band vectors meet their targets.
-DV_KNOWN_ISSUES += seam
-
 # seam_photo: the leader does not find the cut of the darker second scene in the chain sums of
 # the photograph, so the test stops at its decision check before the seam figures.
 DV_KNOWN_ISSUES += seam_photo

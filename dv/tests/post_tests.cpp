@@ -120,9 +120,23 @@ void check_ero(Instance& dut, const memc::Settings& s, unsigned slot, unsigned p
        word(expected), differ, expected.size() / 8);
 }
 
-// VEC_* after the pass of pic
-uint64_t vec_delay = 0;  // longest wait for VEC_PIC, cycles
+// Passes of every captured picture ended, with their results loaded (interface specification,
+// Busy bits and pass results)
+constexpr uint32_t kStatusVpostBusy = 1u << 7;
+uint64_t vec_delay = 0;  // longest wait for the busy bits, cycles
 
+void wait_post_results(Bench& bench, Instance& dut, unsigned pic) {
+  const uint64_t from = bench.cycle();
+  uint32_t status;
+  while ((status = dut.read(reg::kStatus)) & (reg::kStatusMeBusy | kStatusVpostBusy)) {
+    check(bench.cycle() < from + 20000, "picture %u: STATUS 0x%x 20000 cycles after the last E "
+          "burst was acknowledged", pic, status);
+    bench.run(8);
+  }
+  vec_delay = std::max(vec_delay, bench.cycle() - from);
+}
+
+// VEC_* after the pass of pic
 void check_vec_regs(Bench& bench, Instance& dut, unsigned pic) {
   const memc::VecStats* stats = dut.model->vec_stats(pic);
   check(stats != nullptr, "model has no vector statistics of picture %u", pic);
@@ -134,14 +148,7 @@ void check_vec_regs(Bench& bench, Instance& dut, unsigned pic) {
       {reg::kVecSqY, stats->sq_y},
       {reg::kVecInconsistent, stats->inconsistent},
       {reg::kVecErrSum, stats->err_sum}};
-  // No delay is given between the end of a pass and the update of VEC_*, so VEC_PIC is polled
-  const uint64_t from = bench.cycle();
-  while ((dut.read(reg::kVecPic) & 0xFFFF) != stats->pic) {
-    check(bench.cycle() < from + 2000, "picture %u: VEC_PIC reads %u 2000 cycles after the last "
-          "E burst was acknowledged", pic, dut.read(reg::kVecPic) & 0xFFFF);
-    bench.run(8);
-  }
-  vec_delay = std::max(vec_delay, bench.cycle() - from);
+  wait_post_results(bench, dut, pic);
   for (auto [address, value] : expected) {
     uint32_t seen = dut.read(address);
     if (address == reg::kVecPic) seen &= 0xFFFF;
@@ -171,17 +178,14 @@ GmfRegs read_gmf(Instance& dut) {
   return regs;
 }
 
-// GMF_* once the fit of pic has loaded. The fit ends before the estimation of pic + 1
-// starts, and no time is given for it, so GMF_STATUS.PIC is polled.
+// GMF_* once the fit of pic has ended, with no later picture captured
 void check_gmf_regs(Bench& bench, Instance& dut, unsigned pic) {
   const memc::GmfFit* fit = dut.model->fit(pic);
   check(fit != nullptr, "model ran no fit for picture %u", pic);
-  const uint64_t give_up = bench.cycle() + 20000;
-  while ((dut.read(reg::kGmfStatus) & 0xFFFF) != (pic & 0xFFFF)) {
-    check(bench.cycle() < give_up, "GMF_STATUS.PIC never reached picture %u", pic);
-    bench.run(32);
-  }
+  wait_post_results(bench, dut, pic);
   GmfRegs seen = read_gmf(dut);
+  check(seen.pic == (pic & 0xFFFF), "picture %u: GMF_STATUS.PIC reads %u with the busy bits "
+        "clear", pic, seen.pic);
   check(seen.p1 == fit->params.p1 && seen.p2 == fit->params.p2 && seen.p3 == fit->params.p3 &&
             seen.p4 == fit->params.p4,
         "picture %u: GMF_P1..P4 %d %d %d %d, model %d %d %d %d", pic, seen.p1, seen.p2, seen.p3,
@@ -426,8 +430,8 @@ MEMC_TEST(post_fields, 3010) {
             "records, so the occlusion rules are not exercised", covered, uncovered);
     const memc::GmfFit* last = dut.model->fit(pictures - 1);
     note("%s: %u E buffers and the registers of %u passes equal to the model, %u covered and %u "
-         "uncovered records, last fit %d %d %d %d with %u samples kept, VEC_PIC seen up to %"
-         PRIu64 " cycles after the last E burst was acknowledged and read",
+         "uncovered records, last fit %d %d %d %d with %u samples kept, the busy bits clear up to %"
+         PRIu64 " cycles after the last E burst was acknowledged",
          run.name, pictures, pictures, covered, uncovered, last->params.p1, last->params.p2,
          last->params.p3, last->params.p4, last->accepted, vec_delay + 16);
   }
