@@ -13,6 +13,7 @@ DV_CHAIN_TESTS += seam_photo
 DV_FIGURES += seam_photo
 dv-run-seam_photo seam_photo: DV_TIMEOUT := 3600
 
-# seam_photo: the leader does not find the cut of the darker second scene in the chain sums of
-# the photograph, so the test stops at its decision check before the seam figures.
+# seam_photo: the band vectors of the photograph at the sixth estimated picture miss the
+# vector target (F 80.6% and B 79.2% within a quarter pel), while the seam PSNR from there on
+# meets its target.
 DV_KNOWN_ISSUES += seam_photo
