@@ -28,7 +28,8 @@ unsigned end_of_triple(const Clip& clip, unsigned from) {
 // has started that buffer must be retired, without waiting for an output of the next
 // sequence. The output is then held and a video clip sent with ENABLE high again. With every
 // P buffer free the capture takes exactly as many pictures as the ring holds before it
-// stalls. Every output is compared with the model.
+// stalls, and one fewer while a buffer of the old sequence is held. Every output is compared
+// with the model.
 MEMC_TEST(film_break_hold, 6180) {
   const unsigned width = 64, height = 32, film_pictures = 30, video_pictures = 10;
   const int vx = 8, vy = 4;
