@@ -4666,6 +4666,42 @@ static void test_film_passes() {
   run_film_passes(Cad32, true, true);
 }
 
+// Buffers the design was seen to take replace the ring order, whether they are seen before or
+// after the model takes its own, and a ring load does not reset the turns.
+static void test_buffers_seen() {
+  const unsigned width = 64, height = 16;
+  std::mt19937 rng(79);
+  Settings s = small_settings(width, height);
+  Model model;
+  model.set_retain(8);
+  check(model.commit(s) == 0, "commit");
+  model.set_enable(true);
+  check(model.ring_loads() == 0, "no ring load before the first picture");
+
+  // P of picture 0 seen before its capture, P of picture 1 after it
+  model.buffer_seen(RingProc, 2);
+  feed(model, beats_of(random_source(width, height, rng)));
+  feed(model, beats_of(random_source(width, height, rng)));
+  feed(model, beats_of(random_source(width, height, rng)));
+  check(model.ring_loads() == 1 && model.loaded_settings().rings[RingProc].count ==
+        s.rings[RingProc].count, "one ring load with the committed rings");
+  check(model.proc_buffer_index(0) == 2, "P(0) in the buffer seen before its capture, not 0");
+  check(model.proc_buffer_index(1) == 1, "P(1) in ring order while no take is seen");
+  model.buffer_seen(RingProc, 3);
+  check(model.proc_buffer_index(1) == 3, "P(1) moved to the buffer seen after its capture");
+  check(model.proc_buffer_index(2) == 2 && model.dec_buffer_index(2) == 2,
+        "P(2) and D(2) in ring order");
+  check(model.buffers_seen(RingProc) == 2 && model.buffers_taken(RingProc) == 3 &&
+        model.buffers_taken(RingDec) == 3, "takes counted per ring");
+  bool refused = false;
+  try {
+    model.buffer_seen(5, 0);
+  } catch (const std::invalid_argument&) {
+    refused = true;
+  }
+  check(refused, "a take of a ring that does not exist is refused");
+}
+
 int main() {
   group("refusal rules", test_refusal);
   group("statistics link", test_stats_link);
@@ -4718,6 +4754,7 @@ int main() {
   group("cadence: film fields in the model", test_cadence_model_film);
   group("cadence: stripe link", test_cadence_stripes);
   group("film in the passes", test_film_passes);
+  group("buffers seen", test_buffers_seen);
   group("run time", test_speed);
   std::printf("%u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
