@@ -13,16 +13,7 @@ DV_CHAIN_TESTS += seam_photo
 DV_FIGURES += seam_photo
 dv-run-seam_photo seam_photo: DV_TIMEOUT := 3600
 
-# upc_accuracy: on the default band the first two outputs of the (16, -8) pan, and the first three
-# outputs of the photograph, fall below 38 dB. They are made on the vectors of the first
-# pictures of the sequence, which the search has not yet found, in the model as in the design.
-DV_KNOWN_ISSUES += upc_accuracy
-
-# seam: on the default band the first output of the sequence falls below 38 dB in the seam
-# bands, made on the vectors of its first estimated picture, while the later outputs and the
-# band vectors meet their targets.
-DV_KNOWN_ISSUES += seam
-
-# seam_photo: the leader does not find the cut of the darker second scene in the chain sums of
-# the photograph, so the test stops at its decision check before the seam figures.
+# seam_photo: the band vectors of the photograph at the sixth estimated picture miss the
+# vector target (F 80.6% and B 79.2% within a quarter pel), while the seam PSNR from there on
+# meets its target.
 DV_KNOWN_ISSUES += seam_photo

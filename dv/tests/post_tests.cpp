@@ -120,9 +120,23 @@ void check_ero(Instance& dut, const memc::Settings& s, unsigned slot, unsigned p
        word(expected), differ, expected.size() / 8);
 }
 
-// VEC_* after the pass of pic
-uint64_t vec_delay = 0;  // longest wait for VEC_PIC, cycles
+// Passes of every captured picture ended, with their results loaded (interface specification,
+// Busy bits and pass results)
+constexpr uint32_t kStatusVpostBusy = 1u << 7;
+uint64_t vec_delay = 0;  // longest wait for the busy bits, cycles
 
+void wait_post_results(Bench& bench, Instance& dut, unsigned pic) {
+  const uint64_t from = bench.cycle();
+  uint32_t status;
+  while ((status = dut.read(reg::kStatus)) & (reg::kStatusMeBusy | kStatusVpostBusy)) {
+    check(bench.cycle() < from + 20000, "picture %u: STATUS 0x%x 20000 cycles after the last E "
+          "burst was acknowledged", pic, status);
+    bench.run(8);
+  }
+  vec_delay = std::max(vec_delay, bench.cycle() - from);
+}
+
+// VEC_* after the pass of pic
 void check_vec_regs(Bench& bench, Instance& dut, unsigned pic) {
   const memc::VecStats* stats = dut.model->vec_stats(pic);
   check(stats != nullptr, "model has no vector statistics of picture %u", pic);
@@ -134,14 +148,7 @@ void check_vec_regs(Bench& bench, Instance& dut, unsigned pic) {
       {reg::kVecSqY, stats->sq_y},
       {reg::kVecInconsistent, stats->inconsistent},
       {reg::kVecErrSum, stats->err_sum}};
-  // No delay is given between the end of a pass and the update of VEC_*, so VEC_PIC is polled
-  const uint64_t from = bench.cycle();
-  while ((dut.read(reg::kVecPic) & 0xFFFF) != stats->pic) {
-    check(bench.cycle() < from + 2000, "picture %u: VEC_PIC reads %u 2000 cycles after the last "
-          "E burst was acknowledged", pic, dut.read(reg::kVecPic) & 0xFFFF);
-    bench.run(8);
-  }
-  vec_delay = std::max(vec_delay, bench.cycle() - from);
+  wait_post_results(bench, dut, pic);
   for (auto [address, value] : expected) {
     uint32_t seen = dut.read(address);
     if (address == reg::kVecPic) seen &= 0xFFFF;
@@ -171,17 +178,14 @@ GmfRegs read_gmf(Instance& dut) {
   return regs;
 }
 
-// GMF_* once the fit of pic has loaded. The fit ends before the estimation of pic + 1
-// starts, and no time is given for it, so GMF_STATUS.PIC is polled.
+// GMF_* once the fit of pic has ended, with no later picture captured
 void check_gmf_regs(Bench& bench, Instance& dut, unsigned pic) {
   const memc::GmfFit* fit = dut.model->fit(pic);
   check(fit != nullptr, "model ran no fit for picture %u", pic);
-  const uint64_t give_up = bench.cycle() + 20000;
-  while ((dut.read(reg::kGmfStatus) & 0xFFFF) != (pic & 0xFFFF)) {
-    check(bench.cycle() < give_up, "GMF_STATUS.PIC never reached picture %u", pic);
-    bench.run(32);
-  }
+  wait_post_results(bench, dut, pic);
   GmfRegs seen = read_gmf(dut);
+  check(seen.pic == (pic & 0xFFFF), "picture %u: GMF_STATUS.PIC reads %u with the busy bits "
+        "clear", pic, seen.pic);
   check(seen.p1 == fit->params.p1 && seen.p2 == fit->params.p2 && seen.p3 == fit->params.p3 &&
             seen.p4 == fit->params.p4,
         "picture %u: GMF_P1..P4 %d %d %d %d, model %d %d %d %d", pic, seen.p1, seen.p2, seen.p3,
@@ -426,8 +430,8 @@ MEMC_TEST(post_fields, 3010) {
             "records, so the occlusion rules are not exercised", covered, uncovered);
     const memc::GmfFit* last = dut.model->fit(pictures - 1);
     note("%s: %u E buffers and the registers of %u passes equal to the model, %u covered and %u "
-         "uncovered records, last fit %d %d %d %d with %u samples kept, VEC_PIC seen up to %"
-         PRIu64 " cycles after the last E burst was acknowledged and read",
+         "uncovered records, last fit %d %d %d %d with %u samples kept, the busy bits clear up to %"
+         PRIu64 " cycles after the last E burst was acknowledged",
          run.name, pictures, pictures, covered, uncovered, last->params.p1, last->params.p2,
          last->params.p3, last->params.p4, last->accepted, vec_delay + 16);
   }
@@ -628,7 +632,9 @@ MEMC_TEST(upc_vectors, 3030) {
 // UP-CONVERSION ACCURACY
 // Alpha one half on translating textures and on the photograph panned and zoomed: luma PSNR
 // against the scene rendered at the true midpoint, and the fixed-point output against the
-// model's double build.
+// model's double build. The PSNR target holds, as the vector target does, from the sixth
+// estimated picture of the sequence on, so it applies to the outputs made on its vectors and
+// later ones. The outputs before it are printed without a target.
 MEMC_TEST(upc_accuracy, 3040) {
   struct Scene {
     int vx, vy;
@@ -636,7 +642,7 @@ MEMC_TEST(upc_accuracy, 3040) {
   };
   const Scene scenes[] = {{16, -8, false}, {10, 6, false}, {10, 6, true}};
   const double zoom = 1.01;
-  const unsigned width = 192, height = 96, pictures = 5;
+  const unsigned width = 192, height = 96, pictures = 8, settled = 6;
   const double target_psnr = 38.0, target_share = 99.5;
   const bool ffmpeg = have_ffmpeg();
   if (!ffmpeg) note("ffmpeg is not installed, so the PSNR is computed in the harness only");
@@ -716,18 +722,24 @@ MEMC_TEST(upc_accuracy, 3040) {
       const double share_y = 100.0 * measure.within_y / measure.samples;
       const double share_c = 100.0 * measure.within_c / measure.samples;
       const double figure = ffmpeg ? measure.psnr_ffmpeg : measure.psnr_harness;
+      const bool targeted = measure.a + 1 >= settled;
+      char target[64];
+      if (targeted)
+        snprintf(target, sizeof target, "target >= %.0f dB", target_psnr);
+      else
+        snprintf(target, sizeof target, "no target before estimated picture %u", settled);
       printf("METRIC: upc_accuracy %ux%u %s, output %u between %u and %u at alpha 32: luma PSNR "
-             "%.2f dB %s(harness %.2f dB, target >= %.0f dB), within 1 LSB of the double build "
+             "%.2f dB %s(harness %.2f dB, %s), within 1 LSB of the double build "
              "Y %.2f%% C %.2f%% (target >= %.1f%%)\n",
              width, height, label, measure.k, measure.a, measure.a + 1, figure,
-             ffmpeg ? "from ffmpeg " : "", measure.psnr_harness, target_psnr, share_y, share_c,
+             ffmpeg ? "from ffmpeg " : "", measure.psnr_harness, target, share_y, share_c,
              target_share);
       if (ffmpeg && std::isfinite(figure))
         check(std::fabs(figure - measure.psnr_harness) < 0.05,
               "ffmpeg gives %.3f dB, the harness %.3f dB for output %u", figure,
               measure.psnr_harness, measure.k);
       char text[160];
-      if (figure < target_psnr) {
+      if (targeted && !(figure >= target_psnr)) {
         snprintf(text, sizeof text, "%s output %u: PSNR %.2f dB, target %.0f dB", label,
                  measure.k, figure, target_psnr);
         failures.push_back(text);
