@@ -1,5 +1,4 @@
 TEST_VERILATE ?= verilator
-COVERAGE_VERILATE ?= verilator
 COVERAGE_REPORT ?= verilator_coverage
 
 DV_BUILD := $(BUILD)/dv
@@ -11,20 +10,24 @@ DV_JOBS ?= $(shell nproc)
 DV_RUN_JOBS = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(DV_JOBS))
 DV_TIMEOUT ?= 900
 
-# Both harnesses are built with TEST_VERILATE, which runs the tests several
-# times as fast. The chain harness of four instances takes about 12 CPU minutes
-# to build there, against about 25 CPU minutes that its tests took in the
-# simulator. The mutant copies set DV_VERILATE to the simulator, and the chain
-# follows it, because their builds must be quick and most of their runs end
-# early.
+# The harness is built with TEST_VERILATE, which runs the tests several times as
+# fast. The mutant copies set DV_VERILATE to the simulator, because their builds
+# must be quick and most of their runs end early.
 DV_VERILATE ?= $(TEST_VERILATE)
-DV_CHAIN_VERILATE ?= $(DV_VERILATE)
+
+# The tests run on a build that counts line and branch coverage and the cover
+# properties of dv/cov, and each run leaves its data for make coverage and make
+# fcov. The simulator of the mutant copies counts no coverage, so they get the
+# plain build, as does DV_COVERAGE= on the command line.
+DV_COVERAGE ?= $(if $(filter $(TEST_VERILATE),$(DV_VERILATE)),1)
 
 # Tests in run order. Known issues still print FAIL but do not fail the target.
 DV_TESTS := throughput me_throughput me_pan smoke alpha0_exact rates alpha64 vector interlaced_out \
   guards wide errors axi_errors refusals drop_mode drop_recover stall_mode commits reset link \
   capture_dram irq commit_drain enable_gap stats_regs reset_mid me_static me_edge me_random \
   me_axi_err me_reset post_fields pan_zoom upc_vectors upc_accuracy coloc
+# Tests of four converters, which the harness links as stripes. They run on the same
+# build as the others, and the list only names them.
 DV_CHAIN_TESTS := link
 # Each fragment adds its own known issues.
 DV_KNOWN_ISSUES ?=
@@ -74,45 +77,49 @@ DV_CFLAGS := -O1 -std=c++17 -I$(abspath dv/harness) -I$(abspath dv/tests) -I$(ab
 DV_VFLAGS := --cc --exe --build --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
   -Idv/tb --build-jobs $(DV_JOBS) -CFLAGS "$(DV_CFLAGS)"
 
-# A change of simulator, options or file list rebuilds the harness.
-DV_FLAGS_FILE := $(DV_BUILD)/flags.txt
-DV_FLAGS_TEXT := $(DV_VERILATE) $(DV_CHAIN_VERILATE) $(DV_VFLAGS) $(DV_RTL)
+# COVERAGE BUILD FLAGS
+# The constructors that register the coverage points are compiled without optimization,
+# because at -O1 they took more than 15 minutes. The level of the harness itself goes to
+# OPT_FAST, since the one in CFLAGS would come after OPT_SLOW.
+DV_COV_VFLAGS := $(subst $(DV_CFLAGS),$(filter-out -O%,$(DV_CFLAGS)),\
+  $(subst --build-jobs,--coverage-line --coverage-user --build-jobs,$(DV_VFLAGS))) \
+  -MAKEFLAGS OPT_FAST=-Os -MAKEFLAGS OPT_SLOW=-O0
+DV_COV_SV := $(wildcard dv/cov/*.sv)
+DV_COV_DATA := $(DV_BUILD)/cov
+
+DV_BUILD_VFLAGS := $(if $(DV_COVERAGE),$(DV_COV_VFLAGS),$(DV_VFLAGS))
+DV_BUILD_SV := $(DV_RTL) $(if $(DV_COVERAGE),$(DV_COV_SV)) dv/tb/memc_tb_top.sv
+DV_OBJ := $(DV_BUILD)/$(if $(DV_COVERAGE),obj_cov,obj)
+DV_BIN := $(DV_OBJ)/Vmemc_tb_top
+DV_COV_RUN_FLAGS = $(if $(DV_COVERAGE),+cov_file=$(DV_COV_DATA)/$(1).dat)
+
+# A change of simulator, options or file list rebuilds the harness, one of the number of
+# build jobs does not.
+DV_FLAGS_FILE := $(DV_OBJ).flags
+DV_FLAGS_TEXT := $(DV_VERILATE) $(subst --build-jobs $(DV_JOBS),,$(DV_BUILD_VFLAGS)) $(DV_BUILD_SV)
 $(shell mkdir -p $(DV_BUILD); [ "$$(cat $(DV_FLAGS_FILE) 2>/dev/null)" = '$(DV_FLAGS_TEXT)' ] \
   || echo '$(DV_FLAGS_TEXT)' > $(DV_FLAGS_FILE))
 
-DV_BIN := $(DV_BUILD)/obj/Vmemc_tb_top
-DV_CHAIN_BIN := $(DV_BUILD)/obj_chain/Vmemc_tb_chain
-DV_COV_BIN := $(DV_BUILD)/cov/obj/Vmemc_tb_top
+.PHONY: dv-test dv-build dv-selfcheck dv-figures dv-regress coverage coverage-unit fcov
 
-.PHONY: dv-test dv-build dv-selfcheck dv-figures dv-regress coverage dv-coverage-run \
-  dv-coverage-build coverage-report coverage-unit
+# Four converters of a chain test are four instances of this model in the harness.
+$(DV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(if $(DV_COVERAGE),$(DV_COV_SV)) $(DV_FLAGS_FILE)
+	@mkdir -p $(DV_OBJ)
+	$(DV_VERILATE) $(DV_BUILD_VFLAGS) $(DV_BUILD_SV) $(DV_CPP) \
+	  --top-module memc_tb_top -Mdir $(DV_OBJ) > $(DV_OBJ).log 2>&1 \
+	  || { tail -n 40 $(DV_OBJ).log; exit 1; }
 
-$(DV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_FLAGS_FILE)
-	@mkdir -p $(DV_BUILD)
-	$(DV_VERILATE) $(DV_VFLAGS) $(DV_RTL) dv/tb/memc_tb_top.sv $(DV_CPP) \
-	  --top-module memc_tb_top -Mdir $(DV_BUILD)/obj > $(DV_BUILD)/build_top.log 2>&1 \
-	  || { tail -n 40 $(DV_BUILD)/build_top.log; exit 1; }
-
-# The chain's generated code is four times that of one instance. Verilator keeps its files
-# apart, because one file per build job would take one compiler several gigabytes.
-DV_CHAIN_VFLAGS = $(DV_VFLAGS) $(if $(filter $(TEST_VERILATE),$(DV_CHAIN_VERILATE)),--output-groups 0)
-
-$(DV_CHAIN_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_FLAGS_FILE)
-	@mkdir -p $(DV_BUILD)
-	$(DV_CHAIN_VERILATE) $(DV_CHAIN_VFLAGS) -CFLAGS -DMEMC_TB_CHAIN $(DV_RTL) dv/tb/memc_tb_chain.sv \
-	  $(DV_CPP) --top-module memc_tb_chain -Mdir $(DV_BUILD)/obj_chain \
-	  > $(DV_BUILD)/build_chain.log 2>&1 || { tail -n 40 $(DV_BUILD)/build_chain.log; exit 1; }
-
-dv-build: $(DV_BIN) $(if $(filter $(DV_CHAIN_TESTS),$(DV_SELECTED)),$(DV_CHAIN_BIN))
+dv-build: $(DV_BIN)
 
 # dv_run NAME,BINARY,EXTRA
 # Prints one PASS or FAIL line and leaves the verdict in NAME.status for dv-test.
 # Textures a test generates go to its own folder under work.
 define dv_run
-	@mkdir -p $(DV_BUILD)/logs
+	@mkdir -p $(DV_BUILD)/logs $(DV_COV_DATA)
 	@log=$(DV_BUILD)/logs/$(1).log; \
+	rm -f $(DV_COV_DATA)/$(1).dat; \
 	if [ -x $(2) ] && timeout $(DV_TIMEOUT) $(2) +test=$(1) +workdir=$(DV_BUILD)/work/$(1) $(3) \
-	    > $$log 2>&1 \
+	    $(call DV_COV_RUN_FLAGS,$(1)) > $$log 2>&1 \
 	    && grep -qx "RESULT: PASS $(1)" $$log; then \
 	  grep "^METRIC:" $$log; echo "PASS: $(1)"; echo PASS > $(DV_BUILD)/logs/$(1).status; \
 	elif echo " $(DV_KNOWN_ISSUES) " | grep -q " $(1) "; then \
@@ -125,7 +132,7 @@ define dv_run
 endef
 
 dv-run-%:
-	$(call dv_run,$*,$(if $(filter $*,$(DV_CHAIN_TESTS)),$(DV_CHAIN_BIN),$(DV_BIN)),$(DV_RUN_FLAGS))
+	$(call dv_run,$*,$(DV_BIN),$(DV_RUN_FLAGS))
 
 # A failed build still gives one FAIL line per test.
 dv-test:
@@ -150,68 +157,25 @@ dv-selfcheck: $(DV_BIN)
 	@grep -qx PASS $(DV_BUILD)/logs/harness_selfcheck.status
 
 # COVERAGE
-# Line and branch coverage of both harnesses in Verilator, over every test but the figure
-# runs. Not part of test. The cover properties of dv/cov go into these builds only.
-# The constructors that register the coverage points are compiled without optimization,
-# because at -O1 they took more than 15 minutes for the harness of one instance. The level of
-# the harness itself goes to OPT_FAST, since the one in CFLAGS would come after OPT_SLOW.
-DV_COV_VFLAGS := $(subst $(DV_CFLAGS),$(filter-out -O%,$(DV_CFLAGS)),\
-  $(subst --build-jobs,--coverage-line --coverage-user --build-jobs,$(DV_VFLAGS))) \
-  -MAKEFLAGS OPT_FAST=-Os -MAKEFLAGS OPT_SLOW=-O0
-DV_COV_SV := $(wildcard dv/cov/*.sv)
-DV_COV_DIR := $(DV_BUILD)/cov
-DV_COV_CHAIN_BIN := $(DV_COV_DIR)/obj_chain/Vmemc_tb_chain
+# Line and branch coverage per file and per unit of rtl/ and the macro models, from the data
+# that make test left, so the tests that it ran are the ones counted. Run in the same make
+# as test, the report waits for it. A test that failed, a known issue aside, or that left no
+# data fails the target after the table is printed. The merged data goes to a folder of its
+# own, so that the data of the runs is not counted twice.
+DV_COV_TESTS = $(DV_SELECTED)
+DV_COV_FILES = $(addprefix $(DV_COV_DATA)/,$(addsuffix .dat,$(DV_COV_TESTS)))
+DV_COV_REPORT := $(DV_COV_DATA)/report
 DV_COV_MIN ?= 90
 
-$(DV_COV_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_COV_SV) $(DV_FLAGS_FILE)
-	@mkdir -p $(DV_COV_DIR)
-	$(COVERAGE_VERILATE) $(DV_COV_VFLAGS) $(DV_RTL) $(DV_COV_SV) dv/tb/memc_tb_top.sv $(DV_CPP) \
-	  --top-module memc_tb_top -Mdir $(DV_COV_DIR)/obj > $(DV_COV_DIR)/build_top.log 2>&1 \
-	  || { tail -n 40 $(DV_COV_DIR)/build_top.log; exit 1; }
-
-# The chain harness keeps its four instances apart, so its generated code is four times that
-# of the harness of one instance (94 MB of fast code). At -Os a file of 1.8 MB of it takes more
-# than 2.5 minutes, and Verilator groups the files into one per build job, which did not compile
-# in an hour. The chain build keeps the files apart, so that both jobs share them and ccache can
-# reuse them, and compiles the fast code at -O1, which takes 13 s for that file. The build then
-# takes 7.5 minutes on two jobs.
-DV_COV_CHAIN_VFLAGS := $(subst OPT_FAST=-Os,OPT_FAST=-O1,$(DV_COV_VFLAGS)) --output-groups 0
-
-$(DV_COV_CHAIN_BIN): $(DV_SOURCES) $(DV_RTL_FILES) $(DV_COV_SV) $(DV_FLAGS_FILE)
-	@mkdir -p $(DV_COV_DIR)
-	$(COVERAGE_VERILATE) $(DV_COV_CHAIN_VFLAGS) -CFLAGS -DMEMC_TB_CHAIN $(DV_RTL) $(DV_COV_SV) \
-	  dv/tb/memc_tb_chain.sv $(DV_CPP) --top-module memc_tb_chain -Mdir $(DV_COV_DIR)/obj_chain \
-	  > $(DV_COV_DIR)/build_chain.log 2>&1 || { tail -n 40 $(DV_COV_DIR)/build_chain.log; exit 1; }
-
-DV_COV_TESTS := $(filter-out $(DV_FIGURES),$(if $(TEST),$(TEST),$(DV_TESTS)))
-DV_COV_ORDERED := $(foreach test,$(DV_LONGEST),$(filter $(test),$(DV_COV_TESTS))) \
-  $(filter-out $(DV_LONGEST),$(DV_COV_TESTS))
-DV_COV_NEEDS_CHAIN := $(filter $(DV_CHAIN_TESTS),$(DV_COV_TESTS))
-
-dv-coverage-build: $(DV_COV_BIN) $(if $(DV_COV_NEEDS_CHAIN),$(DV_COV_CHAIN_BIN))
-
-# A known issue still gives its data. A test that fails, or leaves no data, fails the target
-# after the table is printed.
-dv-coverage-run: dv-coverage-build
-	@rm -f $(addprefix $(DV_COV_DIR)/,$(addsuffix .dat,$(DV_COV_TESTS))) \
-	  $(addprefix $(DV_COV_DIR)/logs/,$(addsuffix .status,$(DV_COV_TESTS)))
-	@$(MAKE) --no-print-directory $(DV_RUN_JOBS) $(addprefix dv-run-,$(DV_COV_ORDERED)) \
-	  DV_BIN=$(DV_COV_BIN) DV_CHAIN_BIN=$(DV_COV_CHAIN_BIN) DV_BUILD=$(DV_COV_DIR) \
-	  DV_RUN_FLAGS='+cov_file=$(DV_COV_DIR)/$$*.dat'
-
-# Per file and per unit of rtl/ and the macro models, from the merged data of every run. The
-# merged data goes to a folder of its own, so that the data of the runs is not counted twice.
-DV_COV_REPORT := $(DV_COV_DIR)/report
-
-coverage-report:
+coverage: $(filter test,$(MAKECMDGOALS))
 	@status=0; \
 	for test in $(DV_COV_TESTS); do \
-	  grep -qx -e PASS -e KNOWN $(DV_COV_DIR)/logs/$$test.status 2>/dev/null \
-	    || { echo "failed run: $$test"; status=1; }; \
-	  [ -s $(DV_COV_DIR)/$$test.dat ] || { echo "no coverage data from $$test"; status=1; }; \
+	  grep -qx -e PASS -e KNOWN $(DV_BUILD)/logs/$$test.status 2>/dev/null \
+	    || { echo "failed or missing run: $$test"; status=1; }; \
+	  [ -s $(DV_COV_DATA)/$$test.dat ] || { echo "no coverage data from $$test"; status=1; }; \
 	done; \
-	data=$$(ls $(addprefix $(DV_COV_DIR)/,$(addsuffix .dat,$(DV_COV_TESTS))) 2>/dev/null); \
-	[ -n "$$data" ] || { echo "FAIL: coverage (no data)"; exit 1; }; \
+	data=$$(ls $(DV_COV_FILES) 2>/dev/null); \
+	[ -n "$$data" ] || { echo "FAIL: coverage (no data, make test leaves it)"; exit 1; }; \
 	mkdir -p $(DV_COV_REPORT); \
 	$(COVERAGE_REPORT) --write $(DV_COV_REPORT)/merged.dat $$data > $(DV_COV_REPORT)/merge.log 2>&1 \
 	  && $(COVERAGE_REPORT) --write-info $(DV_COV_REPORT)/coverage.info $(DV_COV_REPORT)/merged.dat \
@@ -222,9 +186,6 @@ coverage-report:
 	  -- $(DV_COV_REPORT)/merged.dat > $(DV_COV_REPORT)/table.txt || status=1; \
 	cat $(DV_COV_REPORT)/table.txt; \
 	if [ $$status = 0 ]; then echo "PASS: coverage"; else echo "FAIL: coverage"; exit 1; fi
-
-coverage: dv-coverage-run
-	@$(MAKE) --no-print-directory coverage-report TEST="$(TEST)"
 
 # UNIT TESTBENCHES
 # The Verilator twins of make regress with coverage, in a build folder of their own, one data
@@ -246,17 +207,19 @@ coverage-unit:
 	if [ $$status = 0 ]; then echo "PASS: coverage-unit"; else echo "FAIL: coverage-unit"; exit 1; fi
 
 # FUNCTIONAL COVERAGE
-# The cover points of dv/cov against the data that make coverage left. Not part of CI.
-# Every bin must be in the data, and a bin never hit must have its reason in
-# dv/cov/unhit.tsv.
-.PHONY: fcov
-fcov:
-	@mkdir -p $(DV_BUILD)/cov
-	@if python3 scripts/fcov_report.py --bins dv/cov --unhit dv/cov/unhit.tsv \
-	    $(wildcard $(DV_BUILD)/cov/*.dat) > $(DV_BUILD)/cov/fcov.txt 2>&1; then \
-	  cat $(DV_BUILD)/cov/fcov.txt; echo "PASS: fcov"; \
+# The cover points of dv/cov against the data of the same runs. Every bin must be in the
+# data, a bin never hit must have its reason in dv/cov/unhit.tsv, and a bin listed there must
+# not be hit.
+fcov: $(filter test,$(MAKECMDGOALS))
+	@mkdir -p $(DV_COV_REPORT)
+	@rm -f $(DV_COV_REPORT)/fcov.txt
+	@missing=$$(for file in $(DV_COV_FILES); do [ -s $$file ] || echo $$file; done); \
+	if [ -z "$$missing" ] && python3 scripts/fcov_report.py --bins dv/cov --unhit dv/cov/unhit.tsv \
+	    $(DV_COV_FILES) > $(DV_COV_REPORT)/fcov.txt 2>&1; then \
+	  cat $(DV_COV_REPORT)/fcov.txt; echo "PASS: fcov"; \
 	else \
-	  cat $(DV_BUILD)/cov/fcov.txt; echo "FAIL: fcov (table $(DV_BUILD)/cov/fcov.txt)"; exit 1; \
+	  cat $(DV_COV_REPORT)/fcov.txt 2>/dev/null; [ -z "$$missing" ] || echo "no coverage data:" $$missing; \
+	  echo "FAIL: fcov (table $(DV_COV_REPORT)/fcov.txt)"; exit 1; \
 	fi
 
 # ONE TEST
@@ -266,5 +229,5 @@ $(addprefix build-,$(DV_TESTS)): build-%:
 	@$(MAKE) --no-print-directory dv-build TEST=$*
 
 $(DV_TESTS): %: build-%
-	$(call dv_run,$*,$(if $(filter $*,$(DV_CHAIN_TESTS)),$(DV_CHAIN_BIN),$(DV_BIN)),$(DV_RUN_FLAGS))
+	$(call dv_run,$*,$(DV_BIN),$(DV_RUN_FLAGS))
 	@grep -qx PASS $(DV_BUILD)/logs/$*.status

@@ -4,16 +4,9 @@
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
-#include <type_traits>
 #include <utility>
 
-#ifdef MEMC_TB_CHAIN
-#include "Vmemc_tb_chain.h"
-using TbTop = Vmemc_tb_chain;
-#else
 #include "Vmemc_tb_top.h"
-using TbTop = Vmemc_tb_top;
-#endif
 
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -1040,60 +1033,43 @@ bool Instance::progress() const { return source.fire() || sink.fire() || dram.pr
     p.decision_o = &top->link_decision_o_##n;       \
   }
 
-namespace {
-
-template <typename T, typename = void>
-struct HasOwnResets : std::false_type {};
-template <typename T>
-struct HasOwnResets<T, std::void_t<decltype(std::declval<T&>().rst_n_0)>> : std::true_type {};
-
-template <typename T>
-void drive_own_resets(T* top, const bool (&own)[4]) {
-  if constexpr (HasOwnResets<T>::value) {
-    top->rst_n_0 = own[0];
-    top->rst_n_1 = own[1];
-    top->rst_n_2 = own[2];
-    top->rst_n_3 = own[3];
-  }
-}
-
-}  // namespace
-
-Bench::Bench(int argc, char** argv, const std::string& test, uint64_t seed)
-    : rng(seed), link_models(chain()), seed_(seed) {
+Bench::Bench(int argc, char** argv, const std::string& test, uint64_t seed, bool chain)
+    : rng(seed), link_models(chain), seed_(seed), chain_(chain) {
   // Random start state of every register and memory, from the test seed
   context_.reset(new VerilatedContext);
   context_->randReset(2);
   context_->randSeed(int(seed & 0x7FFFFFFF));
   context_->commandArgs(argc, argv);
   context_->fatalOnError(false);
-  TbTop* top = new TbTop(context_.get(), "top");
-  top_ = top;
   set_test_name(test);
 
-#ifdef MEMC_TB_CHAIN
-  Ports ports[4];
-  MEMC_BIND(0)
-  MEMC_BIND(1)
-  MEMC_BIND(2)
-  MEMC_BIND(3)
-  for (int i = 0; i < 4; ++i)
-    instances_.emplace_back(new Instance(*this, i, ports[i], seed * 4 + unsigned(i) + 1));
-#else
-  Ports ports[1];
-  MEMC_BIND(0)
-  ports[0].stats_valid_i = &top->link_stats_valid_i_0;
-  ports[0].stats_i = &top->link_stats_i_0;
-  ports[0].decision_valid_i = &top->link_decision_valid_i_0;
-  ports[0].decision_i = &top->link_decision_i_0;
-  instances_.emplace_back(new Instance(*this, 0, ports[0], seed * 4 + 1));
-#endif
+  // INSTANCES
+  // The four converters of a chain test share one context, so the assertions, the time and
+  // the coverage data are those of one design.
+  const int count = chain ? 4 : 1;
+  for (int i = 0; i < count; ++i) {
+    const std::string name = chain ? "top" + std::to_string(i) : "top";
+    tops_.emplace_back(new Vmemc_tb_top(context_.get(), name.c_str()));
+    Vmemc_tb_top* top = tops_.back().get();
+    Ports ports[1];
+    MEMC_BIND(0)
+    ports[0].stats_valid_i = &top->link_stats_valid_i_0;
+    ports[0].stats_i = &top->link_stats_i_0;
+    ports[0].decision_valid_i = &top->link_decision_valid_i_0;
+    ports[0].decision_i = &top->link_decision_i_0;
+    *ports[0].stats_valid_i = 0;
+    for (unsigned word = 0; word < 15; ++word) (*ports[0].stats_i)[word] = 0;
+    *ports[0].decision_valid_i = 0;
+    *ports[0].decision_i = 0;
+    instances_.emplace_back(new Instance(*this, i, ports[0], seed * 4 + unsigned(i) + 1));
+  }
 
   // Start with rst_n high so the first reset makes a falling edge for the asynchronous resets
-  top->clk = 0;
-  top->rst_n = 1;
-  drive_own_resets(top, own_rst_n_);
-  top->eval();
+  for (auto& top : tops_) {
+    top->clk = 0;
+    top->rst_n = 1;
+  }
+  eval_all();
 
   // The clock runs before the first reset, with the assertions off because the state is
   // random. The reset registers behind the synchronizer are then high, so the first reset
@@ -1102,12 +1078,11 @@ Bench::Bench(int argc, char** argv, const std::string& test, uint64_t seed)
   // silicon holds them in reset from the start.
   context_->assertOn(false);
   for (unsigned edge = 0; edge < kPowerUpEdges; ++edge) {
-    top->clk = 1;
-    top->eval();
-    context_->timeInc(1);
-    top->clk = 0;
-    top->eval();
-    context_->timeInc(1);
+    for (bool clock : {true, false}) {
+      for (auto& top : tops_) top->clk = clock;
+      eval_all();
+      context_->timeInc(1);
+    }
   }
   context_->assertOn(true);
 }
@@ -1120,9 +1095,8 @@ Bench::~Bench() {
     context_->coveragep()->write(path.c_str());
   }
 #endif
-  TbTop* top = static_cast<TbTop*>(top_);
-  top->final();
-  delete top;
+  for (auto& top : tops_) top->final();
+  tops_.clear();
 }
 
 std::string Bench::option(const char* name, const std::string& fallback) const {
@@ -1130,14 +1104,6 @@ std::string Bench::option(const char* name, const std::string& fallback) const {
   const char* match = context_->commandArgsPlusMatch(key.c_str());
   if (!match || !*match) return fallback;
   return std::string(match).substr(key.size() + 1);
-}
-
-bool Bench::chain() const {
-#ifdef MEMC_TB_CHAIN
-  return true;
-#else
-  return false;
-#endif
 }
 
 void Bench::drive_link(bool valid, const std::vector<uint8_t>& stats) {
@@ -1155,14 +1121,10 @@ bool Bench::clocked(int instance) const {
 }
 
 void Bench::reset_instance(int i, unsigned cycles) {
-  check(chain() && i >= 0 && i < instances(), "reset_instance(%d) needs the chain build", i);
-  if constexpr (!HasOwnResets<TbTop>::value)
-    fail("the chain testbench has one reset for all instances, so instance %d cannot be reset "
-         "alone (rst_n_0 to rst_n_3 missing)", i);
-  TbTop* top = static_cast<TbTop*>(top_);
+  check(chain() && i >= 0 && i < instances(), "reset_instance(%d) needs a chain test", i);
   own_rst_n_[i] = false;
-  drive_own_resets(top, own_rst_n_);
-  top->eval();
+  tops_[i]->rst_n = 0;
+  eval_all();
   before_reset_[i] = std::move(instances_[i]->model);
   instances_[i]->reset_state();
   note("instance %d reset at cycle %" PRIu64, i, cycle_);
@@ -1234,12 +1196,37 @@ std::string describe_decision(const memc::Decision& d) {
   return text;
 }
 
+// The link outputs of the chain change at the rising edge only. Each instance takes the
+// outputs of the one before it while the clock is low, in chain order, so that every instance
+// samples the values of the same edge and a combinational path would settle in one pass. The
+// leader's decision loops back from the previous cycle.
+void Bench::wire_link(int i) {
+  Ports& p = instances_[i]->p;
+  const Ports& leader = instances_[kLeader]->p;
+  if (i == 0) {
+    *p.stats_valid_i = 0;
+    for (unsigned word = 0; word < 15; ++word) (*p.stats_i)[word] = 0;
+  } else {
+    const Ports& before = instances_[i - 1]->p;
+    *p.stats_valid_i = *before.stats_valid_o;
+    *p.stats_i = *before.stats_o;
+  }
+  *p.decision_valid_i = *leader.decision_valid_o;
+  *p.decision_i = *leader.decision_o;
+}
+
+void Bench::eval_all() {
+  for (auto& top : tops_) top->eval();
+}
+
 void Bench::eval_half(bool clock) {
-  TbTop* top = static_cast<TbTop*>(top_);
-  top->clk = clock;
-  top->rst_n = rst_n_;
-  drive_own_resets(top, own_rst_n_);
-  top->eval();
+  for (size_t i = 0; i < tops_.size(); ++i) {
+    Vmemc_tb_top* top = tops_[i].get();
+    top->clk = clock;
+    top->rst_n = rst_n_ && own_rst_n_[i];
+    if (chain_ && !clock) wire_link(int(i));
+    top->eval();
+  }
   context_->timeInc(1);
   if (context_->gotError()) {
     std::string where;
@@ -1257,9 +1244,9 @@ void Bench::step() {
   for (auto& instance : instances_)
     instance->drive(cycle_, !(out_of_reset && this->out_of_reset(instance->index)));
 
-  // Link inputs of the standalone instance
+  // Link inputs of a single instance
   Instance& first = *instances_[0];
-  if (first.p.stats_valid_i) {
+  if (!chain_) {
     *first.p.stats_valid_i = link_valid_;
     for (unsigned word = 0; word < 15; ++word) (*first.p.stats_i)[word] = 0;
     for (size_t byte = 0; byte < link_stats_.size() && byte < 59; ++byte)
@@ -1326,10 +1313,9 @@ void Bench::run_until(const std::function<bool()>& done, const char* what) {
 // Reset is asserted at once, as it is asynchronous, and released half a cycle before a
 // rising edge.
 void Bench::reset(unsigned cycles, bool mid_traffic) {
-  TbTop* top = static_cast<TbTop*>(top_);
   rst_n_ = false;
-  top->rst_n = 0;
-  top->eval();
+  for (auto& top : tops_) top->rst_n = 0;
+  eval_all();
   for (auto& instance : instances_) instance->reset_state();
   for (auto& model : before_reset_) model.reset();
   link_due_.clear();

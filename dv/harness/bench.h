@@ -14,6 +14,8 @@
 #include "verilated.h"
 #include "memc_model.h"
 
+class Vmemc_tb_top;
+
 namespace tb {
 
 // FAILURES AND LOGGING
@@ -109,10 +111,10 @@ struct Ports {
   IData *pwdata, *prdata;
   CData* irq;
 
-  CData* stats_valid_i = nullptr;  // absent inside the chain
-  VlWide<15>* stats_i = nullptr;
-  CData* decision_valid_i = nullptr;
-  QData* decision_i = nullptr;
+  CData* stats_valid_i;
+  VlWide<15>* stats_i;
+  CData* decision_valid_i;
+  QData* decision_i;
   CData* stats_valid_o;
   VlWide<15>* stats_o;
   CData* decision_valid_o;
@@ -464,7 +466,8 @@ std::string describe_decision(const memc::Decision& record);
 
 class Bench {
  public:
-  Bench(int argc, char** argv, const std::string& test, uint64_t seed);
+  // A chain test gets four instances of the one-converter model, linked by the bench.
+  Bench(int argc, char** argv, const std::string& test, uint64_t seed, bool chain = false);
   ~Bench();
 
   int instances() const { return int(instances_.size()); }
@@ -486,8 +489,8 @@ class Bench {
   void run(unsigned cycles);
   void run_until(const std::function<bool()>& done, const char* what);
 
-  // STRIPE MODELS (chain build)
-  // With link_models set, which the chain build does by default, every instance's link_stats_o is checked against the sum of the
+  // STRIPE MODELS (chain tests)
+  // With link_models set, which a chain test does by default, every instance's link_stats_o is checked against the sum of the
   // models of the chain up to it (check_chain_sums, records without the restart bit), the
   // leader's chain records go to its model, the leader's link records are checked against
   // what its model must send, and each record reaches every model, and every follower, at
@@ -498,23 +501,25 @@ class Bench {
   static constexpr int kLeader = 3;
   void check_link_sent();  // the leader's model has nothing left to send
 
-  // Resets instance i alone. The chain testbench needs a reset input per instance
-  // (rst_n_0 to rst_n_3, ANDed with rst_n), otherwise this fails.
+  // Resets instance i alone, in a chain test
   void reset_instance(int i, unsigned cycles = 8);
 
-  // Stripe link, single-instance build only
+  // Stripe link of a single instance
   void drive_link(bool valid, const std::vector<uint8_t>& stats);
   std::function<void(int instance, const std::vector<uint8_t>& stats)> link_seen;
 
-  bool chain() const;
+  bool chain() const { return chain_; }
   std::string option(const char* name, const std::string& fallback) const;  // +name=value
 
  private:
   void eval_half(bool clock);
+  void eval_all();
+  void wire_link(int instance);
   static constexpr unsigned kPowerUpEdges = 8;  // clock edges before the first reset
 
   std::unique_ptr<VerilatedContext> context_;
-  void* top_;
+  std::vector<std::unique_ptr<Vmemc_tb_top>> tops_;
+  bool chain_;
   std::vector<std::unique_ptr<Instance>> instances_;
   uint64_t cycle_ = 0, seed_;
   uint64_t idle_ = 0;

@@ -38,16 +38,7 @@ int main(int argc, char** argv) {
 
   bool passed = false;
   {
-#ifdef MEMC_TB_CHAIN
-    bool built_for_it = test->chain;
-#else
-    bool built_for_it = !test->chain;
-#endif
-    if (!built_for_it) {
-      printf("RESULT: FAIL %s (built for the other testbench top)\n", name);
-      return 1;
-    }
-    tb::Bench bench(argc, argv, name, seed);
+    tb::Bench bench(argc, argv, name, seed, test->chain);
     if (const char* text = plusarg(argc, argv, "watchdog"))
       bench.watchdog = unsigned(strtoul(text, nullptr, 0));
     if (const char* text = plusarg(argc, argv, "cycle_budget"))

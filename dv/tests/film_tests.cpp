@@ -669,7 +669,6 @@ MEMC_TEST(film_passes, 6130) {
   }
 }
 
-#ifdef MEMC_TB_CHAIN
 #include "stripe_link.h"
 #include "stripe_seam.h"
 
@@ -874,4 +873,3 @@ MEMC_CHAIN_TEST(film_stripes, 6140) {
   note("film_stripes: %u pictures decided film in all four, %zu film frames woven in each",
        film, woven[0].size());
 }
-#endif
