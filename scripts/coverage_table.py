@@ -155,7 +155,7 @@ def main():
     parser.add_argument("--files", nargs="+", required=True,
                         help="file lists of the RTL (rtl/memc.f, rtl/memc_macros.f)")
     parser.add_argument("--min", type=float, default=90.0,
-                        help="lowest line and branch coverage of a unit, in percent")
+                        help="lowest line and branch coverage of a unit and overall, in percent")
     parser.add_argument("--partial", action="store_true",
                         help="data of some units only: skip the files without data, no minimum")
     parser.add_argument("--uncovered", action="store_true",
@@ -210,6 +210,12 @@ def main():
                                 f"below {args.min:g}%")
     overall = [sum(column) for column in zip(*units.values())]
     print(row("overall", overall, width))
+    if not args.partial:
+        for name, hit, total in (("line", overall[0], overall[1]),
+                                 ("branch", overall[2], overall[3])):
+            if not total or 100.0 * hit / total < args.min:
+                problems.append(f"overall {name} coverage {percent(hit, total).strip()} "
+                                f"below {args.min:g}%")
 
     if args.uncovered:
         for file in rtl:
