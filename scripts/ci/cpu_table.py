@@ -37,6 +37,7 @@ RULES = [
     ("unit builds", r"-o (\S+/dpi/\S+) "),
     ("formal", r"sby -f --prefix \S+ (\S+\.sby(?: \w+)?)"),
     ("lint", r"(verilator --lint-only|slang --top)"),
+    ("coverage", r"(coverage_table\.py|fcov_report\.py)"),
     ("elab", r"(tools/elab)"),
 ]
 
