@@ -143,9 +143,10 @@ dv-test:
 	  grep -qx -e PASS -e KNOWN $(DV_BUILD)/logs/$$test.status 2>/dev/null || exit 1; \
 	done
 
-# The figure runs, for make figures
+# The figure runs, for make figures. They count no coverage, and the plain build runs them in
+# about two thirds of the CPU time.
 dv-figures:
-	+@$(MAKE) --no-print-directory dv-test TEST="$(DV_FIGURES)"
+	+@$(MAKE) --no-print-directory dv-test TEST="$(DV_FIGURES)" DV_COVERAGE=
 
 # The full runs, for make regress
 dv-regress:
