@@ -31,7 +31,7 @@ RULES = [
     ("mutants", r"scripts/mutants/run .*--one (\S+)"),
     ("formal", r"scripts/mutants/(prove) "),
     ("mutants", r"scripts/mutants/run .*(--report|--list)"),
-    ("harness builds", r"\bverilat(?:or|e) --cc .*?(memc_tb_\w+)\.sv"),
+    ("harness builds", r"^[\w ]*?verilat(?:or|e)\s+--cc .*?(memc_tb_\w+)\.sv"),
     ("top-level tests", r"log=\S+/logs/\$?\(?\d?\)?.*\+test=(\w+)"),
     ("unit tests", r"logs/([\w-]+)\.s\$\$?seed\.log"),
     ("unit builds", r"-o (\S+/dpi/\S+) "),
