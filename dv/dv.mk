@@ -59,9 +59,10 @@ DV_SELECTED := $(if $(TEST),$(TEST),$(filter-out $(DV_FIGURES) $(DV_REGRESS),$(D
 
 # RUN ORDER
 # The longest runs start first, so that no long run is left alone at the end
-# while the other cores wait.
-DV_LONGEST := seam film_lock seq_change_pass field_clips cut_film film_edit \
-  upc_edge me_edge nr_target wide stall_mode upc_inconsistent static_1080i field_repeat nr_exact
+# while the other cores wait. Ordered by their CPU time in the coverage build.
+DV_LONGEST := seam nr_target film_hold upc_edge field_clips me_edge film_seq_end upc_inconsistent \
+  film_stripes film_lock seq_change_pass stripe_cut_32 stripe_cut_22 static_1080i stall_mode \
+  field_repeat nr_exact wide
 DV_ORDERED = $(foreach test,$(DV_LONGEST),$(filter $(test),$(DV_SELECTED))) \
   $(filter-out $(DV_LONGEST),$(DV_SELECTED))
 DV_SOURCES := $(wildcard dv/harness/*.cpp dv/harness/*.h dv/tests/*.cpp dv/tests/*.h \

@@ -1,8 +1,4 @@
 # Film processing at the top level: weave, repeat skip, display-time phase and the passes
 DV_TESTS += film_convert film_relock film_passes film_stripes
 DV_CHAIN_TESTS += film_stripes
-
-# film_stripes takes about six CPU minutes for four instances on 256x32 fields, more than a
-# CI share, so only make regress runs it.
-DV_REGRESS += film_stripes
 dv-run-film_stripes film_stripes: DV_TIMEOUT := 3600
