@@ -6,7 +6,7 @@ DV_TESTS += me_pan_short pan_zoom_short me_lattice
 # 96-line picture.
 DV_KNOWN_ISSUES += pan_zoom_short
 
-# The seam on the photograph, a figure run beside seam. Its 100,000 cycles in the chain build
+# The seam on the photograph, a figure run beside seam. Its 100,000 cycles of four instances
 # take as long as seam itself, which the CI budget cannot spare twice.
 DV_TESTS += seam_photo
 DV_CHAIN_TESTS += seam_photo

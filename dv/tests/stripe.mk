@@ -1,4 +1,4 @@
-# Stripe decisions and the seam, four instances in the chain build
+# Stripe decisions and the seam, four instances linked by the harness
 DV_TESTS += stripe_commit stripe_restart seam
 DV_CHAIN_TESTS += stripe_commit stripe_restart seam
 
