@@ -1,6 +1,6 @@
-# m0224, m0309 and m0311 on the sequencer, because its units take their record
-# types from it. The ports are dropped after elaboration, so that only the
-# logic the checks read reaches the proof.
+# m0224, m0309, m0311 and m0415 on the sequencer, because its units take their
+# record types from it. The ports are dropped after elaboration, so that only
+# the logic the checks read reaches the proof.
 [options]
 mode prove
 
@@ -10,7 +10,9 @@ abc pdr
 [script]
 plugin -i slang
 read_slang memc_proof_load.sv --top memc_proof_load
-read_slang --ignore-assertions memc_pkg.sv fakeregfile_128x64.sv memc_fifo.sv memc_ram_1r1w.sv memc_seq_arbiter.sv memc_seq_capture.sv memc_seq_context.sv memc_seq_decide.sv memc_seq_take.sv memc_seq_estimate.sv memc_seq_output.sv memc_seq_process.sv memc_seq_rate.sv memc_seq.sv m0224_bind.sv m0309_bind.sv m0311_bind.sv --top memc_seq
+read_slang memc_proof_load_by.sv --top memc_proof_load_by
+read_slang memc_proof_implies.sv --top memc_proof_implies
+read_slang --ignore-assertions memc_pkg.sv fakeregfile_128x64.sv memc_fifo.sv memc_ram_1r1w.sv memc_seq_arbiter.sv memc_seq_capture.sv memc_seq_context.sv memc_seq_decide.sv memc_seq_take.sv memc_seq_estimate.sv memc_seq_output.sv memc_seq_process.sv memc_seq_rate.sv memc_seq.sv m0224_bind.sv m0309_bind.sv m0311_bind.sv m0415_bind.sv --top memc_seq
 prep -top memc_seq
 delete -output memc_seq/o:*
 opt_clean
@@ -31,6 +33,9 @@ rtl/memc_seq_process.sv
 rtl/memc_seq_rate.sv
 rtl/memc_seq.sv
 formal/mutants/memc_proof_load.sv
+formal/mutants/memc_proof_load_by.sv
+formal/mutants/memc_proof_implies.sv
 formal/mutants/m0224_bind.sv
 formal/mutants/m0309_bind.sv
 formal/mutants/m0311_bind.sv
+formal/mutants/m0415_bind.sv
