@@ -2023,9 +2023,29 @@ Vector and co-located reads
 
 The vector reader reads E(*s*) once, in address order from its base, in bursts of up to 16 beats with AXI ID 2. A beat holds the eight records of one 32 by 4 tile. Landing space is reserved for every burst, and at most 32 beats are in flight or landed. The next burst is asked for when 16 beats are free, so the records run up to 256 blocks ahead of the caches' prefetch.
 
-A block reads *N0* and *N1* when its *wm* or *wr* is above 0. Blocks and tiles are both four lines high and aligned, so block (*c*, *r*) lies in tile (*c* >> 3, *r*) of each picture. The co-located reader reads, in block order, every tile that holds at least one such block, once for each picture: a six-beat read of P(*s*-1) followed by one of P(*s*), both with AXI ID 3. It holds up to 32 tiles of both pictures, each reserved before its first read, and frees a tile when the blend has taken the last block that needs it. The reader has its own storage and never takes a way of the tile caches.
+A block reads *N0* and *N1* when its *wm* or *wr* is above 0. Blocks and tiles are both four lines high and aligned, so block (*c*, *r*) lies in tile (*c* >> 3, *r*) of each picture. Both tile caches read a window of every output line of every block at α above 0, whatever its mode, and where the cache can read the co-located samples in the same cycle it passes them along with the window. Otherwise the co-located reader fetches the tile from DRAM.
 
-A block whose tile has not arrived waits, and once it has arrived the block takes four cycles as any other. The reader works ahead of the blend in the same order and every read has its landing space, so the oldest tile always arrives and a row where every block needs its tiles cannot deadlock. Such a row reads 12 beats for every eight blocks on top of the caches, 0.375 beats per cycle at four cycles per block, and the output can slow down while it lasts.
+A tile cache keeps each tile line as two halves of 16 samples, the left and the right half, luma and chroma apart. In one cycle it reads at most one half-line for each line position in the tile (0 to 3) and each half position, so two half-lines of the same positions in different tiles, or in different lines of one tile, cannot be read together. The window of output line 4 *r* + *k* of a block reads, in the tiles that the block reaches, its two window lines in the halves that hold its first and its last sample, for luma and for chroma. The co-located samples of that line are the half-line at line *k* of tile (*c* >> 3, *r*) in half position *h* = (*c* mod 8) >> 2. The block passes picture *S* when the co-located half-lines of all four lines can be read together with the windows and lie in tiles that the block reaches.
+
+With (*o_x*, *o_y*) the offset of block (*c*, *r*) in picture *S* as in Interpolation, (*op_x*, *op_y*) for P(*s*-1) and (*on_x*, *on_y*) for P(*s*), let
+
+- ``dx = o_x >> 4``, ``dcx = o_x >> 5``, ``dy = o_y >> 4`` and ``e = 4*(c mod 8)``;
+- the luma units ``U1 = cl(4c + dx, W-1) >> 4`` and ``U2 = cl(4c + dx + 4, W-1) >> 4``, and the chroma units ``V1 = cl(2c + dcx, W/2-1) >> 3`` and ``V2 = cl(2c + dcx + 2, W/2-1) >> 3``, where cl(*v*, *m*) limits *v* to [0, *m*];
+- the co-located unit *u* = *c* >> 2, which is the same for luma and chroma.
+
+The block passes *S* when all of the following hold:
+
+- ``-e-4 <= dx <= 31-e``;
+- ``dy`` is -1 or 0, or ``dy`` is from -4 to 3 with ``4r + dy >= 0`` and ``4r + dy + 4 <= H-1``;
+- when ``dy`` is -4, -1, 0 or 3 (the window lines of output line *k* include line position *k*), each of ``U1``, ``U2``, ``V1`` and ``V2`` that has the parity of *u* equals *u*, and ``dy`` is -1 or 0 if any of them has that parity.
+
+Where ``dy`` is -1 or 0 and the window reads unit *u*, the window itself reads the co-located half-line. Where the window reads no half-line at those positions, the cache reads the co-located one beside the window. The first two conditions keep tile (*c* >> 3, *r*) among the tiles the block reaches, so it is resident while the block is read. The caches tag, allocate and fetch nothing for co-located samples, so their reach, their misses and their reads on IDs 0 and 1 are those of a picture without any median or ramp. The rule uses the offsets only and is stricter than the cache's storage needs near the picture edges, where a block that could be served is fetched all the same.
+
+The co-located reader fetches, in block order, each tile that holds at least one block that reads *N* and does not pass a picture, from that picture only: a six-beat read of P(*s*-1) if some such block does not pass P(*s*-1), then a six-beat read of P(*s*) if some such block does not pass P(*s*), both with AXI ID 3. A tile from which no picture is fetched takes no place in the reader. The reader learns the pictures of a tile once the last record of the tile has been decoded, so its requests trail the records by up to eight blocks and still run ahead of the blend by the caches' lookahead. It holds up to 32 tiles, each reserved before its first read, and frees a tile when the blend has taken the last block of that tile. The reader has its own storage and never takes a way of the tile caches.
+
+A block whose fetched tile has not arrived waits, and once it has arrived the block takes four cycles as any other. The reader works ahead of the blend in the same order and every read has its landing space, so the oldest tile always arrives and a row where every block needs its tiles cannot deadlock. Such a row reads up to 12 beats for every eight blocks on top of the caches, 0.375 beats per cycle at four cycles per block, and the output can slow down while it lasts.
+
+The worst case is every block on the median with vectors near the full range, so that no block passes either picture, while noise reduction and estimation run. The reader then fetches every tile of both pictures. A reader that fetched every tile with a needing block from both pictures took 10.9% of the port for 37% of the tiles in ``bw_dense`` (``make figures``), so all tiles take 10.9 / 0.37 = 29.5%. The tile caches took 34% and the other clients (capture, estimation, post-processing, the processing pass and the vector reader) 61.9 - 10.9 - 34 = 17.0% in that run. At full-range vectors the caches still fetch every tile of both pictures at least once per output, so the worst-case share is at least 29.5 + 34 + 17.0 = 80.5%, above the 60% limit. The output then slows to the pace of the port. The limit can hold only where most blocks on the median pass, as at small vectors.
 
 An AXI error response on ID 2 or 3 is recorded as for every client and the data is used as returned. Any record content gives a clamped vector and fetches clamped to the picture, so the picture completes.
 
