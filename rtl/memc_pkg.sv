@@ -570,8 +570,9 @@ package memc_pkg;
   typedef struct packed {
     up_mode_e              mode;
     logic [AlphaWidth-1:0] median;      // 0 to 64
-    logic                  coloc;       // co-located tiles read for this block
-    logic                  coloc_last;  // last such block of its tile
+    logic [1:0]            pass;        // [picture] co-located samples from the cache
+    logic                  coloc;       // reads the co-located reader's head tile
+    logic                  coloc_last;  // frees that tile
   } up_ctrl_t;
 
   typedef struct packed {
@@ -600,6 +601,15 @@ package memc_pkg;
     logic signed [PosXWidth-1:0] x16;   // luma
   } cache_blk_t;
 
+  // Own position of a block whose co-located samples the cache reads beside
+  // its window.
+  typedef struct packed {
+    logic                    read;
+    logic [TileColWidth-1:0] col;    // tile column
+    logic [TileRowWidth-1:0] row;    // tile row
+    logic [2:0]              group;  // four pixels of the tile line
+  } cache_own_t;
+
   typedef struct packed {
     logic [AddrWidth-1:0] base;
     logic [XWidth-1:0]    width;
@@ -617,6 +627,7 @@ package memc_pkg;
     logic [FracBits-1:0]         fx;
     logic [FracBits-1:0]         cfx;  // chroma phase
     logic [1:0]                  row;
+    store_t [BeatPixels-1:0][1:0] own;  // co-located [pixel][luma, chroma]
   } cache_win_t;
 
   // OUTPUT RASTER

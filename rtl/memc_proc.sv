@@ -122,6 +122,7 @@ module memc_proc
         .blk_valid      (blk_valid[k]),
         .blk_ready      (blk_ready[k]),
         .blk            (blk[k]),
+        .blk_own        ('0),
         .win_valid      (win_valid[k]),
         .win_ready      (win_ready[k]),
         .win            (win[k]),

@@ -3,7 +3,10 @@ module memc_proc_bilinear
   import memc_pkg::*;
 (
     input  logic             clk,
+    // Co-located samples of the window serve the up-converter only.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cache_win_t       win,
+    /* verilator lint_on UNUSEDSIGNAL */
     output proc_data_t       pred,
     output logic       [1:0] pred_row  // window row of pred, checks only
 );

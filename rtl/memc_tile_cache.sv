@@ -17,6 +17,7 @@ module memc_tile_cache
     input  logic       blk_valid,
     output logic       blk_ready,
     input  cache_blk_t blk,
+    input  cache_own_t blk_own,
     output logic       win_valid,
     input  logic       win_ready,
     output cache_win_t win,
@@ -58,6 +59,10 @@ module memc_tile_cache
     logic [FracBits-1:0]                        fx;
     logic [FracBits-1:0]                        fy;
     logic [FracBits-1:0]                        cfx;
+    logic                                       own_read;
+    logic                                       own_col;    // column of the tile pair
+    logic                                       own_row;    // row of the tile pair
+    logic [2:0]                                 own_group;
   } geom_t;
 
   typedef struct packed {
@@ -135,6 +140,7 @@ module memc_tile_cache
       .blk_valid    (blk_valid),
       .blk_ready    (blk_ready),
       .blk          (blk),
+      .blk_own      (blk_own),
       .look_valid   (look_valid),
       .look_ready   (look_commit),
       .look         (look),

@@ -90,6 +90,16 @@ module memc_tile_cache_data
   logic        [1:0][  Banks-1:0][EntryAddrWidth-1:0] read_addr;
   logic        [1:0][  Banks-1:0][    EntryWidth-1:0] read_data;
 
+  // CO-LOCATED HALF-LINE
+  // The half-line holding the block's own four pixels sits in bank
+  // {row, half} of both parts. Where the window does not use that bank, it is
+  // read at the own tile of the pair.
+  logic [BankWidth-1:0] own_bank;
+  logic [BankWidth-1:0] next_own_bank;
+
+  assign own_bank      = {read_row, read_geom.own_group[2]};
+  assign next_own_bank = {next_row, next_geom.own_group[2]};
+
   assign pair_line[0] = read_geom.line[read_row];
   assign pair_line[1] = read_geom.line[RowIndexWidth'(read_row)+1'b1];
   assign read_use     = window_use(read_geom, read_row);
@@ -99,21 +109,42 @@ module memc_tile_cache_data
     read_slots = '0;
     for (int part = 0; part < 2; part++) begin
       for (int b = 0; b < Banks; b++) begin
-        read_enable[part][b] = read_valid && read_use[part][b].read;
-        if (read_enable[part][b]) read_slots[read_use[part][b].col][read_use[part][b].row] = 1'b1;
+        read_enable[part][b] = read_valid && (read_use[part][b].read
+            || (read_geom.own_read && own_bank == BankWidth'(b)));
+        if (read_valid && read_use[part][b].read) begin
+          read_slots[read_use[part][b].col][read_use[part][b].row] = 1'b1;
+        end
       end
     end
+    if (read_valid && read_geom.own_read) read_slots[read_geom.own_col][read_geom.own_row] = 1'b1;
   end
 
   // Every bank takes its read address from a register of its own, loaded
   // with the address of the next cycle's window. A shared address would
   // reach every macro of the cache.
+  logic [1:0][Banks-1:0] next_col;
+  logic [1:0][Banks-1:0] next_tile_row;
+
+  always_comb begin
+    for (int part = 0; part < 2; part++) begin
+      for (int b = 0; b < Banks; b++) begin
+        if (!next_use[part][b].read && next_geom.own_read && next_own_bank == BankWidth'(b)) begin
+          next_col[part][b]      = next_geom.own_col;
+          next_tile_row[part][b] = next_geom.own_row;
+        end else begin
+          next_col[part][b]      = next_use[part][b].col;
+          next_tile_row[part][b] = next_use[part][b].row;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
       for (int b = 0; b < Banks; b++) begin
-        read_addr[part][b] <= EntryAddrWidth'(next_set[next_use[part][b].col])
+        read_addr[part][b] <= EntryAddrWidth'(next_set[next_col[part][b]])
             * EntryAddrWidth'(Ways)
-            + EntryAddrWidth'(next_way[next_use[part][b].col][next_use[part][b].row]);
+            + EntryAddrWidth'(next_way[next_col[part][b]][next_tile_row[part][b]]);
       end
     end
   end
@@ -143,6 +174,7 @@ module memc_tile_cache_data
   logic [ FracBits-1:0]                  fy_q;
   logic [ FracBits-1:0]                  cfx_q;
   logic [          1:0]                  row_q;
+  logic [          2:0]                  own_group_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) win_valid <= 1'b0;
@@ -161,6 +193,7 @@ module memc_tile_cache_data
       fy_q  <= read_geom.fy;
       cfx_q <= read_geom.cfx;
       row_q <= read_row;
+      own_group_q <= read_geom.own_group;
     end
   end
 
@@ -186,6 +219,14 @@ module memc_tile_cache_data
     win.fy  = fy_q;
     win.cfx = cfx_q;
     win.row = row_q;
+    for (int i = 0; i < BeatPixels; i++) begin
+      logic [  BankWidth-1:0] bank;
+      logic [OffsetWidth-1:0] offset;
+      bank = {row_q, own_group_q[2]};
+      offset = {own_group_q[1:0], 2'(i)};
+      win.own[i][0] = read_data[0][bank][offset*StoreWidth+:StoreWidth];
+      win.own[i][1] = read_data[1][bank][offset*StoreWidth+:StoreWidth];
+    end
   end
 
   // CHECKS
@@ -198,10 +239,22 @@ module memc_tile_cache_data
     for (genvar b = 0; b < Banks; b++) begin : g_bank
       read_addr_a :
       assert property (@(posedge clk) disable iff (!rst_n)
-          read_enable[part][b] |-> read_addr[part][b] ==
+          read_enable[part][b] && read_use[part][b].read |-> read_addr[part][b] ==
           EntryAddrWidth'(read_set[read_use[part][b].col]) * EntryAddrWidth'(Ways)
           + EntryAddrWidth'(read_way[read_use[part][b].col][read_use[part][b].row]));
+      own_addr_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_enable[part][b] && !read_use[part][b].read |-> read_addr[part][b] ==
+          EntryAddrWidth'(read_set[read_geom.own_col]) * EntryAddrWidth'(Ways)
+          + EntryAddrWidth'(read_way[read_geom.own_col][read_geom.own_row]));
     end
+  end
+  for (genvar part = 0; part < 2; part++) begin : g_check_own
+    own_shared_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_valid && read_geom.own_read && read_use[part][own_bank].read |->
+        read_use[part][own_bank].col == read_geom.own_col
+        && read_use[part][own_bank].row == read_geom.own_row);
   end
   line_pair_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -18,6 +18,7 @@ module memc_tile_cache_reach
     input logic blk_valid,
     output logic blk_ready,
     input cache_blk_t blk,
+    input cache_own_t blk_own,
     output logic look_valid,
     input logic look_ready,
     output look_t look,
@@ -63,6 +64,7 @@ module memc_tile_cache_reach
 
   // STAGE 1: BLOCK
   cache_blk_t                                   blk_q;
+  cache_own_t                                   own_q;
 
   logic signed [IntXWidth-1:0]                  luma_int;
   logic signed [IntXWidth-1:0]                  chroma_int;
@@ -77,7 +79,10 @@ module memc_tile_cache_reach
   end
 
   always_ff @(posedge clk) begin
-    if (ready1 && blk_valid) blk_q <= blk;
+    if (ready1 && blk_valid) begin
+      blk_q <= blk;
+      own_q <= blk_own;
+    end
   end
 
   assign ready1    = !valid1 || ready2;
@@ -104,6 +109,9 @@ module memc_tile_cache_reach
   logic [      FracBits-1:0]                       fx_q;
   logic [      FracBits-1:0]                       fy_q;
   logic [      FracBits-1:0]                       cfx_q;
+  cache_own_t                                      own2_q;
+  logic                                            own_col;
+  logic                                            own_row;
 
   logic [  TileColWidth-1:0]                       luma_first;
   logic [  TileColWidth-1:0]                       luma_last;
@@ -132,6 +140,7 @@ module memc_tile_cache_reach
       fx_q         <= blk_q.x16[FracBits-1:0];
       fy_q         <= blk_q.y16[FracBits-1:0];
       cfx_q        <= blk_q.cx16[FracBits-1:0];
+      own2_q       <= own_q;
     end
   end
 
@@ -166,6 +175,10 @@ module memc_tile_cache_reach
 
   assign row_base = TileIndexWidth'(tile_row) * TileIndexWidth'(tiles_per_row);
 
+  // Own tile in the pair
+  assign own_col  = (own2_q.col != column);
+  assign own_row  = (own2_q.row != tile_row);
+
   // STAGE 3: TILES
   logic  [  TileColWidth-1:0] column_q;
   logic  [ RowIndexWidth-1:0] tile_row_q;
@@ -193,6 +206,10 @@ module memc_tile_cache_reach
       geom_q.fx         <= fx_q;
       geom_q.fy         <= fy_q;
       geom_q.cfx        <= cfx_q;
+      geom_q.own_read   <= own2_q.read;
+      geom_q.own_col    <= own_col;
+      geom_q.own_row    <= own_row;
+      geom_q.own_group  <= own2_q.group;
     end
   end
 
@@ -270,6 +287,12 @@ module memc_tile_cache_reach
   // chroma position of the same block.
   pair_reach_a :
   assert property (@(posedge clk) disable iff (!rst_n) valid2 |-> column_last <= column + 1'b1);
+  // The up-converter asks for co-located samples only in a tile that the
+  // block itself reaches, so the tile is held with the block's own ways.
+  own_in_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n) valid2 && own2_q.read |->
+      (!own_col || (two_cols && own2_q.col == column + 1'b1))
+      && (!own_row || (two_rows && own2_q.row == tile_row + 1'b1)));
   spare_behind_head_a :
   assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> look_valid);
   spare_one_move_a :

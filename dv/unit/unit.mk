@@ -52,7 +52,7 @@ unit_gmf_DUT := memc_gmf
 
 # Summary METRIC lines, echoed to the console. The logs keep every line.
 unit_fbm_SUMMARY := requests
-unit_cache_SUMMARY := waits after warm-up|windows per cycle
+unit_cache_SUMMARY := waits after warm-up|windows per cycle|co-located samples
 unit_capture_SUMMARY := stalls inside pictures|beats per cycle
 unit_match_SUMMARY := latency|bubbles|candidates per cycle|cycles per block
 unit_gmf_SUMMARY := fits|cycles from the last sample

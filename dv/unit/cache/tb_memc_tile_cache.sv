@@ -23,6 +23,7 @@ module tb_memc_tile_cache #(
   logic       blk_valid = 1'b0;
   logic       blk_ready;
   cache_blk_t blk = '0;
+  cache_own_t blk_own = '0;
   logic       win_valid;
   logic       win_ready = 1'b0;
   cache_win_t win;
@@ -48,6 +49,7 @@ module tb_memc_tile_cache #(
       .blk_valid      (blk_valid),
       .blk_ready      (blk_ready),
       .blk            (blk),
+      .blk_own        (blk_own),
       .win_valid      (win_valid),
       .win_ready      (win_ready),
       .win            (win),
@@ -176,7 +178,9 @@ module tb_memc_tile_cache #(
   store_t chroma_px[];  // Cb on even pixels, Cr on odd
   pass_plan_t cur;
   cache_blk_t blocks[$];
+  cache_own_t owns[$];
   bit reached[TileLimit];
+  longint own_blocks = 0;
 
   function automatic int clamp(int v, int high);
     return v < 0 ? 0 : (v > high ? high : v);
@@ -208,10 +212,60 @@ module tb_memc_tile_cache #(
     return b;
   endfunction
 
+  // Co-located samples are asked for where the window leaves every bank of
+  // the own half-line free or reads it at the own tile, on a model of the
+  // banks of its own: eight half-lines per part, by line and half.
+  function automatic bit own_fits(cache_blk_t b, int bx, int by);
+    int xi = int'($signed(b.x16)) >>> FracBits;
+    int ci = int'($signed(b.cx16)) >>> FracBits;
+    int yi = int'($signed(b.y16)) >>> FracBits;
+    int lines[5];
+    int units[2][2];
+    int cols[8];
+    int first;
+    int last;
+    int own_col = bx / 8;
+    int half = (bx % 8) / 4;
+    for (int j = 0; j < 5; j++) lines[j] = clamp(yi + j, cur.height - 1);
+    for (int j = 0; j < WinLuma; j++) cols[j] = clamp(xi + j, cur.width - 1) / TileW;
+    for (int j = 0; j < WinChroma; j++) cols[WinLuma+j] = clamp(ci + j, cur.width / 2 - 1) / 16;
+    first = cols[0];
+    last  = cols[0];
+    for (int j = 1; j < WinLuma + WinChroma; j++) begin
+      if (cols[j] < first) first = cols[j];
+      if (cols[j] > last) last = cols[j];
+    end
+    if (own_col < first || own_col > last || by < lines[0] / TileH || by > lines[4] / TileH)
+      return 1'b0;
+    units[0][0] = clamp(xi, cur.width - 1) / 16;
+    units[0][1] = clamp(xi + WinLuma - 1, cur.width - 1) / 16;
+    units[1][0] = clamp(ci, cur.width / 2 - 1) / 8;
+    units[1][1] = clamp(ci + WinChroma - 1, cur.width / 2 - 1) / 8;
+    for (int k = 0; k < 4; k++)
+    for (int i = 0; i < 2; i++)
+    for (int part = 0; part < 2; part++)
+    for (int u = 0; u < 2; u++) begin
+      if (lines[k+i] % TileH == k && units[part][u] % 2 == half &&
+          (units[part][u] / 2 != own_col || lines[k+i] / TileH != by))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic void plan_blocks(pass_plan_t p);
     blocks.delete();
+    owns.delete();
     for (int by = 0; by < p.height / 4; by++)
-    for (int bx = 0; bx < p.width / 4; bx++) blocks.push_back(make_block(p, bx, by));
+    for (int bx = 0; bx < p.width / 4; bx++) begin
+      cache_blk_t b = make_block(p, bx, by);
+      cache_own_t own;
+      own.read  = own_fits(b, bx, by) && below(4) != 0;
+      own.col   = TileColWidth'(bx / 8);
+      own.row   = TileRowWidth'(by);
+      own.group = 3'(bx % 8);
+      blocks.push_back(b);
+      owns.push_back(own);
+    end
   endfunction
 
   // Marks every tile the block's four windows read.
@@ -231,7 +285,7 @@ module tb_memc_tile_cache #(
     end
   endfunction
 
-  function automatic cache_win_t expected_window(cache_blk_t b, int row);
+  function automatic cache_win_t expected_window(cache_blk_t b, cache_own_t own, int row);
     cache_win_t w;
     int x16 = int'($signed(b.x16));
     int cx16 = int'($signed(b.cx16));
@@ -252,6 +306,12 @@ module tb_memc_tile_cache #(
         w.cb[i][j] = chroma_px[y*cur.width+2*c];
         w.cr[i][j] = chroma_px[y*cur.width+2*c+1];
       end
+    end
+    for (int i = 0; i < BeatPixels; i++) begin
+      int x = 32 * int'(own.col) + 4 * int'(own.group) + i;
+      int y = 4 * int'(own.row) + row;
+      w.own[i][0] = luma_px[y*cur.width+x];
+      w.own[i][1] = chroma_px[y*cur.width+x];
     end
     return w;
   endfunction
@@ -290,6 +350,7 @@ module tb_memc_tile_cache #(
   int pending = 0;  // blocks accepted, row 3 not yet taken
   int row = 0;
   cache_blk_t queue[$];
+  cache_own_t own_queue[$];
   int plan_index = 0;
   int block_index = 0;
   bit pass_open = 1'b0;
@@ -317,14 +378,15 @@ module tb_memc_tile_cache #(
 
   function automatic string show_window(cache_win_t w);
     return $sformatf(
-        "row %0d fx %0d fy %0d cfx %0d luma %h cb %h cr %h",
+        "row %0d fx %0d fy %0d cfx %0d luma %h cb %h cr %h own %h",
         w.row,
         w.fx,
         w.fy,
         w.cfx,
         w.luma,
         w.cb,
-        w.cr
+        w.cr,
+        w.own
     );
   endfunction
 
@@ -378,7 +440,9 @@ module tb_memc_tile_cache #(
 
       // windows
       if (win_fire && pending > 0) begin
-        want = expected_window(queue[0], row);
+        want = expected_window(queue[0], own_queue[0], row);
+        // Co-located samples are only defined where they were asked for.
+        if (!own_queue[0].read) want.own = win.own;
         if (win !== want)
           fail($sformatf(
                "window mismatch block %0d of pass %0d\n  got  %s\n  want %s",
@@ -398,6 +462,8 @@ module tb_memc_tile_cache #(
         if (row == 4) begin
           row = 0;
           void'(queue.pop_front());
+          if (own_queue[0].read) own_blocks++;
+          void'(own_queue.pop_front());
           pending--;
           if (block_index - pending >= Lookahead) warm = 1'b1;
         end
@@ -454,6 +520,7 @@ module tb_memc_tile_cache #(
         if (!pass_open || block_index >= blocks.size()) fail("block taken without being offered");
         else begin
           queue.push_back(blocks[block_index]);
+          own_queue.push_back(owns[block_index]);
           mark_reach(blocks[block_index]);
           block_index++;
           pending++;
@@ -466,9 +533,11 @@ module tb_memc_tile_cache #(
       end else if (pass_open && block_index < blocks.size() && below(100) < cur.blk_valid_pct) begin
         blk_valid <= 1'b1;
         blk <= blocks[block_index];
+        blk_own <= owns[block_index];
       end else begin
         blk_valid <= 1'b0;
         blk <= cache_blk_t'({next_random(), next_random()} >> 10);
+        blk_own <= cache_own_t'(next_random());
       end
 
       if (pass_valid && !pass_fire) begin
@@ -524,12 +593,14 @@ module tb_memc_tile_cache #(
     done = 1'b1;
     $display("METRIC: cycles %0d windows %0d fills %0d tiles reached %0d", cycle, windows,
              fill_count, tiles_reached);
+    $display("METRIC: blocks with co-located samples %0d", own_blocks);
     $display("METRIC: waits after warm-up %0d total, %0d worst pass", stall_total, stall_worst);
     if (no_stall_mode) $display("METRIC: wait bound per pass %0d", StallBound);
     if (window_cycles > 0)
       $display(
           "METRIC: windows per cycle after warm-up %0.3f", real'(warm_windows) / window_cycles
       );
+    if (!no_stall_mode && own_blocks == 0) fail("no block asked for co-located samples");
     if (errors == 0 && windows > 0 && plan_index == plan.size()) begin
       $display("RESULT: PASS");
       $finish;
