@@ -123,6 +123,7 @@ module memc_upconv
   logic                        coloc_req_valid;
   logic                        coloc_req_ready;
   logic      [UpTileWidth-1:0] coloc_req_tile;
+  logic      [            1:0] coloc_req_pictures;
   logic                        block_valid;
   logic                        block_ready;
   up_block_t                   block;
@@ -160,12 +161,15 @@ module memc_upconv
       .median_threshold(cmd.median_threshold),
       .median_slope    (cmd.median_slope),
       .ramp            (cmd.ramp),
+      .width           (cmd.width),
+      .height          (cmd.height),
       .beat_valid      (ero_valid),
       .beat_ready      (ero_ready),
       .beat            (ero_beat),
       .coloc_valid     (coloc_req_valid),
       .coloc_ready     (coloc_req_ready),
       .coloc_tile      (coloc_req_tile),
+      .coloc_pictures  (coloc_req_pictures),
       .block_valid     (block_valid),
       .block_ready     (block_ready),
       .block           (block),
@@ -201,6 +205,7 @@ module memc_upconv
   logic        [Pictures-1:0] blk_valid;
   logic        [Pictures-1:0] blk_ready;
   cache_blk_t                 blk         [Pictures];
+  cache_own_t                 blk_own     [Pictures];
   logic        [Pictures-1:0] win_valid;
   logic        [Pictures-1:0] win_ready;
   cache_win_t                 win         [Pictures];
@@ -238,9 +243,11 @@ module memc_upconv
         .vec_valid  (taker_valid[k]),
         .vec_ready  (taker_ready[k]),
         .vec        (block.vec),
+        .own_read   (block.ctrl.pass[k]),
         .blk_valid  (blk_valid[k]),
         .blk_ready  (blk_ready[k]),
         .blk        (blk[k]),
+        .blk_own    (blk_own[k]),
         .busy       (blocks_busy[k])
     );
 
@@ -258,6 +265,7 @@ module memc_upconv
         .blk_valid      (blk_valid[k]),
         .blk_ready      (blk_ready[k]),
         .blk            (blk[k]),
+        .blk_own        (blk_own[k]),
         .win_valid      (win_valid[k]),
         .win_ready      (win_ready[k]),
         .win            (win[k]),
@@ -313,6 +321,7 @@ module memc_upconv
       .req_valid      (coloc_req_valid),
       .req_ready      (coloc_req_ready),
       .req_tile       (coloc_req_tile),
+      .req_pictures   (coloc_req_pictures),
       .mem_valid      (client_valid[ColocClient]),
       .mem_ready      (client_ready[ColocClient]),
       .mem_cmd        (client_cmd[ColocClient]),
@@ -505,14 +514,25 @@ module memc_upconv
   end
 
   // CO-LOCATED ALIGNMENT
-  // Samples of blocks without co-located reads are zeroed, because their
-  // RAM words are stale and the weights that would use them are zero.
+  // Each picture's samples come from its cache where the block passes it,
+  // otherwise from the reader. Samples of blocks without either are zeroed,
+  // because their RAM words are stale and the weights that would use them
+  // are zero.
   localparam int unsigned ColocDelay = BilinearLatency + 1 - ColocLatency;
 
-  store_t [1:0][BeatPixels-1:0][1:0] coloc_delay[ColocDelay];
+  store_t [1:0][BeatPixels-1:0][1:0] coloc_delay  [ColocDelay];
+  store_t [BeatPixels-1:0][1:0]      own_samples  [Pictures];
+  logic   [1:0]                      tag_pass     [ColocLatency];
 
   always_ff @(posedge clk) begin
-    coloc_delay[0] <= tag_coloc[ColocLatency-1] ? coloc_samples : '0;
+    tag_pass[0] <= ctrl.pass;
+    for (int s = 1; s < ColocLatency; s++) tag_pass[s] <= tag_pass[s-1];
+    for (int k = 0; k < Pictures; k++) begin
+      own_samples[k] <= join_win[k].own;
+      if (tag_pass[ColocLatency-1][k]) coloc_delay[0][k] <= own_samples[k];
+      else if (tag_coloc[ColocLatency-1]) coloc_delay[0][k] <= coloc_samples[k];
+      else coloc_delay[0][k] <= '0;
+    end
     for (int s = 1; s < ColocDelay; s++) coloc_delay[s] <= coloc_delay[s-1];
   end
 
@@ -600,6 +620,9 @@ module memc_upconv
       !win_valid[1] && !blk_valid[1] && !pass_valid[1]);
   coloc_interpolated_a :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid && ctrl.coloc |-> use_next);
+  pass_interpolated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid && ctrl.pass != '0 |->
+      use_next);
   fork_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n) !block_valid |-> taken == '0);
   done_once_a :

@@ -12,9 +12,11 @@ module memc_upconv_blocks
     input  logic                       vec_valid,
     output logic                       vec_ready,
     input  vec_t                       vec,          // clamped to the vector range
+    input  logic                       own_read,     // co-located samples from the cache
     output logic                       blk_valid,
     input  logic                       blk_ready,
     output cache_blk_t                 blk,
+    output cache_own_t                 blk_own,
     output logic                       busy
 );
 
@@ -75,6 +77,7 @@ module memc_upconv_blocks
   logic signed [ProductWidth-1:0] scaled_y;
   logic        [    ColWidth-1:0] scale_col;
   logic        [    RowWidth-1:0] scale_row;
+  logic                           scale_own;
 
   assign vec_ready = running && scale_ready;
 
@@ -89,6 +92,7 @@ module memc_upconv_blocks
       scaled_y  <= weight_q * ProductWidth'(vec.y) + Round;
       scale_col <= col;
       scale_row <= row;
+      scale_own <= own_read;
     end
   end
 
@@ -112,6 +116,10 @@ module memc_upconv_blocks
       blk.x16  <= (PosXWidth'(scale_col) << BlockShift) + offset_x;
       blk.cx16 <= (PosXWidth'(scale_col) << (BlockShift - 1)) + offset_cx;
       blk.y16  <= (PosYWidth'(scale_row) << BlockShift) + offset_y;
+      blk_own.read  <= scale_own;
+      blk_own.col   <= TileColWidth'(scale_col >> 3);
+      blk_own.row   <= TileRowWidth'(scale_row);
+      blk_own.group <= scale_col[2:0];
     end
   end
 
@@ -121,6 +129,8 @@ module memc_upconv_blocks
   blk_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) blk_valid && !blk_ready |=> blk_valid && $stable(
       blk
+  ) && $stable(
+      blk_own
   ));
   weight_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid && start_ready |->

@@ -1,4 +1,4 @@
-// Co-located tile reader of both pictures with a slot FIFO read by block row.
+// Co-located tile reader of either or both pictures with a slot FIFO read by block row.
 module memc_upconv_coloc
   import memc_pkg::*;
 #(
@@ -13,6 +13,7 @@ module memc_upconv_coloc
     input logic req_valid,
     output logic req_ready,
     input logic [UpTileWidth-1:0] req_tile,
+    input logic [1:0] req_pictures,  // [P(s), P(s-1)]
     output logic mem_valid,
     input logic mem_ready,
     output cmd_t mem_cmd,
@@ -47,32 +48,36 @@ module memc_upconv_coloc
   logic                       queue_valid;
   logic                       queue_pop;
   logic [    UpTileWidth-1:0] queue_tile;
+  logic [                1:0] queue_pictures;
   logic [QueueCountWidth-1:0] queue_count;
 
   memc_fifo #(
-      .T    (logic [UpTileWidth-1:0]),
+      .T    (logic [UpTileWidth+1:0]),
       .Depth(QueueDepth)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (req_valid),
       .in_ready (req_ready),
-      .in_data  (req_tile),
+      .in_data  ({req_pictures, req_tile}),
       .out_valid(queue_valid),
       .out_ready(queue_pop),
-      .out_data (queue_tile),
+      .out_data ({queue_pictures, queue_tile}),
       .count    (queue_count)
   );
 
   // READ ISSUE
   // A slot is reserved for both pictures before the first read, so returned
-  // data always has a place. P(s-1) is read first, then P(s).
+  // data always has a place. P(s-1) is read first, then P(s), each only if
+  // asked for.
   logic [     AddrWidth-1:0] base_q                                         [2];
   logic [SlotCountWidth-1:0] slots_used;
   logic                      issue;
   logic                      issue_next;  // second read of the tile pending
   logic [     AddrWidth-1:0] tile_offset;
   logic [     AddrWidth-1:0] next_addr;
+  logic [     SlotWidth-1:0] issue_slot;
+  logic [               1:0] slot_pictures                                  [Slots];
 
   assign tile_offset = (AddrWidth'(queue_tile) << 8) + (AddrWidth'(queue_tile) << 7);
   assign issue = queue_valid && !issue_next && (slots_used < SlotCountWidth'(Slots))
@@ -85,7 +90,7 @@ module memc_upconv_coloc
       base_q[1] <= next_base;
     end
     if (issue) begin
-      mem_cmd.addr  <= base_q[0] + tile_offset;
+      mem_cmd.addr  <= base_q[!queue_pictures[0]] + tile_offset;
       mem_cmd.beats <= LenWidth'(TileBeats);
       next_addr     <= base_q[1] + tile_offset;
     end else if (issue_next && (!mem_valid || mem_ready)) begin
@@ -97,10 +102,14 @@ module memc_upconv_coloc
     if (!rst_n) begin
       mem_valid  <= 1'b0;
       issue_next <= 1'b0;
+      issue_slot <= '0;
+      for (int n = 0; n < Slots; n++) slot_pictures[n] <= '0;
     end else begin
       if (issue) begin
         mem_valid  <= 1'b1;
-        issue_next <= 1'b1;
+        issue_next <= (queue_pictures == 2'b11);
+        issue_slot <= issue_slot + 1'b1;
+        slot_pictures[issue_slot] <= queue_pictures;
       end else if (issue_next && (!mem_valid || mem_ready)) begin
         mem_valid  <= 1'b1;
         issue_next <= 1'b0;
@@ -114,8 +123,10 @@ module memc_upconv_coloc
   // Tile lines straddle beats, so the tail of the previous beat is kept and
   // line 3 of each part is written one cycle after the last beat of the part,
   // while the other part's RAM takes the next beat.
-  logic [2:0] beat_index;  // 0 to 5 within a tile
+  logic [2:0] beat_index;  // 0 to 5 within a read
+  logic second;  // second read of the tile lands
   logic picture;  // 0 while P(s-1) lands
+  logic read_last;  // last read of its tile
   logic [SlotWidth-1:0] tail;
   logic [DataWidth/2-1:0] carry;  // upper half of the previous beat
   logic [DataWidth-1:0] beat;
@@ -127,6 +138,7 @@ module memc_upconv_coloc
   logic [RamAddrWidth-1:0] beat_addr;
   logic [LineWidth-1:0] beat_data;
   logic late_valid;
+  logic late_end;  // the late write ends the tile
   logic late_part;
   logic late_picture;
   logic [RamAddrWidth-1:0] late_addr;
@@ -134,6 +146,8 @@ module memc_upconv_coloc
   logic [1:0] third;
   logic chroma;
 
+  assign picture   = second || !slot_pictures[tail][0];
+  assign read_last = picture || !slot_pictures[tail][1];
   assign beat      = mem_rdata.data;
   assign chroma    = (beat_index >= 3'd3);
   assign third     = chroma ? 2'(beat_index - 3'd3) : 2'(beat_index);
@@ -163,21 +177,23 @@ module memc_upconv_coloc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_index   <= '0;
-      picture      <= 1'b0;
+      second       <= 1'b0;
       tail         <= '0;
       late_valid   <= 1'b0;
       landed_pulse <= 1'b0;
+      late_end     <= 1'b0;
       axi_err      <= 1'b0;
     end else begin
       late_valid   <= mem_rdata_valid && (third == 2'd2);
-      landed_pulse <= late_valid && late_picture && late_part;
+      late_end     <= mem_rdata_valid && (beat_index == 3'd5) && read_last;
+      landed_pulse <= late_valid && late_end;
       if (start) axi_err <= 1'b0;
       else if (mem_rdata_valid && mem_rdata.err) axi_err <= 1'b1;
       if (mem_rdata_valid) begin
         if (beat_index == 3'd5) begin
           beat_index <= '0;
-          picture    <= !picture;
-          if (picture) tail <= tail + 1'b1;
+          second     <= !read_last;
+          if (read_last) tail <= tail + 1'b1;
         end else begin
           beat_index <= beat_index + 1'b1;
         end
@@ -268,7 +284,13 @@ module memc_upconv_coloc
       chroma != late_part);
   start_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy && beat_index == '0
-      && !picture && queue_count == '0);
+      && !second && queue_count == '0);
+  request_pictures_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid |-> queue_pictures != '0);
+  second_both_a :
+  assert property (@(posedge clk) disable iff (!rst_n) second |-> slot_pictures[tail] == 2'b11);
+  issue_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_slot == head + SlotWidth'(slots_used));
   mem_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) mem_valid && !mem_ready |=> mem_valid
       && $stable(

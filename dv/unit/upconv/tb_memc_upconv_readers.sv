@@ -43,6 +43,7 @@ module tb_memc_upconv_readers;
   logic req_valid;
   logic req_ready;
   logic [UpTileWidth-1:0] req_tile;
+  logic [1:0] req_pictures;
   logic block_valid;
   logic block_ready = 1'b0;
   up_block_t block;
@@ -94,12 +95,15 @@ module tb_memc_upconv_readers;
       .median_threshold(threshold),
       .median_slope    (slope),
       .ramp            (ramp),
+      .width           (width),
+      .height          (height),
       .beat_valid      (ero_valid),
       .beat_ready      (ero_ready),
       .beat            (ero_beat),
       .coloc_valid     (req_valid),
       .coloc_ready     (req_ready),
       .coloc_tile      (req_tile),
+      .coloc_pictures  (req_pictures),
       .block_valid     (block_valid),
       .block_ready     (block_ready),
       .block           (block),
@@ -115,6 +119,7 @@ module tb_memc_upconv_readers;
       .req_valid      (req_valid),
       .req_ready      (req_ready),
       .req_tile       (req_tile),
+      .req_pictures   (req_pictures),
       .mem_valid      (col_mem_valid),
       .mem_ready      (col_mem_ready),
       .mem_cmd        (col_mem_cmd),
@@ -164,7 +169,10 @@ module tb_memc_upconv_readers;
   endfunction
 
   // Records with every field drawn, vectors often at or past the range,
-  // and the occlusion flags in about one record of eight each.
+  // and the occlusion flags in about one record of eight each. Small vectors
+  // keep most blocks within reach of their co-located tiles.
+  bit small_vectors = 1'b0;
+
   function automatic logic [RecordBits-1:0] record_at(int index);
     logic [RecordBits-1:0] r;
     int unsigned h0 = mix(salt * 32'h0100_0193 + index);
@@ -179,6 +187,12 @@ module tb_memc_upconv_readers;
     if (h2[15:12] == 4'd3) r[41:32] = 10'(extreme_y[h2[18:16]%6]);
     r[62] = (h2[21:19] == 3'd0);
     r[61] = (h2[24:22] == 3'd0);
+    if (small_vectors) begin
+      r[10:0]  = 11'(int'(h2[29:25]) - 16);
+      r[20:11] = 10'(int'(h0[31:27]) - 16);
+      r[31:21] = 11'(-int'(h2[29:25]) + 16 + int'(h1[31:30]) - 2);
+      r[41:32] = 10'(-int'(h0[31:27]) + 16 + int'(h1[29:28]) - 2);
+    end
     return r;
   endfunction
 
@@ -208,7 +222,20 @@ module tb_memc_upconv_readers;
   bit interpolate;
   up_block_t expected[MaxBlocks];
   bit needs[MaxBlocks];
+  logic [1:0] reader_pictures[MaxBlocks];  // pictures of the block's reader tile
   int need_tiles[$];
+
+  typedef struct {
+    int tile;
+    int ordinal;  // among the tiles read
+    int picture;
+    bit first;
+  } coloc_read_t;
+
+  coloc_read_t coloc_reads[$];
+  logic [1:0] tile_pictures[$];
+  longint passed_pictures = 0;
+  longint needed_pictures = 0;
 
   function automatic int clamp(int v, int limit);
     return (v > limit) ? limit : ((v < -limit) ? -limit : v);
@@ -218,6 +245,38 @@ module tb_memc_upconv_readers;
     longint v = longint'((r >> low) & ((64'd1 << bits) - 1));
     if (v >= (64'd1 << (bits - 1))) v -= (64'd1 << bits);
     return int'(v);
+  endfunction
+
+  function automatic int limit(int v, int last);
+    return (v < 0) ? 0 : ((v > last) ? last : v);
+  endfunction
+
+  // The pass rule of the specification, with the offsets of the position
+  // units.
+  function automatic bit passes_picture(int c, int r, int vx, int vy, int picture);
+    int weight = (picture == 0) ? -int'(alpha) : 64 - int'(alpha);
+    int ox = (weight * vx + 8) >>> 4;
+    int oy = (weight * vy + 8) >>> 4;
+    int dx = ox >>> 4;
+    int dcx = ox >>> 5;
+    int dy = oy >>> 4;
+    int e = 4 * (c % 8);
+    int u = c / 4;
+    int units[4];
+    bit near = (dy == -1 || dy == 0);
+    bit shares = near || dy == -4 || dy == 3;
+    int w = int'(width);
+    int h = int'(height);
+    units[0] = limit(4 * c + dx, w - 1) / 16;
+    units[1] = limit(4 * c + dx + 4, w - 1) / 16;
+    units[2] = limit(2 * c + dcx, w / 2 - 1) / 8;
+    units[3] = limit(2 * c + dcx + 2, w / 2 - 1) / 8;
+    if (dx < -e - 4 || dx > 31 - e) return 1'b0;
+    if (!near && !(dy >= -4 && dy <= 3 && 4 * r + dy >= 0 && 4 * r + dy + 4 <= h - 1)) return 1'b0;
+    if (shares) begin
+      foreach (units[j]) if (units[j] % 2 == u % 2 && (units[j] != u || !near)) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   function automatic void plan_blocks();
@@ -265,18 +324,33 @@ module tb_memc_upconv_readers;
       b.vec.x = VecXWidth'(dx);
       b.vec.y = VecYWidth'(dy);
       needs[i] = interpolate && (b.ctrl.median != 0 || ramp != 0);
-      b.ctrl.coloc = needs[i];
+      for (int k = 0; k < 2; k++) begin
+        b.ctrl.pass[k] = needs[i] && passes_picture(i % columns, i / columns, dx, dy, k);
+        passed_pictures += b.ctrl.pass[k];
+        needed_pictures += needs[i];
+      end
       expected[i] = b;
     end
-    for (int i = 0; i < blocks_total; i++) begin
-      bit later = 1'b0;
-      for (int j = i + 1; j < (i / 8 + 1) * 8; j++) later |= needs[j];
-      expected[i].ctrl.coloc_last = needs[i] && !later;
-    end
+    coloc_reads.delete();
+    tile_pictures.delete();
     for (int t = 0; t < tiles_total; t++) begin
-      bit any = 1'b0;
-      for (int j = 8 * t; j < 8 * t + 8; j++) any |= needs[j];
-      if (any) need_tiles.push_back(t);
+      logic [1:0] fetch = '0;
+      for (int j = 8 * t; j < 8 * t + 8; j++) begin
+        if (needs[j]) fetch |= ~expected[j].ctrl.pass;
+      end
+      for (int j = 8 * t; j < 8 * t + 8; j++) begin
+        expected[j].ctrl.coloc = (needs[j] && expected[j].ctrl.pass != 2'b11)
+            || (j == 8 * t + 7 && fetch != '0);
+        expected[j].ctrl.coloc_last = (j == 8 * t + 7) && fetch != '0;
+        reader_pictures[j] = expected[j].ctrl.coloc ? fetch : '0;
+      end
+      if (fetch != '0) begin
+        for (int k = 0; k < 2; k++) begin
+          if (fetch[k]) coloc_reads.push_back('{t, need_tiles.size(), k, fetch[0] ? k == 0 : 1'b1});
+        end
+        need_tiles.push_back(t);
+        tile_pictures.push_back(fetch);
+      end
     end
   endfunction
 
@@ -313,6 +387,7 @@ module tb_memc_upconv_readers;
   int vec_taken;  // beats taken by the records
   int vec_wait;
   int col_tiles_requested;
+  int col_tiles_started;
   int col_commands;
   int col_released;
   int col_wait;
@@ -362,6 +437,7 @@ module tb_memc_upconv_readers;
   longint coloc_blocks = 0;
   longint samples_checked = 0;
   longint tiles_read = 0;
+  longint reads_made = 0;
   longint error_beats = 0;
   int max_reserved = 0;
   int max_vec_outstanding = 0;
@@ -414,6 +490,8 @@ module tb_memc_upconv_readers;
     join_pct = between(30, 100);
     stall_pct = chance(50) ? 0 : 2;
     reset_at = 0;
+    small_vectors = n > 5 && chance(40);
+    if (small_vectors && chance(50)) const_vec = vec_t'({VecYWidth'(between(-12, 12)), VecXWidth'(between(-40, 40))});
     case (n)
       0: begin  // every block needs its tiles, the join held back until all 32 are reserved
         w = 3840;
@@ -604,6 +682,8 @@ module tb_memc_upconv_readers;
              blocks_checked, coloc_blocks, samples_checked);
     $display("METRIC: co-located tiles read %0d, most reserved %0d of %0d, cycles at the limit %0d",
              tiles_read, max_reserved, ColocSlots, full_reservations);
+    $display("METRIC: co-located pictures passed by the caches %0d of %0d, tile reads %0d",
+             passed_pictures, needed_pictures, reads_made);
     $display("METRIC: field beats in flight or landed at most %0d of %0d, cycles full %0d",
              max_vec_outstanding, VecDepth, full_landings);
     $display("METRIC: error beats %0d", error_beats);
@@ -616,6 +696,8 @@ module tb_memc_upconv_readers;
     if (max_vec_outstanding != VecDepth) fail("the vector reader never filled its landing space");
     if (resets == 0) fail("no reset inside a picture");
     if (error_beats == 0) fail("no error beat");
+    if (passed_pictures == 0 || passed_pictures == needed_pictures)
+      fail("co-located pictures all passed or none passed");
     if (errors == 0 && pictures_done + resets == case_count) begin
       $display("RESULT: PASS");
       $finish;
@@ -690,6 +772,8 @@ module tb_memc_upconv_readers;
         blk = sample_pipe[1].block;
         tile = blk / 8;
         for (int p = 0; p < 2; p++) begin
+          // A picture the tile was not read from holds stale words.
+          if (!reader_pictures[blk][p]) continue;
           for (int i = 0; i < BeatPixels; i++) begin
             for (int k = 0; k < 2; k++) begin
               want = tile_sample(p == 0 ? prev_base : next_base, tile, k, sample_pipe[1].line,
@@ -736,29 +820,37 @@ module tb_memc_upconv_readers;
         if (req_fire) begin
           if (col_tiles_requested >= need_tiles.size())
             fail($sformatf("tile %0d asked for, no block needs more tiles", req_tile));
-          else if (int'(req_tile) != need_tiles[col_tiles_requested])
-            fail($sformatf("tile %0d asked for, expected %0d", req_tile, need_tiles[col_tiles_requested]));
+          else if (int'(req_tile) != need_tiles[col_tiles_requested] ||
+                   req_pictures !== tile_pictures[col_tiles_requested])
+            fail($sformatf("tile %0d pictures %b asked for, expected tile %0d pictures %b", req_tile,
+                           req_pictures, need_tiles[col_tiles_requested],
+                           tile_pictures[col_tiles_requested]));
           col_tiles_requested++;
         end
         if (col_fire) begin
-          part = col_commands % 2;
-          tile = (col_commands / 2 < need_tiles.size()) ? need_tiles[col_commands/2] : -1;
-          if (tile < 0) fail("co-located read with no tile left to read");
-          else if (col_mem_cmd.addr != (part ? next_base : prev_base) + AddrWidth'(384 * tile) ||
-                   int'(col_mem_cmd.beats) != 6)
-            fail($sformatf("co-located read %h of %0d beats, expected tile %0d of %s", col_mem_cmd.addr,
-                           col_mem_cmd.beats, tile, part ? "P(s)" : "P(s-1)"));
-          if (col_commands / 2 >= col_tiles_requested) fail("co-located read before its request");
+          if (col_commands >= coloc_reads.size()) fail("co-located read with no tile left to read");
+          else begin
+            part = coloc_reads[col_commands].picture;
+            tile = coloc_reads[col_commands].tile;
+            if (col_mem_cmd.addr != (part ? next_base : prev_base) + AddrWidth'(384 * tile) ||
+                int'(col_mem_cmd.beats) != 6)
+              fail($sformatf("co-located read %h of %0d beats, expected tile %0d of %s",
+                             col_mem_cmd.addr, col_mem_cmd.beats, tile, part ? "P(s)" : "P(s-1)"));
+            if (coloc_reads[col_commands].ordinal >= col_tiles_requested)
+              fail("co-located read before its request");
+            if (coloc_reads[col_commands].first) col_tiles_started++;
+            reads_made++;
+          end
           col_commands++;
-          if (part == 1) tiles_read++;
           dram.push_read(ColClient, col_mem_cmd, cycle, latency_low, latency_high);
         end
         if (read_pop) col_released++;
-        reserved = (col_commands + 1) / 2 - col_released;
+        reserved = col_tiles_started - col_released;
         if (reserved > ColocSlots) fail($sformatf("%0d co-located tiles reserved", reserved));
         if (reserved > max_reserved) max_reserved = reserved;
         if (reserved == ColocSlots) full_reservations++;
-        if (col_tiles_requested * 2 > col_commands && reserved < ColocSlots && !col_mem_valid) col_wait++;
+        if (col_commands < coloc_reads.size() && coloc_reads[col_commands].ordinal < col_tiles_requested
+            && (reserved < ColocSlots || !coloc_reads[col_commands].first) && !col_mem_valid) col_wait++;
         else col_wait = 0;
         if (col_wait == AskLimit) fail($sformatf("co-located reader idle with %0d tiles reserved", reserved));
 
@@ -768,12 +860,13 @@ module tb_memc_upconv_readers;
           else begin
             blocks_checked++;
             if (!block_matches(block, expected[blocks_taken]))
-              fail($sformatf("block %0d: vec (%0d, %0d) mode %0d median %0d coloc %0d last %0d, expected (%0d, %0d) %0d %0d %0d %0d",
+              fail($sformatf("block %0d: vec (%0d, %0d) mode %0d median %0d pass %b coloc %0d last %0d, expected (%0d, %0d) %0d %0d %b %0d %0d",
                              blocks_taken, $signed(block.vec.x), $signed(block.vec.y), block.ctrl.mode,
-                             block.ctrl.median, block.ctrl.coloc, block.ctrl.coloc_last,
+                             block.ctrl.median, block.ctrl.pass, block.ctrl.coloc, block.ctrl.coloc_last,
                              $signed(expected[blocks_taken].vec.x), $signed(expected[blocks_taken].vec.y),
                              expected[blocks_taken].ctrl.mode, expected[blocks_taken].ctrl.median,
-                             expected[blocks_taken].ctrl.coloc, expected[blocks_taken].ctrl.coloc_last));
+                             expected[blocks_taken].ctrl.pass, expected[blocks_taken].ctrl.coloc,
+                             expected[blocks_taken].ctrl.coloc_last));
             block_queue.push_back(blocks_taken);
             blocks_taken++;
             last_progress = cycle;
@@ -827,8 +920,10 @@ module tb_memc_upconv_readers;
           if (idle && !sample_pipe[0].valid && !sample_pipe[1].valid) begin
             if (vec_issued != ((interpolate && !vec_const) ? tiles_total : 0))
               fail($sformatf("%0d field beats read of %0d", vec_issued, tiles_total));
-            if (col_commands != 2 * need_tiles.size())
-              fail($sformatf("%0d co-located reads, %0d tiles need them", col_commands, need_tiles.size()));
+            if (col_commands != coloc_reads.size())
+              fail($sformatf("%0d co-located reads, %0d expected for %0d tiles", col_commands,
+                             coloc_reads.size(), need_tiles.size()));
+            tiles_read += need_tiles.size();
             if (col_released != need_tiles.size())
               fail($sformatf("%0d tiles released of %0d", col_released, need_tiles.size()));
             if (vec_err !== vec_err_seen) fail($sformatf("vector reader error %0d, expected %0d", vec_err, vec_err_seen));
@@ -894,6 +989,7 @@ module tb_memc_upconv_readers;
           vec_taken = 0;
           vec_wait = 0;
           col_tiles_requested = 0;
+          col_tiles_started = 0;
           col_commands = 0;
           col_released = 0;
           col_wait = 0;

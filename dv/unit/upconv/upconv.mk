@@ -3,7 +3,7 @@ unit_upconv_RTL := $(UNIT_COMMON_RTL) rtl/memc_eroded_read.sv rtl/memc_upconv_re
   rtl/memc_upconv_coloc.sv rtl/memc_upconv_blend.sv $(UNIT_MACRO_MODELS)
 unit_upconv_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/upconv/tb_memc_upconv_readers.sv
 unit_upconv_DUT := memc_upconv_coloc
-unit_upconv_SUMMARY := pictures|co-located tiles|field beats|error beats|cycles per block|blend
+unit_upconv_SUMMARY := pictures|co-located tiles|co-located pictures|field beats|error beats|cycles per block|blend
 
 # TESTS
 unit-upconv_SPEC := upconv tb_memc_upconv_readers 1 2 3 4
