@@ -41,7 +41,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Inconsistent blocks need the non-compensated average at their own position. Fetching it through the cache can alias two tags in one slot, and fetching it everywhere takes 89% of the read port.
      - high
      - A separate co-located reader per picture feeds a small FIFO, only for blocks whose median or ramp weight is nonzero. Where the displaced window of a tile cache already reads the co-located samples, the cache passes them with the window and the reader skips that picture of the tile. No way is tagged for co-located use, so no two tags can meet in one slot and the no-stall condition of the caches is unchanged.
-     - ``coloc`` (inconsistent fields, outputs against the model, co-located read beats reported), ``cut_ramp`` (ramped outputs with estimated vectors against the model)
+     - ``coloc`` (inconsistent fields, outputs against the model, co-located read beats against the pass rule, both the cache and the reader path taken), ``cut_ramp`` (ramped outputs with estimated vectors against the model), ``unit-cache`` (co-located half-lines against the picture wherever a bank model of the testbench finds no clash), ``unit-upconv`` (pass bits, per-picture reads and reader samples against the rule)
    * - 7
      - In a static 1080i scene opposite-parity fields are half a decimated row apart, not a quarter, so field vectors settle half a line off and the de-interlacer falls back to intra.
      - medium

@@ -2,7 +2,6 @@
 
 #include <cinttypes>
 #include <cstdio>
-#include <set>
 #include <string>
 
 using namespace tb;
@@ -100,26 +99,23 @@ void paste_regions(Image& image, std::vector<Region>& regions, std::vector<Canva
 }
 
 // BLOCKS OF THE MODEL
-// Block controls of the outputs between two pictures, and the tiles that the co-located reader
-// must fetch for them
+// Block controls of the outputs between two pictures, and the reads that the co-located reader
+// must make for them
 struct Tally {
   unsigned outputs = 0;
-  uint64_t blocks = 0, median = 0, moving = 0, tiles = 0;
+  uint64_t blocks = 0, median = 0, moving = 0;
+  ColocatedReads coloc;
 
-  void add(const memc::BlockField& field) {
+  void add(const memc::BlockField& field, unsigned alpha) {
     ++outputs;
-    std::set<std::pair<unsigned, unsigned>> needed;
+    coloc.add(field, alpha);
     for (unsigned r = 0; r < field.rows; ++r)
       for (unsigned c = 0; c < field.columns; ++c) {
         const memc::BlockControl& block = field.blocks[r * field.columns + c];
         ++blocks;
         moving += block.dx != 0 || block.dy != 0;
-        if (block.median > 0 || block.ramp > 0) {
-          ++median;
-          needed.insert({c >> 3, r});
-        }
+        if (block.median > 0 || block.ramp > 0) ++median;
       }
-    tiles += needed.size();
   }
 
   double median_percent() const { return blocks ? 100.0 * double(median) / double(blocks) : 0.0; }
@@ -183,8 +179,8 @@ void bandwidth_run(Bench& bench, unsigned every) {
           picture.k, picture.alpha);
     std::optional<memc::BlockField> field = dut.model->output_blocks(picture.k);
     check(field.has_value(), "model holds no block controls of output %u", picture.k);
-    all.add(*field);
-    if (picture.k >= 1 && picture.k <= paced.last_output()) window.add(*field);
+    all.add(*field, picture.alpha);
+    if (picture.k >= 1 && picture.k <= paced.last_output()) window.add(*field, picture.alpha);
   };
 
   // Co-located reads against the model's blocks. A tile that crosses a 4 KB boundary is read
@@ -194,10 +190,10 @@ void bandwidth_run(Bench& bench, unsigned every) {
   const std::string mismatch = paced.run(images, [&] {
     const uint64_t beats = dut.dram.read_beats_by_id[kReadColocated] - colocated_beats;
     const uint64_t bursts = dut.dram.read_bursts_by_id[kReadColocated] - colocated_bursts;
-    check(beats == 12 * all.tiles, "%" PRIu64 " read beats of ID 3, the model's blocks need %"
-          PRIu64 " tiles of two pictures", beats, all.tiles);
+    check(beats == 6 * all.coloc.reads, "%" PRIu64 " read beats of ID 3, the model's blocks "
+          "need %" PRIu64 " six-beat reads", beats, all.coloc.reads);
     check(bursts * 6 >= beats && bursts * 3 <= beats, "%" PRIu64 " bursts of ID 3 for %" PRIu64
-          " beats, one or two per six-beat tile expected", bursts, beats);
+          " beats, one or two per six-beat read expected", bursts, beats);
   });
 
   paced.estimation_pass_ends();
@@ -208,10 +204,11 @@ void bandwidth_run(Bench& bench, unsigned every) {
     paced.pass_end("processing", pic, proc_end[unsigned(slot)]);
   }
 
-  char blocks[160];
+  char blocks[240];
   snprintf(blocks, sizeof blocks, "%.1f%% of blocks took the median in the measured outputs, "
-           "%.1f%% in all, %" PRIu64 " co-located tiles", window.median_percent(),
-           all.median_percent(), all.tiles);
+           "%.1f%% in all, %" PRIu64 " co-located tiles in %" PRIu64 " six-beat reads, %.1f%% "
+           "of the co-located pictures passed by the caches", window.median_percent(),
+           all.median_percent(), all.coloc.tiles, all.coloc.reads, all.coloc.passed_percent());
   const PacedRun::Figures figures =
       paced.report("estimated vectors, noise reduction", kReadIds, blocks);
   check(mismatch.empty(), "%s", mismatch.c_str());

@@ -2,6 +2,7 @@
 
 #include "bench.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -456,6 +457,66 @@ class PacedRun {
 // PULL-DOWN CLIPS
 // Clips of dv/scripts/pulldown.py and the pull-down patterns, shared by the cadence and film
 // tests. They sit in a namespace of their own because other test files have a Clip too.
+// CO-LOCATED READS
+// The pass rule of doc/interface.rst (Vector and co-located reads): a block passes a picture
+// when the tile cache of that picture reads its co-located half-lines beside the windows.
+inline bool colocated_pass(unsigned c, unsigned r, int o_x, int o_y, unsigned width,
+                           unsigned height) {
+  const int dx = o_x >> 4, dcx = o_x >> 5, dy = o_y >> 4;
+  const int col = int(c), row = int(r), w = int(width), h = int(height);
+  const int e = 4 * (col % 8), own = col >> 2;
+  auto limit = [](int v, int last) { return v < 0 ? 0 : (v > last ? last : v); };
+  const int units[4] = {limit(4 * col + dx, w - 1) >> 4, limit(4 * col + dx + 4, w - 1) >> 4,
+                        limit(2 * col + dcx, w / 2 - 1) >> 3,
+                        limit(2 * col + dcx + 2, w / 2 - 1) >> 3};
+  const bool near = dy == -1 || dy == 0;
+  if (dx < -e - 4 || dx > 31 - e) return false;
+  if (!near && !(dy >= -4 && dy <= 3 && 4 * row + dy >= 0 && 4 * row + dy + 4 <= h - 1))
+    return false;
+  if (near || dy == -4 || dy == 3)
+    for (int unit : units)
+      if (unit % 2 == own % 2 && (unit != own || !near)) return false;
+  return true;
+}
+
+// Six-beat reads of ID 3 for one output between two pictures: one for each tile and picture
+// where a block of the tile reads N0 and N1 and does not pass that picture
+struct ColocatedReads {
+  uint64_t tiles = 0, reads = 0;  // tiles read, six-beat reads
+  uint64_t needed = 0, passed = 0;  // pictures of blocks that read N0 and N1, and of those passed
+  unsigned row_tiles_max = 0;  // most tiles of one block row read
+
+  void add(const memc::BlockField& field, unsigned alpha) {
+    const unsigned width = 4 * field.columns, height = 4 * field.rows;
+    for (unsigned r = 0; r < field.rows; ++r) {
+      unsigned row_tiles = 0;
+      for (unsigned tile = 0; tile < (field.columns + 7) / 8; ++tile) {
+        bool fetch[2] = {false, false};
+        for (unsigned c = 8 * tile; c < std::min(8 * tile + 8, field.columns); ++c) {
+          const memc::BlockControl& block = field.blocks[r * field.columns + c];
+          if (block.median == 0 && block.ramp == 0) continue;
+          const memc::Offsets<int> o = memc::Model::offsets(alpha, block.dx, block.dy);
+          const bool pass[2] = {colocated_pass(c, r, o.op_x, o.op_y, width, height),
+                                colocated_pass(c, r, o.on_x, o.on_y, width, height)};
+          for (unsigned k = 0; k < 2; ++k) {
+            ++needed;
+            passed += pass[k];
+            fetch[k] = fetch[k] || !pass[k];
+          }
+        }
+        reads += unsigned(fetch[0]) + unsigned(fetch[1]);
+        if (fetch[0] || fetch[1]) {
+          ++tiles;
+          ++row_tiles;
+        }
+      }
+      row_tiles_max = std::max(row_tiles_max, row_tiles);
+    }
+  }
+
+  double passed_percent() const { return needed ? 100.0 * double(passed) / double(needed) : 0.0; }
+};
+
 namespace pulldown {
 
 // SCRIPTS

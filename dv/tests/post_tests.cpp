@@ -750,7 +750,7 @@ MEMC_TEST(upc_accuracy, 3040) {
 // CO-LOCATED READS
 // Regions of random textures with random motion each, and a noise picture, so many blocks
 // are inconsistent and take the median. Every output against the model, and the beats of
-// read ID 3 against the tiles the model's blocks need.
+// read ID 3 against the reads the model's blocks need by the pass rule.
 MEMC_TEST(coloc, 3050) {
   const unsigned width = 192, height = 64, pictures = 5, region = 16;
   Instance& dut = bench.dut();
@@ -763,24 +763,20 @@ MEMC_TEST(coloc, 3050) {
   s.median_slope = 16;
   dut.commit(s);
 
-  // Tiles of four lines and 32 pixels, each read as six beats of both pictures
-  uint64_t expected_beats = 0;
+  // Tiles of four lines and 32 pixels, each read as six beats of each picture not passed
+  ColocatedReads coloc;
   unsigned median_blocks = 0, blocks = 0, between = 0;
   dut.sink.picture_done = [&](const memc::OutPicture& picture, const std::vector<memc::Beat>&) {
     std::optional<memc::BlockField> field = dut.model->output_blocks(picture.k);
     if (!field || picture.alpha == 0) return;
     ++between;
-    std::set<std::pair<unsigned, unsigned>> tiles;
+    coloc.add(*field, picture.alpha);
     for (unsigned r = 0; r < field->rows; ++r)
       for (unsigned c = 0; c < field->columns; ++c) {
         const memc::BlockControl& block = field->blocks[r * field->columns + c];
         ++blocks;
-        if (block.median > 0 || block.ramp > 0) {
-          ++median_blocks;
-          tiles.insert({c >> 3, r});
-        }
+        if (block.median > 0 || block.ramp > 0) ++median_blocks;
       }
-    expected_beats += 12 * tiles.size();
   };
 
   const uint64_t beats_before = dut.dram.read_beats_by_id[3];
@@ -817,17 +813,21 @@ MEMC_TEST(coloc, 3050) {
   const unsigned outputs = unsigned(dut.outputs.size());
   printf("METRIC: coloc %ux%u 60->120: %" PRIu64 " read beats of ID 3 over %u output pictures, "
          "%.1f per output picture and %.1f per output between two pictures; %u of %u blocks "
-         "took the median\n",
+         "took the median, %.1f%% of their pictures passed by the caches\n",
          width, height, beats, outputs, double(beats) / outputs,
-         between ? double(beats) / between : 0.0, median_blocks, blocks);
+         between ? double(beats) / between : 0.0, median_blocks, blocks,
+         coloc.passed_percent());
   fflush(stdout);
   // The estimator follows most regions from their second picture on, so a sixth of the blocks
   // is what this content gives with every inconsistent block taking the median.
   check(median_blocks > blocks / 6, "only %u of %u blocks took the median, so the reader is "
         "barely exercised", median_blocks, blocks);
-  check(beats == expected_beats, "%" PRIu64 " read beats of ID 3, the model's blocks need %" PRIu64,
-        beats, expected_beats);
+  check(beats == 6 * coloc.reads, "%" PRIu64 " read beats of ID 3, the model's blocks need %"
+        PRIu64, beats, 6 * coloc.reads);
+  check(coloc.passed > 0 && coloc.passed < coloc.needed, "%" PRIu64 " of %" PRIu64 " co-located "
+        "pictures passed by the caches, so one of the two paths is not exercised", coloc.passed,
+        coloc.needed);
   // A tile that crosses a 4 KB boundary is read as two bursts
   check(bursts * 6 >= beats && bursts * 3 <= beats, "%" PRIu64 " bursts of ID 3 for %" PRIu64
-        " beats, one or two per six-beat tile expected", bursts, beats);
+        " beats, one or two per six-beat read expected", bursts, beats);
 }

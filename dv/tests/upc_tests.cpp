@@ -41,17 +41,15 @@ void set_occlusion(Instance& dut, unsigned occlusion, unsigned divergence) {
 struct BlockTally {
   unsigned outputs = 0;
   uint64_t blocks = 0, median = 0, moving = 0, occluded = 0, at_limit = 0, outside = 0;
-  uint64_t coloc_tiles = 0;
   unsigned full_rows = 0;  // rows in which every block takes the median
-  unsigned tile_rows_max = 0;  // most tiles of one block row read by ID 3
+  ColocatedReads coloc;  // reads of ID 3 by the pass rule
 
   void add(const memc::OutPicture& picture, const memc::BlockField& field, unsigned width,
            unsigned height) {
     ++outputs;
-    std::set<std::pair<unsigned, unsigned>> tiles;
+    coloc.add(field, picture.alpha);
     for (unsigned r = 0; r < field.rows; ++r) {
       unsigned in_row = 0;
-      std::set<unsigned> row_tiles;
       for (unsigned c = 0; c < field.columns; ++c) {
         const memc::BlockControl& block = field.blocks[r * field.columns + c];
         ++blocks;
@@ -61,8 +59,6 @@ struct BlockTally {
         if (block.median > 0 || block.ramp > 0) {
           ++median;
           ++in_row;
-          tiles.insert({c >> 3, r});
-          row_tiles.insert(c >> 3);
         }
 
         // Fetch window of the block in either picture, with the bilinear neighbour
@@ -77,9 +73,7 @@ struct BlockTally {
         }
       }
       full_rows += in_row == field.columns;
-      tile_rows_max = std::max(tile_rows_max, unsigned(row_tiles.size()));
     }
-    coloc_tiles += tiles.size();
   }
 
   double median_percent() const { return blocks ? 100.0 * median / blocks : 0.0; }
@@ -102,16 +96,20 @@ void tally_outputs(Instance& dut, BlockTally& tally, unsigned width, unsigned he
   };
 }
 
-// The read beats of ID 3 asked for on AR against the tiles of the model's blocks. A tile
-// that crosses a 4 KB boundary is read as two bursts.
+// The read beats of ID 3 asked for on AR against the reads that the model's blocks need by
+// the pass rule. A tile that crosses a 4 KB boundary is read as two bursts.
 void check_coloc_beats(Instance& dut, const BlockTally& tally, uint64_t beats_before,
                        uint64_t bursts_before, const char* what) {
   const uint64_t beats = dut.dram.read_beats_by_id[3] - beats_before;
   const uint64_t bursts = dut.dram.read_bursts_by_id[3] - bursts_before;
-  check(beats == 12 * tally.coloc_tiles, "%s: %" PRIu64 " read beats of ID 3, the model's blocks "
-        "need %" PRIu64 " tiles of two pictures", what, beats, tally.coloc_tiles);
+  check(beats == 6 * tally.coloc.reads, "%s: %" PRIu64 " read beats of ID 3, the model's blocks "
+        "need %" PRIu64 " six-beat reads in %" PRIu64 " tiles", what, beats, tally.coloc.reads,
+        tally.coloc.tiles);
   check(bursts * 6 >= beats && bursts * 3 <= beats, "%s: %" PRIu64 " bursts of ID 3 for %" PRIu64
-        " beats, one or two per six-beat tile expected", what, bursts, beats);
+        " beats, one or two per six-beat read expected", what, bursts, beats);
+  printf("METRIC: %s: %.1f%% of the co-located pictures passed by the caches, %" PRIu64
+         " six-beat reads of ID 3 in %" PRIu64 " tiles\n", what, tally.coloc.passed_percent(),
+         tally.coloc.reads, tally.coloc.tiles);
 }
 
 // STIMULUS
@@ -215,7 +213,7 @@ MEMC_TEST(upc_throughput, 3060) {
   char blocks[160];
   snprintf(blocks, sizeof blocks, "%.1f%% of blocks took the median in the measured outputs, "
            "%.1f%% in all, %" PRIu64 " tiles read by ID 3", window_tally.median_percent(),
-           tally.median_percent(), tally.coloc_tiles);
+           tally.median_percent(), tally.coloc.tiles);
   const PacedRun::Figures figures = paced.report("estimated vectors", 8, blocks);
   check(mismatch.empty(), "%s", mismatch.c_str());
   paced.check_figures(figures, window_tally);
@@ -282,7 +280,7 @@ MEMC_TEST(upc_axi_err, 3070) {
         cleared_errors);
   note("read error IDs 0x%x, %zu outputs equal to the model, %u after the errors were lifted; "
        "%.1f%% of blocks took the median, %" PRIu64 " tiles read by ID 3",
-       read_ids, dut.outputs.size(), after_lift, tally.median_percent(), tally.coloc_tiles);
+       read_ids, dut.outputs.size(), after_lift, tally.median_percent(), tally.coloc.tiles);
 }
 
 // VECTORS AT THE RANGE ENDS
@@ -394,7 +392,7 @@ MEMC_TEST(upc_inconsistent, 3090) {
     dut.sink.picture_done = nullptr;
     check_coloc_beats(dut, tally, coloc_beats, coloc_bursts, "upc_inconsistent");
 
-    const double coloc = 12.0 * double(tally.coloc_tiles);
+    const double coloc = 6.0 * double(tally.coloc.reads);
     printf("METRIC: upc_inconsistent %ux%u 60->120%s: %.0f read beats of ID 3 over %u outputs "
            "between two pictures, %.1f per output, %.3f per active output cycle (%.3f pixels "
            "per cycle); %.1f%% of blocks took the median, %u rows with every block on it, up "
@@ -403,11 +401,11 @@ MEMC_TEST(upc_inconsistent, 3090) {
            tally.outputs ? coloc / tally.outputs : 0.0,
            between_cycles ? coloc / double(between_cycles) : 0.0,
            between_cycles ? double(between_pixels) / double(between_cycles) : 0.0,
-           tally.median_percent(), tally.full_rows, tally.tile_rows_max);
+           tally.median_percent(), tally.full_rows, tally.coloc.row_tiles_max);
     fflush(stdout);
     if (run.wide)
-      check(tally.tile_rows_max > 32, "%ux%u: at most %u tiles of one row read by ID 3, fewer "
-            "than the reader holds", run.width, run.height, tally.tile_rows_max);
+      check(tally.coloc.row_tiles_max > 32, "%ux%u: at most %u tiles of one row read by ID 3, "
+            "fewer than the reader holds", run.width, run.height, tally.coloc.row_tiles_max);
     else
       check(tally.full_rows > 0, "%ux%u: no block row in which every block takes the median",
             run.width, run.height);
