@@ -2045,7 +2045,7 @@ The co-located reader fetches, in block order, each tile that holds at least one
 
 A block whose fetched tile has not arrived waits, and once it has arrived the block takes four cycles as any other. The reader works ahead of the blend in the same order and every read has its landing space, so the oldest tile always arrives and a row where every block needs its tiles cannot deadlock. Such a row reads up to 12 beats for every eight blocks on top of the caches, 0.375 beats per cycle at four cycles per block, and the output can slow down while it lasts.
 
-The worst case is every block on the median with vectors near the full range, so that no block passes either picture, while noise reduction and estimation run. The reader then fetches every tile of both pictures. A reader that fetched every tile with a needing block from both pictures took 10.9% of the port for 37% of the tiles in ``bw_dense`` (``make figures``), so all tiles take 10.9 / 0.37 = 29.5%. The tile caches took 34% and the other clients (capture, estimation, post-processing, the processing pass and the vector reader) 61.9 - 10.9 - 34 = 17.0% in that run. At full-range vectors the caches still fetch every tile of both pictures at least once per output, so the worst-case share is at least 29.5 + 34 + 17.0 = 80.5%, above the 60% limit. The output then slows to the pace of the port. The limit can hold only where most blocks on the median pass, as at small vectors.
+The worst case is every block on the median with vectors near the full range, so that no block passes either picture, while noise reduction and estimation run. The reader then fetches every tile of both pictures. A reader that fetched every tile with a needing block from both pictures took 10.9% of the port for 37% of the tiles in ``bw_dense`` (``make figures``), so all tiles take 10.9 / 0.37 = 29.5%. The tile caches took 34% and the other clients (capture, estimation, post-processing, the processing pass and the vector reader) 61.9 - 10.9 - 34 = 17.0% in that run. At full-range vectors the caches still fetch every tile of both pictures at least once per output, so the worst-case share is at least 29.5 + 34 + 17.0 = 80.5%, above the 60% limit. The output then slows to the pace of the port. The limit can hold only where most blocks on the median pass, as at small vectors. In ``bw_dense`` 93.2% of the co-located pictures pass, ID 3 takes 2.4% of the port and the share is 53.5%.
 
 An AXI error response on ID 2 or 3 is recorded as for every client and the data is used as returned. Any record content gives a clamped vector and fetches clamped to the picture, so the picture completes.
 

@@ -3,10 +3,6 @@
 DV_TESTS += bw_full bw_dense
 DV_FIGURES += bw_full bw_dense
 
-# bw_dense: with a region in every second column, 19% of the blocks take the median and the
-# co-located reader fetches 37% of the tiles of both pictures, 10.9% of the port, so the read
-# share over the paced period reaches 61.9%. The tile caches (IDs 0 and 1) take 34%.
-DV_KNOWN_ISSUES += bw_dense
 
 # Each simulates 14.5 M cycles at 3840x1080, which took 23 to 24 CPU minutes and 37 to 39
 # minutes on a loaded machine. The cycle watchdog and the test's own cycle budget still apply.
