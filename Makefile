@@ -108,34 +108,48 @@ elab-design:
 # build of a changed design takes seconds where Verilator takes minutes.
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_RUN := scripts/mutants/run --build $(BUILD) --verilate '$(SIM_VERILATE)' $(MUTANT_TABLE)
+MUTANT_PROVE := scripts/mutants/prove --build $(BUILD) $(MUTANT_TABLE)
 
-# The survivors listed in dv/mutants_survivors.tsv run in mutants-listed, in
-# make regress. Their full runs only repeat a known outcome and took about 19
-# of the CPU minutes of CI.
-mutants mutants-listed: mutants%:
+# make mutants prints one line for every row of the table and the counts. The
+# rows not listed in dv/mutants_survivors.tsv and those listed as known run
+# their tests. A row listed as equivalent takes the verdict of its proof from
+# mutant-proofs-run, which make formal shares, so that one make runs each proof
+# once. A waived row prints its reason, and a third waiver fails the target.
+.PHONY: mutant-tests mutant-proofs-run mutant-proofs-formal mutant-proofs-verdict
+mutants: mutant-tests mutant-proofs-run
+	@if $(MUTANT_RUN) --report; then echo "PASS: mutants"; else echo "FAIL: mutants"; exit 1; fi
+
+mutant-tests:
 	@rm -f $(BUILD)/mutants/*/result
 	+-@$(MAKE) --no-print-directory -k $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) \
-	  $(addprefix mutant-,$(shell scripts/mutants/run --list $(MUTANT_LISTED_$*) $(MUTANT_TABLE)))
-	@if $(MUTANT_RUN) --report $(MUTANT_LISTED_$*); then echo "PASS: mutants$*"; \
-	else echo "FAIL: mutants$*"; exit 1; fi
+	  $(addprefix mutant-,$(shell scripts/mutants/run --list $(MUTANT_TABLE)))
 
-MUTANT_LISTED_ := --listed skip
-MUTANT_LISTED_-listed := --listed only
+# make regress runs the tests of the rows listed as equivalent or waived, and
+# fails when one of them is killed.
+mutants-listed:
+	@rm -f $(BUILD)/mutants/*/result
+	+-@$(MAKE) --no-print-directory -k $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) \
+	  $(addprefix mutant-,$(shell scripts/mutants/run --list --listed only $(MUTANT_TABLE)))
+	@if $(MUTANT_RUN) --listed only --report; then echo "PASS: mutants-listed"; \
+	else echo "FAIL: mutants-listed"; exit 1; fi
 
 mutant-%:
 	@$(MUTANT_RUN) --one $*
 
-# mutant-proofs runs every proof of a surviving mutant, the bounded miter of
-# m0027 included, in about 10 CPU minutes, outside CI. mutant-proofs-formal
-# runs the proofs in formal/mutants, about 2 CPU minutes, and is part of make
-# formal.
-.PHONY: mutant-proofs-formal
-mutant-proofs:
-	@if scripts/mutants/prove $(MUTANT_TABLE); then echo "PASS: mutant-proofs"; else echo "FAIL: mutant-proofs"; exit 1; fi
+# The proofs of the rows listed as equivalent, about 4 CPU minutes, run once
+# a make. The run keeps one result per row and always ends without error, so
+# that neither make formal nor make mutants is held back, and both print the
+# verdicts. make mutant-proofs and make mutant-proofs-formal run it alone.
+mutant-proofs-run:
+	@mkdir -p $(BUILD)/mutants
+	@$(MUTANT_PROVE) >$(BUILD)/mutants/prove.log 2>&1 || true
 
-mutant-proofs-formal:
-	@if scripts/mutants/prove --formal $(MUTANT_TABLE); then echo "PASS: mutant-proofs-formal"; \
+mutant-proofs-verdict:
+	@if $(MUTANT_PROVE) --report; then echo "PASS: mutant-proofs-formal"; \
 	else echo "FAIL: mutant-proofs-formal"; exit 1; fi
+
+mutant-proofs mutant-proofs-formal: mutant-proofs-run
+	@$(MAKE) --no-print-directory mutant-proofs-verdict
 
 # FORMAL
 # In CI. The buffer manager's ownership proof, unbounded, at reduced size. The
@@ -143,8 +157,8 @@ mutant-proofs-formal:
 # bounded from reset (12 and 20 cycles) and unbounded by k-induction (about 40
 # CPU seconds together), and the proofs of the mutants listed as equivalent.
 .PHONY: formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded
-formal:
-	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded mutant-proofs-formal)
+formal: mutant-proofs-run
+	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded mutant-proofs-verdict)
 
 formal-fbm:
 	$(call check,formal-fbm,$(BUILD)/formal/fbm.log,\
