@@ -1,0 +1,15 @@
+# Tests that reach what no other test did: ENABLE cleared around the acceptance of the first
+# start of picture, the parametric candidate past +256 vertically, and post-processing passes
+# held open while the next estimation may start
+DV_TESTS += enable_sop_race param_clamp vec_held
+
+# enable_sop_race: with ENABLE cleared one to five cycles before the start of picture that
+# applies the first commit is accepted, the design captures the picture. The specification
+# discards a picture whose start was held while ENABLE went low (Numbering and the start of
+# picture), and so does the model.
+DV_KNOWN_ISSUES += enable_sop_race
+
+# vec_held reaches none of the V ring bins it was written for in this design (dv/cov/unhit.tsv)
+# and took 27 CPU seconds, so only make regress runs it. enable_sop_race took 13 CPU seconds to
+# its failure and param_clamp 24.
+DV_REGRESS += vec_held
