@@ -11,3 +11,11 @@ DV_KNOWN_ISSUES += bw_dense
 # Each simulates 14.5 M cycles at 3840x1080, which took 23 to 24 CPU minutes and 37 to 39
 # minutes on a loaded machine. The cycle watchdog and the test's own cycle budget still apply.
 dv-run-bw_full bw_full dv-run-bw_dense bw_dense: DV_TIMEOUT := 5400
+
+# bw_worst: the worst case that Vector and co-located reads gives, vectors at the range ends and
+# every tile of both pictures fetched by the co-located reader, which the specification itself
+# puts at 80.5% of the port or more, above the 60% limit.
+DV_TESTS += bw_worst
+DV_FIGURES += bw_worst
+DV_KNOWN_ISSUES += bw_worst
+dv-run-bw_worst bw_worst: DV_TIMEOUT := 7200

@@ -2,6 +2,7 @@
 
 #include <cinttypes>
 #include <cstdio>
+#include <functional>
 #include <set>
 #include <string>
 
@@ -128,8 +129,15 @@ struct Tally {
 // READ SHARE AT FULL HEIGHT
 // The paced run of upc_throughput at 3840x1080, with noise reduction on, so capture, both
 // estimation passes, post-processing, the processing pass and the up-converter on E with
-// co-located reads all share the port. +height gives other sizes.
-void bandwidth_run(Bench& bench, unsigned every) {
+// co-located reads all share the port. +height gives other sizes. The scene gives the
+// pictures of the run and the settings their median and post-processing controls.
+struct Scene {
+  std::string conditions;
+  std::function<void(memc::Settings&)> adjust;
+  std::function<std::vector<Image>(unsigned width, unsigned height, unsigned pictures)> pictures;
+};
+
+void bandwidth_run(Bench& bench, const Scene& scene) {
   const unsigned width = 3840;
   const unsigned height = option_number(bench, "height", 1080);
   PacedRun paced(bench, width, height, option_number(bench, "periods", 1));
@@ -139,7 +147,8 @@ void bandwidth_run(Bench& bench, unsigned every) {
     bench.cycle_budget = uint64_t(16 + 4 * paced.periods()) * width * height / 4;
   note("cycle budget %" PRIu64, bench.cycle_budget);
   paced.bring_up_fast();
-  const memc::Settings s = bandwidth_settings(width, height);
+  memc::Settings s = bandwidth_settings(width, height);
+  if (scene.adjust) scene.adjust(s);
   dut.commit(s);
   dut.track_passes(s);
 
@@ -158,19 +167,7 @@ void bandwidth_run(Bench& bench, unsigned every) {
     }
   };
 
-  // Scene: a pan of 10 and 2 pixels per picture, regions stepping up to 12 and 4 pixels
-  const int step_x = 12, step_y = 4;
-  std::vector<Canvas> canvases;
-  // The generator takes widths in multiples of 32 and heights in multiples of 8
-  const unsigned margin_x = (unsigned(step_x) * pictures + 15) / 16 * 16;
-  const unsigned margin_y = (unsigned(step_y) * pictures + 3) / 4 * 4;
-  for (unsigned seed : {21u, 22u, 23u})
-    canvases.push_back(render_canvas(bench, width, height, margin_x, margin_y, seed));
-  std::vector<Region> regions = make_regions(width, height, unsigned(canvases.size()), every);
-  std::vector<Image> images = pan_pictures(bench, width, height, 40, 8, pictures, 13,
-                                           kTextureBand);
-  for (Image& image : images) paste_regions(image, regions, canvases, bench.rng, step_x, step_y);
-  canvases.clear();
+  std::vector<Image> images = scene.pictures(width, height, pictures);
 
   // Outputs at alpha 0 read neither E nor co-located tiles
   Tally all, window;
@@ -213,15 +210,74 @@ void bandwidth_run(Bench& bench, unsigned every) {
            "%.1f%% in all, %" PRIu64 " co-located tiles", window.median_percent(),
            all.median_percent(), all.tiles);
   const PacedRun::Figures figures =
-      paced.report("estimated vectors, noise reduction", kReadIds, blocks);
+      paced.report(scene.conditions, kReadIds, blocks);
   check(mismatch.empty(), "%s", mismatch.c_str());
   paced.check_figures(figures, window);
+}
+
+
+// Regions of other textures over a pan of 10 and 2 pixels per picture, stepping up to 12 and 4
+// pixels, in every given column
+Scene region_scene(Bench& bench, unsigned every) {
+  Scene scene;
+  scene.conditions = "estimated vectors, noise reduction";
+  scene.pictures = [&bench, every](unsigned width, unsigned height, unsigned pictures) {
+    const int step_x = 12, step_y = 4;
+    std::vector<Canvas> canvases;
+    // The generator takes widths in multiples of 32 and heights in multiples of 8
+    const unsigned margin_x = (unsigned(step_x) * pictures + 15) / 16 * 16;
+    const unsigned margin_y = (unsigned(step_y) * pictures + 3) / 4 * 4;
+    for (unsigned seed : {21u, 22u, 23u})
+      canvases.push_back(render_canvas(bench, width, height, margin_x, margin_y, seed));
+    std::vector<Region> regions = make_regions(width, height, unsigned(canvases.size()), every);
+    std::vector<Image> images = pan_pictures(bench, width, height, 40, 8, pictures, 13,
+                                             kTextureBand);
+    for (Image& image : images)
+      paste_regions(image, regions, canvases, bench.rng, step_x, step_y);
+    return images;
+  };
+  return scene;
+}
+
+// WORST CASE
+// Columns 16 pixels wide, one estimation block each, alternate between two textures panned
+// by (512, 256) and (512, 252) quarter pels per picture. The vectors lie at the ends of the
+// range, so no block's co-located samples lie in its displaced windows, and every record
+// beside a column of the other texture has a consistency value of 4. With the median
+// threshold at 0 half of the blocks take the median and every tile holds some of them, so the
+// co-located reader fetches every tile of both pictures. The other blocks are consistent,
+// which no scene can avoid without moving the vectors off the range ends.
+Scene worst_scene(Bench& bench) {
+  Scene scene;
+  scene.conditions = "vectors at the range ends, median threshold 0, noise reduction";
+  scene.adjust = [](memc::Settings& s) {
+    s.median_threshold = 0;
+    s.median_slope = 16;
+  };
+  scene.pictures = [&bench](unsigned width, unsigned height, unsigned pictures) {
+    std::vector<Image> images = pan_pictures(bench, width, height, 512, 256, pictures, 31,
+                                             kTextureBand);
+    const std::vector<Image> other = pan_pictures(bench, width, height, 512, 252, pictures, 32,
+                                                  kTextureBand);
+    for (unsigned n = 0; n < pictures; ++n)
+      for (unsigned row = 0; row < height; ++row)
+        for (unsigned x = 16; x < width; x += 32)
+          for (unsigned i = 0; i < 16; ++i) {
+            images[n].luma(x + i, row) = other[n].y[row * width + x + i];
+            images[n].chroma(x + i, row) = other[n].c[row * width + x + i];
+          }
+    return images;
+  };
+  return scene;
 }
 
 }  // namespace
 
 // Regions in every fourth column, as in upc_throughput
-MEMC_TEST(bw_full, 3110) { bandwidth_run(bench, 4); }
+MEMC_TEST(bw_full, 3110) { bandwidth_run(bench, region_scene(bench, 4)); }
 
 // Regions in every second column, so the inconsistent area is twice as large
-MEMC_TEST(bw_dense, 3110) { bandwidth_run(bench, 2); }
+MEMC_TEST(bw_dense, 3110) { bandwidth_run(bench, region_scene(bench, 2)); }
+
+// The worst case of Vector and co-located reads in the interface specification
+MEMC_TEST(bw_worst, 3120) { bandwidth_run(bench, worst_scene(bench)); }
