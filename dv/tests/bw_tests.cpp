@@ -132,7 +132,6 @@ struct Tally {
 // co-located reads all share the port. +height gives other sizes. The scene gives the
 // pictures of the run and the settings their median and post-processing controls.
 struct Scene {
-  std::string conditions;
   std::function<void(memc::Settings&)> adjust;
   std::function<std::vector<Image>(unsigned width, unsigned height, unsigned pictures)> pictures;
 };
@@ -210,7 +209,7 @@ void bandwidth_run(Bench& bench, const Scene& scene) {
            "%.1f%% in all, %" PRIu64 " co-located tiles", window.median_percent(),
            all.median_percent(), all.tiles);
   const PacedRun::Figures figures =
-      paced.report(scene.conditions, kReadIds, blocks);
+      paced.report("estimated vectors, noise reduction", kReadIds, blocks);
   check(mismatch.empty(), "%s", mismatch.c_str());
   paced.check_figures(figures, window);
 }
@@ -220,7 +219,6 @@ void bandwidth_run(Bench& bench, const Scene& scene) {
 // pixels, in every given column
 Scene region_scene(Bench& bench, unsigned every) {
   Scene scene;
-  scene.conditions = "estimated vectors, noise reduction";
   scene.pictures = [&bench, every](unsigned width, unsigned height, unsigned pictures) {
     const int step_x = 12, step_y = 4;
     std::vector<Canvas> canvases;
@@ -249,7 +247,6 @@ Scene region_scene(Bench& bench, unsigned every) {
 // which no scene can avoid without moving the vectors off the range ends.
 Scene worst_scene(Bench& bench) {
   Scene scene;
-  scene.conditions = "vectors at the range ends, median threshold 0, noise reduction";
   scene.adjust = [](memc::Settings& s) {
     s.median_threshold = 0;
     s.median_slope = 16;
