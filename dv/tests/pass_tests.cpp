@@ -97,10 +97,10 @@ void check_reads(Instance& dut, const Expected& expected, uint64_t beats_before,
         PRIu64 " beats", what, bursts, beats);
 }
 
-// Pictures 0 to cut - 1 show one texture, the later ones another at a third of the level, so
-// the detector finds a cut at picture cut and every block of the outputs after it ramps.
+// Pictures 0 to cut - 1 show one still texture, the later ones another at a third of the level,
+// so the detector finds a cut at picture cut and every block of the outputs after it ramps.
 Image scene_picture(unsigned width, unsigned height, unsigned n, unsigned cut) {
-  if (n < cut) return texture_image(width, height, 6 * int(n), 2 * int(n), 17);
+  if (n < cut) return texture_image(width, height, 0, 0, 17);
   Image image = texture_image(width, height, -4 * int(n), int(n), 71);
   for (uint16_t& luma : image.y) luma = uint16_t(luma / 3);
   return image;
@@ -111,9 +111,9 @@ Image scene_picture(unsigned width, unsigned height, unsigned n, unsigned cut) {
 // constant vector gives every block the same offsets, so each tile mixes blocks that pass and
 // blocks that do not. A new vector is committed before each picture after the cut, at and
 // around the ends of the horizontal and vertical pass ranges for the phases of 24 to 120.
-void constant_run(Bench& bench, const char* what, unsigned guard_left, unsigned guard_right,
-                  bool interlaced) {
-  const unsigned width = 256, height = 32, cut = 6;
+void constant_run(Bench& bench, const char* what, unsigned width, unsigned height,
+                  unsigned guard_left, unsigned guard_right, bool interlaced) {
+  const unsigned cut = 6;
   const std::pair<int, int> vectors[] = {
       {0, 0},     {4, -4},     {-20, 9},   {36, 17},   {-132, -33}, {160, 31},  {-292, 40},
       {512, 256}, {-512, -256}, {100, -9}, {-40, 5},   {260, -20},  {-4, 2},    {72, -60},
@@ -137,6 +137,7 @@ void constant_run(Bench& bench, const char* what, unsigned guard_left, unsigned 
   const uint64_t bursts_before = dut.dram.read_bursts_by_id[kReadColocated];
   for (unsigned n = 0; n < pictures; ++n) {
     if (n >= cut) {
+      bench.run_until([&] { return dut.source.empty(); }, "pictures before the new vector taken");
       s.vec_x = vectors[n - cut].first;
       s.vec_y = vectors[n - cut].second;
       check(dut.commit(s) == 0, "%s: vector (%d, %d) refused", what, s.vec_x, s.vec_y);
@@ -157,23 +158,29 @@ void constant_run(Bench& bench, const char* what, unsigned guard_left, unsigned 
 }  // namespace
 
 // Standalone, no guards
-MEMC_TEST(pass_constant, 3210) { constant_run(bench, "pass_constant", 0, 0, false); }
+MEMC_TEST(pass_constant, 3210) { constant_run(bench, "pass_constant", 256, 32, 0, 0, false); }
 
 // Guards as at the edges of a stripe, neither a multiple of the 32 pixels of a tile, so the
 // first and the last tile are partly cropped and one tile lies wholly in the right guard
-MEMC_TEST(pass_guards, 3211) { constant_run(bench, "pass_guards", 4, 68, false); }
+MEMC_TEST(pass_guards, 3211) { constant_run(bench, "pass_guards", 256, 32, 4, 68, false); }
 
 // Output fields, which send two of the four lines of every block
-MEMC_TEST(pass_fields, 3213) { constant_run(bench, "pass_fields", 0, 0, true); }
+MEMC_TEST(pass_fields, 3213) { constant_run(bench, "pass_fields", 256, 32, 0, 0, true); }
 
-// EVERY BLOCK INCONSISTENT
-// A new noise picture every time, so the estimated vectors scatter over the whole range, the
-// windows of neighbouring blocks reach tiles far apart and fill the caches, and with the median
-// threshold at 0 nearly every block takes the median.
+// Three tiles across and four tile rows, so half of the block rows are at the top or the
+// bottom of the picture and the last tile column ends in a left half
+MEMC_TEST(pass_edges, 3214) { constant_run(bench, "pass_edges", 96, 16, 0, 0, false); }
+
+// SCATTERED VECTORS
+// A still texture, then a new noise picture every time from picture 6, which the detector
+// takes as a cut. The estimated vectors of the noise scatter over the whole range, so the
+// windows of neighbouring blocks reach tiles far apart and fill the caches, and with
+// RAMP_STEP 1 every block of the outputs after the cut reads N0 and N1. UPC_MEDIAN at
+// threshold 0 puts the inconsistent blocks before it on the median as well.
 MEMC_TEST(pass_noise, 3212) {
-  const unsigned width = 256, height = 64, pictures = 6;
+  const unsigned width = 256, height = 64, cut = 6, pictures = 14;
   Instance& dut = bench.dut();
-  dut.retain = 16;
+  dut.retain = 24;
   bench.reset();
   bring_up(dut);
   traffic(dut, 0.9, 0.9, 60, 40);
@@ -182,16 +189,19 @@ MEMC_TEST(pass_noise, 3212) {
   s.vec_const = false;
   s.median_threshold = 0;
   s.median_slope = 64;
+  s.cad.ramp_step = 1;
   dut.commit(s);
 
   Expected expected;
   tally(dut, expected);
   const uint64_t beats_before = dut.dram.read_beats_by_id[kReadColocated];
   const uint64_t bursts_before = dut.dram.read_bursts_by_id[kReadColocated];
-  for (unsigned n = 0; n < pictures; ++n) dut.send(noise_image(width, height, bench.rng));
+  for (unsigned n = 0; n < pictures; ++n)
+    dut.send(n < cut ? texture_image(width, height, 0, 0, 17) : noise_image(width, height, bench.rng));
   drain_and_check(dut);
   dut.sink.picture_done = nullptr;
 
+  check(dut.model->cut(cut), "the model does not decide picture %u with a cut", cut);
   check(expected.needing > expected.blocks, "%" PRIu64 " pictures of %" PRIu64 " blocks read "
         "N, more than half of the blocks expected", expected.needing, expected.blocks);
   check_reads(dut, expected, beats_before, bursts_before, "pass_noise");
