@@ -239,9 +239,10 @@ Scene region_scene(Bench& bench, unsigned every) {
 
 // WORST CASE
 // Columns 16 pixels wide, one estimation block each, alternate between two textures panned
-// by (512, 256) and (512, 252) quarter pels per picture. The vectors lie at the ends of the
-// range, so no block's co-located samples lie in its displaced windows, and every record
-// beside a column of the other texture has a consistency value of 4. With the median
+// by (512, 256) and (512, 224) quarter pels per picture. The vectors lie at or near the ends of
+// the range, so no block's co-located samples lie in its displaced windows, and every record
+// beside a column of the other texture has a consistency value of 32. Eight lines apart, the
+// two pans differ by more than the spatial candidate saves in penalty. With the median
 // threshold at 0 half of the blocks take the median and every tile holds some of them, so the
 // co-located reader fetches every tile of both pictures. The other blocks are consistent,
 // which no scene can avoid without moving the vectors off the range ends.
@@ -254,7 +255,7 @@ Scene worst_scene(Bench& bench) {
   scene.pictures = [&bench](unsigned width, unsigned height, unsigned pictures) {
     std::vector<Image> images = pan_pictures(bench, width, height, 512, 256, pictures, 31,
                                              kTextureBand);
-    const std::vector<Image> other = pan_pictures(bench, width, height, 512, 252, pictures, 32,
+    const std::vector<Image> other = pan_pictures(bench, width, height, 512, 224, pictures, 32,
                                                   kTextureBand);
     for (unsigned n = 0; n < pictures; ++n)
       for (unsigned row = 0; row < height; ++row)
