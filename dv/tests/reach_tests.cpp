@@ -157,8 +157,8 @@ class PostHold {
  public:
   static constexpr unsigned kReadVectors = 6, kReadWindows = 5, kWriteEroded = 2;
 
-  PostHold(Bench& bench, Instance& dut, const memc::Settings& s, unsigned latency)
-      : bench_(bench), dut_(dut), ring_(s.rings[memc::RingEro]),
+  PostHold(Instance& dut, const memc::Settings& s, unsigned latency)
+      : dut_(dut), ring_(s.rings[memc::RingEro]),
         size_(uint64_t(s.width) * s.height / 2), latency_(latency),
         normal_(dut.dram.config.write_latency), done_(ring_.count, true) {
     previous_ack_ = dut_.on_write_ack;
@@ -217,7 +217,6 @@ class PostHold {
     }
   }
 
-  Bench& bench_;
   Instance& dut_;
   memc::Ring ring_;
   uint64_t size_;
@@ -233,8 +232,8 @@ class PostHold {
 }  // namespace
 
 // V BUFFERS STILL HELD BY POST-PROCESSING
-// Every E write is acknowledged 4000 to 8000 cycles late, so each post-processing pass stays
-// open long after the fit has taken its samples. The specification lets the estimation of the
+// While E writes are outstanding every write is acknowledged 4000 to 8000 cycles late, so each
+// post-processing pass stays open long after the fit has taken its samples. The specification lets the estimation of the
 // next picture start once that fit has ended, while the pass still holds V(s), and the picture
 // of a cut then retires V(s) while it is held. Three V buffers, the minimum. Every V buffer,
 // output and register is checked against the model, and the estimation reads issued while a
@@ -254,7 +253,7 @@ MEMC_TEST(vec_held, 9203) {
   s.rings[memc::RingProc].count = 8;
   check(dut.commit(s) == 0, "settings refused");
 
-  PostHold hold(bench, dut, s, 4000);
+  PostHold hold(dut, s, 4000);
   for (unsigned n = 0; n < pictures; ++n) {
     Image image = n < cut_at ? texture_image(width, height, 6 * int(n), 2 * int(n), 17)
                              : texture_image(width, height, -4 * int(n), int(n), 71);
