@@ -88,7 +88,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Two flops synchronize the release, and a register per unit drives that unit's reset tree. Every flop is still reset asynchronously. The ports stay quiet for four cycles of the release (Interface specification, Reset).
      - ``reset`` (reset alone, an APB write and a start of picture in the last quiet cycle, reset with reads in flight), ``reset_mid``, ``me_reset``, ``proc_reset``, ``stripe_restart`` (reset of one instance in the chain); the harness checks the outputs quiet in every cycle of the release and ``apb_pready``, ``m_axi_rready`` and ``m_axi_bready`` high from cycle 5. The synchronizer's assertions check the release after three edges and the copies equal. Mutants m0430 to m0434 (a stage skipped, the release not synchronized, the copies not asserted, one unit on ``rst_n`` directly, a third stage) are killed by ``reset``.
    * - 16
-     - Every block of the outputs takes the median, or the ramp, with vectors at or near the ends of the range, so that no block passes either picture while noise reduction and estimation run. The co-located reader then fetches every tile of both pictures beside the tile caches. By the estimate of the interface specification from the ``bw_dense`` figures the read share is then at least 80.5%, above the 60% limit of the requirements, and the output slows below 3.6 pixels per cycle.
+     - Blocks on the median with vectors at or near the ends of the range, so that no block passes either picture while noise reduction and estimation run. By the estimate of the interface specification from the ``bw_dense`` figures the read share is then at least 80.5%, above the 60% limit of the requirements. In ``bw_worst`` 18.7% of the blocks of the measured outputs took the median, the tile caches (IDs 0 and 1) took 40.5% of the port and ID 3 2.9%, and the output slowed to 2.719 pixels per cycle against the target of 3.6, with a read share of 58.6%.
      - high
-     - Open. Passing the co-located samples through the tile caches saves the reads only where blocks on the median pass, as at small vectors (Interface specification, Vector and co-located reads).
+     - Open. Passing the co-located samples through the tile caches saves the reads only where blocks on the median pass, as at small vectors (Interface specification, Vector and co-located reads), and the caches alone slow the output at the range ends.
      - ``bw_worst`` (``make figures``, a known issue): columns of two pans of (512, 256) and (512, 224) quarter pels per picture at 3840x1080, with the median threshold at 0, read share and pixels per cycle against their targets
