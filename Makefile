@@ -136,7 +136,7 @@ mutants-listed:
 mutant-%:
 	@$(MUTANT_RUN) --one $*
 
-# The proofs of the rows listed as equivalent, about 13 CPU minutes, run once
+# The proofs of the rows listed as equivalent, about 11 CPU minutes, run once
 # a make. The run keeps one result per row and always ends without error, so
 # that neither make formal nor make mutants is held back, and both print the
 # verdicts. make mutant-proofs and make mutant-proofs-formal run it alone.
