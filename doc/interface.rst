@@ -2071,7 +2071,7 @@ Each output line carries the pixels from ``GUARD.LEFT`` to *W* - ``GUARD.RIGHT``
 Buffers
 -------
 
-Every class of buffer is a ring of ``RING_COUNT`` buffers, buffer *i* at ``base + i*stride``. Each buffer is free, being written, or complete with a picture number, and records which readers hold it. A writer is given only a free buffer, the first free one in ring order after the last one given. A reader is given only a complete buffer. A complete buffer becomes free when its picture is retired and no reader holds it. Two readers may hold one buffer. A retire while a reader holds the buffer takes effect when the last reader releases it. Rings are loaded only when all buffers of the class are free, and the first buffer given after a load is buffer 0.
+Every class of buffer is a ring of ``RING_COUNT`` buffers, buffer *i* at ``base + i*stride``. Each buffer is free, being written, or complete with a picture number, and records which readers hold it. A writer is given only a free buffer, the first free one in ring order after the last one given. A buffer that is handed back unwritten still counts as given. The capture takes its P or R buffer before its D buffer. When no D buffer is free it hands the first back, and in stall mode it takes both again later. The ring can therefore pass over free buffers that were never written, and no port shows the hand-back. A reader is given only a complete buffer. A complete buffer becomes free when its picture is retired and no reader holds it. Two readers may hold one buffer. A retire while a reader holds the buffer takes effect when the last reader releases it. Rings are loaded only when all buffers of the class are free, and the first buffer given after a load is buffer 0.
 
 Errors
 ------
