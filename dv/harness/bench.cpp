@@ -306,7 +306,9 @@ void Instance::reset_state() {
   for (RingWatch& watch : ring_watch_) watch = RingWatch();
   open_reads_.clear();
   accesses_.clear();
-  takes_ = out_of_turn_ = skips_unread_ = 0;
+  fbm_requests_.clear();
+  fbm_live_ = false;
+  takes_ = gives_ = past_held_ = 0;
 }
 
 void Instance::model_beat(const memc::Beat& beat) {
@@ -779,6 +781,17 @@ namespace {
 
 const char* const kRingNames[5] = {"R", "D", "V", "E", "P"};
 
+// Request kinds of fbm_op_e
+enum FbmOp : unsigned {
+  kFbmAcquireWrite,
+  kFbmComplete,
+  kFbmAbort,
+  kFbmAcquireRead,
+  kFbmRelease,
+  kFbmRetire,
+  kFbmLoadRing
+};
+
 // Rings each write ID fills
 bool writes_ring(unsigned id, unsigned ring) {
   switch (id) {
@@ -823,102 +836,236 @@ void Instance::buffer_access(const BufferAccess& access) {
           break;
         }
       break;
+    case BufferAccess::kFbm:
+      fbm_response(access.fbm, access.cycle);
+      break;
+    case BufferAccess::kFbmReset:
+      for (RingWatch& watch : ring_watch_) watch = RingWatch();
+      break;
   }
 }
 
-// Rings are loaded only when every buffer is free, before the first picture of a sequence is
-// captured, so the model has seen that picture start before the design writes for it. A write
-// to a buffer other than the one its ring is filling, or to the first byte of that one again,
-// takes the buffer for the next picture of the ring.
-void Instance::buffer_write(unsigned id, uint64_t address, unsigned beats, uint64_t cycle) {
-  if (id > 3) return;
-  if (model->ring_loads() != watch_loads_) {
-    watch_loads_ = model->ring_loads();
-    watch_settings_ = model->loaded_settings();
-    for (unsigned ring = 0; ring < 5; ++ring) {
-      ring_watch_[ring].last = -1;
-      ring_watch_[ring].buffers.assign(watch_settings_.rings[ring].count, BufferState());
-    }
+// The buffer manager answers every accepted request in the next cycle, so the responses
+// pair with the requests in order.
+void Instance::sample_fbm(uint64_t cycle) {
+  if (!*p.fbm_rst_n) {
+    if (fbm_live_) queue_access({BufferAccess::kFbmReset, 0, 0, 0, cycle});
+    fbm_live_ = false;
+    fbm_requests_.clear();
+    return;
+  }
+  fbm_live_ = true;
+
+  if (*p.fbm_rsp_valid) {
+    check(!fbm_requests_.empty() && fbm_requests_.front().accepted + 1 == cycle,
+          "buffer manager response at cycle %llu, not in the cycle after a request",
+          (unsigned long long)cycle);
+    BufferAccess access{BufferAccess::kFbm, 0, 0, 0, cycle};
+    access.fbm = fbm_requests_.front();
+    fbm_requests_.pop_front();
+    access.fbm.ok = *p.fbm_rsp_ok;
+    access.fbm.given = *p.fbm_rsp_idx;
+    queue_access(access);
   }
 
-  const memc::Settings& s = watch_settings_;
+  if (*p.fbm_req_valid && *p.fbm_req_ready) {
+    FbmEvent request{};
+    request.op = *p.fbm_req_op;
+    request.cls = *p.fbm_req_cls;
+    request.idx = *p.fbm_req_idx;
+    request.reader = *p.fbm_req_reader;
+    request.pic = *p.fbm_req_pic;
+    request.count = *p.fbm_req_count;
+    request.base = *p.fbm_req_base;
+    request.stride = *p.fbm_req_stride;
+    request.accepted = cycle;
+    fbm_requests_.push_back(request);
+  }
+}
+
+void Instance::sync_watch_settings() {
+  if (model->ring_loads() == watch_loads_) return;
+  watch_loads_ = model->ring_loads();
+  watch_settings_ = model->loaded_settings();
+}
+
+// Ring geometry comes from the ring loads of the buffer manager, the buffer size from the
+// settings of the model's last ring load.
+void Instance::buffer_write(unsigned id, uint64_t address, unsigned beats, uint64_t cycle) {
+  if (id > 3) return;
+  sync_watch_settings();
+
   for (unsigned ring = 0; ring < 5; ++ring) {
-    const memc::Ring& r = s.rings[ring];
-    if (!writes_ring(id, ring) || !r.count || address < r.base ||
-        address >= r.base + uint64_t(r.count) * r.stride)
+    RingWatch& watch = ring_watch_[ring];
+    const unsigned count = unsigned(watch.buffers.size());
+    if (!writes_ring(id, ring) || !count || address < watch.base ||
+        address >= watch.base + uint64_t(count) * watch.stride)
       continue;
-    const unsigned slot = unsigned((address - r.base) / r.stride);
-    const uint64_t offset = (address - r.base) % r.stride, size = memc::ring_buffer_bytes(s, ring);
+    const memc::Ring& loaded = watch_settings_.rings[ring];
+    check(watch.base == loaded.base && watch.stride == loaded.stride && count == loaded.count,
+          "%s ring loaded at 0x%llx, stride 0x%llx, %u buffers, the model's at 0x%llx, stride "
+          "0x%llx, %u buffers", kRingNames[ring], (unsigned long long)watch.base,
+          (unsigned long long)watch.stride, count, (unsigned long long)loaded.base,
+          (unsigned long long)loaded.stride, unsigned(loaded.count));
+    const unsigned slot = unsigned((address - watch.base) / watch.stride);
+    const uint64_t offset = (address - watch.base) % watch.stride;
+    const uint64_t size = memc::ring_buffer_bytes(watch_settings_, ring);
     check(offset + 64ull * beats <= size, "AXI write id %u at 0x%llx (%u beats) runs past %s "
           "buffer %u, which holds %llu bytes", id, (unsigned long long)address, beats,
           kRingNames[ring], slot, (unsigned long long)size);
-    RingWatch& watch = ring_watch_[ring];
     BufferState& buffer = watch.buffers[slot];
-    if (int(slot) != watch.last || !buffer.writing || offset == 0) take_buffer(ring, slot, cycle);
+    check(buffer.state == BufferState::kWriting, "AXI write id %u at 0x%llx at cycle %llu lands "
+          "in %s buffer %u, which is not given to a writer", id, (unsigned long long)address,
+          (unsigned long long)cycle, kRingNames[ring], slot);
+
+    // The first write into a given buffer is the take the model follows.
+    if (!buffer.written) {
+      ++takes_;
+      model->buffer_seen(ring, slot);
+    }
     buffer.written += 64ull * beats;
-    if (buffer.written >= size) buffer.writing = false;
     return;
   }
   fail("AXI write id %u at 0x%llx (%u beats) lies in no buffer of the rings it writes", id,
        (unsigned long long)address, beats);
 }
 
-// A buffer is taken only when it is free: nothing reads it, and every buffer the ring passes
-// over is held. The first buffer given after a load is buffer 0. The model then follows the
-// design's choice.
-void Instance::take_buffer(unsigned ring, unsigned slot, uint64_t cycle) {
-  RingWatch& watch = ring_watch_[ring];
-  const memc::Ring& r = watch_settings_.rings[ring];
-  const uint64_t size = memc::ring_buffer_bytes(watch_settings_, ring);
-  const uint64_t base = r.base + uint64_t(slot) * r.stride;
-  for (const OpenRead& read : open_reads_)
-    check(!overlaps(read.address, read.end, base, size), "%s buffer %u taken at cycle %llu while "
-          "a read of id %u at 0x%llx is outstanding", kRingNames[ring], slot,
-          (unsigned long long)cycle, read.id, (unsigned long long)read.address);
+// Each response against the state of its ring as the requests so far have left it. A refusal
+// is legal only for a write acquire with no free buffer.
+void Instance::fbm_response(const FbmEvent& event, uint64_t cycle) {
+  static const char* const kOps[7] = {"acquire write", "complete", "abort", "acquire read",
+                                      "release", "retire", "ring load"};
+  check(event.op < 7 && event.cls < 5, "buffer manager request op %u class %u at cycle %llu",
+        event.op, event.cls, (unsigned long long)cycle);
+  sync_watch_settings();
+  RingWatch& watch = ring_watch_[event.cls];
+  const char* name = kRingNames[event.cls];
+  const bool in_ring = event.idx < watch.buffers.size();
+  BufferState* buffer = in_ring ? &watch.buffers[event.idx] : nullptr;
+  const unsigned reader = 1u << event.reader;
 
-  check(watch.last >= 0 || slot == 0, "first %s buffer taken after the ring load is buffer %u, "
-        "not buffer 0", kRingNames[ring], slot);
-  const unsigned in_turn = watch.last < 0 ? 0 : (unsigned(watch.last) + 1) % r.count;
-  if (slot != in_turn) ++out_of_turn_;
-  for (unsigned passed = in_turn; passed != slot; passed = (passed + 1) % r.count) {
-    BufferState& held = watch.buffers[passed];
-    check(held.used, "%s buffer %u taken at cycle %llu out of turn, while buffer %u, never "
-          "taken since the ring load, was free", kRingNames[ring], slot,
-          (unsigned long long)cycle, passed);
-    held.skipped = true;
-    for (const OpenRead& read : open_reads_)
-      if (overlaps(read.address, read.end, r.base + uint64_t(passed) * r.stride, size))
-        held.skipped = false;
+  bool legal = false;
+  switch (event.op) {
+    case kFbmAcquireWrite:
+      legal = true;
+      break;
+    case kFbmComplete:
+    case kFbmAbort:
+      legal = in_ring && buffer->state == BufferState::kWriting;
+      break;
+    case kFbmAcquireRead:
+      legal = in_ring && buffer->state == BufferState::kComplete;
+      break;
+    case kFbmRelease:
+      legal = in_ring && buffer->state == BufferState::kComplete && (buffer->holders & reader);
+      break;
+    case kFbmRetire:
+      legal = in_ring && buffer->state == BufferState::kComplete && !buffer->retired;
+      break;
+    case kFbmLoadRing:
+      legal = true;
+      for (const BufferState& held : watch.buffers) legal &= held.state == BufferState::kFree;
+      break;
   }
+  check(legal, "%s of %s buffer %u (reader %u, picture %u) at cycle %llu, which the state of "
+        "the ring does not allow", kOps[event.op], name, event.idx, event.reader, event.pic,
+        (unsigned long long)cycle);
+  if (event.op != kFbmAcquireWrite)
+    check(event.ok, "buffer manager refused the %s of %s buffer %u at cycle %llu", kOps[event.op],
+          name, event.idx, (unsigned long long)cycle);
 
-  BufferState& buffer = watch.buffers[slot];
-  if (buffer.skipped) ++skips_unread_;
-  buffer = BufferState();
-  buffer.used = buffer.writing = true;
-  watch.last = int(slot);
-  ++takes_;
-  model->buffer_seen(ring, slot);
+  switch (event.op) {
+    case kFbmAcquireWrite:
+      give_buffer(event, cycle);
+      break;
+    case kFbmComplete:
+      buffer->state = BufferState::kComplete;
+      buffer->retired = false;
+      buffer->holders = 0;
+      break;
+    case kFbmAbort:
+      check(!buffer->written, "%s buffer %u handed back at cycle %llu after %llu bytes were "
+            "written into it", name, event.idx, (unsigned long long)cycle,
+            (unsigned long long)buffer->written);
+      *buffer = BufferState();
+      break;
+    case kFbmAcquireRead:
+      buffer->holders |= reader;
+      break;
+    case kFbmRelease:
+      buffer->holders &= ~reader;
+      if (buffer->retired && !buffer->holders) *buffer = BufferState();
+      break;
+    case kFbmRetire:
+      buffer->retired = true;
+      if (!buffer->holders) *buffer = BufferState();
+      break;
+    case kFbmLoadRing:
+      watch = RingWatch();
+      watch.base = event.base;
+      watch.stride = event.stride;
+      watch.buffers.assign(event.count, BufferState());
+      break;
+  }
 }
 
-// No buffer is read while it is written. A read of a buffer that a take passed over shows
-// that it was held.
+// A writer gets the first free buffer after the last one given, buffer 0 after a ring load,
+// and is refused only when none is free.
+void Instance::give_buffer(const FbmEvent& event, uint64_t cycle) {
+  RingWatch& watch = ring_watch_[event.cls];
+  const char* name = kRingNames[event.cls];
+  const unsigned count = unsigned(watch.buffers.size());
+  int first_free = -1;
+  unsigned passed = 0;
+  for (unsigned step = 0; step < count && first_free < 0; ++step) {
+    const unsigned slot = (unsigned(watch.last + 1) + step) % count;
+    if (watch.buffers[slot].state == BufferState::kFree) first_free = int(slot);
+    else ++passed;
+  }
+
+  if (!event.ok) {
+    check(first_free < 0, "%s write acquire refused at cycle %llu while buffer %d is free", name,
+          (unsigned long long)cycle, first_free);
+    return;
+  }
+  check(first_free >= 0, "%s buffer %u given at cycle %llu while no buffer of the ring is free",
+        name, event.given, (unsigned long long)cycle);
+  check(watch.last >= 0 || event.given == 0, "first %s buffer given after the ring load is "
+        "buffer %u, not buffer 0", name, event.given);
+  check(int(event.given) == first_free, "%s buffer %u given at cycle %llu, but the first free "
+        "buffer after buffer %d, the last one given, is buffer %d", name, event.given,
+        (unsigned long long)cycle, watch.last, first_free);
+
+  const uint64_t size = memc::ring_buffer_bytes(watch_settings_, event.cls);
+  const uint64_t base = watch.base + uint64_t(event.given) * watch.stride;
+  for (const OpenRead& read : open_reads_)
+    check(!overlaps(read.address, read.end, base, size), "%s buffer %u given at cycle %llu "
+          "while a read of id %u at 0x%llx is outstanding", name, event.given,
+          (unsigned long long)cycle, read.id, (unsigned long long)read.address);
+
+  BufferState& buffer = watch.buffers[event.given];
+  buffer = BufferState();
+  buffer.state = BufferState::kWriting;
+  watch.last = int(event.given);
+  ++gives_;
+  if (passed) ++past_held_;
+}
+
+// No buffer is read while it is written.
 void Instance::buffer_read(unsigned id, uint64_t address, unsigned beats, uint64_t cycle) {
   const uint64_t end = address + 64ull * beats;
   open_reads_.push_back({id, address, end});
   if (!watch_loads_) return;
-  const memc::Settings& s = watch_settings_;
   for (unsigned ring = 0; ring < 5; ++ring) {
     RingWatch& watch = ring_watch_[ring];
-    const memc::Ring& r = s.rings[ring];
-    const uint64_t size = memc::ring_buffer_bytes(s, ring);
+    const uint64_t size = memc::ring_buffer_bytes(watch_settings_, ring);
     for (unsigned slot = 0; slot < watch.buffers.size(); ++slot) {
-      BufferState& buffer = watch.buffers[slot];
-      if (!overlaps(address, end, r.base + uint64_t(slot) * r.stride, size)) continue;
-      check(!buffer.writing, "AXI read id %u at 0x%llx at cycle %llu reads %s buffer %u while it "
-            "is written (%llu of %llu bytes)", id, (unsigned long long)address,
-            (unsigned long long)cycle, kRingNames[ring], slot,
+      const BufferState& buffer = watch.buffers[slot];
+      if (!overlaps(address, end, watch.base + uint64_t(slot) * watch.stride, size)) continue;
+      check(buffer.state != BufferState::kWriting || buffer.written >= size, "AXI read id %u at "
+            "0x%llx at cycle %llu reads %s buffer %u while it is written (%llu of %llu bytes)",
+            id, (unsigned long long)address, (unsigned long long)cycle, kRingNames[ring], slot,
             (unsigned long long)buffer.written, (unsigned long long)size);
-      buffer.skipped = false;
     }
   }
 }
@@ -931,9 +1078,8 @@ unsigned Instance::check_buffer_takes() {
           taken);
     counts += " " + std::to_string(seen) + " " + kRingNames[ring];
   }
-  note("buffers taken:%s; %u out of turn, %u passed over and taken again without a read seen "
-       "between", counts.c_str(),
-       out_of_turn_, skips_unread_);
+  note("buffers written:%s; %u given, %u of them past a buffer that was not free", counts.c_str(),
+       gives_, past_held_);
   return takes_;
 }
 
@@ -1116,6 +1262,7 @@ void Instance::sample(uint64_t cycle, bool out_of_reset) {
       bench_.leader_record(link_decisions.back(), cycle);
     }
   }
+  if (p.fbm_rst_n) sample_fbm(cycle);
   source.sample(p);
   sink.sample(p, cycle, out_of_reset);
   dram.sample(p, cycle, out_of_reset);
@@ -1243,6 +1390,21 @@ Bench::Bench(int argc, char** argv, const std::string& test, uint64_t seed, bool
     ports[0].stats_i = &top->link_stats_i_0;
     ports[0].decision_valid_i = &top->link_decision_valid_i_0;
     ports[0].decision_i = &top->link_decision_i_0;
+    ports[0].fbm_rst_n = &top->fbm_rst_n_0;
+    ports[0].fbm_req_valid = &top->fbm_req_valid_0;
+    ports[0].fbm_req_ready = &top->fbm_req_ready_0;
+    ports[0].fbm_req_op = &top->fbm_req_op_0;
+    ports[0].fbm_req_cls = &top->fbm_req_cls_0;
+    ports[0].fbm_req_idx = &top->fbm_req_idx_0;
+    ports[0].fbm_req_reader = &top->fbm_req_reader_0;
+    ports[0].fbm_req_pic = &top->fbm_req_pic_0;
+    ports[0].fbm_req_base = &top->fbm_req_base_0;
+    ports[0].fbm_req_stride = &top->fbm_req_stride_0;
+    ports[0].fbm_req_count = &top->fbm_req_count_0;
+    ports[0].fbm_rsp_valid = &top->fbm_rsp_valid_0;
+    ports[0].fbm_rsp_ok = &top->fbm_rsp_ok_0;
+    ports[0].fbm_rsp_idx = &top->fbm_rsp_idx_0;
+    ports[0].fbm_rsp_pic = &top->fbm_rsp_pic_0;
     *ports[0].stats_valid_i = 0;
     for (unsigned word = 0; word < 15; ++word) (*ports[0].stats_i)[word] = 0;
     *ports[0].decision_valid_i = 0;

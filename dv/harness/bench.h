@@ -119,6 +119,13 @@ struct Ports {
   VlWide<15>* stats_o;
   CData* decision_valid_o;
   QData* decision_o;
+
+  // Buffer manager handshake inside the converter
+  CData *fbm_rst_n, *fbm_req_valid, *fbm_req_ready, *fbm_req_op, *fbm_req_cls, *fbm_req_idx;
+  CData *fbm_req_reader, *fbm_req_count, *fbm_rsp_valid, *fbm_rsp_ok, *fbm_rsp_idx;
+  SData *fbm_req_pic, *fbm_rsp_pic;
+  QData* fbm_req_base;
+  IData* fbm_req_stride;
 };
 
 // DRAM BEHIND THE AXI MASTER
@@ -382,7 +389,7 @@ class Instance {
   // Every buffer the design took against the rule of Buffers in the interface specification,
   // and the model's takes against the design's, on a quiet design. Returns the takes.
   unsigned check_buffer_takes();
-  unsigned takes_out_of_turn() const { return out_of_turn_; }
+  unsigned takes_past_held() const { return past_held_; }  // given past a buffer not free
 
   // Estimation passes, seen from the acknowledgement of the last row of each field
   struct MePass {
@@ -468,14 +475,21 @@ class Instance {
   uint64_t me_cycles_due_ = 0;
 
   // BUFFER TAKES
+  struct FbmEvent {
+    unsigned op, cls, idx, reader, pic, count;
+    uint64_t base, stride, accepted;
+    bool ok;
+    unsigned given;  // buffer in the response
+  };
   struct BufferState {
-    bool used = false;     // taken since the rings of its set were first used
-    bool writing = false;
-    bool skipped = false;  // passed over by a take, no read of it seen since
-    uint64_t written = 0;
+    enum State { kFree, kWriting, kComplete } state = kFree;
+    unsigned holders = 0;  // reader mask
+    bool retired = false;
+    uint64_t written = 0;  // bytes since it was given
   };
   struct RingWatch {
-    int last = -1;  // last buffer given
+    uint64_t base = 0, stride = 0;
+    int last = -1;  // last buffer given, aborted ones included
     std::vector<BufferState> buffers;
   };
   struct OpenRead {
@@ -486,21 +500,27 @@ class Instance {
   memc::Settings watch_settings_;
   RingWatch ring_watch_[5];
   std::vector<OpenRead> open_reads_;
+  std::deque<FbmEvent> fbm_requests_;  // accepted, response not yet seen
+  bool fbm_live_ = false;
   struct BufferAccess {
-    enum Kind { kWrite, kRead, kReadDone } kind;
+    enum Kind { kWrite, kRead, kReadDone, kFbm, kFbmReset } kind;
     unsigned id;
     uint64_t address;
     unsigned beats;
     uint64_t cycle;
     size_t after = 0;  // model events to apply first
+    FbmEvent fbm{};
   };
   std::deque<BufferAccess> accesses_;
+  void sample_fbm(uint64_t cycle);
+  void sync_watch_settings();
   void queue_access(BufferAccess access);
   void buffer_access(const BufferAccess& access);
-  unsigned takes_ = 0, out_of_turn_ = 0, skips_unread_ = 0;
+  unsigned takes_ = 0, gives_ = 0, past_held_ = 0;
   void buffer_write(unsigned id, uint64_t address, unsigned beats, uint64_t cycle);
   void buffer_read(unsigned id, uint64_t address, unsigned beats, uint64_t cycle);
-  void take_buffer(unsigned ring, unsigned slot, uint64_t cycle);
+  void fbm_response(const FbmEvent& event, uint64_t cycle);
+  void give_buffer(const FbmEvent& event, uint64_t cycle);
 };
 
 unsigned record_pic(const std::vector<uint8_t>& record);

@@ -659,8 +659,8 @@ class Model {
   int dec_buffer_index(unsigned pic) const;
   int ero_buffer_index(unsigned pic) const;  // -1 when not post-processed
 
-  // Where the specification leaves a choice, the design may take a buffer out of turn. The
-  // harness gives every buffer the design was seen to take, in the order of each ring's
+  // Held buffers and buffers handed back unwritten move the design away from this ring order.
+  // The harness gives every buffer the design was seen to write, in the order of each ring's
   // takes, and the picture with that turn gets it in place of the ring order.
   void buffer_seen(unsigned ring, unsigned slot);
   unsigned buffers_seen(unsigned ring) const { return unsigned(seen_slots_[ring].size()); }

@@ -37,9 +37,9 @@ unsigned ahead_of_output(Instance& dut) {
 // their decisions while the output keeps the source pictures it still needs, so the capture
 // runs further ahead of a held output in film than in video, up to eight source pictures in
 // the P ring. A follower that gives its buffer back ahead of a held source picture lets the
-// design take that buffer out of turn. The harness checks every take against the buffer rule
-// and the model follows it, so every output and the P and R buffers left in DRAM are compared
-// with the model.
+// design give that buffer next, past the held ones. The harness checks every buffer given
+// against the buffer rule and the model follows the buffers written, so every output and
+// the P and R buffers left in DRAM are compared with the model.
 MEMC_TEST(film_hold, 6170) {
   const HoldRun runs[] = {
       {"frames_32", "--pattern 23 --scan frames --source texture --second texture --splice 27 3",
@@ -117,8 +117,8 @@ MEMC_TEST(film_hold, 6170) {
           film, followers);
     printf("METRIC: film_hold %s: %u holds of the output, capture up to %u pictures ahead of "
            "the next output, %u film pictures, %u followers, %u outputs and %u P and R buffers "
-           "against the model, %u buffers taken out of turn\n", run.name, holds, furthest, film,
-           followers, dut.sink.pictures_seen(), compared, dut.takes_out_of_turn());
+           "against the model, %u buffers given past a held one\n", run.name, holds, furthest, film,
+           followers, dut.sink.pictures_seen(), compared, dut.takes_past_held());
     fflush(stdout);
   }
 }
