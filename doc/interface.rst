@@ -1137,7 +1137,7 @@ Numbering and the start of picture
 
 Captured pictures are numbered 0, 1, 2 and so on from reset, in 16 bits, wrapping. Dropped and discarded pictures get no number. After a restart (see Stripe decisions) the next captured picture is numbered *r*.
 
-While ``CTRL.ENABLE`` is 0, or no commit has been applied and none is pending, the input accepts and discards every beat without an error. Otherwise a start-of-picture beat is held (``s_vid_tready`` low) until the sequencer has given the picture its buffers, then accepted as the first beat of the picture. Clearing ``ENABLE`` takes effect at the next start of picture. A start-of-picture beat that is held while ``ENABLE`` goes low stays held until the sequencer would accept it, once its buffers are free. It is then discarded with its picture if ``ENABLE`` is still low, like every beat while ``ENABLE`` is 0, without a number, a count or an error, and a pending set stays pending. If ``ENABLE`` is high again by then, the picture is captured. A picture whose capture starts after ``ENABLE`` has been low in any cycle since the previous capture started, a picture that follows a dropped picture, and the first picture after a restart have no predecessor.
+While ``CTRL.ENABLE`` is 0, or no commit has been applied and none is pending, the input accepts and discards every beat without an error. Otherwise a start-of-picture beat is held (``s_vid_tready`` low) until the sequencer has given the picture its buffers, then accepted as the first beat of the picture. Clearing ``ENABLE`` takes effect at the next start of picture. A start-of-picture beat that is held while ``ENABLE`` goes low stays held until the sequencer has given the picture its buffers. The sequencer reads ``ENABLE`` in the cycle in which it is given the D buffer, the last of them, or in drop mode in the cycle a buffer is refused. If ``ENABLE`` is low in that cycle, the picture is discarded like every beat while ``ENABLE`` is 0, without a number, a count or an error, and a pending set stays pending. If ``ENABLE`` is high again by then, the picture is captured. The beat is accepted at least five cycles after that cycle, so a write that clears ``ENABLE`` acts on a start of picture only when its write edge comes six or more cycles before the edge at which the beat is accepted. The gap is exactly five cycles for a picture without a predecessor when the writer has finished the previous picture and the input FIFO has room. It is longer for a picture with a predecessor, by the cycles the buffer manager takes to hold D(*n*-1) and D(*n*-2), while the writer is still finishing the previous picture and while the input FIFO is full. A clear written within that gap leaves the picture captured. A picture whose capture starts after ``ENABLE`` has been low in any cycle since the previous capture started, a picture that follows a dropped picture, and the first picture after a restart have no predecessor.
 
 The capture of a picture needs a free D buffer and a free P buffer, or a free R buffer when the processing pass runs. In stripe mode it also waits for room for its own statistics record (see Stripe link). In stall mode the start-of-picture beat waits until both are free. In drop mode, if either is missing when the start of picture arrives, the picture is dropped: its beats are accepted and discarded up to the next start of picture, ``DROP_COUNT`` is incremented, ``ERR_STATUS.DROPPED`` and ``IRQ_STATUS.IN_DONE`` are set, and the next captured picture has no predecessor.
 

@@ -1022,4 +1022,11 @@ module memc_seq_capture
   assert property (@(posedge clk) disable iff (!rst_n)
       chain_broken && state_q != CapSopEnd |=> !chain_live_q);
 
+  // ENABLE is read once per start of picture, in the cycle the D buffer is
+  // given, and the beat is accepted later, after the writer takes the command.
+  enable_at_d_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapSopAcqD && op_exit && fbm_rsp.ok && !link_restart_valid
+      |=> state_q == ($past(ctrl_enable) ? CapSopSame : CapSopDiscardP));
+
 endmodule
