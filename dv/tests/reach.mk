@@ -3,10 +3,11 @@
 # held open while the next estimation may start
 DV_TESTS += enable_sop_race param_clamp vec_held
 
-# enable_sop_race: with ENABLE cleared one to five cycles before the start of picture that
-# applies the first commit is accepted, the design captures the picture. The specification
-# discards a picture whose start was held while ENABLE went low (Numbering and the start of
-# picture), and so does the model.
+# enable_sop_race: the specification reads ENABLE five cycles before the acceptance of a start
+# of picture without a predecessor (Numbering and the start of picture), and the test expects a
+# clear written one to five cycles before it to discard the picture. When ENABLE falls during
+# the drain of the first start of picture, the design also applies the pending set and loads
+# the rings before it discards the picture, and the ring order check stops the run.
 DV_KNOWN_ISSUES += enable_sop_race
 
 # vec_held reaches none of the V ring bins it was written for in this design (dv/cov/unhit.tsv)
