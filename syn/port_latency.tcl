@@ -29,13 +29,24 @@ puts "Ports timed against [get_full_name $reference]:\
   sinks [format %.1f [lindex $sinks 0 0]] to [format %.1f [lindex $sinks end 0]] ps"
 
 # Port delays
-set data_inputs [all_inputs -no_clocks]
-unset_input_delay -clock clk_far $data_inputs
+set reset_port [get_ports rst_n]
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if { [get_full_name $port] ne "rst_n" } {
+    lappend data_inputs $port
+  }
+}
+unset_input_delay -clock clk_far [all_inputs -no_clocks]
 unset_output_delay -clock clk_far [all_outputs]
 set_input_delay -clock clk -reference_pin $reference -max $input_max $data_inputs
 set_input_delay -clock clk -reference_pin $reference -min $input_min $data_inputs
 set_output_delay -clock clk -reference_pin $reference -max $output_max [all_outputs]
 set_output_delay -clock clk -reference_pin $reference -min $output_min [all_outputs]
+
+# The reset register of the synchronizer sits on the same tree, so rst_n
+# keeps no delay of its own beyond the flop that the unit SDC names.
+set_input_delay -clock clk -reference_pin $reference -max 0 $reset_port
+set_input_delay -clock clk -reference_pin $reference -min 0 $reset_port
 
 # Repair of the clock tree step
 # The unit sets SKIP_CTS_REPAIR_TIMING, so setup and hold are repaired here

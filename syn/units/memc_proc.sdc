@@ -39,3 +39,13 @@ set_output_delay -clock clk_far -min $output_min [all_outputs]
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 5 [all_outputs]
+
+# RESET
+# rst_n comes from a register of the reset synchronizer on the same clock, not
+# from the far side of a port. It is launched by the port clock through the
+# clock-to-output arc of that flop into the unit's own reset load, and the
+# flops it clears check recovery and removal against it.
+set reset_port [get_ports rst_n]
+set_input_delay -clock clk_far -max 0 $reset_port
+set_input_delay -clock clk_far -min 0 $reset_port
+set_driving_cell -lib_cell DFFASRHQNx1_ASAP7_75t_R -from_pin CLK -pin QN $reset_port
