@@ -19,3 +19,12 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,rtl/memc_pkg.sv rtl/memc_fifo.sv
 # repair of the clock tree step waits for that.
 export PORTS_FROM_TREE = 1
 export SKIP_CTS_REPAIR_TIMING = 1
+
+# MACRO FIELD
+# With the halo of 2 um and 40 % utilization, global routing found 2,193 nets
+# to cross a channel of 1,792 tracks between four data macros of the second
+# cache. Each macro is kept 4 um clear on every side, so channels between
+# macros are twice as wide, and the core is filled to 30 % to make room for
+# the wider field.
+export MACRO_PLACE_HALO = 4 4
+export CORE_UTILIZATION = 30
