@@ -23,11 +23,12 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 # may go metastable, so no path from the port is timed. The registered copies
 # that drive the unit reset trees are timed as register paths with recovery
 # and removal checks. A unit timed alone against this file has no
-# synchronizer, and its rst_n is timed as the output of one of those copies.
+# synchronizer, and its rst_n is timed as the output of one of those copies,
+# with the flop's clock-to-output delay at no load (WC and BC).
 if { [llength [get_cells -hierarchical -quiet *u_reset_sync*]] > 0 } {
   set_false_path -from [get_ports rst_n]
 } else {
-  set_input_delay -clock clk -max 0 [get_ports rst_n]
-  set_input_delay -clock clk -min 0 [get_ports rst_n]
+  set_input_delay -clock clk -max 70 [get_ports rst_n]
+  set_input_delay -clock clk -min 30 [get_ports rst_n]
   set_driving_cell -lib_cell DFFASRHQNx1_ASAP7_75t_R -from_pin CLK -pin QN [get_ports rst_n]
 }

@@ -9,6 +9,8 @@ set input_max [expr { $period * 0.33 }]
 set input_min 20
 set output_max [expr { $period * 0.33 }]
 set output_min 20
+set reset_max 70
+set reset_min 30
 
 # Median sink at the slow corner
 set sinks {}
@@ -44,9 +46,9 @@ set_output_delay -clock clk -reference_pin $reference -max $output_max [all_outp
 set_output_delay -clock clk -reference_pin $reference -min $output_min [all_outputs]
 
 # The reset register of the synchronizer sits on the same tree, so rst_n
-# keeps no delay of its own beyond the flop that the unit SDC names.
-set_input_delay -clock clk -reference_pin $reference -max 0 $reset_port
-set_input_delay -clock clk -reference_pin $reference -min 0 $reset_port
+# keeps the clock-to-output delay that the unit SDC gives it
+set_input_delay -clock clk -reference_pin $reference -max $reset_max $reset_port
+set_input_delay -clock clk -reference_pin $reference -min $reset_min $reset_port
 
 # Repair of the clock tree step
 # The unit sets SKIP_CTS_REPAIR_TIMING, so setup and hold are repaired here

@@ -37,10 +37,13 @@ set_load 5 [all_outputs]
 
 # RESET
 # rst_n comes from a register of the reset synchronizer on the same clock, not
-# from the far side of a port. It is launched by the port clock through the
-# clock-to-output arc of that flop into the unit's own reset load, and the
-# flops it clears check recovery and removal against it.
+# from the far side of a port, and the flops it clears check recovery and
+# removal against it. The port delay is the clock-to-output delay of that flop
+# at no load, 70 ps at WC and 30 ps at BC. The driving cell adds the delay of
+# the unit's own reset load.
+set reset_max 70
+set reset_min 30
 set reset_port [get_ports rst_n]
-set_input_delay -clock clk_far -max 0 $reset_port
-set_input_delay -clock clk_far -min 0 $reset_port
+set_input_delay -clock clk_far -max $reset_max $reset_port
+set_input_delay -clock clk_far -min $reset_min $reset_port
 set_driving_cell -lib_cell DFFASRHQNx1_ASAP7_75t_R -from_pin CLK -pin QN $reset_port
