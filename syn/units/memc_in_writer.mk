@@ -3,3 +3,7 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 export DESIGN_NAME = memc_in_writer
 export DESIGN_NICKNAME = memc_in_writer
 export SDC_FILE = $(SYN_DIR)/units/memc_in_writer.sdc
+
+# The statistics and protocol logic around (200, 160) left 862 router
+# violations at a placement density of 0.60, so the cells are spread further.
+export PLACE_DENSITY = 0.50
