@@ -190,9 +190,8 @@ pnr-unit: synth-unit
 	    $(BUILD)/syn/$(UNIT_RUN)/results/asap7/$(UNIT)/base/1_2_yosys.v; then \
 	  echo "PASS: pnr-$(UNIT_RUN)"; else echo "FAIL: pnr-$(UNIT_RUN)"; exit 1; fi
 
-# Layout table of doc/timing.rst from the flow's reports of these units
-LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_gmf memc_seq \
-  memc_vpost memc_in_writer memc_tile_cache memc_tile_cache_sets16 memc_tile_cache_small memc_me memc_upconv memc_proc_sets8
+# Layout tables of doc/timing.rst from the flow's reports of these units
+LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_gmf memc_vpost memc_in_writer
 layout-report:
 	@if python3 scripts/layout_table.py doc/timing.rst $(BUILD)/pnr $(LAYOUT_UNITS); then \
 	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 
+import csv
 import json
-import os
 import re
 import sys
 from pathlib import Path
@@ -11,23 +11,20 @@ END = ".. layout table end"
 EQUIV_BEGIN = ".. equiv table begin"
 EQUIV_END = ".. equiv table end"
 EQUIV_COLUMNS = ("Unit", "Result", "x in the RTL", "Wall time", "Peak memory")
+EQUIV_CAPTION = "Equivalence of the routed netlists"
 CORNERS = ("WC", "BC")
+CAPTIONS = {"WC": "Layout at WC", "BC": "Layout at BC"}
 
+# Columns of the table of each corner
 COLUMNS = (
     "Unit",
     "Size",
-    "Setup WC",
-    "Hold WC",
-    "Setup BC",
-    "Hold BC",
-    "Wires",
-    "Cells",
+    "Setup",
+    "Hold",
     "Cell area",
-    "Macros",
     "Macro area",
     "Utilization",
     "DRC",
-    "DRC at macro edges",
     "Antenna",
     "Wall time",
     "Peak memory",
@@ -81,53 +78,15 @@ def run_figures(path):
     return f"{minutes:.0f} min", f"{peak / 1024 / 1024:.1f} GB"
 
 
-def macro_sizes(masters):
-    lef_dir = Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "lef"
-    sizes = {}
-    for master in masters:
-        lef = need(lef_dir / f"{master}.lef")
-        size = re.search(r"SIZE ([\d.]+) BY ([\d.]+)", lef.read_text())
-        if not size:
-            raise ReportError(f"{lef} has no SIZE")
-        sizes[master] = (float(size.group(1)), float(size.group(2)))
-    return sizes
-
-
-def drc_at_macros(def_path, drc_path):
-    # The macros' pins lie on one vertical edge, 24 nm from their own M4 power
-    # stripes. Both vertical edges are counted, within 0.3 um.
-    placed = re.findall(r"- \S+ (fake\w+) \+ (?:FIXED|PLACED) \( (\d+) (\d+) \) (\w+)", need(def_path).read_text())
-    units = re.search(r"UNITS DISTANCE MICRONS (\d+)", def_path.read_text())
-    if not units:
-        raise ReportError(f"{def_path} has no UNITS")
-    scale = int(units.group(1))
-    sizes = macro_sizes({master for master, *_ in placed})
-    edges = []
-    for master, x, y, orient in placed:
-        width, height = sizes[master]
-        if orient in ("E", "W", "FE", "FW"):
-            width, height = height, width
-        x, y = int(x) / scale, int(y) / scale
-        edges.append((x, x + width, y, y + height))
-    boxes = re.findall(r"bbox = \(([\d.]+), ([\d.]+)\) - \(([\d.]+), ([\d.]+)\)", need(drc_path).read_text())
-    near = 0
-    for box in boxes:
-        left, bottom, right, top = map(float, box)
-        for x_low, x_high, y_low, y_high in edges:
-            if y_low - 0.3 <= bottom and top <= y_high + 0.3 and (
-                abs(left - x_low) < 0.3 or abs(right - x_high) < 0.3 or abs(left - x_high) < 0.3
-            ):
-                near += 1
-                break
-    return near
-
-
-def slack_cell(figure):
+def slack_cell(figure, wires):
     worst, failing = figure
-    return f"{worst:.0f}" if failing == 0 else f"{worst:.0f} ({failing} fail)"
+    cell = f"{worst:,.0f}" if failing == 0 else f"{worst:,.0f} ({failing} fail)"
+    # Extraction refuses a layout with shorts, see tools/pnr
+    return cell if wires == "extracted" else f"{cell} ({wires})"
 
 
-def unit_row(work):
+def unit_rows(work):
+    # One row of the unit for each corner
     designs = sorted((work / "results" / "asap7").glob("*/base/6_final.odb"))
     if len(designs) != 1:
         raise ReportError(f"{work} holds {len(designs)} finished layouts")
@@ -143,25 +102,24 @@ def unit_row(work):
     wall, peak = run_figures(work / "flow.log")
     size = need(work / "size.txt").read_text().strip()
     wires = need(work / "parasitics.txt").read_text().strip()
-    return [
-        f"``{unit}``",
-        size if size == "full" else f"``{size}``",
-        slack_cell(slacks["WC", "setup"]),
-        slack_cell(slacks["WC", "hold"]),
-        slack_cell(slacks["BC", "setup"]),
-        slack_cell(slacks["BC", "hold"]),
-        wires,
-        f"{metric(finish, 'finish__design__instance__count__stdcell', finish_path):,}",
+    shared = [
         f"{metric(finish, 'finish__design__instance__area__stdcell', finish_path):,.0f}",
-        f"{metric(finish, 'finish__design__instance__count__macros', finish_path):,}",
         f"{metric(finish, 'finish__design__instance__area__macros', finish_path):,.0f}",
         f"{100 * metric(finish, 'finish__design__instance__utilization', finish_path):.0f} %",
         str(metric(route, "detailedroute__route__drc_errors", route_path)),
-        str(drc_at_macros(work / "results" / base / "6_final.def", reports / "5_route_drc.rpt")),
         str(metric(route, "detailedroute__antenna__violating__nets", route_path)),
         wall,
         peak,
     ]
+    rows = {}
+    for corner in CORNERS:
+        rows[corner] = [
+            f"``{unit}``",
+            size if size == "full" else f"``{size}``",
+            slack_cell(slacks[corner, "setup"], wires),
+            slack_cell(slacks[corner, "hold"], wires),
+        ] + shared
+    return rows
 
 
 def equiv_step(work):
@@ -206,26 +164,26 @@ def replace_between(text, begin, end, lines):
 
 
 def old_rows(text, begin, end):
-    # Rows of a table already in the document, by their first cell
+    # Rows of the tables already in the document, by caption and first cell
     rows = {}
     if begin not in text or end not in text:
         return rows
-    row = None
+    caption = None
     for line in text[text.index(begin) + 1 : text.index(end)]:
-        if line.startswith("   * - "):
-            row = [line[len("   * - ") :]]
-            rows[row[0]] = row
-        elif line.startswith("     -") and row is not None:
-            row.append(line[len("     -") :].strip())
+        if line.startswith(".. csv-table::"):
+            caption = line[len(".. csv-table::") :].strip()
+        elif line.startswith("   ") and not line.strip().startswith(":") and caption is not None:
+            row = next(csv.reader([line.strip()], skipinitialspace=True))
+            rows[caption, row[0]] = row
     return rows
 
 
-def table(rows, columns=COLUMNS):
-    lines = [".. list-table::", "   :header-rows: 1", ""]
-    for row in [list(columns)] + rows:
-        lines.append(f"   * - {row[0]}")
-        lines.extend(f"     - {cell}".rstrip() for cell in row[1:])
-    return lines
+def table(caption, rows, columns=COLUMNS):
+    def line(cells):
+        return "   " + ", ".join('"' + cell.replace('"', '""') + '"' for cell in cells)
+
+    lines = [f".. csv-table:: {caption}", "   :header-rows: 1", ""]
+    return lines + [line(row) for row in [list(columns)] + rows]
 
 
 def main():
@@ -242,26 +200,32 @@ def main():
         text = doc.read_text().splitlines()
         kept = old_rows(text, BEGIN, END)
         kept_equiv = old_rows(text, EQUIV_BEGIN, EQUIV_END)
-        rows = []
+        rows = {corner: [] for corner in CORNERS}
         equiv_rows = []
         for unit in units:
             name = f"``{unit}``"
             if (pnr / unit).is_dir():
-                rows.append(unit_row(pnr / unit))
+                for corner, row in unit_rows(pnr / unit).items():
+                    rows[corner].append(row)
                 equiv_rows.append(equiv_row(equiv / unit, pnr / unit))
-            elif name in kept and len(kept[name]) == len(COLUMNS) and name in kept_equiv:
-                rows.append(kept[name])
-                equiv_rows.append(kept_equiv[name])
+            elif all((CAPTIONS[corner], name) in kept for corner in CORNERS) and (EQUIV_CAPTION, name) in kept_equiv:
+                for corner in CORNERS:
+                    rows[corner].append(kept[CAPTIONS[corner], name])
+                equiv_rows.append(kept_equiv[EQUIV_CAPTION, name])
             else:
                 raise ReportError(f"no layout of {unit} in {pnr} and no row in {doc}")
-        text = replace_between(text, BEGIN, END, table(rows))
-        text = replace_between(text, EQUIV_BEGIN, EQUIV_END, table(equiv_rows, EQUIV_COLUMNS))
+        tables = []
+        for corner in CORNERS:
+            tables += table(CAPTIONS[corner], rows[corner]) + [""]
+        text = replace_between(text, BEGIN, END, tables[:-1])
+        text = replace_between(text, EQUIV_BEGIN, EQUIV_END, table(EQUIV_CAPTION, equiv_rows, EQUIV_COLUMNS))
     except ReportError as error:
         print(f"layout_table: {error}", file=sys.stderr)
         return 1
     doc.write_text("\n".join(text) + "\n")
-    for row in rows:
-        print(" ".join(row[:6]))
+    for corner in CORNERS:
+        for row in rows[corner]:
+            print(corner, " ".join(row[:4]))
     return 0
 
 
