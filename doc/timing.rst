@@ -137,6 +137,7 @@ UNIT=<unit>``, and the tables with ``make layout-report``.
    "``memc_gmf``", "full", "475", "51", "3,334", "0", "45 %", "0", "0", "3 min", "0.5 GB"
    "``memc_vpost``", "full", "351", "28", "6,563", "4,775", "46 %", "0", "0", "11 min", "0.9 GB"
    "``memc_in_writer``", "full", "430", "40", "15,488", "17,680", "45 %", "0", "0", "24 min", "2.0 GB"
+   "``memc_seq``", "full", "146", "35", "12,573", "0", "48 %", "0", "0", "6 min", "1.3 GB"
 
 .. csv-table:: Layout at BC
    :header-rows: 1
@@ -150,6 +151,7 @@ UNIT=<unit>``, and the tables with ``make layout-report``.
    "``memc_gmf``", "full", "1,729", "19", "3,334", "0", "45 %", "0", "0", "3 min", "0.5 GB"
    "``memc_vpost``", "full", "1,252", "19", "6,563", "4,775", "46 %", "0", "0", "11 min", "0.9 GB"
    "``memc_in_writer``", "full", "741", "13", "15,488", "17,680", "45 %", "0", "0", "24 min", "2.0 GB"
+   "``memc_seq``", "full", "591", "19", "12,573", "0", "48 %", "0", "0", "6 min", "1.3 GB"
 
 .. layout table end
 
@@ -157,7 +159,7 @@ Every unit in the tables routes with no violation and no antenna fault and
 meets setup and hold at both corners with extracted parasitics. The worst
 hold slack at BC lies between 13 and 21 ps, positive everywhere but below
 the repair target of 20 ps in some units (Misses, below). The reset meets its
-recovery checks by 2,290 ps or more at WC and its removal checks by 35 ps or
+recovery checks by 2,289 ps or more at WC and its removal checks by 35 ps or
 more at BC (the asynchronous group of ``6_finish.rpt`` from ``make pnr-unit``).
 
 The buffer manager and both AXI masters were laid out from the RTL before
@@ -205,6 +207,7 @@ both checks under it.
    "``memc_gmf``", "equivalent", "free", "30 s + 5 s", "0.7 GB, 0.2 GB"
    "``memc_vpost``", "equivalent", "free", "70 s + 17 s", "1.0 GB, 0.3 GB"
    "``memc_in_writer``", "equivalent", "free", "62 s + 16 s", "1.9 GB, 0.4 GB"
+   "``memc_seq``", "equivalent", "free", "142 s + 8 s", "2.8 GB, 0.5 GB"
 
 .. equiv table end
 
