@@ -191,16 +191,19 @@ pnr-unit: synth-unit
 	  echo "PASS: pnr-$(UNIT_RUN)"; else echo "FAIL: pnr-$(UNIT_RUN)"; exit 1; fi
 
 # Layout tables of doc/timing.rst from the flow's reports of these units
-LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_gmf memc_vpost memc_in_writer memc_seq
+LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_gmf memc_vpost memc_in_writer memc_seq \
+  memc_tile_cache_small
 layout-report:
 	@if python3 scripts/layout_table.py doc/timing.rst $(BUILD)/pnr $(LAYOUT_UNITS); then \
 	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi
 
 # Routed netlist of one unit against its RTL, after make pnr-unit. The RTL of
-# the units in EQUIV_X_UNITS holds x values (a read past the end of a table,
+# the units in EQUIV_X_UNITS held x values (a read past the end of a table,
 # defaults of cases), and the check lets each of them take any value, as
-# synthesis does. Under the stricter rule their checks stay undecided.
-EQUIV_X_UNITS ?= memc_me memc_tile_cache memc_tile_cache_small memc_proc_sets8
+# synthesis does. Under the stricter rule their checks stayed undecided. Since
+# the FIFO and candidate bank reads are guarded, the small tile cache passes
+# under the stricter rule, and the other three have not been run again.
+EQUIV_X_UNITS ?= memc_me memc_tile_cache memc_proc_sets8
 equiv-unit:
 	@if EQUIV_GOLDEN_X=$(if $(filter $(UNIT_RUN),$(EQUIV_X_UNITS)),dont_care,free) \
 	    $(EQUIV) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT_RUN) $(BUILD)/pnr/$(UNIT_RUN) $(BUILD)/equiv/$(UNIT_RUN); then \

@@ -121,7 +121,10 @@ those of the flow alone, on one core (two for the processing pass) of a
 machine shared with other builds. A slack
 marked (global route) was timed with global-route parasitics because
 extraction refused the layout. Every row was made with ``make pnr-unit
-UNIT=<unit>``, and the tables with ``make layout-report``.
+UNIT=<unit>``, and the tables with ``make layout-report``. The row
+``memc_tile_cache_small`` is the tile cache at the size of its unit
+testbench (``UNIT=memc_tile_cache UNIT_PARAMS="Ways 4 Sets 8 Lookahead 32"
+UNIT_RUN=memc_tile_cache_small``).
 
 .. layout table begin
 
@@ -138,6 +141,7 @@ UNIT=<unit>``, and the tables with ``make layout-report``.
    "``memc_vpost``", "full", "351", "28", "6,563", "4,775", "46 %", "0", "0", "11 min", "0.9 GB"
    "``memc_in_writer``", "full", "430", "40", "15,488", "17,680", "45 %", "0", "0", "24 min", "2.0 GB"
    "``memc_seq``", "full", "146", "35", "12,573", "0", "48 %", "0", "0", "6 min", "1.3 GB"
+   "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "969", "60", "7,408", "13,483", "44 %", "0", "0", "7 min", "1.4 GB"
 
 .. csv-table:: Layout at BC
    :header-rows: 1
@@ -152,6 +156,7 @@ UNIT=<unit>``, and the tables with ``make layout-report``.
    "``memc_vpost``", "full", "1,252", "19", "6,563", "4,775", "46 %", "0", "0", "11 min", "0.9 GB"
    "``memc_in_writer``", "full", "741", "13", "15,488", "17,680", "45 %", "0", "0", "24 min", "2.0 GB"
    "``memc_seq``", "full", "591", "19", "12,573", "0", "48 %", "0", "0", "6 min", "1.3 GB"
+   "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,542", "16", "7,408", "13,483", "44 %", "0", "0", "7 min", "1.4 GB"
 
 .. layout table end
 
@@ -159,7 +164,7 @@ Every unit in the tables routes with no violation and no antenna fault and
 meets setup and hold at both corners with extracted parasitics. The worst
 hold slack at BC lies between 13 and 21 ps, positive everywhere but below
 the repair target of 20 ps in some units (Misses, below). The reset meets its
-recovery checks by 2,289 ps or more at WC and its removal checks by 35 ps or
+recovery checks by 2,252 ps or more at WC and its removal checks by 35 ps or
 more at BC (the asynchronous group of ``6_finish.rpt`` from ``make pnr-unit``).
 
 The buffer manager and both AXI masters were laid out from the RTL before
@@ -183,15 +188,18 @@ that must both pass:
   register paired with the register of the same name.
 
 The units in ``EQUIV_X_UNITS`` (Makefile) take the RTL's unknown values as
-don't-care in the first check. They come from reads past the end of a table
-whose length is not a power of two (``memc_fifo`` at 31 and 12 entries, the
-20-entry candidate bank of the estimator) and from case selections that
-match no arm. Under the default rule the checker must also show that no
-unknown value reaches a compared point after reset, and that search did not
-end in the time. A netlist that differs from the RTL only where the RTL
-gives an unknown value passes under the don't-care rule. Every other unit is
-checked under the default rule, and every unit in the table below passed
-both checks under it.
+don't-care in the first check. Under the default rule the checker must also
+show that no unknown value reaches a compared point after reset, and a
+netlist that differs from the RTL only where the RTL gives an unknown value
+passes under the don't-care rule. The unknown values came from reads past
+the end of a table whose length is not a power of two (``memc_fifo`` at 31
+and 12 entries, the 20-entry candidate bank of the estimator) and from case
+selections that match no arm, and the search under the default rule did not
+end in the time. Those reads are now built as AND-OR multiplexers that read
+zero past the last entry. With them the small tile cache passes under the
+default rule in 22 s, where it was undecided after 20 minutes before, so it
+left the list. Every unit in the table below passed both checks under the
+default rule.
 
 .. equiv table begin
 
@@ -208,6 +216,7 @@ both checks under it.
    "``memc_vpost``", "equivalent", "free", "70 s + 17 s", "1.0 GB, 0.3 GB"
    "``memc_in_writer``", "equivalent", "free", "62 s + 16 s", "1.9 GB, 0.4 GB"
    "``memc_seq``", "equivalent", "free", "142 s + 8 s", "2.8 GB, 0.5 GB"
+   "``memc_tile_cache_small``", "equivalent", "free", "22 s + 4 s", "1.4 GB, 0.2 GB"
 
 .. equiv table end
 
@@ -215,62 +224,74 @@ Misses
 ------
 
 Processing pass at full size
-  ``memc_proc`` at full size (three caches of 128 sets, 475,838 cells and
-  789 macros at floorplan) was laid out again with the wider macro halo and
-  the reset timing above (``make pnr-unit UNIT=memc_proc``, two cores). The
-  core is 970,359 um². Floorplan and power grid took 15 minutes, placement
-  30 minutes at a peak of 5.6 GB and the clock tree 16 minutes at 6.9 GB.
-  The ports are timed against a register at 954 ps at WC and 543 ps at BC,
-  within sinks of 634 to 1,016 ps. After the tree the worst setup slack is
-  261 ps at WC, and 14,649 hold buffers closed hold at 9,557 endpoints. Global routing no longer stops on the channel
-  between the data macros. Its first route left an overflow of 12,298
-  tracks on 10,133 edges of the grid, mostly among the cells beside the
-  macros of ``g_cache[0]``, and the flow went on to repair. PROC_STATE
+  ``memc_proc`` at full size (three caches of 128 sets, 475,838 cells and 789
+  macros at floorplan) was laid out again with the wider macro halo and the
+  reset timing above (``make pnr-unit UNIT=memc_proc``, two cores). The core
+  is 970,359 um². Floorplan and power grid took 15 minutes, placement 30
+  minutes at a peak of 5.6 GB and the clock tree 16 minutes at 6.9 GB. The
+  ports are timed against a register at 954 ps at WC and 543 ps at BC, within
+  sinks of 634 to 1,016 ps. After the tree the worst setup slack is 261 ps at
+  WC, and 14,649 hold buffers closed hold at 9,557 endpoints. Global routing
+  no longer stops on the channel between the data macros. Its first route left
+  an overflow of 12,298 tracks on 10,133 edges of the grid, mostly among the
+  cells beside the macros of ``g_cache[0]``, and the flow went on to repair.
+  The repair met setup (+404 ps at WC) and brought hold to 20 ps with 11,485
+  buffers, but the incremental routes after it, around the congestion, left
+  hold at -75 ps at BC on the fill write data into a data macro of
+  ``g_cache[0]``. With global-route parasitics the worst setup slack is then
+  213 ps at WC, recovery 539 ps and removal 94 ps. The global routing stage
+  took 54 minutes at a peak of 8.8 GB. Detailed routing had not finished when
+  this page was written, so the best stage of the full-size processing pass is
+  global routing, with that hold miss, and ``memc_proc_sets8`` stands as its
+  reduced size. The hold loss on the macro write data is the one that led
+  ``memc_me`` to a 50 ps hold target.
 
 Units not laid out again
-  - ``memc_upconv`` (full size, 879 macros) was routed once (``make
-    pnr-unit UNIT=memc_upconv``), from the RTL before the pipelined way-state
-    look-up of the tile cache and the reset synchronizer, and with the reset
-    port timed as a data input. It met setup by 340 ps at WC
-    and 734 ps at BC and hold by 25 ps and 8 ps, the last below the repair
-    target, and its routed netlist was not checked for equivalence. The run
-    took 147 minutes at a peak of 11.8 GB, more than the memory we may take
-    on the shared machine, so it was not run again.
+  - ``memc_upconv`` (full size, 879 macros) was routed once (``make pnr-unit
+    UNIT=memc_upconv``), from the RTL before the pipelined way-state look-up
+    of the tile cache and the reset synchronizer, and with the reset port
+    timed as a data input. It met setup by 340 ps at WC and 734 ps at BC and
+    hold by 25 ps and 8 ps, the last below the repair target, and its routed
+    netlist was not checked for equivalence. The run took 147 minutes at a
+    peak of 11.8 GB, more than the memory we may take on the shared machine,
+    so it was not run again.
   - ``memc_tile_cache`` at full size was last routed from the RTL before the
-    read guards, with the reset port timed as a data input (setup 378 ps at WC, hold 16 ps at BC,
-    16 minutes at 5.1 GB). Its 5.1 GB did not fit beside the processing
-    pass.
-  - The reduced sizes of the tile cache (8 sets of 4 ways, 16 sets of 8
-    ways) and of the processing pass (8 sets) were last routed from the same
-    earlier RTL, and all met setup and hold at both corners with no router
-    violation. ``memc_proc_sets8`` met setup by 906 ps at WC and hold by
-    14 ps at BC.
+    read guards, with the reset port timed as a data input (setup 378 ps at
+    WC, hold 16 ps at BC, 16 minutes at 5.1 GB). Its 5.1 GB did not fit beside
+    the processing pass.
+  - The tile cache at 16 sets of 8 ways and the processing pass at 8 sets were
+    last routed from the same earlier RTL, and both met setup and hold at both
+    corners with no router violation. ``memc_proc_sets8`` met setup by 906 ps
+    at WC and hold by 14 ps at BC.
+  - ``memc_me`` (full size) was last routed from the RTL before the read
+    guards and the reset timing, and met setup by 1,310 ps at WC and hold by
+    37 ps at BC with its 50 ps target. No core was left for it beside the
+    processing pass.
 
 Whole converter
   ``memc_top`` was placed flat twice (``make pnr-unit UNIT=memc_top``, 1.22
   million cells and 1,829 macros at floorplan), from the RTL before the
-  pipelined look-up and the reset synchronizer. The first attempt was
-  stopped in global placement for memory (7.4 GB at iteration 80 with less
-  than 2 GB left on the machine). The second placed for wire length alone
+  pipelined look-up and the reset synchronizer. The first attempt was stopped
+  in global placement for memory (7.4 GB at iteration 80 with less than 2 GB
+  left on the machine). The second placed for wire length alone
   (``GPL_TIMING_DRIVEN = 0``) and reached detailed placement, its best stage,
   where the worst register path missed setup by 2,521 ps at WC with an ideal
   clock. That path runs from the read pointer of the stripe link's ownership
   FIFO (``u_capture/u_link/u_own``) to ``link_stats_o``, almost all of it in
-  buffers and wire, and meets the clock by 701 ps in ``memc_in_writer``
-  alone. From global placement on the flat layout needs 7.4 to 8.4 GB.
+  buffers and wire, and meets the clock by 701 ps in ``memc_in_writer`` alone.
+  From global placement on the flat layout needs 7.4 to 8.4 GB.
 
 Hold below the repair target
   Hold is positive everywhere but lies below the 20 ps target at BC in some
-  units (tables above), by up to 7 ps in ``memc_in_writer``, because
-  detailed routing moves the short paths after the last repair.
+  units (tables above), by up to 7 ps in ``memc_in_writer``, because detailed
+  routing moves the short paths after the last repair.
 
 Equivalence under the don't-care rule
-  ``memc_me``, ``memc_tile_cache`` and its small size, and
-  ``memc_proc_sets8`` were last proved under the don't-care rule, from their
-  earlier layouts. The read guards of ``memc_fifo`` and the candidate bank
-  now make the reads past the end of a table read zero, which removes one
-  source of unknown values. The retry of ``memc_me`` under the default rule
-  ME_RETRY
+  ``memc_me``, ``memc_tile_cache`` and ``memc_proc_sets8`` were last proved
+  under the don't-care rule, from their earlier layouts and the RTL before the
+  read guards. They were not laid out and checked again, so whether the case
+  selections alone still leave them undecided under the default rule is not
+  known.
 
 Before layout
 -------------
