@@ -93,9 +93,9 @@ Macro pins
 Estimator hold target
   ``memc_me`` repairs hold to 50 ps. The write data of its search window
   macros lost up to 42 ps of hold between the repair after global routing
-  and the routed layout, where the incremental route around the congested
-  macro columns lengthened them, and the unit missed hold at BC by 21.7 ps
-  with a 20 ps target. The margin costs about 34,000 hold buffers instead of
+  and the routed layout, because the incremental route around the congested
+  macro columns rewired them, and the unit missed hold at BC by 21.7 ps with
+  a 20 ps target. The margin costs about 34,000 hold buffers instead of
   4,500. A target between 20 and 50 ps was not tried.
 
 Other settings that differ between units:
