@@ -3,11 +3,10 @@
 # held open while the next estimation may start
 DV_TESTS += enable_sop_race param_clamp vec_held
 
-# enable_sop_race: the specification reads ENABLE five cycles before the acceptance of a start
-# of picture without a predecessor (Numbering and the start of picture), and the test expects a
-# clear written one to five cycles before it to discard the picture. When ENABLE falls during
-# the drain of the first start of picture, the design also applies the pending set and loads
-# the rings before it discards the picture, and the ring order check stops the run.
+# enable_sop_race expects a capture when ENABLE is cleared one to five cycles before the start
+# of picture is accepted and a discard from six cycles. The design accepts and discards the beat
+# of run 0 four cycles after the clear, without giving it buffers, and in the discarded runs it
+# applies the pending set, where the specification keeps it pending.
 DV_KNOWN_ISSUES += enable_sop_race
 
 # vec_held reaches none of the V ring bins it was written for in this design (dv/cov/unhit.tsv)

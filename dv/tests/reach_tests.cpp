@@ -8,21 +8,37 @@ using namespace tb;
 
 // ENABLE AROUND THE FIRST START OF PICTURE
 // CTRL is written with ENABLE clear one cycle later in each run, from 30 cycles before the
-// start of picture that applies the first commit is accepted to 16 cycles after it. The model
-// is told at the edge of the write, after the beats of that edge. A picture whose start was
-// accepted with ENABLE high is captured, and one still held when ENABLE falls is discarded.
+// start of picture that applies the first commit is accepted to 16 cycles after it. The
+// sequencer reads ENABLE five cycles before it accepts a start of picture without a
+// predecessor, so a clear acts only when its write edge comes six or more cycles before the
+// acceptance edge, and a clear inside that gap leaves the picture captured.
 // +first=N starts the sweep at run N.
 MEMC_TEST(enable_sop_race, 9201) {
   const unsigned width = 64, height = 16, runs = 48;
+  const int kEnableLead = 6;  // write edge to acceptance edge at which a clear acts
   Instance& dut = bench.dut();
-  uint64_t accepted_at = 0;
+
+  // The acceptance is known only after the write, so a clear written before it is told to
+  // the model at the start-of-picture beat, ahead of the beat when it reached the sequencer
+  // and after it when it did not.
+  uint64_t accepted_at = 0, written_at = 0;
+  bool model_told = false;
+  auto tell_model = [&] {
+    model_told = true;
+    dut.model->set_enable(false);
+  };
   auto accepted = dut.source.accepted;
   dut.source.accepted = [&, accepted](const memc::Beat& beat) {
-    if (beat.sop && !accepted_at) accepted_at = bench.cycle();
+    const bool first_sop = beat.sop && !accepted_at;
+    if (first_sop) accepted_at = bench.cycle();
+    const bool pending = first_sop && written_at && !model_told;
+    if (pending && accepted_at - written_at >= uint64_t(kEnableLead)) tell_model();
     accepted(beat);
+    if (pending && !model_told) tell_model();
   };
 
   std::set<int> offsets;  // edge of the write less the edge of the acceptance
+  std::set<int> captured_offsets;
   unsigned captured_runs = 0, discarded_runs = 0;
   for (unsigned delay = unsigned(std::stoul(bench.option("first", "0"))); delay < runs; ++delay) {
     bench.reset();
@@ -36,44 +52,55 @@ MEMC_TEST(enable_sop_race, 9201) {
     bench.run(4);
     check(!dut.source.presenting_sop(), "run %u: start of picture presented while held", delay);
 
-    accepted_at = 0;
-    uint64_t written_at = 0;
+    accepted_at = written_at = 0;
+    model_told = false;
     dut.release_hold();
     bench.run(delay);
     dut.apb.push({true, reg::kCtrl, 0, 0xF, [&](uint32_t, bool error) {
                     check(!error, "CTRL write answered with pslverr");
                     written_at = bench.cycle();
-                    dut.model->set_enable(false);
+                    if (accepted_at) tell_model();
                   }});
     bench.run_until([&] { return written_at != 0; }, "ENABLE cleared");
     bench.run_until([&] { return dut.source.empty(); }, "first picture taken");
-    check(accepted_at != 0, "run %u: no start of picture accepted", delay);
+    check(accepted_at != 0 && model_told, "run %u: no start of picture accepted", delay);
     const int offset = int(int64_t(written_at) - int64_t(accepted_at));
     offsets.insert(offset);
+    const bool capture = offset > -kEnableLead;
 
     // Capture done or beats discarded, then a plain run
     bench.run(200);
     const unsigned kept = dut.model->captured();
-    check(kept == (offset >= 0 ? 1u : 0u), "run %u: ENABLE fell %+d cycles from the acceptance "
+    check(kept == (capture ? 1u : 0u), "run %u: ENABLE fell %+d cycles from the acceptance "
           "and the model %s the picture", delay, offset, kept ? "captured" : "discarded");
     const uint32_t in_count = dut.read(reg::kInCount);
-    check(in_count == kept, "run %u: ENABLE fell %+d cycles from the acceptance of the start of "
-          "picture, IN_COUNT %u, the model %s the picture", delay, offset, in_count,
-          kept ? "captured" : "discarded");
-    (kept ? captured_runs : discarded_runs)++;
+    check(in_count == (capture ? 1u : 0u), "run %u: ENABLE fell %+d cycles from the acceptance "
+          "of the start of picture, IN_COUNT %u, the picture should be %s", delay, offset,
+          in_count, capture ? "captured" : "discarded");
+    const uint32_t status = dut.read(reg::kStatus) & (reg::kStatusPending | reg::kStatusConfigured);
+    const uint32_t expected = (dut.model->pending() ? reg::kStatusPending : 0) |
+                              (dut.model->configured() ? reg::kStatusConfigured : 0);
+    check(status == expected, "run %u: ENABLE fell %+d cycles from the acceptance, STATUS "
+          "PENDING %u CONFIGURED %u, the model %u and %u", delay, offset,
+          unsigned(status & reg::kStatusPending), unsigned(status & reg::kStatusConfigured) >> 1,
+          unsigned(dut.model->pending()), unsigned(dut.model->configured()));
+    (capture ? captured_runs : discarded_runs)++;
+    if (capture) captured_offsets.insert(offset);
 
     dut.set_enable(true);
     for (unsigned n = 1; n <= 3; ++n) dut.send(texture_image(width, height, 2 * int(n), 0, 41));
     drain_and_check(dut);
     note("run %u: ENABLE written %+d cycles from the acceptance, picture %s, %u outputs", delay,
-         offset, kept ? "captured" : "discarded", dut.sink.pictures_seen());
+         offset, capture ? "captured" : "discarded", dut.sink.pictures_seen());
   }
   dut.source.accepted = accepted;
 
+  // Both sides of the bound, and every clear inside the gap
   check(captured_runs > 0 && discarded_runs > 0, "%u runs captured the first picture and %u "
         "discarded it, both expected", captured_runs, discarded_runs);
-  for (int offset = 0; offset <= 3; ++offset)
-    check(offsets.count(offset), "no run cleared ENABLE %d cycles after the acceptance", offset);
+  for (int offset = 1 - kEnableLead; offset <= 3; ++offset)
+    check(captured_offsets.count(offset), "no run cleared ENABLE %+d cycles from the acceptance "
+          "and kept the picture", offset);
   note("ENABLE written from %+d to %+d cycles around the acceptance, %u runs captured, %u "
        "discarded", *offsets.begin(), *offsets.rbegin(), captured_runs, discarded_runs);
 }
