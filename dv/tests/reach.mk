@@ -10,6 +10,6 @@ DV_TESTS += enable_sop_race param_clamp vec_held
 DV_KNOWN_ISSUES += enable_sop_race
 
 # vec_held reaches none of the V ring bins it was written for in this design (dv/cov/unhit.tsv)
-# and took 27 CPU seconds, so only make regress runs it. enable_sop_race took 13 CPU seconds to
-# its failure and param_clamp 24.
+# and took 27 CPU seconds, so only make regress runs it. param_clamp took 24 CPU seconds, and
+# enable_sop_race stops at run 0 in under one.
 DV_REGRESS += vec_held
