@@ -236,9 +236,14 @@ MEMC_TEST(upc_axi_err, 3070) {
   traffic(dut, 0.9, 0.85, 80, 60);
   memc::Settings s = upc_settings(width, height, 60, 120, 1, 16);
   const uint64_t e2 = buffer_base(s, memc::RingEro, 2);
-  const uint64_t p3 = buffer_base(s, memc::RingProc, 3);
   dut.dram.errors.push_back({e2, e2 + uint64_t(width) * height / 2, 2, true, false});
-  dut.dram.errors.push_back({p3, p3 + p_size(width, height), 3, true, false});
+
+  // The tile caches pass most co-located samples, so the reader fetches only a few tiles, and
+  // every P buffer answers its reads with errors until the errors are lifted.
+  const uint64_t p0 = buffer_base(s, memc::RingProc, 0);
+  const uint64_t p_end = buffer_base(s, memc::RingProc, s.rings[memc::RingProc].count - 1) +
+                         p_size(width, height);
+  dut.dram.errors.push_back({p0, p_end, 3, true, false});
   dut.commit(s);
 
   BlockTally tally;
