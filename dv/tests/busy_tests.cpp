@@ -89,16 +89,8 @@ MEMC_TEST(busy_results, 3060) {
       const std::vector<uint32_t> seen = read_results(dut);
 
       if (const memc::VecStats* stats = dut.model->vec_stats(n)) {
-        const std::pair<uint32_t, uint32_t> expected[] = {
-            {reg::kVecPic, stats->pic},
-            {reg::kVecSumX, uint32_t(stats->sum_x)},
-            {reg::kVecSumY, uint32_t(stats->sum_y)},
-            {reg::kVecSqX, stats->sq_x},
-            {reg::kVecSqY, stats->sq_y},
-            {reg::kVecInconsistent, stats->inconsistent},
-            {reg::kVecErrSum, stats->err_sum}};
-        for (auto [address, value] : expected) {
-          const uint32_t word = result(seen, address) & (address == reg::kVecPic ? 0xFFFF : ~0u);
+        for (auto [address, value] : vec_reg_values(*stats)) {
+          const uint32_t word = result(seen, address) & vec_reg_bits(address);
           check(word == value, "%s, picture %u: register 0x%03x reads 0x%08x with the busy bits "
                 "clear, model 0x%08x", run, n, address, word, value);
         }

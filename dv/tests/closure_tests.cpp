@@ -22,20 +22,6 @@ Image panned(unsigned n, unsigned width, unsigned height, uint64_t seed) {
   return texture_image(width, height, 3 * int(n), -int(n), seed);
 }
 
-// Half the contrast and darker, so that a second scene also moves the histogram
-Image darker(Image image) {
-  for (uint16_t& luma : image.y) luma = uint16_t(std::clamp((int(luma) - 502) / 2 + 200, 0, 1023));
-  return image;
-}
-
-// Buffers of one ring that hold exactly the given bytes
-unsigned buffers_holding(Instance& dut, const memc::Ring& ring, const std::vector<uint8_t>& bytes) {
-  unsigned found = 0;
-  for (unsigned slot = 0; slot < ring.count; ++slot)
-    found += dut.dram.read_bytes(ring.base + uint64_t(slot) * ring.stride, bytes.size()) == bytes;
-  return found;
-}
-
 }  // namespace
 
 // FILM_22 ALONE

@@ -122,9 +122,38 @@ inline void eager_dram(Instance& dut) {
   dut.dram.config.w_ready = 1.0;
 }
 
+// VEC_* registers with the values the model gives them after the pass of a picture
+inline std::vector<std::pair<uint32_t, uint32_t>> vec_reg_values(const memc::VecStats& stats) {
+  return {{reg::kVecPic, stats.pic},
+          {reg::kVecSumX, uint32_t(stats.sum_x)},
+          {reg::kVecSumY, uint32_t(stats.sum_y)},
+          {reg::kVecSqX, stats.sq_x},
+          {reg::kVecSqY, stats.sq_y},
+          {reg::kVecInconsistent, stats.inconsistent},
+          {reg::kVecErrSum, stats.err_sum}};
+}
+
+// Bits of a VEC_* register that hold its value
+inline uint32_t vec_reg_bits(uint32_t address) { return address == reg::kVecPic ? 0xFFFF : ~0u; }
+
 // Base of one buffer of a ring
 inline uint64_t buffer_base(const memc::Settings& s, unsigned ring, unsigned slot) {
   return s.rings[ring].base + uint64_t(slot) * s.rings[ring].stride;
+}
+
+// Half the contrast and darker, so that a second scene also moves the histogram
+inline Image darker(Image image) {
+  for (uint16_t& luma : image.y) luma = uint16_t(std::clamp((int(luma) - 502) / 2 + 200, 0, 1023));
+  return image;
+}
+
+// Buffers of one ring that hold exactly the given bytes
+inline unsigned buffers_holding(Instance& dut, const memc::Ring& ring,
+                                const std::vector<uint8_t>& bytes) {
+  unsigned found = 0;
+  for (unsigned slot = 0; slot < ring.count; ++slot)
+    found += dut.dram.read_bytes(ring.base + uint64_t(slot) * ring.stride, bytes.size()) == bytes;
+  return found;
 }
 
 // Highest frequency of the generated textures, cycles per pixel. The figures are measured

@@ -19,25 +19,14 @@ namespace {
 
 constexpr unsigned kOffered = 2;  // a record sent on edge e is offered from edge e + 2
 
-// Buffers of one ring that hold exactly the given bytes
-unsigned buffers_holding(Instance& dut, const memc::Ring& ring, const std::vector<uint8_t>& bytes) {
-  unsigned found = 0;
-  for (unsigned slot = 0; slot < ring.count; ++slot)
-    found += dut.dram.read_bytes(ring.base + uint64_t(slot) * ring.stride, bytes.size()) == bytes;
-  return found;
-}
-
 void late_constant(Bench& bench, bool nr) {
   const char* what = nr ? "late_decision_const_nr" : "late_decision_const";
   const StripeLayout layout{64, 32, 16};
   const unsigned pictures = 9, cut_at = 6, late = 4000;
   auto scene = [&](unsigned n) {
-    Image image = texture_image(layout.whole_width(), layout.height, 3 * int(n), 0,
-                                n < cut_at ? 23 : 37);
-    if (n >= cut_at)
-      for (uint16_t& luma : image.y)
-        luma = uint16_t(std::clamp((int(luma) - 502) / 2 + 200, 0, 1023));
-    return image;
+    const Image image = texture_image(layout.whole_width(), layout.height, 3 * int(n), 0,
+                                      n < cut_at ? 23 : 37);
+    return n < cut_at ? image : darker(image);
   };
   memc::Settings base = settings(layout.width(1), layout.height, 60, 60), s[4];
   base.vec_const = true;

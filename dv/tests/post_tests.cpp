@@ -140,18 +140,9 @@ void wait_post_results(Bench& bench, Instance& dut, unsigned pic) {
 void check_vec_regs(Bench& bench, Instance& dut, unsigned pic) {
   const memc::VecStats* stats = dut.model->vec_stats(pic);
   check(stats != nullptr, "model has no vector statistics of picture %u", pic);
-  const std::pair<uint32_t, uint32_t> expected[] = {
-      {reg::kVecPic, stats->pic},
-      {reg::kVecSumX, uint32_t(stats->sum_x)},
-      {reg::kVecSumY, uint32_t(stats->sum_y)},
-      {reg::kVecSqX, stats->sq_x},
-      {reg::kVecSqY, stats->sq_y},
-      {reg::kVecInconsistent, stats->inconsistent},
-      {reg::kVecErrSum, stats->err_sum}};
   wait_post_results(bench, dut, pic);
-  for (auto [address, value] : expected) {
-    uint32_t seen = dut.read(address);
-    if (address == reg::kVecPic) seen &= 0xFFFF;
+  for (auto [address, value] : vec_reg_values(*stats)) {
+    const uint32_t seen = dut.read(address) & vec_reg_bits(address);
     check(seen == value, "picture %u: register 0x%03x reads 0x%08x, model 0x%08x", pic, address,
           seen, value);
   }
