@@ -6,5 +6,6 @@ bind memc_match memc_proof_load proof_m0015 (
     .load      (start),
     .next_value(32'((blocks_x > MeBlockColWidth'(1)) ? '0 : MeBlockRowWidth'(1))),
     .value     (32'(next_by)),
-    .read      (next_valid)
+    .read      (next_valid),
+    .by        (1'b0)
 );

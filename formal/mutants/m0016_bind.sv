@@ -6,7 +6,8 @@ bind memc_match_fetch memc_proof_load proof_m0016_walk (
     .load      (start),
     .next_value('0),
     .value     (32'(slot_valid)),
-    .read      (win_state == WinCheck)
+    .read      (win_state == WinCheck),
+    .by        (1'b0)
 );
 
 bind memc_match memc_proof_load proof_m0016_pass (
@@ -15,5 +16,6 @@ bind memc_match memc_proof_load proof_m0016_pass (
     .load      (start),
     .next_value('0),
     .value     (32'(slot_valid)),
-    .read      (!start && pass_state != PassIdle)
+    .read      (!start && pass_state != PassIdle),
+    .by        (1'b0)
 );

@@ -6,5 +6,6 @@ bind memc_vec_mem memc_proof_load proof_m0020 (
     .load      (start),
     .next_value('0),
     .value     (32'(gen_col)),
-    .read      (gen_start || gen_busy)
+    .read      (gen_start || gen_busy),
+    .by        (1'b0)
 );

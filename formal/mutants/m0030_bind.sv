@@ -6,7 +6,8 @@ bind memc_cadence memc_proof_load proof_m0030 (
     .load      (state == CadDecide && (rec.flush || restart || cut)),
     .next_value('0),
     .value     (32'(avg_same_count)),
-    .read      (state == CadDecide && same_usable)
+    .read      (state == CadDecide && same_usable),
+    .by        (1'b0)
 );
 
 bind memc_cadence memc_proof_first first_m0030 (

@@ -5,5 +5,6 @@ bind memc_proc_gather memc_proof_load proof_m0100 (
     .load      (start),
     .next_value('0),
     .value     (32'(join_row)),
-    .read      (joining)
+    .read      (joining),
+    .by        (1'b0)
 );

@@ -5,5 +5,6 @@ bind memc_dec_link memc_proof_load proof_m0152 (
     .load      (send_restart),
     .next_value(32'(restart_target)),
     .value     (32'(filter_pic)),
-    .read      (filter_on)
+    .read      (filter_on),
+    .by        (1'b0)
 );

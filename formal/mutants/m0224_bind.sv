@@ -5,5 +5,6 @@ bind memc_seq_process memc_proof_load proof_m0224 (
     .load      (state_q == PrcAcqVec && op_exit),
     .next_value('0),
     .value     (32'(done_q)),
-    .read      (state_q == PrcRun)
+    .read      (state_q == PrcRun),
+    .by        (1'b0)
 );

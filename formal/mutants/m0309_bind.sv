@@ -5,5 +5,6 @@ bind memc_seq_context memc_proof_load proof_m0309 (
     .load      (decide_take),
     .next_value(32'(decide_pic)),
     .value     (32'(last_pic_q)),
-    .read      (last_valid_q)
+    .read      (last_valid_q),
+    .by        (1'b0)
 );

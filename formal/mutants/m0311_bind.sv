@@ -7,5 +7,6 @@ bind memc_seq_output memc_proof_load proof_m0311 (
                     && !cand_valid_q),
     .next_value(32'(pair_e_ok)),
     .value     (32'(film_e_ok_q)),
-    .read      (film_state_q == FilmHold)
+    .read      (film_state_q == FilmHold),
+    .by        (1'b0)
 );

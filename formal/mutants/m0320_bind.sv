@@ -5,5 +5,6 @@ bind memc_me_cand memc_proof_load proof_m0320 (
     .load      (cmd_fire),
     .next_value('0),
     .value     (32'(col)),
-    .read      (state == StRun)
+    .read      (state == StRun),
+    .by        (1'b0)
 );

@@ -5,7 +5,7 @@
 // start, which arms, and never cleared. Before it no settings with a
 // processing pass are in use, so no picture is pushed and the side stays
 // idle. The invariants below, proved together, give that.
-bind memc_seq memc_proof_load_by proof_m0415_p (
+bind memc_seq memc_proof_load proof_m0415_p (
     .clk       (clk),
     .rst_n     (rst_n),
     .load      (freed || sequence_start || u_process.u_out.answered),
@@ -61,5 +61,6 @@ bind memc_seq_estimate memc_proof_load proof_m0415_e (
     .load      (freed || u_ero.arm || u_ero.answered),
     .next_value(32'(u_ero.answered ? fbm_rsp.ok : 1'b1)),
     .value     (32'(post_armed)),
-    .read      (post_phase_q)
+    .read      (post_phase_q),
+    .by        (1'b0)
 );

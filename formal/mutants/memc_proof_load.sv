@@ -5,7 +5,8 @@ module memc_proof_load (
     input logic        load,        // the register takes next_value at this edge
     input logic [31:0] next_value,  // zero-extended
     input logic [31:0] value,
-    input logic        read         // the value can reach state or a port
+    input logic        read,        // the value can reach state or a port
+    input logic        by           // only after a load, for strengthening invariants
 );
 
   // RESET
@@ -39,5 +40,8 @@ module memc_proof_load (
 
   read_after_load_a :
   assert property (@(posedge clk) !rst_n || !read || loaded_q);
+
+  by_after_load_a :
+  assert property (@(posedge clk) !rst_n || !by || loaded_q);
 
 endmodule

@@ -10,7 +10,6 @@ abc pdr
 [script]
 plugin -i slang
 read_slang memc_proof_load.sv --top memc_proof_load
-read_slang memc_proof_load_by.sv --top memc_proof_load_by
 read_slang memc_proof_implies.sv --top memc_proof_implies
 read_slang --ignore-assertions memc_pkg.sv fakeregfile_128x64.sv memc_fifo.sv memc_ram_1r1w.sv memc_seq_arbiter.sv memc_seq_capture.sv memc_seq_context.sv memc_seq_decide.sv memc_seq_take.sv memc_seq_estimate.sv memc_seq_output.sv memc_seq_process.sv memc_seq_rate.sv memc_seq.sv m0224_bind.sv m0309_bind.sv m0311_bind.sv m0415_bind.sv --top memc_seq
 prep -top memc_seq
@@ -33,7 +32,6 @@ rtl/memc_seq_process.sv
 rtl/memc_seq_rate.sv
 rtl/memc_seq.sv
 formal/mutants/memc_proof_load.sv
-formal/mutants/memc_proof_load_by.sv
 formal/mutants/memc_proof_implies.sv
 formal/mutants/m0224_bind.sv
 formal/mutants/m0309_bind.sv
