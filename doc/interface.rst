@@ -154,7 +154,7 @@ At most 64 read bursts are outstanding. Of these, 24 are kept for the output-pat
 APB4
 ~~~~
 
-``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12 bits), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3), ``apb_pready``, ``apb_prdata`` (32) and ``apb_pslverr`` follow APB4. ``apb_pready`` is high in every access phase except during reset and its release (see Reset), so accesses take two cycles. ``apb_pstrb`` is honoured per byte. ``apb_pprot`` is ignored. An access to an unmapped address completes with ``apb_pslverr`` high, reads zero and changes nothing. A write to a read-only register is ignored without an error.
+``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12 bits), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3), ``apb_pready``, ``apb_prdata`` (32) and ``apb_pslverr`` follow APB4. ``apb_pready`` is high in every access phase except during reset and its release (see Reset), so accesses take two cycles. ``apb_pstrb`` is honoured per byte. ``apb_pprot`` is ignored. An address whose bits 1:0 are not zero is unmapped. An access to an unmapped address completes with ``apb_pslverr`` high, reads zero and changes nothing. A write to a read-only register is ignored without an error.
 
 Interrupt
 ~~~~~~~~~
@@ -204,7 +204,7 @@ Stripe link
      - out
      - ``link_decision_t``
 
-The link has no ready. A valid is a one-cycle pulse that carries one picture's record. The layout of both structs is that of ``memc_pkg``. ``link_stats_t`` is the ``restart`` bit (bit 466) above ``pic_stats_t``, which runs from most to least significant bit: picture number 16, ``prev_valid``, ``same_valid``, ``sad_prev`` 32, ``sad_same`` 32, then the 16 histogram bins of 24 bits, bin 15 first.
+The link has no ready. A valid is a one-cycle pulse that carries one picture's record. ``link_decision_t`` runs from most to least significant bit: ``pic`` 16, ``cadence`` 2 (0 video, 1 3:2, 2 2:2), ``phase`` 3, ``weave_prev``, ``repeat_pic``, ``cut``, ``restart``, ``apply_pic`` 16 and ``apply`` (bit 0). ``link_stats_t`` is the ``restart`` bit (bit 466) above ``pic_stats_t``, which runs from most to least significant bit: picture number 16, ``prev_valid``, ``same_valid``, ``sad_prev`` 32, ``sad_same`` 32, then the 16 histogram bins of 24 bits, bin 15 first.
 
 For each captured picture *n* an instance sends on ``link_stats_o`` the sum of its own statistics of *n* and, in stripe mode when it is not first in the chain, of the record for *n* received on ``link_stats_i``. Sums saturate at the field width. The valid flags are ANDed. The record is sent one or more cycles after the capture of *n* has completed and the input record for *n* has arrived. Records arrive in picture order. An instance holds up to eight input records, one for each of the next eight pictures it has still to send. A record for any other picture is dropped and sets ``ERR_STATUS.LINK``. Standalone, and first in the chain, an instance sends its own statistics.
 
@@ -236,6 +236,8 @@ Reset returns every register to its reset value, clears every pass, every buffer
    * - 5 on
      - as specified
      - accepted as specified
+
+The stripe link has no ready. A record presented on it in cycle 4 is taken at the edge of the first step, and records in earlier cycles leave no trace.
 
 While the outputs are quiet, ``s_vid_tready``, ``m_vid_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_bready``, ``apb_pready``, ``irq``, ``link_stats_valid_o`` and ``link_decision_valid_o`` are low. From cycle 5 on ``apb_pready`` is high in every access phase and ``m_axi_rready`` and ``m_axi_bready`` are high. An APB access or a stream beat may be presented in any cycle of the release and is accepted in cycle 5 at the earliest. An APB access whose setup phase is in cycle 4 therefore completes in cycle 5.
 
@@ -1004,7 +1006,7 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - 1:0
      - RO
      - 0
-     - 0 video, 1 locked to 3:2, 2 locked to 2:2, after the last record
+     - 0 video, 1 locked to 3:2, 2 locked to 2:2, after the last record or flush
    * - 
      - 
      - ``PHASE``
@@ -1025,7 +1027,7 @@ All registers are 32 bits wide. Fields not listed read zero and ignore writes. A
      - 31:16
      - RO
      - 0
-     - picture of the last record
+     - picture of the last record, kept by a flush
    * - 0x150
      - ``CAD_LOCK_COUNT``
      - 
@@ -1090,7 +1092,7 @@ Software writes the working registers and then writes ``CTRL`` with ``COMMIT`` s
 - If a rule is broken, the commit is refused. ``IRQ_STATUS.REFUSED`` is set, ``REFUSE_CAUSE`` shows every broken rule, and the settings in use do not change. A commit that was already pending stays pending.
 - Otherwise the working set is copied into the pending set, which replaces any earlier pending set, and ``STATUS.PENDING`` is set. Later writes to working registers do not change the pending set.
 
-``CTRL.COMMIT`` reads 1 from the write until the commit is applied or refused. A pending set is applied when the capture of the next picture starts (``IRQ_STATUS.APPLIED``). That picture and everything after it use the new set. In stripe mode (the set in use has ``STRIPE_MODE``) it waits for the apply picture that the leader announces, see Stripe decisions. An APB write to a working register in the cycle a commit is applied only changes the working register. ``ENABLE`` is not shadowed and acts at once.
+``CTRL.COMMIT`` reads 1 while a set is pending, and from the write until the commit is applied or refused. A pending set is applied when the capture of the next picture starts (``IRQ_STATUS.APPLIED``). That picture and everything after it use the new set. In stripe mode (the set in use has ``STRIPE_MODE``) it waits for the apply picture that the leader announces, see Stripe decisions. An APB write to a working register in the cycle a commit is applied only changes the working register. ``ENABLE`` is not shadowed and acts at once.
 
 .. list-table:: Refusal rules
    :header-rows: 1
@@ -1123,7 +1125,7 @@ The rings in use and their minimum counts are: D always (4 + *L*), P always (4 +
 Sequences
 ~~~~~~~~~
 
-A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting, ``ME_ENABLE``, rings and film enables (``CAD_CTRL.FILM_32`` and ``FILM_22``, which set the output delay and the ring minimums). When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
+A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting, ``ME_ENABLE``, rings and film enables (``CAD_CTRL.FILM_32`` and ``FILM_22``, which set the output delay and the ring minimums). The rings are every ``RING_*`` register, also those of a ring not in use. When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
 
 A commit that changes only other settings (rates, guards, output format, vector, penalties, the other cadence fields, drop mode and link bits) takes effect with the picture that applies it and does not start a new sequence.
 
@@ -1137,7 +1139,7 @@ Numbering and the start of picture
 
 Captured pictures are numbered 0, 1, 2 and so on from reset, in 16 bits, wrapping. Dropped and discarded pictures get no number. After a restart (see Stripe decisions) the next captured picture is numbered *r*.
 
-While ``CTRL.ENABLE`` is 0, or no commit has been applied and none is pending, the input accepts and discards every beat without an error. Otherwise a start-of-picture beat is held (``s_vid_tready`` low) until the sequencer has given the picture its buffers, then accepted as the first beat of the picture. Clearing ``ENABLE`` takes effect at the next start of picture. A start-of-picture beat that is held while ``ENABLE`` goes low stays held until the sequencer has given the picture its buffers. The sequencer reads ``ENABLE`` in the cycle in which it is given the D buffer, the last of them, or in drop mode in the cycle a buffer is refused. If ``ENABLE`` is low in that cycle, the picture is discarded like every beat while ``ENABLE`` is 0, without a number, a count or an error, and a pending set stays pending. If ``ENABLE`` is high again by then, the picture is captured. The beat is accepted at least five cycles after that cycle, so a write that clears ``ENABLE`` acts on a start of picture only when its write edge comes six or more cycles before the edge at which the beat is accepted. The gap is exactly five cycles for a picture without a predecessor when the writer has finished the previous picture and the input FIFO has room. It is longer for a picture with a predecessor, by the cycles the buffer manager takes to hold D(*n*-1) and D(*n*-2), while the writer is still finishing the previous picture and while the input FIFO is full. A clear written within that gap leaves the picture captured. A picture whose capture starts after ``ENABLE`` has been low in any cycle since the previous capture started, a picture that follows a dropped picture, and the first picture after a restart have no predecessor.
+While ``CTRL.ENABLE`` is 0, or no commit has been applied and none is pending, the input accepts and discards every beat without an error. Otherwise a start-of-picture beat is held (``s_vid_tready`` low) until the sequencer has given the picture its buffers, then accepted as the first beat of the picture. Clearing ``ENABLE`` takes effect at the next start of picture. A start-of-picture beat that is held while ``ENABLE`` goes low stays held until the sequencer has given the picture its buffers. The sequencer reads ``ENABLE`` in the cycle in which it is given the D buffer, the last of them, or in drop mode in the cycle a buffer is refused. If ``ENABLE`` is low in that cycle, the picture is discarded like every beat while ``ENABLE`` is 0, without a number, a count or an error, and a pending set stays pending. Its beats are discarded with it, without an error, also after ``ENABLE`` is set again. If ``ENABLE`` is high again by then, the picture is captured. The beat is accepted at least five cycles after that cycle, so a write that clears ``ENABLE`` acts on a start of picture only when its write edge comes six or more cycles before the edge at which the beat is accepted. The gap is exactly five cycles for a picture without a predecessor when the writer has finished the previous picture and the input FIFO has room. It is longer for a picture with a predecessor, by the cycles the buffer manager takes to hold D(*n*-1) and D(*n*-2), while the writer is still finishing the previous picture and while the input FIFO is full. A clear written within that gap leaves the picture captured. A start of picture held for its buffers is judged with a set that becomes pending while it waits, and a dropped picture applies a pending set as a captured one does. A picture whose capture starts after ``ENABLE`` has been low in any cycle since the previous capture started, a picture that follows a dropped picture, and the first picture after a restart have no predecessor.
 
 The capture of a picture needs a free D buffer and a free P buffer, or a free R buffer when the processing pass runs. In stripe mode it also waits for room for its own statistics record (see Stripe link). In stall mode the start-of-picture beat waits until both are free. In drop mode, if either is missing when the start of picture arrives, the picture is dropped: its beats are accepted and discarded up to the next start of picture, ``DROP_COUNT`` is incremented, ``ERR_STATUS.DROPPED`` and ``IRQ_STATUS.IN_DONE`` are set, and the next captured picture has no predecessor.
 
@@ -1156,11 +1158,11 @@ A picture has ``HEIGHT`` lines of ``WIDTH/4`` beats, the last beat of each line 
    * - no ``tlast`` on the last beat of a line
      - beats after it are discarded up to and including the next ``tlast``, ``LONG_LINE``
    * - start of picture before the last line is complete
-     - missing pixels of the open line and all missing lines take the value of the last pixel accepted, the picture is complete, ``EARLY_SOP``; the beat starts the next picture
+     - missing pixels of the open line and all missing lines take the value of the last pixel stored in the picture, the picture is complete, ``EARLY_SOP``; the beat starts the next picture
    * - beats with no picture open and no start of picture
      - accepted and discarded, ``STRAY``
 
-Beats with ``tlast`` that would begin a line past the last are stray. A long line does not end the picture early, and a short line still counts as one line. Each case sets its ``ERR_STATUS`` bit once per occurrence and ``IRQ_STATUS.ERROR``. The picture still completes and is used.
+Beats with ``tlast`` that would begin a line past the last are stray. The ``LONG_LINE`` rule holds for the last line too, and its tail up to the next ``tlast`` is not stray. A long line does not end the picture early, and a short line still counts as one line. Each case sets its ``ERR_STATUS`` bit once per occurrence and ``IRQ_STATUS.ERROR``. The picture still completes and is used.
 
 Picture buffers
 ~~~~~~~~~~~~~~~
@@ -1191,7 +1193,7 @@ For each captured picture *n* the capture computes ``pic_stats_t`` over its deci
 - ``sad_prev``, the sum of ``|D(n) - D(n-1)|`` over all samples, and ``prev_valid``, when *n* has a predecessor in its sequence, otherwise both zero;
 - ``sad_same``, the same against D(n-2), and ``same_valid``, when *n*-1 and *n*-2 are in the sequence without a gap, otherwise both zero.
 
-Sums saturate at 32 bits and counts at 24 bits. For fields, D(n-2) is the previous field of the same parity. D(n-1) and D(n-2) are read from DRAM during the capture of *n* (read ID 4).
+Sums saturate at 32 bits and counts at 24 bits. ``sad_same`` always compares with D(n-2), which for alternating fields is the previous field of the same parity. D(n-1) and D(n-2) are read from DRAM during the capture of *n* (read ID 4).
 
 Motion estimation
 -----------------
@@ -1537,7 +1539,7 @@ The command's ``weave`` bit is set exactly for a woven field (see Film in the pa
 
 ``PROC_CYCLES`` counts the cycles from the acceptance of the pass command to the acknowledgement of its last tile write and is updated when each pass ends.
 
-The pass must not take more than 2.1 M cycles for 3840x2160 progressive input or 1.1 M cycles for a 1920x1080 frame made from fields, which is four cycles per 4x4 block of a picture and eight per block of a field. An AXI error response is recorded as for every client, the data is used as returned and the pass completes.
+The pass must not take more than 2.1 M cycles for 3840x2160 progressive input or 1.1 M cycles for a 1920x1080 frame made from fields, which is four cycles per 4x4 block of a picture and eight per block of a field. Both budgets hold with a DRAM latency of 250 cycles and with estimation and post-processing running beside the pass. An AXI error response is recorded as for every client, the data is used as returned and the pass completes.
 
 De-interlacer
 -------------
@@ -1777,7 +1779,7 @@ Reset clears the detector: video, averages empty, runs and evidence bits cleared
 Status and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
 
-``CAD_STATUS`` shows the detector after each record. ``CAD_LOCK_COUNT`` counts locks, ``CAD_UNLOCK_COUNT`` counts locks that end, ``CUT_COUNT`` counts cuts and ``CUT_PIC`` holds the picture of the last cut. The counters wrap and are cleared by reset only. Three interrupt causes of ``IRQ_STATUS`` are set by the detector: ``CAD_LOCK`` after a record that locks, ``CAD_UNLOCK`` after a record or flush that ends a lock, and ``CUT`` after a cut. They are bits 5 to 7. In a stripe instance that is not the leader the detector gets no record, so its status, counters and causes stay at their reset values.
+``CAD_STATUS`` shows the detector after each record and each flush, and a flush leaves ``PIC``. ``CAD_LOCK_COUNT`` counts locks, ``CAD_UNLOCK_COUNT`` counts locks that end, ``CUT_COUNT`` counts cuts and ``CUT_PIC`` holds the picture of the last cut. The counters wrap and are cleared by reset only. Three interrupt causes of ``IRQ_STATUS`` are set by the detector: ``CAD_LOCK`` after a record that locks, ``CAD_UNLOCK`` after a record or flush that ends a lock, and ``CUT`` after a cut. They are bits 5 to 7. In a stripe instance that is not the leader the detector gets no record, so its status, counters and causes stay at their reset values.
 
 ``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` are working registers, used through a commit, and every record is classified with the settings of its picture. A change of ``FILM_32`` or ``FILM_22`` starts a new sequence. The other fields take effect with the picture that applies them.
 
@@ -2161,7 +2163,7 @@ The leader sends at most one record per cycle. Each record is a one-cycle pulse 
 - A waiting restart is sent first, then a waiting apply, then a decision. While a restart or an apply waits, the leader takes no decision from the detector.
 - A decision taken from the detector on edge *e* is sent on edge *e*, so ``link_decision_valid_o`` is high in the cycle after *e*. A request taken on edge *e* waits and is sent on edge *e* + 1 at the earliest.
 - Decisions are sent in picture order, one per picture with consecutive numbers, except across a restart.
-- When a commit of the leader becomes pending in stripe mode, the leader sends an apply with ``apply_pic`` = *n* + 2, where *n* is the picture it is capturing, or the last picture whose capture has started. A second request before the apply is sent replaces it.
+- When a commit of the leader becomes pending in stripe mode, the leader sends an apply with ``apply_pic`` = *n* + 2, where *n* is the picture it is capturing, or the last picture whose capture has started. Once a restart *r* has been taken and picture *r* has not started, *n* + 2 is *r* + 1. A second request before the apply is sent replaces it.
 - When the chain record of picture *n* reaches the leader with its restart bit set, the leader sends a restart with *r* = *n* + 8. It ignores such a request while a restart waits, and ignores requests for pictures before the last *r* it sent until it has sent a decision of *r* or later.
 - After it has sent a restart *r*, the leader drops every decision of a picture before *r* without sending it, until it sends a decision of *r* or later. A leader that has left reset in stripe mode drops every decision until it has received its first restart.
 
@@ -2197,7 +2199,7 @@ An instance that has entered stripe mode since reset expects no picture. It drop
 The sequencer and the registers follow these rules:
 
 - The decision of picture *n* is taken before any pass of *n* is scheduled, and output *k* starts only when the decisions of all pictures it uses have been taken. The decision of *n* has arrived when the queue offers a decision with ``pic`` = *n*.
-- A held restart is taken before the next picture starts and before any decision queued after it. A start of picture that waits for its buffers has not started until its D buffer is given, so a restart offered before then is taken first, the buffers given so far are handed back, and the picture is numbered *r*. The instance then ends its sequence and decides every picture whose decision it has not taken as video without a cut, so those pictures are processed and output as at the end of a sequence. It sends a flush to the detector when it is the leader, and numbers its next captured picture *r*, without a predecessor. Decisions of pictures before *r* that arrive later are dropped without an error.
+- A held restart is taken between the sequencer's tasks without waiting for a picture, before the next picture starts and before any decision queued after it. The rules for pictures and records before *r* apply from then on. A start of picture that waits for its buffers has not started until its D buffer is given, so a restart offered before then is taken first, the buffers given so far are handed back, and the picture is numbered *r*. The instance then ends its sequence and decides every picture whose decision it has not taken as video without a cut, so those pictures are processed and output as at the end of a sequence. It sends a flush to the detector when it is the leader, and numbers its next captured picture *r*, without a predecessor. Decisions of pictures before *r* that arrive later are dropped with ``ERR_STATUS.LINK``.
 - A held apply is taken at the start of the first picture that is not before ``apply_pic``, and the pending set is applied with that picture. An instance that has no pending set then sets ``ERR_STATUS.LINK``. A picture that is discarded because ``ENABLE`` is low does not take the apply.
 - The leader asks for an apply (``apply_pic`` = *n* + 2) when a commit becomes pending while no apply of its own is waiting to be taken. The first commit after reset, which puts an instance into stripe mode, is applied at the next start of picture as standalone.
 - A commit in an instance that is not the leader stays pending until an apply announces its picture. Software commits the three other instances first and the leader last, and commits a new set only after every instance has applied the one before, with ``STATUS.PENDING`` clear in all four. A commit that replaces the pending set of the leader after its apply was sent is applied at the announced picture without another apply.
@@ -2205,7 +2207,7 @@ The sequencer and the registers follow these rules:
 Restart requests
 ~~~~~~~~~~~~~~~~
 
-The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. So does an instance that has not taken a restart since it entered stripe mode, which includes every instance after reset. Standalone the bit is never set, and a set bit on ``link_stats_i`` is ignored. The chain ORs the bit, and the rules of Stripe link change as follows:
+The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode, which includes every instance after reset. Standalone the bit is never set, and a set bit on ``link_stats_i`` is ignored. The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
 - An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends.
