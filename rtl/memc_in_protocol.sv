@@ -127,7 +127,7 @@ module memc_in_protocol
   always_comb begin
     err_now = '0;
     unique case (state)
-      StIdle:  err_now.stray = in_take && !in_sop;
+      StIdle:  err_now.stray = in_take && !in_sop && capture_en;
       StOpen: begin
         err_now.early_sop  = s_vid_tvalid && in_sop && !at_start && live;
         err_now.short_line = emit_input && s_vid_tlast && !at_eol;
@@ -315,5 +315,7 @@ module memc_in_protocol
   assert property (@(posedge clk) disable iff (!rst_n) open && field |-> last_line[1:0] == 2'd3);
   one_error_kind_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(err_now));
+  stray_enabled_a :
+  assert property (@(posedge clk) disable iff (!rst_n) err_now.stray |-> capture_en);
 
 endmodule

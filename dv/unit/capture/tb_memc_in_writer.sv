@@ -473,7 +473,7 @@ module tb_memc_in_writer;
     if (long_discard) begin
       if (last) long_discard = 1'b0;
     end else if (mode == ModeIdle) begin
-      exp_stray++;
+      if (enabled) exp_stray++;
     end else if (mode == ModeOpen) begin
       store_beat(data, last);
     end
@@ -1239,6 +1239,12 @@ module tb_memc_in_writer;
       f.long_percent = off ? 20 : 0;
       f.stray = off && chance(50);
       if (off) push_control(EntryEnable, 0);
+
+      // beats between pictures while disabled
+      if (off && chance(50)) begin
+        int beats = 1 + below(5);
+        for (int b = 0; b < beats; b++) push_beat(random_pixels(), 1'b0, 1'b0, b == beats - 1, plan_count);
+      end
       add_random_frame(f, 1'b0, 1'b0, 1'b0);
       if (off) push_control(EntryEnable, 1);
     end
