@@ -43,6 +43,7 @@ module memc_in_writer
     input  logic                           rd_rdata_valid,
     input  rdata_t                         rd_rdata,
     // Stripe link
+    input  logic                           link_stripe_mode,    // applied STRIPE_MODE
     input  logic                           link_restart_flag,   // restart bit of own records
     input  logic                           link_restart_valid,  // restart taken
     input  logic        [    PicWidth-1:0] link_restart_pic,
@@ -415,6 +416,7 @@ module memc_in_writer
       .own_ready         (own_ready),
       .own_stats         (done.stats),
       .own_chain         (rec.chain),
+      .stripe_mode       (link_stripe_mode),
       .restart_flag      (link_restart_flag),
       .restart_valid     (link_restart_valid),
       .restart_pic       (link_restart_pic),

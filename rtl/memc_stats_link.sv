@@ -10,6 +10,7 @@ module memc_stats_link
     input  pic_stats_t own_stats,
     input  logic                own_chain,      // add the record from upstream
     // Restart requests
+    input  logic                stripe_mode,    // applied STRIPE_MODE
     input  logic                restart_flag,   // flag the own records
     input  logic                restart_valid,  // restart taken, next picture restart_pic
     input  logic [PicWidth-1:0] restart_pic,
@@ -200,14 +201,19 @@ module memc_stats_link
   end
 
   // CHECKS
-  // Only a chain that has restarted since reset counts the same pictures.
-  logic restarted;
+  // Upstream is bounded only while the chain counts the same pictures, that is
+  // in stripe mode after a restart, and only while an own chained record waits.
+  // Upstream holds that picture until its decision, which needs this record.
+  // Standalone, or once upstream has left stripe mode, it can run further ahead.
+  logic in_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      restarted <= 1'b0;
+      in_step <= 1'b0;
+    end else if (!stripe_mode) begin
+      in_step <= 1'b0;
     end else if (restart_valid) begin
-      restarted <= 1'b1;
+      in_step <= 1'b1;
     end
   end
 
@@ -230,8 +236,8 @@ module memc_stats_link
       send && filter_on |-> head.stats.pic == filter_pic);
   upstream_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_stats_valid_i && restarted && !in_flagged && !out_flag && !filter_on && !restart_valid
-      |-> in_pending);
+      link_stats_valid_i && stripe_mode && in_step && head_valid && head.chain && !in_flagged
+      && !out_flag && !filter_on && !restart_valid |-> in_pending);
   window_room_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_stats_valid_i && !in_flagged && in_pending && slot_dup == '0 && !restart_valid

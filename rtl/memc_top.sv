@@ -468,6 +468,7 @@ module memc_top
       .rd_cmd            (rd_cmd[RdCapStats]),
       .rd_rdata_valid    (rd_rdata_valid[RdCapStats]),
       .rd_rdata          (rd_rdata),
+      .link_stripe_mode  (link_stripe_mode),
       .link_restart_flag (stats_restart),
       .link_restart_valid(link_restart_valid && link_restart_ready),
       .link_restart_pic  (link_restart_pic),
