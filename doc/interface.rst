@@ -212,7 +212,7 @@ Eight records are enough, because the upstream instance can run at most eight pi
 
 Own records wait for their upstream records in a queue of two. Let *n* be the next picture an instance has to send. While the records of *n* and *n* + 1 wait, the capture of *n* + 2 does not complete (``IRQ_STATUS.IN_DONE`` waits with it), and because an instance has at most two pictures in capture, the start of picture of *n* + 4 is held until the record of *n* has been sent, whatever buffers are free. An instance in the chain therefore runs at most four pictures ahead of the records it has received. The chain cannot deadlock on this, because the first instance sends its records without waiting.
 
-The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions. A standalone instance holds ``link_decision_valid_o`` low and ignores ``link_decision_i``.
+The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions. A standalone instance holds ``link_decision_valid_o`` low and ignores ``link_decision_i``, except for the decisions still owed to pictures it captured in stripe mode (see Changes of mode).
 
 Reset
 -----
@@ -2124,7 +2124,7 @@ Where two events meet
 Stripe decisions
 ----------------
 
-In stripe mode the four instances must take the same decision for every picture and change settings at the same picture. The leader runs the detector on the chain sums and sends every decision, every announcement of a commit and every restart on ``link_decision_o``, which the SoC wires to ``link_decision_i`` of all four, the leader included. A standalone instance is its own leader. It passes its records to its own receiver inside, holds ``link_decision_valid_o`` low and does not read ``link_decision_i``. The endpoint that sends and receives the records is ``memc_dec_link``.
+In stripe mode the four instances must take the same decision for every picture and change settings at the same picture. The leader runs the detector on the chain sums and sends every decision, every announcement of a commit and every restart on ``link_decision_o``, which the SoC wires to ``link_decision_i`` of all four, the leader included. A standalone instance is its own leader. It passes its records to its own receiver inside, holds ``link_decision_valid_o`` low and does not read ``link_decision_i``, apart from the changes of mode below. The endpoint that sends and receives the records is ``memc_dec_link``.
 
 Records
 ~~~~~~~
@@ -2163,7 +2163,7 @@ The leader sends at most one record per cycle. Each record is a one-cycle pulse 
 - Decisions are sent in picture order, one per picture with consecutive numbers, except across a restart.
 - When a commit of the leader becomes pending in stripe mode, the leader sends an apply with ``apply_pic`` = *n* + 2, where *n* is the picture it is capturing, or the last picture whose capture has started. A second request before the apply is sent replaces it.
 - When the chain record of picture *n* reaches the leader with its restart bit set, the leader sends a restart with *r* = *n* + 8. It ignores such a request while a restart waits, and ignores requests for pictures before the last *r* it sent until it has sent a decision of *r* or later.
-- After it has sent a restart *r*, the leader drops every decision of a picture before *r* without sending it, until it sends a decision of *r* or later. A leader that has left reset in stripe mode drops every decision until it has received its first restart.
+- After it has sent a restart *r*, the leader drops every decision of a picture before *r* without sending it, until it sends a decision of *r* or later. A leader that has entered stripe mode, after reset or later, drops every decision until it has received a restart since.
 
 The gap of 8 keeps *r* clear of every picture number in use. When the leader gets the chain record of *n*, the decision of *n* has not been sent, so every instance still holds the buffer of *n*, and an instance holds at most eight captured pictures. No instance can therefore have started picture *n* + 8.
 
@@ -2192,7 +2192,7 @@ The instance expects the decisions in picture order. It queues up to eight of th
    * - both ``restart`` and ``apply`` set
      - dropped, ``ERR_STATUS.LINK``
 
-An instance that has entered stripe mode since reset expects no picture. It drops decisions and applies without an error until it receives a restart. Standalone, an instance expects the decision of picture 0 after reset.
+An instance that has entered stripe mode, after reset or later, expects no picture. It drops decisions and applies without an error until it receives a restart. Standalone, an instance expects the decision of picture 0 after reset.
 
 The sequencer and the registers follow these rules:
 
@@ -2201,6 +2201,17 @@ The sequencer and the registers follow these rules:
 - A held apply is taken at the start of the first picture that is not before ``apply_pic``, and the pending set is applied with that picture. An instance that has no pending set then sets ``ERR_STATUS.LINK``. A picture that is discarded because ``ENABLE`` is low does not take the apply.
 - The leader asks for an apply (``apply_pic`` = *n* + 2) when a commit becomes pending while no apply of its own is waiting to be taken. The first commit after reset, which puts an instance into stripe mode, is applied at the next start of picture as standalone.
 - A commit in an instance that is not the leader stays pending until an apply announces its picture. Software commits the three other instances first and the leader last, and commits a new set only after every instance has applied the one before, with ``STATUS.PENDING`` clear in all four. A commit that replaces the pending set of the leader after its apply was sent is applied at the announced picture without another apply.
+
+Changes of mode
+~~~~~~~~~~~~~~~
+
+Every picture takes its decision in the mode it was captured in. A commit that clears ``STRIPE_MODE`` takes effect with the picture *m* that applies it, while pictures before *m* may still wait for their decisions. An instance that had taken a restart since it entered stripe mode then goes on as follows until it has received the decision of *m* - 1:
+
+- The former leader sends the decisions of pictures before *m* on ``link_decision_o`` as in Sending, and those of *m* and later to its own receiver.
+- Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies and restarts there.
+- The decisions of its own detector for *m* and later wait, up to eight, and are queued after that of *m* - 1.
+
+A former follower drops the decisions of its own detector for pictures before *m* without an error. Pictures captured standalone and still undecided when an instance enters stripe mode are decided as video when it takes its first restart (see Receiving).
 
 Restart requests
 ~~~~~~~~~~~~~~~~

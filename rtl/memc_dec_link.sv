@@ -10,6 +10,7 @@ module memc_dec_link
     // Settings
     input  logic                stripe_mode,
     input  logic                leader,           // LEADER, set only in stripe mode
+    input  logic [PicWidth-1:0] mode_pic,         // first picture of the applied set
     // Detector decisions and requests, used when this instance sends
     input  logic                cad_valid,
     output logic                cad_ready,
@@ -53,6 +54,42 @@ module memc_dec_link
 
   assign sender = leader || !stripe_mode;
 
+  // MODE CHANGES
+  // Pictures captured in stripe mode take their decisions over the link even
+  // after a commit has cleared STRIPE_MODE, so that all four instances decide
+  // them alike. While any of them is owed, the former leader sends them on the
+  // link, and the decisions of the own detector wait.
+  logic                mode_q;
+  logic                leader_q;
+  logic                owed;
+  logic [PicWidth-1:0] owed_end;      // first picture captured standalone
+  logic                mode_left;
+  logic                mode_entered;
+  logic                owed_pic;
+  logic [PicWidth-1:0] expect_pic;
+
+  assign mode_left    = mode_q && !stripe_mode;
+  assign mode_entered = !mode_q && stripe_mode;
+  assign owed_pic     = owed && pic_before(cad_dec.pic, owed_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q   <= 1'b0;
+      leader_q <= 1'b0;
+      owed     <= 1'b0;
+      owed_end <= '0;
+    end else begin
+      mode_q   <= stripe_mode;
+      leader_q <= leader;
+      if (mode_left) begin
+        owed     <= synced && pic_before(expect_pic, mode_pic);
+        owed_end <= mode_pic;
+      end else if (mode_entered || !pic_before(expect_pic, owed_end)) begin
+        owed <= 1'b0;
+      end
+    end
+  end
+
   // HELD REQUESTS
   logic                restart_held;
   logic [PicWidth-1:0] restart_target;
@@ -66,6 +103,7 @@ module memc_dec_link
   logic                send_decision;
   logic                cad_take;
   logic                cad_stale;
+  logic                wait_room;      // the own detector's decisions can wait
 
   logic live;  // low in reset and the first cycle after it
 
@@ -78,7 +116,7 @@ module memc_dec_link
                         && !(filter_on && pic_before(restart_req_pic, filter_pic));
   assign send_restart = restart_held;
   assign send_apply   = apply_held && !restart_held;
-  assign cad_ready    = live && !restart_held && !apply_held;
+  assign cad_ready    = live && !restart_held && !apply_held && wait_room;
   assign cad_take     = cad_valid && cad_ready;
   assign cad_stale    = (stripe_mode && !synced) || (filter_on && pic_before(cad_dec.pic, filter_pic));
   assign send_decision = cad_take && sender && !cad_stale;
@@ -110,6 +148,13 @@ module memc_dec_link
       if (send_restart) begin
         filter_on  <= 1'b1;
         filter_pic <= restart_target;
+      end else if (mode_left && synced && !leader_q) begin
+        // The own detector of a follower decides nothing before the first
+        // standalone picture, because those decisions come from the leader.
+        filter_on  <= 1'b1;
+        filter_pic <= mode_pic;
+      end else if (mode_entered) begin
+        filter_on <= 1'b0;
       end else if (send_decision) begin
         filter_on <= 1'b0;
       end
@@ -119,6 +164,7 @@ module memc_dec_link
   // SEND
   dec_t record;
   logic send;
+  logic send_link;
   logic loop_valid;
 
   always_comb begin
@@ -137,21 +183,58 @@ module memc_dec_link
     end
   end
 
-  assign send = send_restart || send_apply || send_decision;
+  assign send      = send_restart || send_apply || send_decision;
+  assign send_link = stripe_mode || (send_decision && owed_pic);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_decision_valid_o <= 1'b0;
       loop_valid            <= 1'b0;
     end else begin
-      link_decision_valid_o <= send && stripe_mode;
-      loop_valid            <= send && !stripe_mode;
+      link_decision_valid_o <= send && send_link;
+      loop_valid            <= send && !send_link;
     end
   end
 
   always_ff @(posedge clk) begin
     if (send) link_decision_o <= record;
   end
+
+  // WAITING OWN RECORDS
+  // At most RingMax pictures are undecided, and one of them is owed, so the
+  // queue never fills. Room is kept for the record still in loop_valid. In
+  // stripe mode the queue is emptied without a record taken.
+  logic                  link_take;
+  logic                  wait_push;
+  logic                  wait_valid;
+  logic                  wait_pop;
+  logic                  loop_take;
+  dec_t                  wait_rec;
+  logic [CountWidth-1:0] wait_count;
+
+  assign link_take = link_decision_valid_i
+                     && (stripe_mode || (owed && !link_decision_i.apply && !link_decision_i.restart));
+  assign wait_push = loop_valid && !stripe_mode && (owed || wait_valid);
+  assign wait_pop  = wait_valid && (stripe_mode || !owed);
+  assign loop_take = !stripe_mode && (wait_valid ? wait_pop : loop_valid && !owed);
+  assign wait_room = 32'(wait_count) + 2 <= Depth;
+
+  memc_fifo #(
+      .T    (dec_t),
+      .Depth(Depth)
+  ) u_wait (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wait_push),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (link_decision_o),
+      .out_valid(wait_valid),
+      .out_ready(wait_pop),
+      .out_data (wait_rec),
+      .count    (wait_count)
+  );
 
   // RECEIVE
   // The record is registered first, because the link runs across the chip.
@@ -162,19 +245,18 @@ module memc_dec_link
     if (!rst_n) begin
       in_valid <= 1'b0;
     end else begin
-      in_valid <= stripe_mode ? link_decision_valid_i : loop_valid;
+      in_valid <= link_take || loop_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    in_rec <= stripe_mode ? link_decision_i : link_decision_o;
+    in_rec <= link_take ? link_decision_i : wait_valid ? wait_rec : link_decision_o;
   end
 
   logic                  is_restart;
   logic                  is_apply;
   logic                  is_decision;
   logic                  accepting;
-  logic [PicWidth-1:0]   expect_pic;
   logic [CountWidth-1:0] count;
   logic                  room;
   logic                  push;
@@ -214,6 +296,7 @@ module memc_dec_link
       write_slot <= '0;
       read_slot  <= '0;
     end else begin
+      if (mode_entered) synced <= 1'b0;
       if (push) begin
         expect_pic <= expect_pic + 1'b1;
         write_slot <= (write_slot == LastSlot) ? '0 : write_slot + 1'b1;
@@ -287,5 +370,21 @@ module memc_dec_link
       send_decision && stripe_mode |-> synced);
   restart_synced_a :
   assert property (@(posedge clk) disable iff (!rst_n) restart_valid |-> synced);
+
+  // Decisions owed after leaving stripe mode
+  owed_standalone_a :
+  assert property (@(posedge clk) disable iff (!rst_n) owed |-> !mode_q);
+  link_owed_only_a :
+  assert property (@(posedge clk) disable iff (!rst_n) send && send_link |-> stripe_mode || owed);
+  owed_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n) owed && !stripe_mode |-> !loop_take);
+  wait_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_push |-> wait_count < CountWidth'(Depth));
+  loop_quiet_a :
+  assert property (@(posedge clk) disable iff (!rst_n) stripe_mode && mode_q |-> !loop_valid);
+
+  if (Depth < 2) begin : g_depth
+    $error("the decision queue needs two slots or more");
+  end
 
 endmodule

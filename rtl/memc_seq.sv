@@ -106,6 +106,7 @@ module memc_seq
     output logic                link_err_pulse,      // apply with no pending set
     output logic                link_stripe_mode,    // applied LINK bits
     output logic                link_leader,
+    output logic [PicWidth-1:0] link_set_pic,        // first picture of the applied set
     input  logic                stray_pulse          // beats outside a picture
 );
 
@@ -493,6 +494,7 @@ module memc_seq
       .decide_busy       (decide_busy),
       .stripe_mode       (link_stripe_mode),
       .leader            (link_leader),
+      .set_pic           (link_set_pic),
       .apply_req         (apply_req),
       .apply_req_pic     (apply_req_pic),
       .link_apply_valid  (link_apply_valid),

@@ -99,6 +99,7 @@ module memc_seq_capture
     // decision link
     output logic                stripe_mode,       // applied LINK bits
     output logic                leader,
+    output logic [PicWidth-1:0] set_pic,           // first picture of the applied set
     output logic                apply_req,
     output logic [PicWidth-1:0] apply_req_pic,
     input  logic                link_apply_valid,
@@ -482,6 +483,16 @@ module memc_seq_capture
   assign stripe_mode      = in_stripe;
   assign leader           = in_stripe && cur_set_q.leader;
   assign feed             = !in_stripe || cur_set_q.leader;
+
+  // FIRST PICTURE OF THE APPLIED SET
+  pic_t set_pic_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) set_pic_q <= '0;
+    else if (apply_valid) set_pic_q <= next_pic_q;
+  end
+
+  assign set_pic = set_pic_q;
 
   // RESTART
   // A restart is taken between tasks, before the next start of picture. The

@@ -259,6 +259,7 @@ module memc_top
   logic                            dec_link_err_pulse;
   logic                            link_stripe_mode;
   logic                            link_leader;
+  logic        [     PicWidth-1:0] link_set_pic;
 
   // REGISTERS
   memc_regs #(
@@ -407,6 +408,7 @@ module memc_top
       .link_err_pulse    (seq_link_err_pulse),
       .link_stripe_mode  (link_stripe_mode),
       .link_leader       (link_leader),
+      .link_set_pic      (link_set_pic),
       .stray_pulse       (cap_err_pulse.stray)
   );
 
@@ -718,6 +720,7 @@ module memc_top
       .rst_n                (unit_rst_n[ResetDecLink]),
       .stripe_mode          (link_stripe_mode),
       .leader               (link_leader),
+      .mode_pic             (link_set_pic),
       .cad_valid            (cad_out_valid),
       .cad_ready            (cad_out_ready),
       .cad_dec              (cad_dec),

@@ -22,11 +22,12 @@ bmc: smtbmc bitwuzla
 plugin -i slang
 prove: read_slang -G Invariants=1 memc_pkg.sv memc_dec_link_check.sv --top memc_dec_link_check
 bmc: read_slang memc_pkg.sv memc_dec_link_check.sv --top memc_dec_link_check
-read_slang --ignore-assertions memc_pkg.sv memc_dec_link.sv memc_dec_link_formal.sv --top memc_dec_link_formal
+read_slang --ignore-assertions memc_pkg.sv memc_fifo.sv memc_dec_link.sv memc_dec_link_formal.sv --top memc_dec_link_formal
 prep -top memc_dec_link_formal
 
 [files]
 rtl/memc_pkg.sv
+rtl/memc_fifo.sv
 rtl/memc_dec_link.sv
 formal/declink/memc_dec_link_check.sv
 formal/declink/memc_dec_link_formal.sv

@@ -24,6 +24,9 @@ module memc_dec_link_check
     input logic                filter_on,
     input logic [PicWidth-1:0] filter_pic,
     input logic                restart_held,
+    input logic                rtl_mode_q,
+    input logic                owed,
+    input logic                wait_valid,
     input logic                rtl_in_valid,
     input logic                rtl_in_restart,
     input logic                rtl_in_apply,
@@ -196,6 +199,11 @@ module memc_dec_link_check
     filter_p :
     assert property (@(posedge clk) !rst_n
         || (filter_on == stale_on_next && (!filter_on || filter_pic == stale_pic_next)));
+    // The mode is held, so nothing is owed and no own record waits. The
+    // endpoint sees the mode change once after reset, when it is not synced.
+    mode_held_p :
+    assert property (@(posedge clk) !rst_n || (!owed && !wait_valid
+        && (rtl_mode_q == stripe_mode || (!synced && !filter_on))));
     held_asked_p :
     assert property (@(posedge clk) !rst_n || !restart_held || (asked_q && !is_restart));
   end

@@ -20,6 +20,7 @@ module tb_memc_dec_link;
   logic           rst_n         [Units];
   logic           stripe_mode   [Units];
   logic           leader        [Units];
+  pic_t           mode_pic      [Units];  // the modes stay as set after reset
   logic           cad_valid     [Units];
   logic           cad_ready     [Units];
   link_decision_t cad_dec       [Units];
@@ -48,6 +49,7 @@ module tb_memc_dec_link;
         .rst_n                (rst_n[u]),
         .stripe_mode          (stripe_mode[u]),
         .leader               (leader[u]),
+        .mode_pic             (mode_pic[u]),
         .cad_valid            (cad_valid[u]),
         .cad_ready            (cad_ready[u]),
         .cad_dec              (cad_dec[u]),
@@ -647,6 +649,7 @@ module tb_memc_dec_link;
     for (int u = 0; u < Units; u++) begin
       stripe_mode[u] = u != Solo;
       leader[u] = u == Lead;
+      mode_pic[u] = '0;
       cad_valid[u] = 1'b0;
       cad_dec[u] = '0;
       apply_req[u] = 1'b0;

@@ -1,0 +1,257 @@
+module tb_memc_dec_link_switch;
+  import memc_pkg::*;
+  import memc_tb_pkg::*;
+
+  localparam int Lead = 0;
+  localparam int Follow = 1;
+  localparam int Units = 2;
+  localparam int RestartGap = 8;
+
+  typedef logic [PicWidth-1:0] pic_t;
+
+  // DUT
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic           rst_n = 1'b0;
+  logic           stripe_mode   [Units];
+  logic           leader        [Units];
+  pic_t           mode_pic      [Units];
+  logic           cad_valid     [Units];
+  logic           cad_ready     [Units];
+  link_decision_t cad_dec       [Units];
+  logic           restart_req   [Units];
+  pic_t           restart_req_pic[Units];
+  logic           valid_o       [Units];
+  link_decision_t rec_o         [Units];
+  logic           dec_valid     [Units];
+  link_decision_t dec           [Units];
+  logic           apply_valid   [Units];
+  pic_t           apply_pic     [Units];
+  logic           restart_valid [Units];
+  pic_t           restart_pic   [Units];
+  logic           err_pulse     [Units];
+
+  // The leader's output reaches both instances, the leader included.
+  for (genvar u = 0; u < Units; u++) begin : g_unit
+    memc_dec_link dut (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .stripe_mode          (stripe_mode[u]),
+        .leader               (leader[u]),
+        .mode_pic             (mode_pic[u]),
+        .cad_valid            (cad_valid[u]),
+        .cad_ready            (cad_ready[u]),
+        .cad_dec              (cad_dec[u]),
+        .apply_req            (1'b0),
+        .apply_req_pic        ('0),
+        .restart_req          (restart_req[u]),
+        .restart_req_pic      (restart_req_pic[u]),
+        .link_decision_valid_o(valid_o[u]),
+        .link_decision_o      (rec_o[u]),
+        .link_decision_valid_i(valid_o[Lead]),
+        .link_decision_i      (rec_o[Lead]),
+        .dec_valid            (dec_valid[u]),
+        .dec_ready            (1'b1),
+        .dec                  (dec[u]),
+        .apply_valid          (apply_valid[u]),
+        .apply_ready          (1'b1),
+        .apply_pic            (apply_pic[u]),
+        .restart_valid        (restart_valid[u]),
+        .restart_ready        (1'b1),
+        .restart_pic          (restart_pic[u]),
+        .err_pulse            (err_pulse[u])
+    );
+  end
+
+  // ERRORS
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 40) $display("ERROR: cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // SEQUENCER STAND-IN
+  // Every instance takes what it is offered at once.
+  link_decision_t taken[Units][$];
+  int             link_sent[$];  // pictures of decisions on link_decision_o
+  int             link_errors[Units];
+  pic_t           restarts[Units][$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      for (int u = 0; u < Units; u++) begin
+        if (dec_valid[u] && !restart_valid[u]) taken[u].push_back(dec[u]);
+        if (restart_valid[u]) restarts[u].push_back(restart_pic[u]);
+        if (err_pulse[u]) link_errors[u]++;
+      end
+      if (valid_o[Lead] && !rec_o[Lead].restart && !rec_o[Lead].apply) link_sent.push_back(int'(rec_o[Lead].pic));
+      if (valid_o[Follow]) fail("the follower sent a record");
+    end
+  end
+
+  // DETECTOR STAND-IN
+  // The content of a decision tells its sender and picture apart.
+  function automatic link_decision_t decision(int u, pic_t pic);
+    link_decision_t d = '0;
+    d.pic = pic;
+    d.cadence = cadence_e'(u + 1);
+    d.phase = 3'(pic % 5);
+    d.cut = pic[0];
+    return d;
+  endfunction
+
+  task automatic offer(int u, pic_t pic);
+    @(negedge clk);
+    cad_dec[u]   = decision(u, pic);
+    cad_valid[u] = 1'b1;
+    forever begin
+      bit ready = cad_ready[u];
+      @(posedge clk);
+      if (ready) break;
+    end
+    @(negedge clk);
+    cad_valid[u] = 1'b0;
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic set_mode(bit stripe, pic_t first);
+    @(negedge clk);
+    for (int u = 0; u < Units; u++) begin
+      stripe_mode[u] = stripe;
+      leader[u] = stripe && u == Lead;
+      mode_pic[u] = first;
+    end
+  endtask
+
+  task automatic restart(pic_t flagged);
+    @(negedge clk);
+    restart_req[Lead] = 1'b1;
+    restart_req_pic[Lead] = flagged;
+    @(negedge clk);
+    restart_req[Lead] = 1'b0;
+    wait_cycles(10);
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    for (int u = 0; u < Units; u++) begin
+      cad_valid[u] = 1'b0;
+      cad_dec[u] = '0;
+      restart_req[u] = 1'b0;
+      restart_req_pic[u] = '0;
+      taken[u].delete();
+      restarts[u].delete();
+      link_errors[u] = 0;
+    end
+    link_sent.delete();
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(3);
+  endtask
+
+  // Decisions instance u took, with the sender each should come from.
+  task automatic expect_taken(string what, int u, int first, int last, int from_lead_below);
+    int count = last - first + 1;
+    if (taken[u].size() != count) begin
+      fail($sformatf("%s: unit %0d took %0d decisions, expected %0d", what, u, taken[u].size(), count));
+      return;
+    end
+    for (int k = 0; k < count; k++) begin
+      int pic = first + k;
+      link_decision_t want = decision(pic < from_lead_below ? Lead : u, pic_t'(pic));
+      if (taken[u][k] !== want)
+        fail($sformatf("%s: unit %0d decision %0d is pic %0d cadence %0d, expected pic %0d cadence %0d", what,
+                       u, k, taken[u][k].pic, taken[u][k].cadence, pic, want.cadence));
+    end
+  endtask
+
+  // LEAVING STRIPE MODE
+  // Pictures 8 to 11 are captured in stripe mode, 12 on standalone. The
+  // follower's detector decides 11 to 15 before the leader has sent 8 to 11.
+  task automatic leave_stripe_mode();
+    reset_all();
+    set_mode(1'b1, '0);
+    restart(0);
+    if (restarts[Lead].size() != 1 || restarts[Follow].size() != 1 || restarts[Follow][0] != pic_t'(RestartGap))
+      fail("leave: the start-up restart was not taken");
+    set_mode(1'b0, 12);
+    wait_cycles(5);
+    for (int pic = 11; pic <= 15; pic++) offer(Follow, pic_t'(pic));
+    wait_cycles(20);
+    if (taken[Follow].size() != 0) fail("leave: the follower took its own decisions before those of the leader");
+    for (int pic = 8; pic <= 15; pic++) begin
+      wait_cycles(1 + below(20));
+      offer(Lead, pic_t'(pic));
+    end
+    wait_cycles(30);
+    expect_taken("leave", Lead, 8, 15, 12);
+    expect_taken("leave", Follow, 8, 15, 12);
+    if (link_sent.size() != 4 || link_sent[0] != 8 || link_sent[3] != 11)
+      fail($sformatf("leave: %0d decisions on the link, expected those of 8 to 11", link_sent.size()));
+    for (int u = 0; u < Units; u++)
+      if (link_errors[u] != 0) fail($sformatf("leave: unit %0d flagged %0d link errors", u, link_errors[u]));
+  endtask
+
+  // ENTERING STRIPE MODE
+  // Standalone, pictures 0 to 5 are captured and 0 to 3 decided. Stripe mode
+  // starts at 6. Decisions of 4 and 5 that come later are taken by no one,
+  // and after the restart both instances take the leader's decisions only.
+  task automatic enter_stripe_mode();
+    pic_t r;
+    reset_all();
+    set_mode(1'b0, '0);
+    for (int pic = 0; pic <= 3; pic++) begin
+      offer(Lead, pic_t'(pic));
+      offer(Follow, pic_t'(pic));
+    end
+    wait_cycles(10);
+    expect_taken("enter", Lead, 0, 3, 0);
+    expect_taken("enter", Follow, 0, 3, 0);
+    for (int u = 0; u < Units; u++) taken[u].delete();
+    set_mode(1'b1, 6);
+    offer(Lead, 4);
+    offer(Follow, 4);
+    offer(Lead, 5);
+    offer(Follow, 5);
+    wait_cycles(10);
+    restart(6);
+    r = pic_t'(6 + RestartGap);
+    for (int u = 0; u < Units; u++)
+      if (restarts[u].size() != 1 || restarts[u][0] != r) fail($sformatf("enter: unit %0d took no restart at %0d", u, r));
+    for (int pic = 0; pic < 4; pic++) offer(Lead, r + pic_t'(pic));
+    wait_cycles(10);
+    expect_taken("enter", Lead, int'(r), int'(r) + 3, int'(r) + 4);
+    expect_taken("enter", Follow, int'(r), int'(r) + 3, int'(r) + 4);
+    for (int u = 0; u < Units; u++)
+      if (link_errors[u] != 0) fail($sformatf("enter: unit %0d flagged %0d link errors", u, link_errors[u]));
+  endtask
+
+  initial begin
+    static int unsigned seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    seed_random(seed);
+    for (int u = 0; u < Units; u++) begin
+      stripe_mode[u] = 1'b0;
+      leader[u] = 1'b0;
+      mode_pic[u] = '0;
+    end
+
+    leave_stripe_mode();
+    enter_stripe_mode();
+    $display("METRIC: switches leave and enter, %0d cycles", cycle);
+    if (errors == 0) begin
+      $display("RESULT: PASS");
+      $finish;
+    end else begin
+      $fatal(1, "RESULT: FAIL %0d errors", errors);
+    end
+  end
+
+endmodule
