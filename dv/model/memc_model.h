@@ -959,6 +959,7 @@ class Model {
   bool restart_sent_ = false;      // a restart was sent and no decision of r or later since
   uint16_t last_restart_ = 0;
   void send_decision(const Decision&);
+  bool captured_as_leader(uint16_t number) const;  // newest picture of that number
   bool is_leader() const { return configured_ && current_.stripe_mode && current_.leader; }
   bool detector_here() const {
     return !external_ && (!configured_ || !current_.stripe_mode || current_.leader);

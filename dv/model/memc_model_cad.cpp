@@ -378,7 +378,7 @@ void Model::flush_detector() {
 void Model::take_step(CadStep step) {
   cad_irq_ |= step.irq();
   for (const Decision& d : step.decisions) {
-    if (is_leader())
+    if (is_leader() || captured_as_leader(d.pic))
       send_decision(d);
     else
       take_decision(d);
@@ -504,13 +504,20 @@ void Model::send_decision(const Decision& d) {
 }
 
 CadStep Model::chain_record(const PicStats& sum, bool restart) {
-  if (!is_leader()) throw std::logic_error("chain_record: not the leader in stripe mode");
   size_t held = pictures_.size();
   for (size_t i = pictures_.size(); i > 0; --i)
     if (pictures_[i - 1].number == sum.pic && pictures_[i - 1].complete) {
       held = i - 1;
       break;
     }
+
+  // Once the leader has left stripe mode its pictures in stripe mode still go to the
+  // detector by their chain records, and the records of later pictures are its own.
+  if (!is_leader()) {
+    if (!configured_ || current_.stripe_mode)
+      throw std::logic_error("chain_record: not the leader in stripe mode");
+    if (held == pictures_.size() || !captured_as_leader(sum.pic)) return CadStep{};
+  }
 
   if (restart) {
     const bool stale = restart_sent_ && pic_before(sum.pic, last_restart_);
@@ -575,6 +582,16 @@ void Model::link_record(const Decision& d) {
     return;
   }
   if (!expecting_) return;  // stripe mode from reset, nothing expected before a restart
+
+  // Standalone, only the decisions that pictures captured in stripe mode still owe are taken
+  if (configured_ && !current_.stripe_mode) {
+    if (d.apply || d.pic != expected_pic_) return;
+    bool owed = false;
+    for (size_t i = pictures_.size(); i > 0 && !owed; --i)
+      owed = pictures_[i - 1].number == d.pic && pictures_[i - 1].settings.stripe_mode &&
+             !pictures_[i - 1].decided;
+    if (!owed) return;
+  }
   if (d.apply) {
     if (apply_held_) {
       ++link_errors_;
@@ -593,6 +610,13 @@ void Model::link_record(const Decision& d) {
   run_passes();
   advance_outputs();
   evict();
+}
+
+bool Model::captured_as_leader(uint16_t number) const {
+  for (size_t i = pictures_.size(); i > 0; --i)
+    if (pictures_[i - 1].number == number)
+      return pictures_[i - 1].settings.stripe_mode && pictures_[i - 1].settings.leader;
+  return false;
 }
 
 // Every picture not yet decided is decided here as video without a cut, and the next
