@@ -637,7 +637,7 @@ void Instance::check_counters(uint32_t err_mask) {
   }
 
   // Standalone statistics on the link, record i of captured picture i
-  if (!bench_.chain()) {
+  if (!bench_.chain() && own_records) {
     check(link_records.size() == captured, "%zu link statistics records, %u pictures captured",
           link_records.size(), captured);
     for (unsigned pic = 0; pic < link_records.size(); ++pic) {
@@ -1254,10 +1254,11 @@ void Instance::sample(uint64_t cycle, bool out_of_reset) {
           *p.bready, *p.pready, *p.irq, *p.stats_valid_o, *p.decision_valid_o);
   }
   if (out_of_reset && *p.decision_valid_o) {
-    check(bench_.chain(), "link_decision_valid_o high in a standalone instance");
+    check(bench_.chain() || bench_.link_loopback, "link_decision_valid_o high in a standalone "
+          "instance");
     link_decisions.push_back(memc::unpack_decision(*p.decision_o));
     if (bench_.link_models) {
-      check(index == Bench::kLeader, "instance %d sends a link record %s", index,
+      check(index == bench_.leader_index(), "instance %d sends a link record %s", index,
             describe_decision(link_decisions.back()).c_str());
       bench_.leader_record(link_decisions.back(), cycle);
     }
@@ -1504,11 +1505,11 @@ void Bench::chain_stats(int i, const std::vector<uint8_t>& bits) {
           "instance %d: chain record of picture %u differs from the sum of the models of "
           "instances 0 to %d (sad_prev %u, model %u)", i, got.pic, i, got.sad_prev, sum.sad_prev);
   }
-  if (i == kLeader) instances_[i]->chain_event(got, restart);
+  if (i == leader_index()) instances_[i]->chain_event(got, restart);
 }
 
 void Bench::leader_record(const memc::Decision& record, uint64_t cycle) {
-  memc::Model& leader = *instances_[kLeader]->model;
+  memc::Model& leader = *instances_[leader_index()]->model;
   memc::Decision want;
   bool have = false;
   const char* kind = "record with restart and apply";
@@ -1530,7 +1531,7 @@ void Bench::leader_record(const memc::Decision& record, uint64_t cycle) {
 }
 
 void Bench::check_link_sent() {
-  memc::Model& leader = *instances_[kLeader]->model;
+  memc::Model& leader = *instances_[leader_index()]->model;
   memc::Decision left;
   if (leader.pop_sent_restart(left) || leader.pop_sent_apply(left) || leader.pop_sent_decision(left))
     fail("the leader's model still expects the record %s", describe_decision(left).c_str());
@@ -1596,18 +1597,27 @@ void Bench::step() {
   Instance& first = *instances_[0];
   if (!chain_) {
     *first.p.stats_valid_i = link_valid_;
+    link_valid_ = false;
     for (unsigned word = 0; word < 15; ++word) (*first.p.stats_i)[word] = 0;
     for (size_t byte = 0; byte < link_stats_.size() && byte < 59; ++byte)
       (*first.p.stats_i)[byte / 4] |= uint32_t(link_stats_[byte]) << (8 * (byte % 4));
     *first.p.decision_valid_i = 0;
     *first.p.decision_i = 0;
+    if (link_loopback) {
+      *first.p.decision_valid_i = *first.p.decision_valid_o;
+      *first.p.decision_i = *first.p.decision_o;
+    } else if (!decisions_in_.empty() && out_of_reset) {
+      *first.p.decision_valid_i = 1;
+      *first.p.decision_i = memc::pack_decision(decisions_in_.front());
+      link_due_.push_back({cycle_ + 1, decisions_in_.front()});
+      decisions_in_.pop_front();
+    }
   }
 
   eval_half(false);
   for (auto& instance : instances_) instance->sample(cycle_, out_of_reset && this->out_of_reset(instance->index));
   eval_half(true);
   for (auto& instance : instances_) instance->update(cycle_);
-  link_valid_ = false;
 
   // link records offered from this edge
   while (!link_due_.empty() && link_due_.front().cycle <= cycle_) {
@@ -1667,6 +1677,7 @@ void Bench::reset(unsigned cycles, bool mid_traffic) {
   for (auto& instance : instances_) instance->reset_state();
   for (auto& model : before_reset_) model.reset();
   link_due_.clear();
+  decisions_in_.clear();
 
   if (mid_traffic) note("reset asserted at cycle %" PRIu64, cycle_);
   run(cycles);

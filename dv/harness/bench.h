@@ -403,6 +403,7 @@ class Instance {
   std::vector<MePass> me_passes;
   unsigned retain = 6;  // pictures the model keeps, set before bench.reset()
 
+  bool own_records = true;     // standalone link_stats_o records are the own statistics
   bool drop_tracking = false;  // read DROP_COUNT before every start of picture
   bool poll_irq = true;        // read IRQ_STATUS now and then and check irq against it
   uint32_t irq_enable = 0;
@@ -568,6 +569,15 @@ class Bench {
 
   // Stripe link of a single instance
   void drive_link(bool valid, const std::vector<uint8_t>& stats);
+
+  // With link_loopback, link_decision_o of a single instance drives its own link_decision_i,
+  // so it leads a chain of one and, with link_models set, its model takes the leader's part.
+  // Otherwise send_decision puts a record on link_decision_i for one cycle, the next one
+  // free, and the model takes it at the edge from which memc_dec_link offers it.
+  bool link_loopback = false;
+  void send_decision(const memc::Decision& record) { decisions_in_.push_back(record); }
+  bool decisions_waiting() const { return !decisions_in_.empty(); }
+  int leader_index() const { return chain_ ? kLeader : 0; }
   std::function<void(int instance, const std::vector<uint8_t>& stats)> link_seen;
 
   bool chain() const { return chain_; }
@@ -589,6 +599,7 @@ class Bench {
   uint64_t reset_release_ = 0;  // cycle that ends at the first edge with rst_n high
   bool link_valid_ = false;
   std::vector<uint8_t> link_stats_;
+  std::deque<memc::Decision> decisions_in_;
 
   friend class Instance;
   struct LinkDelivery {
