@@ -1,0 +1,602 @@
+#include "common.h"
+#include "stripe_link.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <deque>
+#include <optional>
+#include <string>
+#include <vector>
+
+using namespace tb;
+
+namespace {
+
+uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
+
+// TEST LEADER
+// Stands in for the leader of a chain whose first instance is the one under test, so the
+// chain record of every picture is the instance's own record on link_stats_o. The detector
+// is the model's. Restarts, applies and decisions follow the rules of Sending, each decision
+// a random delay after the chain record that releases it.
+class TestLeader {
+ public:
+  TestLeader(Bench& bench, Instance& dut, const memc::Settings& s)
+      : bench_(bench), dut_(dut), settings_(s) {
+    dut.on_cycle = [this](uint64_t) { step(); };
+  }
+  ~TestLeader() { dut_.on_cycle = nullptr; }
+
+  unsigned min_delay = 100, max_delay = 400;  // decision after its chain record
+  bool restart_on_flag = true;
+  std::optional<uint16_t> last_pic;  // no record from this picture on goes to the detector
+  std::vector<bool> bottom;          // parity of every picture sent, in capture order
+
+  struct Sent {
+    uint64_t cycle;
+    memc::Decision record;
+  };
+  std::vector<Sent> sent;
+
+  // A reset leader sends nothing and forgets what it had still to send
+  void reset() {
+    live_ = false;
+    last_pic.reset();
+    due_.clear();
+    detector_ = memc::CadenceDetector();
+    stepped_ = false;
+  }
+
+  // Restart r now, from a leader that has left its reset or from the running one
+  void restart(uint16_t r) {
+    due_.clear();
+    memc::Decision record;
+    record.restart = true;
+    record.pic = r;
+    push_now(record);
+    flush();
+    waiting_for_ = r;
+    live_ = true;
+  }
+
+  void apply(uint16_t pic) {
+    memc::Decision record;
+    record.apply = true;
+    record.apply_pic = pic;
+    push_now(record);
+  }
+
+  unsigned restarts() const {
+    unsigned count = 0;
+    for (const Sent& s : sent) count += is_restart(s.record);
+    return count;
+  }
+
+  const Sent* find(uint16_t pic, size_t from = 0) const {
+    for (size_t n = from; n < sent.size(); ++n)
+      if (is_decision(sent[n].record) && sent[n].record.pic == pic) return &sent[n];
+    return nullptr;
+  }
+
+  bool idle() const { return due_.empty() && !bench_.decisions_waiting(); }
+
+ private:
+  struct Due {
+    uint64_t cycle;
+    memc::Decision record;
+  };
+
+  void push_now(const memc::Decision& record) {
+    bench_.send_decision(record);
+    sent.push_back({bench_.cycle(), record});
+  }
+
+  void flush() {
+    if (stepped_) detector_.flush();
+    stepped_ = false;
+  }
+
+  void step() {
+    while (records_ < dut_.link_records.size()) record(dut_.link_records[records_++]);
+    while (!due_.empty() && due_.front().cycle <= bench_.cycle()) {
+      push_now(due_.front().record);
+      due_.pop_front();
+    }
+  }
+
+  void record(const std::vector<uint8_t>& bits) {
+    const size_t index = records_ - 1;
+    if (!live_) return;
+    bool flagged = false;
+    const memc::PicStats stats = memc::unpack_link_stats(bits, &flagged);
+    if (waiting_for_) {
+      if (flagged || stats.pic != *waiting_for_) return;
+      waiting_for_.reset();
+    }
+    if (flagged) {
+      flush();
+      if (restart_on_flag) restart(uint16_t(stats.pic + kRestartGap));
+      return;
+    }
+    if (last_pic && !memc::pic_before(stats.pic, *last_pic)) return;
+    memc::CadRecord input;
+    input.interlaced = settings_.interlaced;
+    input.bottom = settings_.interlaced && index < bottom.size() && bottom[index];
+    input.cfg = settings_.cad;
+    input.stats = stats;
+    stepped_ = true;
+    for (const memc::Decision& d : detector_.step(input).decisions) {
+      const uint64_t delay = min_delay + bench_.rng.below(max_delay - min_delay + 1);
+      const uint64_t at = std::max(bench_.cycle() + delay, due_.empty() ? 0 : due_.back().cycle + 1);
+      due_.push_back({at, d});
+    }
+  }
+
+  Bench& bench_;
+  Instance& dut_;
+  memc::Settings settings_;
+  memc::CadenceDetector detector_;
+  bool stepped_ = false, live_ = true;
+  size_t records_ = 0;
+  std::optional<uint16_t> waiting_for_;
+  std::deque<Due> due_;
+};
+
+Image pan(unsigned width, unsigned height, unsigned n, uint64_t scene = 23) {
+  return texture_image(width, height, 3 * int(n), int(n % 3), scene);
+}
+
+// Every decision the leader sent since from was taken by the model for the newest
+// picture of its number
+unsigned check_taken(Instance& dut, const TestLeader& leader, size_t from, const char* what) {
+  unsigned taken = 0;
+  for (size_t n = from; n < leader.sent.size(); ++n) {
+    const memc::Decision& d = leader.sent[n].record;
+    if (!is_decision(d)) continue;
+    const int pic = dut.model->find_picture(d.pic);
+    check(pic >= 0 && dut.model->decided(unsigned(pic)) && dut.model->decision(unsigned(pic)) == d,
+          "%s: the leader sent %s, the model's picture of that number holds %s", what,
+          describe(d).c_str(),
+          pic >= 0 && dut.model->decided(unsigned(pic))
+              ? describe(dut.model->decision(unsigned(pic))).c_str() : "no decision");
+    ++taken;
+  }
+  return taken;
+}
+
+}  // namespace
+
+// LEAVING STRIPE MODE, FOLLOWER
+// The instance is first in the chain, behind a leader whose decisions come 1,500 to 4,000
+// cycles after their chain records. Pictures 8 to 11 follow the start-up restart, and 10
+// starts a darker scene. While 11 is captured a commit clears LINK, and the apply for 12
+// arrives before the decisions of 8 to 11. The leader is standalone from 12 on as well, so
+// it sends no later decision. Pictures 8 to 11 must take the leader's decisions and be
+// output, and the instance must go on as standalone.
+MEMC_TEST(link_leave_follower, 9101) {
+  const unsigned width = 64, height = 16, apply_at = 12, last = 15;
+  Instance& dut = bench.dut();
+  dut.retain = 24;
+  memc::Settings s = settings(width, height, 60, 120);
+  s.rings[memc::RingDec].count = 7;
+  s.rings[memc::RingProc].count = 7;
+  s.stripe_mode = true;
+  s.chain_first = true;
+  memc::Settings standalone = s;
+  standalone.stripe_mode = standalone.chain_first = false;
+  auto picture = [&](unsigned number) {
+    return number >= 10 ? darker(pan(width, height, number, 37)) : pan(width, height, number);
+  };
+
+  bench.reset();
+  bring_up(dut);
+  traffic(dut, 0.9, 0.9, 60, 40);
+  TestLeader leader(bench, dut, s);
+  leader.min_delay = 1500;
+  leader.max_delay = 4000;
+  leader.last_pic = apply_at;
+  check(dut.commit(s) == 0, "stripe settings refused");
+
+  // Picture 0, then the restart to 8
+  dut.send(picture(0));
+  bench.run_until([&] { return leader.restarts() == 1; }, "start-up restart");
+  check(leader.sent.back().record.pic == 8, "start-up restart to %u, 8 expected",
+        leader.sent.back().record.pic);
+  bench.run(32);
+  for (unsigned number = 8; number <= 10; ++number) dut.send(picture(number));
+  bench.run_until([&] { return dut.source.empty(); }, "pictures 8 to 10 accepted");
+
+  // Commit during the capture of 11, then the leader's apply for 12
+  dut.send(picture(11));
+  const size_t accepted = dut.accepted_beats.size();
+  bench.run_until([&] { return dut.accepted_beats.size() > accepted; }, "start of picture 11");
+  check(dut.model->number_of(dut.model->captured()) == 11, "picture 11 is numbered %u",
+        dut.model->number_of(dut.model->captured()));
+  check(dut.commit(standalone) == 0, "standalone settings refused");
+  const size_t apply_sent = leader.sent.size();
+  leader.apply(apply_at);
+  for (unsigned number = 8; number <= 11; ++number)
+    check(leader.find(uint16_t(number)) == nullptr, "the decision of %u was sent before the "
+          "apply, the stimulus needs it later", number);
+  check(!(dut.source.empty()), "picture 11 was captured before the commit was written");
+
+  for (unsigned number = apply_at; number <= last; ++number) dut.send(picture(number));
+  bench.run_until([&] { return dut.source.empty(); }, "pictures 12 to 15 accepted");
+  bench.run_until([&] { return leader.idle(); }, "decisions of 8 to 11 sent");
+  for (unsigned number = 8; number <= 11; ++number) {
+    const TestLeader::Sent* d = leader.find(uint16_t(number));
+    check(d != nullptr, "the leader never released the decision of %u", number);
+    check(d->cycle > leader.sent[apply_sent].cycle, "decision of %u before the apply", number);
+  }
+  drain_and_check(dut);
+
+  // Pictures 8 to 11 with the leader's decisions, the cut among them
+  const unsigned taken = check_taken(dut, leader, 0, "link_leave_follower");
+  check(taken == 4, "%u decisions sent, those of 8 to 11 expected", taken);
+  bool cut = false;
+  for (const TestLeader::Sent& d : leader.sent) cut = cut || (is_decision(d.record) && d.record.cut);
+  check(cut, "no decision of 8 to 11 carries the cut, the stimulus needs one");
+  const uint32_t status = dut.read(reg::kStatus);
+  check(!(status & reg::kStatusPending), "STATUS 0x%x at the end, the standalone set is applied",
+        status);
+  note("%u outputs against the model, IN_COUNT %u", dut.sink.pictures_seen(),
+       dut.model->captured());
+}
+
+// LEAVING STRIPE MODE, LEADER
+// One instance leads a chain of one with its decision output wired to its input, on 3:2
+// fields and on 3:2 frames with LOCK_PERIODS 1. Once CAD_STATUS predicts phase 0 for the
+// next picture n, a commit clears LINK, so the apply goes out for n + 1 and n is captured in
+// stripe mode. Its decision is released after the switch. The leader must send it, and
+// every other decision of a picture captured in stripe mode, on link_decision_o, and no
+// decision of a later picture.
+namespace {
+
+void leave_as_leader(Bench& bench, bool fields) {
+  const char* what = fields ? "3:2 fields" : "3:2 frames";
+  const unsigned width = 64, height = fields ? 64 : 32, count = 26;
+  using namespace tb::pulldown;
+  Clip clip = pulldown_clip(bench, fields ? "fields_32" : "frames_32",
+                            fields ? "--pattern 23 --scan fields" : "--pattern 23 --scan frames",
+                            width, height, count);
+  Instance& dut = bench.dut();
+  dut.retain = 40;
+  const uint64_t base = 0x100000000ull;
+  memc::Settings s = settings(width, height, 60, 120, base);
+  s.interlaced = fields;
+  if (fields) {
+    memc::Ring& raw = s.rings[memc::RingRaw];
+    raw.base = base + 0x40000000;
+    raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
+    raw.count = 8;
+  }
+  s.rings[memc::RingDec].count = 8;
+  s.rings[memc::RingProc].count = 8;
+  s.cad.film_32 = true;
+  s.cad.lock_periods = 1;
+  s.stripe_mode = s.chain_first = s.leader = true;
+  memc::Settings standalone = s;
+  standalone.stripe_mode = standalone.chain_first = standalone.leader = false;
+
+  bench.link_models = true;
+  bench.link_loopback = true;
+  bench.reset();
+  bring_up(dut);
+  traffic(dut, 0.9, 0.9, 60, 40);
+  check(dut.commit(s) == 0, "%s: stripe settings refused", what);
+
+  int switched = -1;  // capture index of n
+  for (unsigned t = 0; t < count; ++t) {
+    dut.send(clip.pictures[t].image, clip.pictures[t].bottom);
+    bench.run_until([&] { return dut.link_records.size() > t; }, "record of the picture");
+    bench.run(Instance::kCadSettle);
+    if (switched >= 0 || t < 2) continue;
+    const uint32_t cad = dut.read(reg::kCadStatus);
+    if ((cad & 3) != memc::Cad32 || ((cad >> 4) & 7) != 0) continue;
+    check(dut.commit(standalone) == 0, "%s: standalone settings refused", what);
+    switched = int(t) + 1;
+  }
+  check(switched >= 0 && switched + 4 < int(count), "%s: CAD_STATUS never predicted phase 0 "
+        "early enough in %u pictures", what, count);
+  bench.run_until([&] { return dut.source.empty(); }, "every picture accepted");
+  bench.run_until([&] { return dut.link_records.size() >= count; }, "record of the last picture");
+  dut.set_enable(false);
+
+  // Every decision the model sends has left before the outputs are counted
+  const uint64_t give_up = bench.cycle() + 8000;
+  bench.run_until([&] { return !dut.model->sends_pending() || bench.cycle() > give_up; },
+                  "decisions of the pictures in stripe mode");
+  bench.check_link_sent();
+  drain_and_check(dut);
+
+  // Link records against the pictures' modes
+  const uint16_t n = dut.model->number_of(unsigned(switched));
+  check(dut.model->settings_of(unsigned(switched)).stripe_mode &&
+            !dut.model->settings_of(unsigned(switched) + 1).stripe_mode,
+        "%s: the model applied the standalone set elsewhere than at picture %u", what, n + 1);
+  bool apply = false, decision_of_n = false;
+  for (const memc::Decision& d : dut.link_decisions) {
+    if (is_apply(d)) {
+      check(d.apply_pic == uint16_t(n + 1), "%s: apply of %u, %u expected", what, d.apply_pic,
+            n + 1);
+      apply = true;
+    }
+    if (!is_decision(d)) continue;
+    const int pic = dut.model->find_picture(d.pic);
+    check(pic >= 0 && dut.model->settings_of(unsigned(pic)).stripe_mode, "%s: decision of %u "
+          "sent, a picture captured standalone", what, d.pic);
+    decision_of_n = decision_of_n || d.pic == n;
+  }
+  check(apply, "%s: no apply sent", what);
+  check(decision_of_n, "%s: the decision of %u, captured in stripe mode, never left on "
+        "link_decision_o", what, n);
+  const memc::Decision& decided = dut.model->decision(unsigned(switched));
+  note("%s: LINK cleared before picture %u, decided %s, %u outputs against the model", what, n,
+       describe(decided).c_str(), dut.sink.pictures_seen());
+}
+
+}  // namespace
+
+MEMC_TEST(link_leave_leader, 9102) {
+  leave_as_leader(bench, true);
+  leave_as_leader(bench, false);
+}
+
+// UPSTREAM RECORDS OF A STANDALONE INSTANCE
+// The instance leads a chain and is not first, with its decision output wired to its input,
+// and the harness plays its upstream neighbour. After the start-up restart it captures
+// pictures with the neighbour's records, then a commit clears LINK at the announced
+// picture. The input ends and ENABLE is cleared while the neighbour, standalone as well,
+// sends the records of its next 12 pictures 300 cycles apart. The records of the next
+// eight pictures are held without an error, and each later one must be dropped and set
+// ERR_STATUS.LINK.
+MEMC_TEST(link_upstream_window, 9103) {
+  const unsigned width = 64, height = 8, before = 4, after = 2, window = 8, late = 12;
+  Instance& dut = bench.dut();
+  dut.retain = 24;
+  dut.own_records = false;
+  memc::Settings s = settings(width, height, 60, 120);
+  s.stripe_mode = s.leader = true;
+  memc::Settings standalone = s;
+  standalone.stripe_mode = standalone.leader = false;
+
+  // The neighbour's own statistics, from a model of its stripe
+  memc::Model neighbour;
+  neighbour.set_enable(true);
+  check(neighbour.commit(settings(width, height, 60, 120)) == 0, "neighbour settings refused");
+  std::vector<memc::PicStats> upstream;  // what the neighbour sent, by capture index
+  std::deque<std::pair<uint64_t, std::vector<uint8_t>>> due;
+  auto neighbour_picture = [&](unsigned t) {
+    if (t == 1) {
+      neighbour.set_enable(false);  // the start-up restart leaves picture 1 without a predecessor
+      neighbour.set_enable(true);
+    }
+    for (const memc::Beat& beat : picture_beats(pan(width, height, t, 41))) neighbour.input_beat(beat);
+  };
+  auto queue_record = [&](const memc::PicStats& stats, bool restart, uint64_t at) {
+    due.push_back({at, memc::pack_link_stats(stats, restart)});
+  };
+
+  bench.link_models = true;
+  bench.link_loopback = true;
+  bench.check_chain_sums = false;
+  bench.reset();
+  bring_up(dut);
+  traffic(dut, 0.9, 0.9, 60, 40);
+  size_t started = 0, scanned = 0, opened = 0;
+  dut.on_cycle = [&](uint64_t) {
+    // The neighbour's record of each picture follows the start of its capture
+    for (; scanned < dut.accepted_beats.size(); ++scanned) opened += dut.accepted_beats[scanned].sop;
+    while (started < opened && started < upstream.size()) {
+      memc::PicStats stats = upstream[started];
+      stats.pic = dut.model->number_of(unsigned(started));
+      queue_record(stats, dut.model->restarts() == 0, bench.cycle() + 40);
+      ++started;
+    }
+    if (!due.empty() && due.front().first <= bench.cycle()) {
+      bench.drive_link(true, due.front().second);
+      due.pop_front();
+    }
+  };
+  check(dut.commit(s) == 0, "stripe settings refused");
+
+  unsigned sent = 0;
+  auto send_next = [&] {
+    neighbour_picture(sent);
+    upstream.push_back(neighbour.stats(sent));
+    dut.send(pan(width, height, sent));
+    ++sent;
+    bench.run_until([&] { return dut.source.empty(); }, "picture accepted");
+  };
+  send_next();
+  bench.run_until([&] {
+    for (const memc::Decision& d : dut.link_decisions)
+      if (is_restart(d)) return true;
+    return false;
+  }, "start-up restart");
+  bench.run(32);
+  for (unsigned n = 0; n < before; ++n) send_next();
+
+  // LINK cleared at the announced picture
+  const size_t decisions = dut.link_decisions.size();
+  check(dut.commit(standalone) == 0, "standalone settings refused");
+  bench.run_until([&] { return dut.link_decisions.size() > decisions; }, "apply record");
+  const memc::Decision announced = dut.link_decisions[decisions];
+  check(is_apply(announced), "the leader sent %s after the commit, an apply expected",
+        describe(announced).c_str());
+  for (unsigned n = 0; n < kApplyLead + after; ++n) send_next();
+  bench.run_until([&] { return dut.link_records.size() >= sent && due.empty(); },
+                  "records of every picture");
+  const unsigned last = dut.model->captured() - 1;
+  const int applied = dut.model->find_picture(announced.apply_pic);
+  check(applied > 0 && !dut.model->settings_of(unsigned(applied)).stripe_mode &&
+            dut.model->settings_of(unsigned(applied) - 1).stripe_mode,
+        "the model did not apply the standalone set at picture %u", announced.apply_pic);
+  dut.set_enable(false);
+  const uint32_t err_before = read_err(dut);
+  check(!(err_before & reg::kErrLink), "ERR_STATUS 0x%x before the neighbour's late records",
+        err_before);
+
+  // The neighbour's next twelve pictures, 300 cycles apart
+  const uint16_t next = uint16_t(dut.model->number_of(last) + 1);
+  uint64_t at = bench.cycle();
+  for (unsigned n = 0; n < late; ++n) {
+    neighbour_picture(sent + n);
+    memc::PicStats stats = neighbour.stats(sent + n);
+    stats.pic = uint16_t(next + n);
+    at += 300;
+    queue_record(stats, false, at);
+    bench.run_until([&] { return due.empty(); }, "neighbour's record");
+    bench.run(100);
+    const uint32_t err = read_err(dut);
+    check(bool(err & reg::kErrLink) == (n >= window), "ERR_STATUS 0x%x after the upstream record "
+          "of picture %u, the instance's next picture being %u", err, next + n, next);
+  }
+  drain_and_check(dut, reg::kErrLink);
+  bench.check_link_sent();
+
+  // Chain records: the own statistics and the neighbour's, own alone once standalone
+  unsigned summed = 0;
+  for (unsigned pic = 0; pic < dut.model->captured(); ++pic) {
+    if (dut.model->record_restart(pic)) continue;
+    memc::PicStats expected = dut.model->stats(pic);
+    if (dut.model->settings_of(pic).stripe_mode) {
+      expected = memc::add_stats(expected, upstream[pic]);
+      ++summed;
+    }
+    expected.pic = dut.model->number_of(pic);
+    check(dut.link_records[pic] == memc::pack_link_stats(expected, false), "chain record of "
+          "picture %u differs from the %s", expected.pic,
+          dut.model->settings_of(pic).stripe_mode ? "sum of the own and the neighbour's statistics"
+                                                  : "own statistics");
+  }
+  check(summed >= before, "%u chain records summed", summed);
+  dut.on_cycle = nullptr;
+  note("next picture %u, %u late records, %u chain records summed", next, late, summed);
+}
+
+// RESTART TO NUMBERS STILL HELD
+// The instance is first in the chain. After the start-up restart to 8 pictures are decided up
+// to 12, then the leader is reset, so no decision comes and the input stalls once the rings
+// are full. The reset leader's restart r follows, and four pictures after it. r is 8, or
+// three behind the instance's next picture. Each of eight cases draws the input format,
+// noise reduction, estimation and rings at or one above their minimum counts, and sends
+// the restart either once the input stalls or once every output before it has been made.
+namespace {
+
+struct RestartCase {
+  bool interlaced, nr, me, quiet;
+  unsigned extra[5];
+};
+
+void restart_case(Bench& bench, bool behind, unsigned index) {
+  const unsigned width = 64, height = 16, decided_to = 12, after = 4;
+  Rng& rng = bench.rng;
+  RestartCase c{};
+  c.interlaced = rng.chance(0.5);
+  c.nr = rng.chance(0.5);
+  c.me = rng.chance(0.5);
+  c.quiet = index % 2 == 1;
+  for (unsigned& extra : c.extra) extra = rng.below(2);
+
+  const uint64_t base = 0x100000000ull;
+  memc::Settings s = c.me ? me_settings(width, height, 60, 120, base)
+                          : settings(width, height, 60, 120, base);
+  s.interlaced = c.interlaced;
+  s.nr_enable = c.nr;
+  s.vec_const = !c.me;
+  const bool pass = c.interlaced || c.nr;
+  if (pass) {
+    memc::Ring& raw = s.rings[memc::RingRaw];
+    raw.base = base + 0x40000000;
+    raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
+    raw.count = 4 + c.extra[memc::RingRaw];
+  }
+  s.rings[memc::RingDec].count = 4 + c.extra[memc::RingDec];
+  s.rings[memc::RingProc].count = (pass ? 3 : 4) + c.extra[memc::RingProc];
+  if (c.me) {
+    s.rings[memc::RingVec].count = 3 + c.extra[memc::RingVec];
+    s.rings[memc::RingEro].count = 3 + c.extra[memc::RingEro];
+  }
+  s.stripe_mode = s.chain_first = true;
+  char what[160];
+  snprintf(what, sizeof what, "case %u (%s%s%s, D %u P %u R %u V %u E %u, restart %s)", index,
+           c.interlaced ? "fields" : "frames", c.nr ? ", NR" : "", c.me ? ", estimation" : "",
+           s.rings[memc::RingDec].count, s.rings[memc::RingProc].count,
+           pass ? s.rings[memc::RingRaw].count : 0, c.me ? s.rings[memc::RingVec].count : 0,
+           c.me ? s.rings[memc::RingEro].count : 0, c.quiet ? "after the outputs" : "at the stall");
+
+  Instance& dut = bench.dut();
+  dut.retain = 32;
+  bench.reset();
+  bring_up(dut);
+  traffic(dut, 0.9, 0.9, 60, 40);
+  TestLeader leader(bench, dut, s);
+  check(dut.commit(s) == 0, "%s: settings refused", what);
+  const unsigned lines = c.interlaced ? height / 2 : height;
+  unsigned sent = 0;
+  auto send = [&] {
+    const bool bottom = c.interlaced && sent % 2 == 1;
+    leader.bottom.push_back(bottom);
+    dut.send(pan(width, lines, sent), bottom);
+    ++sent;
+  };
+
+  // Picture 0, restart to 8, pictures up to 12 decided
+  send();
+  bench.run_until([&] { return leader.restarts() == 1; }, "start-up restart");
+  bench.run(32);
+  for (unsigned number = 8; number <= decided_to; ++number) send();
+  bench.run_until([&] { return leader.find(decided_to) != nullptr; }, "decision of 12");
+
+  // Reset of the leader, then the stall
+  leader.reset();
+  for (unsigned n = 0; n < 8; ++n) send();
+  uint64_t still = bench.cycle();
+  size_t accepted = dut.accepted_beats.size();
+  bench.run_until([&] {
+    if (dut.accepted_beats.size() != accepted) {
+      accepted = dut.accepted_beats.size();
+      still = bench.cycle();
+    }
+    return bench.cycle() > still + 1000 && dut.source.presenting_sop();
+  }, "input stalled");
+  if (c.quiet) {
+    bench.run_until([&] { return dut.sink.all_seen(); }, "every output before the restart");
+    bench.run(1000);
+  }
+  const unsigned held = dut.model->captured();
+  const uint16_t next = uint16_t(dut.model->number_of(held - 1) + 1);
+  const uint16_t r = behind ? uint16_t(next - 3) : uint16_t(8);
+  check(memc::pic_before(r, next) && dut.model->find_picture(r) >= 0, "%s: restart %u finds no "
+        "picture of that number held, the next picture is %u", what, r, next);
+  const size_t restart_at = leader.sent.size();
+  leader.restart(r);
+  const unsigned queued = sent - held;
+  for (unsigned n = queued; n < after; ++n) send();
+  bench.run_until([&] { return dut.source.empty() && dut.link_records.size() >= sent; },
+                  "records of every picture");
+  bench.run_until([&] { return leader.idle(); }, "decisions of every picture");
+  drain_and_check(dut);
+
+  // The new pictures took the new leader's decisions, the old ones were output as video
+  const unsigned taken = check_taken(dut, leader, restart_at, what);
+  check(dut.model->captured() == held + std::max(queued, after) && taken == std::max(queued, after),
+        "%s: %u pictures captured after the restart, %u decisions taken", what,
+        dut.model->captured() - held, taken);
+  check(dut.model->number_of(held) == r, "%s: the first picture after the restart is %u", what,
+        dut.model->number_of(held));
+  note("%s: next picture %u at the restart to %u, %u outputs against the model", what, next, r,
+       dut.sink.pictures_seen());
+}
+
+}  // namespace
+
+MEMC_TEST(link_restart_held, 9104) {
+  for (unsigned index = 0; index < 8; ++index) restart_case(bench, false, index);
+}
+
+MEMC_TEST(link_restart_behind, 9105) {
+  for (unsigned index = 0; index < 8; ++index) restart_case(bench, true, index);
+}
