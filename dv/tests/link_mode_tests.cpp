@@ -169,13 +169,20 @@ unsigned check_taken(Instance& dut, const TestLeader& leader, size_t from, const
 
 // LEAVING STRIPE MODE, FOLLOWER
 // The instance is first in the chain, behind a leader whose decisions come 1,500 to 4,000
-// cycles after their chain records. Pictures 8 to 11 follow the start-up restart, and 10
-// starts a darker scene. While 11 is captured a commit clears LINK, and the apply for 12
-// arrives before the decisions of 8 to 11. The leader is standalone from 12 on as well, so
-// it sends no later decision. Pictures 8 to 11 must take the leader's decisions and be
-// output, and the instance must go on as standalone.
-MEMC_TEST(link_leave_follower, 9101) {
-  const unsigned width = 64, height = 16, apply_at = 12, last = 15;
+// cycles after their chain records. While picture m - 1 is captured a commit clears LINK,
+// and the apply for m arrives before the decisions of the last pictures captured in stripe
+// mode. The leader is standalone from m on as well, so it sends no later decision. The
+// pictures in stripe mode must take the leader's decisions and be output, and the instance
+// must go on as standalone. The first case switches at 12, the second at 17 with a darker
+// scene from 15 on, so that an owed decision carries a cut, which a restart cannot give
+// before the detector's averages have taken four measures.
+namespace {
+
+void leave_as_follower(Bench& bench, unsigned apply_at, unsigned cut_at) {
+  const unsigned width = 64, height = 16, standalone_pictures = 4;
+  const unsigned last = apply_at + standalone_pictures - 1;
+  char what[64];
+  snprintf(what, sizeof what, "apply at %u%s", apply_at, cut_at ? ", cut owed" : "");
   Instance& dut = bench.dut();
   dut.retain = 24;
   memc::Settings s = settings(width, height, 60, 120);
@@ -186,7 +193,8 @@ MEMC_TEST(link_leave_follower, 9101) {
   memc::Settings standalone = s;
   standalone.stripe_mode = standalone.chain_first = false;
   auto picture = [&](unsigned number) {
-    return number >= 10 ? darker(pan(width, height, number, 37)) : pan(width, height, number);
+    return cut_at && number >= cut_at ? darker(pan(width, height, number, 37))
+                                      : pan(width, height, number);
   };
 
   bench.reset();
@@ -195,53 +203,66 @@ MEMC_TEST(link_leave_follower, 9101) {
   TestLeader leader(bench, dut, s);
   leader.min_delay = 1500;
   leader.max_delay = 4000;
-  leader.last_pic = apply_at;
-  check(dut.commit(s) == 0, "stripe settings refused");
+  leader.last_pic = uint16_t(apply_at);
+  check(dut.commit(s) == 0, "%s: stripe settings refused", what);
 
   // Picture 0, then the restart to 8
   dut.send(picture(0));
   bench.run_until([&] { return leader.restarts() == 1; }, "start-up restart");
-  check(leader.sent.back().record.pic == 8, "start-up restart to %u, 8 expected",
+  check(leader.sent.back().record.pic == 8, "%s: start-up restart to %u, 8 expected", what,
         leader.sent.back().record.pic);
   bench.run(32);
-  for (unsigned number = 8; number <= 10; ++number) dut.send(picture(number));
-  bench.run_until([&] { return dut.source.empty(); }, "pictures 8 to 10 accepted");
+  for (unsigned number = 8; number + 1 < apply_at; ++number) dut.send(picture(number));
+  bench.run_until([&] { return dut.source.empty(); }, "pictures before m - 1 accepted");
 
-  // Commit during the capture of 11, then the leader's apply for 12
-  dut.send(picture(11));
+  // Commit during the capture of m - 1, then the leader's apply for m
+  const unsigned switching = apply_at - 1;
+  dut.send(picture(switching));
   const size_t accepted = dut.accepted_beats.size();
-  bench.run_until([&] { return dut.accepted_beats.size() > accepted; }, "start of picture 11");
-  check(dut.model->number_of(dut.model->captured()) == 11, "picture 11 is numbered %u",
-        dut.model->number_of(dut.model->captured()));
-  check(dut.commit(standalone) == 0, "standalone settings refused");
+  bench.run_until([&] { return dut.accepted_beats.size() > accepted; }, "start of picture m - 1");
+  check(dut.model->number_of(dut.model->captured()) == switching, "%s: picture %u is numbered "
+        "%u", what, switching, dut.model->number_of(dut.model->captured()));
+  check(dut.commit(standalone) == 0, "%s: standalone settings refused", what);
+  check(!dut.source.empty(), "%s: picture %u was captured before the commit was written", what,
+        switching);
   const size_t apply_sent = leader.sent.size();
-  leader.apply(apply_at);
-  for (unsigned number = 8; number <= 11; ++number)
-    check(leader.find(uint16_t(number)) == nullptr, "the decision of %u was sent before the "
-          "apply, the stimulus needs it later", number);
-  check(!(dut.source.empty()), "picture 11 was captured before the commit was written");
+  leader.apply(uint16_t(apply_at));
 
   for (unsigned number = apply_at; number <= last; ++number) dut.send(picture(number));
-  bench.run_until([&] { return dut.source.empty(); }, "pictures 12 to 15 accepted");
-  bench.run_until([&] { return leader.idle(); }, "decisions of 8 to 11 sent");
-  for (unsigned number = 8; number <= 11; ++number) {
+  bench.run_until([&] { return dut.source.empty(); }, "standalone pictures accepted");
+  bench.run_until([&] { return leader.idle(); }, "decisions of the pictures in stripe mode");
+  unsigned owed = 0;
+  for (unsigned number = 8; number < apply_at; ++number) {
     const TestLeader::Sent* d = leader.find(uint16_t(number));
-    check(d != nullptr, "the leader never released the decision of %u", number);
-    check(d->cycle > leader.sent[apply_sent].cycle, "decision of %u before the apply", number);
+    check(d != nullptr, "%s: the leader never released the decision of %u", what, number);
+    const bool late = d->cycle > leader.sent[apply_sent].cycle;
+    check(late || (number + 1 != apply_at && number != cut_at), "%s: the decision of %u was sent "
+          "before the apply, the stimulus needs it later", what, number);
+    owed += late;
+  }
+  if (cut_at) {
+    const TestLeader::Sent* d = leader.find(uint16_t(cut_at));
+    check(d->record.cut, "%s: the decision of %u, %s, carries no cut, the stimulus needs one",
+          what, cut_at, describe(d->record).c_str());
   }
   drain_and_check(dut);
 
-  // Pictures 8 to 11 with the leader's decisions, the cut among them
-  const unsigned taken = check_taken(dut, leader, 0, "link_leave_follower");
-  check(taken == 4, "%u decisions sent, those of 8 to 11 expected", taken);
-  bool cut = false;
-  for (const TestLeader::Sent& d : leader.sent) cut = cut || (is_decision(d.record) && d.record.cut);
-  check(cut, "no decision of 8 to 11 carries the cut, the stimulus needs one");
+  // Every picture in stripe mode with the leader's decision
+  const unsigned taken = check_taken(dut, leader, 0, what);
+  check(taken == apply_at - 8, "%s: %u decisions sent, those of 8 to %u expected", what, taken,
+        apply_at - 1);
   const uint32_t status = dut.read(reg::kStatus);
-  check(!(status & reg::kStatusPending), "STATUS 0x%x at the end, the standalone set is applied",
-        status);
-  note("%u outputs against the model, IN_COUNT %u", dut.sink.pictures_seen(),
-       dut.model->captured());
+  check(!(status & reg::kStatusPending), "%s: STATUS 0x%x at the end, the standalone set is "
+        "applied", what, status);
+  note("%s: %u decisions after the apply, %u outputs against the model", what, owed,
+       dut.sink.pictures_seen());
+}
+
+}  // namespace
+
+MEMC_TEST(link_leave_follower, 9101) {
+  leave_as_follower(bench, 12, 0);
+  leave_as_follower(bench, 17, 15);
 }
 
 // LEAVING STRIPE MODE, LEADER
@@ -255,7 +276,7 @@ namespace {
 
 void leave_as_leader(Bench& bench, bool fields) {
   const char* what = fields ? "3:2 fields" : "3:2 frames";
-  const unsigned width = 64, height = fields ? 64 : 32, count = 26;
+  const unsigned width = fields ? 64 : 96, height = fields ? 64 : 32, count = 26;
   using namespace tb::pulldown;
   Clip clip = pulldown_clip(bench, fields ? "fields_32" : "frames_32",
                             fields ? "--pattern 23 --scan fields" : "--pattern 23 --scan frames",
