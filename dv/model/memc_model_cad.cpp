@@ -561,6 +561,15 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
 }
 
 void Model::link_record(const Decision& d) {
+  // Standalone, the link serves only the decisions that pictures captured in stripe mode
+  // still owe, in order, and its applies and restarts are ignored
+  if (!external_ && configured_ && !current_.stripe_mode) {
+    bool owed = false;
+    for (const Picture& picture : pictures_)
+      owed = owed || (picture.settings.stripe_mode && !picture.decided);
+    if (!owed || !expecting_ || (d.restart != d.apply)) return;
+  }
+
   if (d.restart && d.apply) {
     ++link_errors_;
     return;
@@ -582,16 +591,6 @@ void Model::link_record(const Decision& d) {
     return;
   }
   if (!expecting_) return;  // stripe mode from reset, nothing expected before a restart
-
-  // Standalone, only the decisions that pictures captured in stripe mode still owe are taken
-  if (configured_ && !current_.stripe_mode) {
-    if (d.apply || d.pic != expected_pic_) return;
-    bool owed = false;
-    for (size_t i = pictures_.size(); i > 0 && !owed; --i)
-      owed = pictures_[i - 1].number == d.pic && pictures_[i - 1].settings.stripe_mode &&
-             !pictures_[i - 1].decided;
-    if (!owed) return;
-  }
   if (d.apply) {
     if (apply_held_) {
       ++link_errors_;
