@@ -147,14 +147,17 @@ Image pan(unsigned width, unsigned height, unsigned n, uint64_t scene = 23) {
   return texture_image(width, height, 3 * int(n), int(n % 3), scene);
 }
 
-// Every decision the leader sent since from was taken by the model for the newest
-// picture of its number
-unsigned check_taken(Instance& dut, const TestLeader& leader, size_t from, const char* what) {
+// Every decision the leader sent from record from up to record to was taken by the model for
+// the newest picture of its number among the captured pictures first to last
+unsigned check_taken(Instance& dut, const TestLeader& leader, size_t from, size_t to,
+                     unsigned first, unsigned last, const char* what) {
   unsigned taken = 0;
-  for (size_t n = from; n < leader.sent.size(); ++n) {
+  for (size_t n = from; n < to && n < leader.sent.size(); ++n) {
     const memc::Decision& d = leader.sent[n].record;
     if (!is_decision(d)) continue;
-    const int pic = dut.model->find_picture(d.pic);
+    int pic = -1;
+    for (unsigned i = last + 1; i-- > first && pic < 0;)
+      if (dut.model->number_of(i) == d.pic) pic = int(i);
     check(pic >= 0 && dut.model->decided(unsigned(pic)) && dut.model->decision(unsigned(pic)) == d,
           "%s: the leader sent %s, the model's picture of that number holds %s", what,
           describe(d).c_str(),
@@ -248,7 +251,8 @@ void leave_as_follower(Bench& bench, unsigned apply_at, unsigned cut_at) {
   drain_and_check(dut);
 
   // Every picture in stripe mode with the leader's decision
-  const unsigned taken = check_taken(dut, leader, 0, what);
+  const unsigned taken = check_taken(dut, leader, 0, leader.sent.size(), 0,
+                                     dut.model->captured() - 1, what);
   check(taken == apply_at - 8, "%s: %u decisions sent, those of 8 to %u expected", what, taken,
         apply_at - 1);
   const uint32_t status = dut.read(reg::kStatus);
@@ -601,8 +605,13 @@ void restart_case(Bench& bench, bool behind, unsigned index) {
   bench.run_until([&] { return leader.idle(); }, "decisions of every picture");
   drain_and_check(dut);
 
-  // The new pictures took the new leader's decisions, the old ones were output as video
-  const unsigned taken = check_taken(dut, leader, restart_at, what);
+  // The old pictures took the old leader's decisions or were output as video, and the new
+  // ones took the new leader's decisions
+  const unsigned old_taken = check_taken(dut, leader, 0, restart_at, 0, held - 1, what);
+  check(old_taken == decided_to - 7, "%s: %u decisions before the reset of the leader, those of "
+        "8 to %u expected", what, old_taken, decided_to);
+  const unsigned taken = check_taken(dut, leader, restart_at, leader.sent.size(), held,
+                                     dut.model->captured() - 1, what);
   check(dut.model->captured() == held + std::max(queued, after) && taken == std::max(queued, after),
         "%s: %u pictures captured after the restart, %u decisions taken", what,
         dut.model->captured() - held, taken);
