@@ -910,6 +910,7 @@ class Model {
   std::map<size_t, unsigned> vec_index_;
   unsigned vec_taken_ = 0;  // V buffers given since the ring load
   GmfParams params_;        // zero at a new sequence, then the last fit
+  size_t params_run_ = 0;    // run_start of the sequence params_ belongs to
   std::map<size_t, GmfParams> params_used_;
   unsigned lattice_offset_ = 0;  // probe lattice offset of the last estimated picture
 

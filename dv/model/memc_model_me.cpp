@@ -280,6 +280,13 @@ void Model::estimate_from(size_t pic, size_t before_pic) {
   PassGeometry backward_geometry = forward_geometry;
   std::swap(backward_geometry.grid_bottom, backward_geometry.ref_bottom);
 
+  // A sequence that starts at a chain break (a gap of ENABLE, a drop) is not drained, so the
+  // last fit may be one of the old sequence. It does not carry into the new one.
+  if (params_run_ != picture.run_start) {
+    params_ = GmfParams();
+    params_run_ = picture.run_start;
+  }
+
   // after a cut the estimation starts as if s' had no vectors, with the fitter cleared
   const bool cut = picture.decided && picture.decision.cut;
   if (cut) params_ = GmfParams();

@@ -315,7 +315,10 @@ void Model::post_process(size_t pic) {
   GmfFit fit = fit_global_motion(samples_[pic], post_controls_);
   fit.pic = pictures_[pic].number;
   fits_[pic] = fit;
-  if (gmf_feedback_) params_ = fit.params;
+  if (gmf_feedback_) {
+    params_ = fit.params;
+    params_run_ = pictures_[pic].run_start;
+  }
 }
 
 const GmfParams& Model::params_of(unsigned pic) const {

@@ -2641,12 +2641,16 @@ static void test_post_model() {
             used.p4 == fit6->params.p4,
         "estimation of picture 7 takes the fit of picture 6");
 
-  // gap: no fit for the picture after it, the parameters stay
+  // gap: the picture after it starts a sequence without a fit, so the next estimation starts
+  // from zero parameters
   model.set_enable(false);
   model.set_enable(true);
   capture();
   capture();
-  check(!model.fit(8) && model.params_of(9).p1 == model.fit(7)->params.p1, "after a gap the last fit stays in use");
+  const GmfParams& after_gap = model.params_of(9);
+  check(model.fit(7) && model.fit(7)->params.p1 != 0 && !model.fit(8) && after_gap.p1 == 0 &&
+            after_gap.p2 == 0 && after_gap.p3 == 0 && after_gap.p4 == 0,
+        "after a gap the first estimation of the new sequence has zero parameters");
 
   // new sequence clears them
   Settings moved = estimating;
