@@ -12,9 +12,5 @@ DV_KNOWN_ISSUES += drain_temporal
 # restart takes the fit of the last picture before the break, where the parameters must be zero.
 DV_KNOWN_ISSUES += break_fit stripe_break_fit
 
-# stray_disabled: beats outside a picture set ERR_STATUS.STRAY while ENABLE is low or before the
-# first commit.
-DV_KNOWN_ISSUES += stray_disabled
-
 # drain_enable: a start of picture discarded at the end of a drain applies the pending set.
 DV_KNOWN_ISSUES += drain_enable
