@@ -402,7 +402,8 @@ MEMC_CHAIN_TEST(stripe_break_fit, 9303) {
 // STRAY BEATS WHILE CAPTURE IS DISABLED
 // One to five beats without a start of picture, tlast on the last, after reset before any
 // commit, with a commit pending and ENABLE cleared, and with ENABLE cleared after a commit was
-// applied. None of them is an error. A plain run follows each.
+// applied. None of them is an error. A plain run follows each, and the same beats are stray
+// once capture is enabled.
 MEMC_TEST(stray_disabled, 9304) {
   const unsigned width = 64, height = 8;
   const char* const cases[] = {"after reset with no commit", "with a commit pending and ENABLE "
@@ -455,6 +456,27 @@ MEMC_TEST(stray_disabled, 9304) {
   }
   check(failed == 0, "%u of 15 runs flagged an error for beats that capture discards%s", failed,
         flagged.c_str());
+
+  // The same beats with capture enabled are stray
+  bench.reset();
+  bring_up(dut);
+  traffic(dut, 1.0, 1.0, 40, 10);
+  check(dut.commit(s) == 0, "settings refused");
+  dut.send(texture_image(width, height, 0, 0, 63));
+  wait_capture_quiet(bench, dut);
+  std::vector<memc::Beat> beats = picture_beats(texture_image(width, height, 1, 0, 63));
+  beats.resize(3);
+  for (memc::Beat& beat : beats) beat.sop = beat.eol = false;
+  beats.back().eol = true;
+  dut.send_beats(beats);
+  bench.run_until([&] { return dut.source.empty(); }, "stray beats accepted");
+  bench.run(32);
+  const uint32_t error = dut.read(reg::kErrStatus), irq = dut.read(reg::kIrqStatus);
+  check(dut.model->errors().stray > 0 && error == reg::kErrStray && (irq & reg::kIrqError),
+        "3 beats without a start of picture with capture enabled: ERR_STATUS 0x%02x, IRQ_STATUS "
+        "0x%02x, STRAY and ERROR expected", error, irq);
+  dut.send(texture_image(width, height, 2, 0, 63));
+  drain_and_check(dut);
 }
 
 // ENABLE CLEARED DURING A DRAIN
