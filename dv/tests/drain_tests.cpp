@@ -181,8 +181,8 @@ void check_first_estimation(Instance& dut, unsigned start, const char* run) {
 
 // DRAIN AFTER THE LAST PICTURE OF A SEQUENCE
 // The taller size is committed while picture 5 is captured and picture 6 follows at once, so
-// the drain starts before the estimation of picture 5. V(5) is compared as soon as its
-// backward pass ends, because the outputs between pictures 4 and 5 read E(5).
+// its start of picture begins a drain while picture 5 is still captured. V(5) is compared as
+// soon as its backward pass ends, because the outputs between pictures 4 and 5 read E(5).
 MEMC_TEST(drain_temporal, 9301) {
   const unsigned width = 128, height = 16, taller = 32, last = 5;
   Instance& dut = bench.dut();
