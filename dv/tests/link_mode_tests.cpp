@@ -504,10 +504,11 @@ MEMC_TEST(link_upstream_window, 9103) {
 // RESTART TO NUMBERS STILL HELD
 // The instance is first in the chain. After the start-up restart to 8 pictures are decided up
 // to 12, then the leader is reset, so no decision comes and the input stalls once the rings
-// are full. The reset leader's restart r follows, and four pictures after it. r is 8, or
-// three behind the instance's next picture. Each of eight cases draws the input format,
-// noise reduction, estimation and rings at or one above their minimum counts, and sends
-// the restart either once the input stalls or once every output before it has been made.
+// are full. The reset leader's restart r follows, four pictures after it, and ENABLE low
+// ends the new sequence. r is 8, or three behind the instance's next picture. Each of eight
+// cases draws the input format, noise reduction, estimation and rings at or one above their
+// minimum counts, and sends the restart either once the input stalls or once every output
+// before it has been made.
 namespace {
 
 struct RestartCase {
@@ -603,6 +604,9 @@ void restart_case(Bench& bench, bool behind, unsigned index) {
   bench.run_until([&] { return dut.source.empty() && dut.link_records.size() >= sent; },
                   "records of every picture");
   bench.run_until([&] { return leader.idle(); }, "decisions of every picture");
+
+  // ENABLE low ends the new sequence, which closes its last P
+  dut.set_enable(false);
   drain_and_check(dut);
 
   // The old pictures took the old leader's decisions or were output as video, and the new
