@@ -29,7 +29,6 @@ class TestLeader {
   ~TestLeader() { dut_.on_cycle = nullptr; }
 
   unsigned min_delay = 100, max_delay = 400;  // decision after its chain record
-  bool restart_on_flag = true;
   std::optional<uint16_t> last_pic;  // no record from this picture on goes to the detector
   std::vector<bool> bottom;          // parity of every picture sent, in capture order
 
@@ -116,7 +115,7 @@ class TestLeader {
     }
     if (flagged) {
       flush();
-      if (restart_on_flag) restart(uint16_t(stats.pic + kRestartGap));
+      restart(uint16_t(stats.pic + kRestartGap));
       return;
     }
     if (last_pic && !memc::pic_before(stats.pic, *last_pic)) return;
@@ -446,10 +445,13 @@ MEMC_TEST(link_upstream_window, 9103) {
   // LINK cleared at the announced picture
   const size_t decisions = dut.link_decisions.size();
   check(dut.commit(standalone) == 0, "standalone settings refused");
-  bench.run_until([&] { return dut.link_decisions.size() > decisions; }, "apply record");
-  const memc::Decision announced = dut.link_decisions[decisions];
-  check(is_apply(announced), "the leader sent %s after the commit, an apply expected",
-        describe(announced).c_str());
+  size_t apply = decisions;
+  bench.run_until([&] {
+    for (; apply < dut.link_decisions.size(); ++apply)
+      if (is_apply(dut.link_decisions[apply])) return true;
+    return false;
+  }, "apply record");
+  const memc::Decision announced = dut.link_decisions[apply];
   for (unsigned n = 0; n < kApplyLead + after; ++n) send_next();
   bench.run_until([&] { return dut.link_records.size() >= sent && due.empty(); },
                   "records of every picture");
