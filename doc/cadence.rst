@@ -153,11 +153,11 @@ Link endpoint
      - out
      - one cycle for every record that sets ``ERR_STATUS.LINK``
 
-The sender is one registered output stage behind a fixed priority, and the receiver is an input register, a compare of the picture number and a queue of eight decisions in flops.
+The sender is one registered output stage behind a fixed priority, and the receiver is an input register, a compare of the picture number and a queue of eight decisions in flops. A decision that the detector hands over on edge *e* is offered by ``dec_valid`` in every instance from edge *e* + 2. ``make timing-unit UNIT=memc_dec_link`` synthesizes the unit to 1,995 cells with 536 registers and leaves 1,209 ps of slack at the slow corner after load repair, on the path from the detector's decision into the link register.
 
-When ``stripe_mode`` falls, the endpoint keeps the picture *m* of ``mode_pic`` and, if it was in step and still expects a picture before *m*, marks those decisions as owed. While they are owed, decisions of pictures before *m* are sent on the link by the former leader and received from the link, and the endpoint's own records wait in a second queue of eight, which is emptied into the input register once the decision of *m* - 1 has arrived. The detector is held only when that queue could not take two more records, which the buffer rings never allow (at most eight undecided pictures, one of them owed). A former follower drops its detector's decisions before *m* with the same filter that drops stale decisions after a restart. When ``stripe_mode`` rises, the endpoint forgets any restart it has taken, any owed decisions and the filter, and empties the second queue. A decision that the detector hands over on edge *e* is offered by ``dec_valid`` in every instance from edge *e* + 2. ``make timing-unit UNIT=memc_dec_link`` synthesizes the unit to 1,995 cells with 536 registers and leaves 1,209 ps of slack at the slow corner after load repair, on the path from the detector's decision into the link register.
+When ``stripe_mode`` falls, the endpoint keeps the picture *m* of ``mode_pic`` and, if it was in step and still expects a picture before *m*, marks those decisions as owed. While they are owed, decisions of pictures before *m* are sent on the link by the former leader and received from the link, and the endpoint's own records wait in a second queue of eight, which is emptied into the input register once the decision of *m* - 1 has arrived. The detector is held while that queue holds seven records. It never needs to go further, because at most eight pictures are undecided and one of them is owed. A former follower drops its detector's decisions before *m* with the same filter that drops stale decisions after a restart. When ``stripe_mode`` rises, the endpoint forgets any restart it has taken, any owed decisions and the filter, and empties the second queue.
 
-The unit testbench (``unit-declink``) chains four instances as the SoC does, with the last as leader, and runs a fifth standalone. It checks every output on every edge against its own reading of Stripe decisions, and checks at the end that the four instances took the same decisions since the last restart. Besides normal traffic with backpressure it sends applies and restarts, stale decisions after a restart, stray records of every kind, decisions into a full queue, and resets of single instances, the leader included, at random points. The modes stay as set after reset. ``unit-declink-switch`` runs a leader and a follower through both changes of mode: leaving stripe mode at picture 12 while the decisions of 8 to 11 are still to come from the leader and the follower's detector has already decided 11 to 15, and entering stripe mode with two standalone pictures undecided, up to the restart. The sequencer and the statistics chain are stand-ins in the testbench, so the rules they keep (Stripe decisions, Restart requests) are not tested here.
+The unit testbench (``unit-declink``) chains four instances as the SoC does, with the last as leader, and runs a fifth standalone. It checks every output on every edge against its own reading of Stripe decisions, and checks at the end that the four instances took the same decisions since the last restart. Besides normal traffic with backpressure it sends applies and restarts, stale decisions after a restart, stray records of every kind, decisions into a full queue, and resets of single instances, the leader included, at random points. The modes stay as set after reset. ``unit-declink-switch`` runs a leader and a follower through both changes of mode: leaving stripe mode at picture 12 while the decisions of 8 to 11 are still to come from the leader and the follower's detector has already decided 11 to 15, and entering stripe mode with two standalone pictures undecided, up to the restart, both from reset and after a restart taken in an earlier stripe period. The sequencer and the statistics chain are stand-ins in the testbench, so the rules they keep (Stripe decisions, Restart requests) are not tested here.
 
 Connecting the unit
 -------------------

@@ -1157,7 +1157,7 @@ A picture has ``HEIGHT`` lines of ``WIDTH/4`` beats, the last beat of each line 
      - beats after it are discarded up to and including the next ``tlast``, ``LONG_LINE``
    * - start of picture before the last line is complete
      - missing pixels of the open line and all missing lines take the value of the last pixel accepted, the picture is complete, ``EARLY_SOP``; the beat starts the next picture
-   * - beats with no picture open and no start of picture while the input captures
+   * - beats with no picture open and no start of picture, with ``ENABLE`` set and a set applied or pending
      - accepted and discarded, ``STRAY``
 
 Beats with ``tlast`` that would begin a line past the last are stray. A long line does not end the picture early, and a short line still counts as one line. Each case sets its ``ERR_STATUS`` bit once per occurrence and ``IRQ_STATUS.ERROR``. The picture still completes and is used.

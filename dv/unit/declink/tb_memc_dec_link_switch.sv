@@ -233,6 +233,34 @@ module tb_memc_dec_link_switch;
       if (link_errors[u] != 0) fail($sformatf("enter: unit %0d flagged %0d link errors", u, link_errors[u]));
   endtask
 
+  // ENTERING STRIPE MODE AGAIN
+  // After leave_stripe_mode both instances have taken a restart before. Stripe
+  // mode starts again at 18 with 16 and 17 undecided, and the decisions of 16
+  // and 17 go nowhere until the next restart.
+  task automatic reenter_stripe_mode();
+    pic_t r;
+    for (int u = 0; u < Units; u++) taken[u].delete();
+    link_sent.delete();
+    set_mode(1'b1, 18);
+    offer(Lead, 16);
+    offer(Follow, 16);
+    offer(Lead, 17);
+    wait_cycles(10);
+    for (int u = 0; u < Units; u++)
+      if (taken[u].size() != 0) fail($sformatf("reenter: unit %0d took a decision before the restart", u));
+    if (link_sent.size() != 0) fail("reenter: the leader sent a decision before the restart");
+    restart(18);
+    r = pic_t'(18 + RestartGap);
+    for (int u = 0; u < Units; u++)
+      if (restarts[u].size() != 2 || restarts[u][1] != r) fail($sformatf("reenter: unit %0d took no restart at %0d", u, r));
+    for (int pic = 0; pic < 2; pic++) offer(Lead, r + pic_t'(pic));
+    wait_cycles(10);
+    expect_taken("reenter", Lead, int'(r), int'(r) + 1, int'(r) + 2);
+    expect_taken("reenter", Follow, int'(r), int'(r) + 1, int'(r) + 2);
+    for (int u = 0; u < Units; u++)
+      if (link_errors[u] != 0) fail($sformatf("reenter: unit %0d flagged %0d link errors", u, link_errors[u]));
+  endtask
+
   initial begin
     static int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -244,8 +272,9 @@ module tb_memc_dec_link_switch;
     end
 
     leave_stripe_mode();
+    reenter_stripe_mode();
     enter_stripe_mode();
-    $display("METRIC: switches leave and enter, %0d cycles", cycle);
+    $display("METRIC: switches leave, enter again and enter, %0d cycles", cycle);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
