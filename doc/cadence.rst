@@ -153,7 +153,7 @@ Link endpoint
      - out
      - one cycle for every record that sets ``ERR_STATUS.LINK``
 
-The sender is one registered output stage behind a fixed priority, and the receiver is an input register, a compare of the picture number and a queue of eight decisions in flops. A decision that the detector hands over on edge *e* is offered by ``dec_valid`` in every instance from edge *e* + 2. ``make timing-unit UNIT=memc_dec_link`` synthesizes the unit to 1,995 cells with 536 registers and leaves 1,209 ps of slack at the slow corner after load repair, on the path from the detector's decision into the link register.
+The sender is one registered output stage behind a fixed priority, and the receiver is an input register, a compare of the picture number and a queue of eight decisions in flops. A decision that the detector hands over on edge *e* is offered by ``dec_valid`` in every instance from edge *e* + 2. ``make timing-unit UNIT=memc_dec_link`` synthesizes the unit to 3,391 cells with 902 registers and leaves 1,126 ps of slack at the slow corner after load repair, on the path from the detector's decision into the link register.
 
 When ``stripe_mode`` falls, the endpoint keeps the picture *m* of ``mode_pic`` and, if it was in step and still expects a picture before *m*, marks those decisions as owed. While they are owed, decisions of pictures before *m* are sent on the link by the former leader and received from the link, and the endpoint's own records wait in a second queue of eight, which is emptied into the input register once the decision of *m* - 1 has arrived. The detector is held while that queue holds seven records. It never needs to go further, because at most eight pictures are undecided and one of them is owed. A former follower drops its detector's decisions before *m* with the same filter that drops stale decisions after a restart. When ``stripe_mode`` rises, the endpoint forgets any restart it has taken, any owed decisions and the filter, and empties the second queue.
 
