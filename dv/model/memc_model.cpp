@@ -529,12 +529,12 @@ void Model::start_picture(const Beat& beat) {
       ++link_errors_;
   }
   if (apply) {
-    const bool from_reset = !configured_;
+    const bool entering = !configured_ || !current_.stripe_mode;  // after reset or later
     if (configured_ && !same_sequence(current_, pending_)) new_sequence = load_rings = true;
     current_ = pending_;
     has_pending_ = false;
     configured_ = true;
-    if (from_reset && current_.stripe_mode) {
+    if (entering && current_.stripe_mode) {
       restart_flag_ = true;
       expecting_ = false;
       leader_dropping_ = current_.leader;
