@@ -569,6 +569,7 @@ class Bench {
 
   // Stripe link of a single instance
   void drive_link(bool valid, const std::vector<uint8_t>& stats);
+  std::function<void(int instance, const std::vector<uint8_t>& stats)> link_seen;
 
   // With link_loopback, link_decision_o of a single instance drives its own link_decision_i,
   // so it leads a chain of one and, with link_models set, its model takes the leader's part.
@@ -578,7 +579,6 @@ class Bench {
   void send_decision(const memc::Decision& record) { decisions_in_.push_back(record); }
   bool decisions_waiting() const { return !decisions_in_.empty(); }
   int leader_index() const { return chain_ ? kLeader : 0; }
-  std::function<void(int instance, const std::vector<uint8_t>& stats)> link_seen;
 
   bool chain() const { return chain_; }
   std::string option(const char* name, const std::string& fallback) const;  // +name=value
