@@ -509,8 +509,8 @@ MEMC_TEST(link_upstream_window, 9103) {
 // are full. The reset leader's restart r follows, four pictures after it, and ENABLE low
 // ends the new sequence. r is 8, or three behind the instance's next picture. Each of eight
 // cases draws the input format, noise reduction, estimation and rings at or one above their
-// minimum counts, and sends the restart either once the input stalls or once every output
-// before it has been made.
+// minimum counts from a seed of its own, and sends the restart either once the input stalls
+// or once every output before it has been made.
 namespace {
 
 struct RestartCase {
@@ -521,6 +521,7 @@ struct RestartCase {
 void restart_case(Bench& bench, bool behind, unsigned index) {
   const unsigned width = 64, height = 16, decided_to = 12, after = 4;
   Rng& rng = bench.rng;
+  rng = Rng(bench.seed() * 8 + index);
   RestartCase c{};
   c.interlaced = rng.chance(0.5);
   c.nr = rng.chance(0.5);
@@ -555,6 +556,7 @@ void restart_case(Bench& bench, bool behind, unsigned index) {
            pass ? s.rings[memc::RingRaw].count : 0, c.me ? s.rings[memc::RingVec].count : 0,
            c.me ? s.rings[memc::RingEro].count : 0, c.quiet ? "after the outputs" : "at the stall");
 
+  note("%s", what);
   Instance& dut = bench.dut();
   dut.retain = 32;
   bench.reset();
@@ -623,16 +625,19 @@ void restart_case(Bench& bench, bool behind, unsigned index) {
         dut.model->captured() - held, taken);
   check(dut.model->number_of(held) == r, "%s: the first picture after the restart is %u", what,
         dut.model->number_of(held));
-  note("%s: next picture %u at the restart to %u, %u outputs against the model", what, next, r,
-       dut.sink.pictures_seen());
+  note("case %u: next picture %u at the restart to %u, %u outputs against the model", index,
+       next, r, dut.sink.pictures_seen());
+}
+
+// +case=N runs case N alone
+void restart_cases(Bench& bench, bool behind) {
+  const std::string only = bench.option("case", "");
+  for (unsigned index = 0; index < 8; ++index)
+    if (only.empty() || std::stoul(only) == index) restart_case(bench, behind, index);
 }
 
 }  // namespace
 
-MEMC_TEST(link_restart_held, 9104) {
-  for (unsigned index = 0; index < 8; ++index) restart_case(bench, false, index);
-}
+MEMC_TEST(link_restart_held, 9104) { restart_cases(bench, false); }
 
-MEMC_TEST(link_restart_behind, 9105) {
-  for (unsigned index = 0; index < 8; ++index) restart_case(bench, true, index);
-}
+MEMC_TEST(link_restart_behind, 9105) { restart_cases(bench, true); }
