@@ -378,7 +378,7 @@ void Model::flush_detector() {
 void Model::take_step(CadStep step) {
   cad_irq_ |= step.irq();
   for (const Decision& d : step.decisions) {
-    if (is_leader())
+    if (is_leader() || captured_as_leader(d.pic))
       send_decision(d);
     else
       take_decision(d);
@@ -504,13 +504,20 @@ void Model::send_decision(const Decision& d) {
 }
 
 CadStep Model::chain_record(const PicStats& sum, bool restart) {
-  if (!is_leader()) throw std::logic_error("chain_record: not the leader in stripe mode");
   size_t held = pictures_.size();
   for (size_t i = pictures_.size(); i > 0; --i)
     if (pictures_[i - 1].number == sum.pic && pictures_[i - 1].complete) {
       held = i - 1;
       break;
     }
+
+  // Once the leader has left stripe mode its pictures in stripe mode still go to the
+  // detector by their chain records, and the records of later pictures are its own.
+  if (!is_leader()) {
+    if (!configured_ || current_.stripe_mode)
+      throw std::logic_error("chain_record: not the leader in stripe mode");
+    if (held == pictures_.size() || !captured_as_leader(sum.pic)) return CadStep{};
+  }
 
   if (restart) {
     const bool stale = restart_sent_ && pic_before(sum.pic, last_restart_);
@@ -554,6 +561,15 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
 }
 
 void Model::link_record(const Decision& d) {
+  // Standalone, the link serves only the decisions that pictures captured in stripe mode
+  // still owe, in order, and its applies and restarts are ignored
+  if (!external_ && configured_ && !current_.stripe_mode) {
+    bool owed = false;
+    for (const Picture& picture : pictures_)
+      owed = owed || (picture.settings.stripe_mode && !picture.decided);
+    if (!owed || !expecting_ || (d.restart != d.apply)) return;
+  }
+
   if (d.restart && d.apply) {
     ++link_errors_;
     return;
@@ -593,6 +609,13 @@ void Model::link_record(const Decision& d) {
   run_passes();
   advance_outputs();
   evict();
+}
+
+bool Model::captured_as_leader(uint16_t number) const {
+  for (size_t i = pictures_.size(); i > 0; --i)
+    if (pictures_[i - 1].number == number)
+      return pictures_[i - 1].settings.stripe_mode && pictures_[i - 1].settings.leader;
+  return false;
 }
 
 // Every picture not yet decided is decided here as video without a cut, and the next
