@@ -114,6 +114,10 @@ module memc_seq
   // the processing pass it holds R or P in that time, so both rings bound it.
   localparam int unsigned ContextSlots = 2 * Cfg.RingMax;
 
+  // Inside the sequencer a picture is named by its capture index, which counts
+  // every captured picture from reset and does not follow a restart. After a
+  // reset of the leader the new numbering can reuse numbers that old pictures
+  // still hold. The picture number of the ports travels beside the index.
   typedef logic [PicWidth-1:0] pic_t;
 
   // Settings an output picture takes from its source picture.
@@ -136,7 +140,7 @@ module memc_seq
 
   typedef struct packed {
     logic valid;
-    pic_t pic;
+    pic_t pic;  // capture index
     logic [RingIdxWidth-1:0] p_idx;
     logic [AddrWidth-1:0] p_addr;
     logic has_pred;
@@ -158,7 +162,8 @@ module memc_seq
   // Estimation and post-processing of one captured picture s, queued when
   // its capture is done.
   typedef struct packed {
-    pic_t pic;
+    pic_t pic;       // capture index
+    pic_t number;
     logic estimate;  // has a predecessor
 
     logic [RingIdxWidth-1:0]        cur_idx;          // D(s)
@@ -179,7 +184,8 @@ module memc_seq
 
   // Processing pass of one captured picture s, queued when its capture is done.
   typedef struct packed {
-    pic_t                    pic;
+    pic_t                    pic;         // capture index
+    pic_t                    number;
     logic                    has_pred;
     logic [RingIdxWidth-1:0] cur_idx;     // R(s)
     logic [AddrWidth-1:0]    cur_addr;
@@ -412,6 +418,9 @@ module memc_seq
   logic                        chain_end;
   logic                        newest_valid;
   pic_t                        newest_pic;
+  pic_t                        newest_index;
+  pic_t                        start_number;
+  pic_t                        in_done_index;
   logic                        restart_take;
   logic                        decide_busy;
 
@@ -433,6 +442,7 @@ module memc_seq
       .apply_gen         (apply_gen),
       .in_done_valid     (in_done_valid),
       .in_done_pic       (in_done_pic),
+      .in_done_index     (in_done_index),
       .drop_valid        (drop_valid),
       .in_busy           (in_busy),
       .draining          (draining),
@@ -485,10 +495,12 @@ module memc_seq
       .start_interlaced  (start_interlaced),
       .start_bottom      (start_bottom),
       .start_cad         (start_cad),
+      .start_number      (start_number),
       .feed              (feed),
       .chain_end         (chain_end),
       .newest_valid      (newest_valid),
       .newest_pic        (newest_pic),
+      .newest_index      (newest_index),
       .restart_take      (restart_take),
       .decide_busy       (decide_busy),
       .stripe_mode       (link_stripe_mode),
@@ -512,7 +524,7 @@ module memc_seq
       .clk             (clk),
       .rst_n           (rst_n),
       .start_valid     (ctx_new_valid),
-      .start_pic       (ctx_new.pic),
+      .start_pic       (start_number),
       .start_interlaced(start_interlaced),
       .start_bottom    (start_bottom),
       .start_cad       (start_cad),
@@ -520,6 +532,7 @@ module memc_seq
       .chain_end       (chain_end),
       .newest_valid    (newest_valid),
       .newest_pic      (newest_pic),
+      .newest_index    (newest_index),
       .restart_take    (restart_take),
       .restart_pic     (link_restart_pic),
       .busy            (decide_busy),
@@ -567,7 +580,7 @@ module memc_seq
       .start_pic      (ctx_new.pic),
       .start_has_pred (ctx_new.has_pred),
       .captured_valid (in_done_valid),
-      .captured_pic   (in_done_pic),
+      .captured_pic   (in_done_index),
       .end_valid      (ctx_succ_valid && ctx_succ_nopred),
       .end_pic        (ctx_succ_pic),
       .draining       (draining),

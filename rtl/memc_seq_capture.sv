@@ -21,6 +21,7 @@ module memc_seq_capture
     output logic      [GenWidth-1:0] apply_gen,
     output logic                     in_done_valid,
     output logic      [PicWidth-1:0] in_done_pic,
+    output logic      [PicWidth-1:0] in_done_index,
     output logic                     drop_valid,
     output logic                     in_busy,
     output logic                     draining,
@@ -38,7 +39,7 @@ module memc_seq_capture
     // arbiter
     output logic     drain_request,
     output logic     sop_request,
-    output logic [PicWidth-1:0] slot_pic,   // next picture, its context slot
+    output logic [PicWidth-1:0] slot_pic,   // capture index of the next picture
     input  logic                slot_busy,
     input  logic     done_grant,
     input  logic     drain_grant,
@@ -89,10 +90,12 @@ module memc_seq_capture
     output logic                start_interlaced,  // settings of the picture of new_ctx
     output logic                start_bottom,
     output cad_cfg_t            start_cad,
+    output logic [PicWidth-1:0] start_number,
     output logic                feed,              // leader or standalone
     output logic                chain_end,         // the newest picture has no successor
     output logic                newest_valid,
     output logic [PicWidth-1:0] newest_pic,
+    output logic [PicWidth-1:0] newest_index,
     output logic                restart_take,
     input  logic                decide_busy,
 
@@ -122,6 +125,7 @@ module memc_seq_capture
     logic              valid;
     logic              drop;
     pic_t              pic;
+    pic_t              index;         // capture index
     idx_t              p_idx;
     idx_t              d_idx;
     logic              prev_held;
@@ -151,7 +155,7 @@ module memc_seq_capture
   typedef struct packed {
     logic  valid;
     logic  complete;
-    pic_t  pic;
+    pic_t  index;
     idx_t  idx;
     addr_t addr;
     logic  bottom;
@@ -261,6 +265,7 @@ module memc_seq_capture
   logic                        flagged_q;      // own records ask for a restart
   logic                        back_q;         // start of picture given back for a restart
   pic_t                        next_pic_q;
+  pic_t                        next_index_q;
   logic                        got_p_q;
   idx_t                        p_idx_q;
   addr_t                       p_addr_q;
@@ -446,19 +451,10 @@ module memc_seq_capture
   assign op_exit = op_step && (!op_need || op_done);
 
   // TASKS
-  logic flush_request;
-
   // A drain waits for the output, estimation and processing sides to go quiet as well.
   assign drain_request = draining_q && !slot0_q.valid && output_quiet && est_quiet && proc_quiet
-                         && !cap_cmd_valid_q || flush_request;
-  // After a restart the numbers jump, so the context slot of the next picture
-  // can still hold a picture of the old numbering until its output retires it.
-  // If that is the last picture before the jump, only the output of the next
-  // picture would retire it, so it is retired here with the drain's first step.
-  assign flush_request = !captured_q && sop_valid && slot_busy && ret_valid && !draining_q
-                         && !slot0_q.valid && output_quiet && est_quiet && proc_quiet
                          && !cap_cmd_valid_q;
-  assign slot_pic      = next_pic_q;
+  assign slot_pic      = next_index_q;
   assign sop_request   = sop_valid && !draining_q && !cap_cmd_valid_q && !slot1_q.valid
                          && retry_armed_q && est_room && !link_restart_valid && !slot_busy;
   assign active = state_q != CapIdle;
@@ -492,6 +488,7 @@ module memc_seq_capture
   assign stats_restart      = in_stripe && (flagged_q || !synced_q);
   assign newest_valid       = captured_q;
   assign newest_pic         = next_pic_q - 1'b1;
+  assign newest_index       = next_index_q - 1'b1;
 
   // NEW CONTEXT
   logic       start_sequence;
@@ -509,7 +506,7 @@ module memc_seq_capture
   always_comb begin
     new_ctx             = '0;
     new_ctx.valid       = 1'b1;
-    new_ctx.pic         = next_pic_q;
+    new_ctx.pic         = next_index_q;
     new_ctx.p_idx       = processing ? '0 : p_idx_q;
     new_ctx.p_addr      = processing ? '0 : p_addr_q;
     new_ctx.has_pred    = has_pred_q;
@@ -545,6 +542,7 @@ module memc_seq_capture
     new_slot.valid        = 1'b1;
     new_slot.drop         = state_q == CapSopDrop || state_q == CapSopDiscard;
     new_slot.pic          = next_pic_q;
+    new_slot.index        = next_index_q;
     new_slot.p_idx        = p_idx_q;
     new_slot.d_idx        = d_idx_q;
     new_slot.prev_held    = 1'b0;
@@ -579,7 +577,7 @@ module memc_seq_capture
 
     new_dec        = '0;
     new_dec.valid  = 1'b1;
-    new_dec.pic    = next_pic_q;
+    new_dec.index  = next_index_q;
     new_dec.idx    = d_idx_q;
     new_dec.addr   = d_addr_q;
     new_dec.bottom = use_set_q.interlaced && sop.bottom;
@@ -588,7 +586,8 @@ module memc_seq_capture
   // ESTIMATION JOB
   always_comb begin
     est_push                 = '0;
-    est_push.pic             = slot0_q.pic;
+    est_push.pic             = slot0_q.index;
+    est_push.number          = slot0_q.pic;
     est_push.cur_idx         = slot0_q.d_idx;
     est_push.cur_addr        = est_cur_addr_q;
     est_push.cur_bottom      = slot0_q.bottom;
@@ -611,7 +610,8 @@ module memc_seq_capture
   // PROCESSING JOB
   always_comb begin
     proc_push            = '0;
-    proc_push.pic        = slot0_q.pic;
+    proc_push.pic        = slot0_q.index;
+    proc_push.number     = slot0_q.pic;
     proc_push.has_pred   = slot0_q.has_pred;
     proc_push.cur_idx    = slot0_q.p_idx;
     proc_push.cur_addr   = slot0_q.pic_addr;
@@ -645,15 +645,16 @@ module memc_seq_capture
   assign sequence_end   = state_q == CapSopEval && start_sequence;
   assign new_valid      = state_q == CapSopEnd;
   assign succ_valid     = sequence_end || state_q == CapSopEnd || chain_broken || restart_take;
-  assign succ_pic       = next_pic_q - 1'b1;
+  assign succ_pic       = next_index_q - 1'b1;
   assign succ_nopred    = state_q != CapSopEnd || !has_pred_q;
   assign complete_valid = state_q == CapDoneEnd && !slot0_q.drop && !slot0_q.process;
-  assign complete_pic   = slot0_q.pic;
+  assign complete_pic   = slot0_q.index;
   assign chain_end      = chain_broken || draining_q;
 
   assign start_interlaced = use_set_q.interlaced;
   assign start_bottom     = new_slot.bottom;
   assign start_cad        = use_post_q.cad;
+  assign start_number     = next_pic_q;
 
   // CONTROLLER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -683,6 +684,7 @@ module memc_seq_capture
       flagged_q       <= 1'b0;
       back_q          <= 1'b0;
       next_pic_q      <= '0;
+      next_index_q    <= '0;
       got_p_q         <= 1'b0;
       p_idx_q         <= '0;
       p_addr_q        <= '0;
@@ -759,8 +761,8 @@ module memc_seq_capture
         end
         CapDoneEnd: begin
           if (!slot0_q.drop) begin
-            if (dec1_q.valid && dec1_q.pic == slot0_q.pic) dec1_q.complete <= 1'b1;
-            if (dec2_q.valid && dec2_q.pic == slot0_q.pic) dec2_q.complete <= 1'b1;
+            if (dec1_q.valid && dec1_q.index == slot0_q.index) dec1_q.complete <= 1'b1;
+            if (dec2_q.valid && dec2_q.index == slot0_q.index) dec2_q.complete <= 1'b1;
           end
           slot0_q       <= slot1_q;
           slot1_q.valid <= 1'b0;
@@ -768,7 +770,7 @@ module memc_seq_capture
         end
 
         // DRAIN
-        CapDrainRetP: if (op_exit) state_q <= draining_q ? CapDrainRetD2 : CapIdle;
+        CapDrainRetP: if (op_exit) state_q <= CapDrainRetD2;
         CapDrainRetD2: begin
           if (op_exit) begin
             dec2_q.valid <= 1'b0;
@@ -914,6 +916,7 @@ module memc_seq_capture
           chain_live_q <= ctrl_enable;
           captured_q   <= 1'b1;
           next_pic_q   <= next_pic_q + 1'b1;
+          next_index_q <= next_index_q + 1'b1;
           if (use_apply_q) begin
             cur_set_q     <= use_set_q;
             cur_post_q    <= use_post_q;
@@ -938,6 +941,7 @@ module memc_seq_capture
   assign apply_gen = use_gen_q;
   assign in_done_valid = state_q == CapDoneEnd && !slot0_q.drop;
   assign in_done_pic = slot0_q.pic;
+  assign in_done_index = slot0_q.index;
   assign drop_valid = state_q == CapSopDrop;
   assign in_busy = (slot0_q.valid && !slot0_q.drop) || (slot1_q.valid && !slot1_q.drop);
   assign draining = draining_q;
@@ -980,7 +984,7 @@ module memc_seq_capture
   own_retire_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == CapSopRetD1 && !has_pred_q && dec1_q.valid && !dec1_q.complete
-      |-> slot0_q.valid && !slot0_q.drop && slot0_q.pic == dec1_q.pic && !slot1_q.valid);
+      |-> slot0_q.valid && !slot0_q.drop && slot0_q.index == dec1_q.index && !slot1_q.valid);
 
   deferred_hold_target_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1012,15 +1016,22 @@ module memc_seq_capture
   assert property (@(posedge clk) disable iff (!rst_n)
       done_grant || drain_grant || sop_grant |-> state_q == CapIdle);
 
-  // A flush after a restart retires the held P and nothing else.
-  flush_after_restart_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == CapDrainRetP && !draining_q |-> !captured_q && ret_valid);
-
   // Once marked, the chain stays broken until the next capture starts.
   break_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       chain_broken && state_q != CapSopEnd |=> !chain_live_q);
+
+  // The capture index counts started pictures only, and a restart leaves it.
+  index_per_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_index_q != $past(next_index_q)
+      |-> $past(state_q == CapSopEnd) && next_index_q == $past(next_index_q) + 1'b1);
+
+  // The D entries belong to the newest picture and the one before it.
+  dec_entries_newest_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!dec1_q.valid || dec1_q.index == newest_index)
+      && (!dec2_q.valid || dec2_q.index == newest_index - 1'b1));
 
   // ENABLE is read once per start of picture, in the cycle the D buffer is
   // given, and the beat is accepted later, after the writer takes the command.

@@ -17,6 +17,7 @@ module memc_seq_decide
     input  logic                chain_end,         // the newest picture has no successor
     input  logic                newest_valid,
     input  logic [PicWidth-1:0] newest_pic,
+    input  logic [PicWidth-1:0] newest_index,      // capture index of newest_pic
     input  logic                restart_take,      // restart taken, next picture restart_pic
     input  logic [PicWidth-1:0] restart_pic,
     output logic                busy,
@@ -40,7 +41,7 @@ module memc_seq_decide
 
     // context table
     output logic                decide_valid,
-    output logic [PicWidth-1:0] decide_pic,
+    output logic [PicWidth-1:0] decide_pic,        // capture index
     output logic                decide_cut,
     output cadence_e            decide_cadence,
     output logic [         2:0] decide_phase
@@ -200,17 +201,20 @@ module memc_seq_decide
 
   // DECISIONS
   // Decisions come in picture order. A restart decides the pictures still
-  // waiting as video, from the oldest one a context can hold.
+  // waiting as video, from the oldest one a context can hold. The contexts
+  // take capture indices, which follow the picture numbers between restarts,
+  // and the link offers only the decision of the next picture.
   logic walk_q;
   pic_t walk_pic_q;
   pic_t walk_last_q;
   pic_t next_dec_q;
+  pic_t next_index_q;  // capture index of next_dec_q
   pic_t waiting;
   pic_t walk_first;
   logic take;
 
-  assign waiting    = newest_pic - next_dec_q;
-  assign walk_first = (32'(waiting) >= Slots) ? newest_pic - pic_t'(Slots - 1) : next_dec_q;
+  assign waiting    = newest_index - next_index_q;
+  assign walk_first = (32'(waiting) >= Slots) ? newest_index - pic_t'(Slots - 1) : next_index_q;
 
   assign dec_ready = !hold && !walk_q;
   assign take      = dec_valid && dec_ready;
@@ -218,27 +222,30 @@ module memc_seq_decide
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_q      <= 1'b0;
-      walk_pic_q  <= '0;
-      walk_last_q <= '0;
-      next_dec_q  <= '0;
+      walk_q       <= 1'b0;
+      walk_pic_q   <= '0;
+      walk_last_q  <= '0;
+      next_dec_q   <= '0;
+      next_index_q <= '0;
     end else begin
       if (take) next_dec_q <= dec.pic + 1'b1;
+      if (take) next_index_q <= next_index_q + 1'b1;
       if (walk_q) begin
         walk_pic_q <= walk_pic_q + 1'b1;
         if (walk_pic_q == walk_last_q) walk_q <= 1'b0;
       end
       if (restart_take) begin
-        walk_q      <= newest_valid && !waiting[PicWidth-1];
-        walk_pic_q  <= walk_first;
-        walk_last_q <= newest_pic;
-        next_dec_q  <= restart_pic;
+        walk_q       <= newest_valid && !waiting[PicWidth-1];
+        walk_pic_q   <= walk_first;
+        walk_last_q  <= newest_index;
+        next_dec_q   <= restart_pic;
+        next_index_q <= newest_index + 1'b1;
       end
     end
   end
 
   assign decide_valid = take || walk_q;
-  assign decide_pic   = walk_q ? walk_pic_q : dec.pic;
+  assign decide_pic   = walk_q ? walk_pic_q : next_index_q;
   assign decide_cut   = !walk_q && dec.cut;
   assign decide_cadence = walk_q ? CadVideo : dec.cadence;
   assign decide_phase = walk_q ? '0 : dec.phase;
@@ -253,6 +260,10 @@ module memc_seq_decide
 
   restart_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) restart_take |-> !walk_q);
+
+  // A decision names its context by the index that follows the last one taken.
+  decision_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> dec.pic == next_dec_q);
 
   if (Slots != (1 << SlotWidth)) begin : g_slots_power_of_two
     $error("the context slots must be a power of two");

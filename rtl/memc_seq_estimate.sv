@@ -241,7 +241,7 @@ module memc_seq_estimate
       .rst_n       (rst_n),
       .acquire     (state_q == PostAcqEro),
       .complete    (state_q == PostComplete),
-      .pic         (job.pic),
+      .pic         (job.number),
       .arm         (state_q == EstRetStale && op_exit),
       .acquire_req (ero_acquire_req),
       .complete_req(ero_complete_req),
@@ -302,7 +302,7 @@ module memc_seq_estimate
         op_need    = 1'b1;
         op_req.op  = FbmComplete;
         op_req.idx = out_idx_q;
-        op_req.pic = job.pic;
+        op_req.pic = job.number;
       end
       EstRelCur: begin
         op_need       = src_valid_q;
@@ -635,7 +635,7 @@ module memc_seq_estimate
   // POST-PROCESSING AND FIT COMMANDS
   always_comb begin
     vpost_cmd            = '0;
-    vpost_cmd.pic        = job.pic;
+    vpost_cmd.pic        = job.number;
     vpost_cmd.width      = job.width;
     vpost_cmd.height     = job.height;
     vpost_cmd.first      = !job.estimate;
@@ -646,7 +646,7 @@ module memc_seq_estimate
     vpost_cmd.ero_base   = ero_held_addr;
 
     gmf_cmd              = '0;
-    gmf_cmd.pic          = job.pic;
+    gmf_cmd.pic          = job.number;
     gmf_cmd.bound        = job.gmf_bound;
     gmf_cmd.min_samples  = job.gmf_min_samples;
   end

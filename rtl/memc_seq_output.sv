@@ -83,7 +83,6 @@ module memc_seq_output
   localparam int unsigned UnsentWidth = RefWidth + 1;
   localparam int unsigned LogWidth = $clog2(ContextSlots);
   localparam int unsigned MaxDelay = 4;
-  localparam int unsigned JumpDepth = 4;
   localparam logic [AlphaWidth-1:0] PhaseNext = AlphaWidth'(64);
   localparam int unsigned Behind = 4;  // b is at most four pictures before a
   localparam int unsigned Span = 8;  // film window a-4 to a+3
@@ -136,11 +135,6 @@ module memc_seq_output
     FilmHold
   } film_state_e;
 
-  typedef struct packed {
-    pic_t last;   // newest picture before the numbers jump
-    pic_t first;  // next picture started
-  } jump_t;
-
   typedef enum logic [3:0] {
     OutIdle,
     OutRelPrev,
@@ -189,6 +183,8 @@ module memc_seq_output
   // PICTURE LOG
   // Starts, captures and sequence ends of the pictures by context slot, so
   // that the delay can look L pictures past a_k, also after a_k is retired.
+  // Pictures are named by capture index, so the first picture after a restart
+  // is the one after the last picture before it.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [LogWidth-1:0] slot_of(input pic_t pic);
     return pic[LogWidth-1:0];
@@ -197,36 +193,6 @@ module memc_seq_output
 
   log_t log_q[ContextSlots];
   pic_t newest_q;  // newest started picture
-
-  // NUMBER JUMPS
-  // After a restart the next picture takes a number of its own. The jump is
-  // queued until the time base leaves the last picture before it.
-  logic  jump_push;
-  logic  jump_pop;
-  logic  jump_room;
-  logic  jump_valid;
-  jump_t jump_head;
-  jump_t jump_new;
-  logic [$clog2(JumpDepth+1)-1:0] jump_count;
-
-  assign jump_push      = start_valid && start_pic != newest_q + 1'b1;
-  assign jump_new.last  = newest_q;
-  assign jump_new.first = start_pic;
-
-  memc_fifo #(
-      .T    (jump_t),
-      .Depth(JumpDepth)
-  ) u_jumps (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (jump_push),
-      .in_ready (jump_room),
-      .in_data  (jump_new),
-      .out_valid(jump_valid),
-      .out_ready(jump_pop),
-      .out_data (jump_head),
-      .count    (jump_count)
-  );
 
   // FOLLOWERS WITH A P BUFFER
   // Capture writes P of every picture when the pass is bypassed. Nothing
@@ -264,7 +230,6 @@ module memc_seq_output
   logic [ RateWidth-1:0] frac;
   logic [ RateWidth-1:0] rate;
   logic                  rate_step;
-  logic                  jump;
 
   memc_seq_rate u_rate (
       .clk        (clk),
@@ -277,27 +242,12 @@ module memc_seq_output
       .phase      (phase),
       .frac       (frac),
       .rate       (rate),
-      .step       (rate_step),
-      .jump       (jump),
-      .jump_pic   (jump_head.first)
+      .step       (rate_step)
   );
 
-  // JUMP OF THE TIME BASE
-  // The first picture after a jump takes the place of the number after the
-  // last one before it, which never starts. A phase of 64 on the last picture
-  // reads the first one through the next lookup.
-  logic jump_here;
-  logic jump_behind;
-  logic jump_ahead;
   logic close_due;  // P of the last output outlived its sequence
 
-  assign jump_here   = jump_valid && jump_head.last == base_pic;
-  assign jump_behind = jump_valid && jump_head.last + 1'b1 == base_pic;
-  assign jump_ahead  = jump_here && phase_valid && phase == PhaseNext;
-  assign jump        = jump_behind && !cand_valid_q && !rate_step && !close_due;
-  assign jump_pop    = jump;
-
-  assign look_pic  = jump_ahead ? jump_head.first - 1'b1 : base_pic;
+  assign look_pic  = base_pic;
   assign rate_step = state_q == OutEnd;
 
   // PICTURES FROM a_k ON
@@ -311,15 +261,10 @@ module memc_seq_output
     end
   end
 
-  // A picture is also known to end its sequence once the next number is
-  // seen to jump past it.
   logic [MaxDelay:0] window_ends;
 
   always_comb begin
-    for (int i = 0; i <= MaxDelay; i++) begin
-      window_ends[i] = (window_hit[i] && window[i].ended)
-                       || (jump_valid && jump_head.last == base_pic + PicWidth'(i));
-    end
+    for (int i = 0; i <= MaxDelay; i++) window_ends[i] = window_hit[i] && window[i].ended;
   end
 
   // OUTPUT DELAY
@@ -373,8 +318,7 @@ module memc_seq_output
     for (int i = Behind + 1; i < Span; i++) begin
       in_seq[i] = in_seq[i-1] && film_hit[i] && film_win[i].has_pred;
       gone[i]   = gone[i-1] || (film_hit[i] && !film_win[i].has_pred)
-                  || (in_seq[i-1] && film_win[i-1].ended)
-                  || (jump_valid && jump_head.last == film_pic(SpanWidth'(i - 1)));
+                  || (in_seq[i-1] && film_win[i-1].ended);
     end
     for (int i = 0; i < Span; i++) begin
       avail[i]    = in_seq[i] && film_win[i].decided;
@@ -479,7 +423,7 @@ module memc_seq_output
 
   assign film_diff = {1'b0, film_rem_q} - {1'b0, film_den_q};
   assign film_mode = delay != '0;
-  assign film_drop = rate_step || jump;
+  assign film_drop = rate_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,7 +480,7 @@ module memc_seq_output
   logic      base_ends;
 
   assign next_ready = next_hit && next_ctx.complete && next_ctx.decided;
-  assign base_ends  = (look_ctx.succ_known && look_ctx.succ_nopred) || jump_here;
+  assign base_ends  = look_ctx.succ_known && look_ctx.succ_nopred;
 
   // PLAN SOURCES
   // A film output is made from b and e of the film pair, a video output from
@@ -605,7 +549,7 @@ module memc_seq_output
     plan.prev_idx  = a_ctx.p_idx;
     plan.prev_addr = a_ctx.p_addr;
     plan.set       = a_ctx.set;
-    if (phase_valid && !cand_valid_q && !rate_step && !jump && delay_met && plan_free) begin
+    if (phase_valid && !cand_valid_q && !rate_step && delay_met && plan_free) begin
       if (whole) begin
         plan_ok = whole_ready;
       end else if (base_ready) begin
@@ -744,14 +688,13 @@ module memc_seq_output
   // Once the time base has passed the last picture of a sequence, no later
   // output reads P of the last b, so it is retired at once, also when
   // followers of b end the sequence. Otherwise a restart or a chain break
-  // would keep it until the next sequence has its first output. The jump of
-  // the time base waits, because it hides the end.
+  // would keep it until the next sequence has its first output.
   // An output at a phase of 64 may have read the first picture of the next
-  // sequence, whose number can lie anywhere after a restart, so it is kept.
+  // sequence, so it is kept.
   logic end_behind;  // base_pic - 1 ends its sequence
   logic [Behind:1] close_tail;  // b is base_pic - d, and only followers come after it
 
-  assign end_behind = jump_behind || (film_hit[Behind-1] && film_win[Behind-1].ended);
+  assign end_behind = film_hit[Behind-1] && film_win[Behind-1].ended;
 
   always_comb begin
     for (int d = 1; d <= Behind; d++) begin
@@ -1081,16 +1024,9 @@ module memc_seq_output
   span_only_between_two_a :
   assert property (@(posedge clk) disable iff (!rst_n) plan_ok && plan.span |-> plan.alpha != '0);
 
-  jump_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) jump_push |-> jump_room);
-
-  jump_bounded_a :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(jump_count) <= JumpDepth);
-
-  // A jump leaves a number that never started, with nothing planned.
-  jump_from_end_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jump |-> !cand_valid_q && state_q != OutEnd && !plan_ok && !window_hit[0]);
+  // Capture indices run on across a restart, so the time base never skips one.
+  start_after_newest_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> start_pic == newest_q + 1'b1);
 
   // A phase of 64 is made from P(a+1) alone, whatever its predecessor.
   next_picture_at_64_a :
@@ -1101,7 +1037,7 @@ module memc_seq_output
 
   no_wait_at_64_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !film_mode && phase_valid && phase == PhaseNext && next_ready && delay_met && !jump
+      !film_mode && phase_valid && phase == PhaseNext && next_ready && delay_met
       && !cand_valid_q && !rate_step |-> plan_ok);
 
   // The drain retires only the P buffer of the last output.

@@ -169,7 +169,7 @@ module memc_seq_process
       .rst_n       (rst_n),
       .acquire     (state_q == PrcAcqOut),
       .complete    (state_q == PrcComplete),
-      .pic         (job.pic),
+      .pic         (job.number),
       .arm         (sequence_start),
       .acquire_req (out_acquire_req),
       .complete_req(out_complete_req),
@@ -350,7 +350,7 @@ module memc_seq_process
   // PASS COMMAND
   always_comb begin
     cmd              = '0;
-    cmd.pic          = job.pic;
+    cmd.pic          = job.number;
     cmd.width        = job.width;
     cmd.height       = job.height;
     cmd.interlaced   = job.interlaced;

@@ -12,9 +12,7 @@ module memc_seq_rate
     output logic [AlphaWidth-1:0] phase,        // 0 to 64
     output logic [ RateWidth-1:0] frac,         // numerator m
     output logic [ RateWidth-1:0] rate,         // its denominator, RATE.OUT
-    input  logic                  step,         // output started, move to the next one
-    input  logic                  jump,         // base_pic is followed by jump_pic instead
-    input  logic [  PicWidth-1:0] jump_pic
+    input  logic                  step          // output started, move to the next one
 );
 
   localparam int unsigned QuotientBits = AlphaWidth;
@@ -91,8 +89,6 @@ module memc_seq_rate
       den_q        <= '0;
       quot_q       <= '0;
       count_q      <= '0;
-    end else if (jump) begin
-      pic_q <= jump_pic;
     end else begin
       unique case (state_q)
         RateLook: begin
@@ -160,9 +156,6 @@ module memc_seq_rate
   step_only_when_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) step |-> state_q == RateHold);
 
-  jump_without_step_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(jump && step));
-
   // The held rates are those the context would give.
   reuse_matches_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -173,7 +166,7 @@ module memc_seq_rate
   assert property (@(posedge clk) disable iff (!rst_n) reuse_q |-> !snap_check_q);
 
   divide_length_a :
-  assert property (@(posedge clk) disable iff (!rst_n || jump)
+  assert property (@(posedge clk) disable iff (!rst_n)
       state_q == RateLook && rates_ready && frac_start != '0 |=> state_q == RateDivide [* 7]
       ##1 state_q == RateHold);
 

@@ -22,6 +22,7 @@ module tb_memc_seq_decide;
   logic           chain_end = 1'b1;
   logic           newest_valid = 1'b0;
   pic_t           newest_pic = '1;
+  pic_t           newest_index = '1;
   logic           restart_take = 1'b0;
   pic_t           restart_pic = '0;
   logic           busy;
@@ -54,6 +55,7 @@ module tb_memc_seq_decide;
       .chain_end       (chain_end),
       .newest_valid    (newest_valid),
       .newest_pic      (newest_pic),
+      .newest_index    (newest_index),
       .restart_take    (restart_take),
       .restart_pic     (restart_pic),
       .busy            (busy),
@@ -88,6 +90,8 @@ module tb_memc_seq_decide;
   // Pictures are started in order, and their chain records follow in order
   // some steps later. The reference keeps the settings of every picture and
   // the rules of Detector input as a list of expected detector items.
+  // Decisions go to the contexts by capture index, which counts the started
+  // pictures and runs on across a restart.
   typedef struct {
     bit       flush;
     pic_t     pic;
@@ -118,6 +122,8 @@ module tb_memc_seq_decide;
   bit   fed_any = 1'b0;
   pic_t fed = '0;
   pic_t next_dec = '0;       // next decision the link offers
+  pic_t next_dec_index = '0; // its capture index
+  pic_t next_index = '0;     // capture index of the next picture to start
   int   decided_open = 0;    // started pictures the link has not decided
   bit   seq_ended = 1'b1;
   bit   end_owed = 1'b0;     // a flush follows the record of end_pic
@@ -163,11 +169,13 @@ module tb_memc_seq_decide;
     records_open++;
     decided_open++;
     newest_pic   = next_pic;
+    newest_index = next_index;
     newest_valid = 1'b1;
     any_started  = 1'b1;
     chain_end    = 1'b0;
     seq_ended    = 1'b0;
     next_pic++;
+    next_index++;
     step_cycle();
   endtask
 
@@ -234,7 +242,7 @@ module tb_memc_seq_decide;
     if (any_started) begin
       first = decided_open > Slots ? decided_open - Slots : 0;
       for (int k = first; k < decided_open; k++) begin
-        expect_decides.push_back('{pic: newest_pic - pic_t'(decided_open - 1 - k), cut: 1'b0});
+        expect_decides.push_back('{pic: newest_index - pic_t'(decided_open - 1 - k), cut: 1'b0});
         n_walked++;
       end
     end
@@ -245,6 +253,7 @@ module tb_memc_seq_decide;
     step_cycle();
     next_pic     = r;
     next_dec     = r;
+    next_dec_index = next_index;
     decided_open = 0;
     records_open = 0;
     newest_valid = 1'b0;
@@ -259,12 +268,13 @@ module tb_memc_seq_decide;
     dec.cut = ($urandom_range(7) == 0);
     dec.cadence = cadence_e'($urandom_range(2));
     dec.phase = $urandom;
-    expect_decides.push_back('{pic: dec.pic, cut: dec.cut});
+    expect_decides.push_back('{pic: next_dec_index, cut: dec.cut});
     while (!dec_ready) step_cycle();
     step_cycle();
     if (dec.cut) n_cuts++;
     dec_valid = 1'b0;
     next_dec++;
+    next_dec_index++;
     decided_open--;
     n_decisions++;
   endtask
