@@ -160,7 +160,7 @@ The detector and ``memc_dec_link`` sit in ``memc_top`` of every instance. The de
 
 - Records. Every record that ``memc_stats_link`` sends on ``link_stats_o`` is offered to the detector when the instance is the leader or standalone. That is the chain sum in the leader and the own record standalone. ``interlaced``, ``bottom`` and ``cfg`` come from a table of 16 entries, indexed by the low bits of the picture number and written at each start of picture, because the chain record arrives long after its picture started. A queue of two holds records and flushes for ``in_ready``. A record with its restart bit set goes in as a flush and its picture goes to ``memc_dec_link`` as ``restart_req``.
 - Flushes. When the newest picture is known to have no successor (a new sequence, a drop, ``ENABLE`` low, a discarded start of picture), a flush is owed behind the record of that picture and is sent as soon as that record has gone in, even if the next sequence has started by then. A record that arrives in the cycle an owed flush goes in waits one cycle in a register of its own, because chain records of two pictures can leave the link on consecutive cycles. Taking a restart sends one at once. A flush is sent only when a record has gone in since the last one.
-- Decisions. Every decision offered by ``memc_dec_link`` is taken at once and written into the context of its picture (``decided``, ``cut`` and the film role), except while a restart waits. A decision whose picture has no live context is dropped by the context table. When a restart is taken, the pictures from the one after the last decision taken up to the newest are decided as video without a cut, one per cycle, at most the 16 newest, and the next decision expected is that of *r*.
+- Decisions. Every decision offered by ``memc_dec_link`` is taken at once and written into the context of its picture (``decided``, ``cut`` and the film role), except while a restart waits. A decision whose picture has no live context is dropped by the context table. The sequencer names its pictures by capture index, which counts the captured pictures from reset and runs on across a restart, and keeps the picture number only for the ports. After a reset of the leader the new numbering can reuse numbers of pictures that are still held, and the index keeps the two apart. The link offers the decisions in picture order, so the decision side gives each one the index after that of the last decision taken. When a restart is taken, the pictures from the one after the last decision taken up to the newest are decided as video without a cut, one per cycle, at most the 16 newest, and the next decision expected is that of *r*.
 - Settings. The capture side applies a pending set of an instance in stripe mode only at the apply picture, sends ``apply_req`` when a commit of the leader becomes pending, takes restarts between its tasks, and keeps the restart bit of the own records (``stats_restart``).
 
 ``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` are committed into ``post_set_t.cad``, ``CAD_STATUS`` and the counters read ``status``, and the three pulses set bits 5 to 7 of ``IRQ_STATUS``. The context table turns each decision into a film role, using only ``cadence``, ``phase`` and the role of the picture before: video, first picture of a frame at phase 0, first picture of the second 3:2 frame at phase 2, or follower. Followers start no pass. The processing pass weaves the first field of a frame with its follower, the estimator pairs consecutive source pictures, and the output side takes each output between the source pictures around its time on the display timeline, all as the interface specification gives (Film in the passes, Time base and phase). The unit testbench ``unit-decide`` checks the decision side alone against its own reading of these rules, with random records (two on consecutive cycles among them), sequence ends, restarts and decisions.

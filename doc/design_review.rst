@@ -76,7 +76,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - One stripe loses a start of picture and counts every later picture one ahead, or one instance is reset and the other three wait forever for its statistics.
      - high
      - A lost or padded picture or a reset in stripe mode requests a restart, and the leader restarts all four at one picture number.
-     - ``stripe_restart`` (a padded picture, stray beats and a reset of one instance: restart *r* = *n* + 8, all four go on from *r* without a predecessor, then a reset of the leader, after which a restart picture can share a context slot with the last picture before it), ``restart_jump`` (a phase of 64 on the last picture before a restart), ``film_stripes`` (with film detection on, the two outputs of the picture before the start-up restart are made at α 0 from it alone and the time base goes on at *r*), ``unit-declink``, ``unit-decide``, and ``model-declink`` outside CI
+     - ``stripe_restart`` (a padded picture, stray beats and a reset of one instance: restart *r* = *n* + 8, all four go on from *r* without a predecessor, then a reset of the leader, whose *r* = 8 lies far behind the numbers of the other three), ``restart_jump`` (a phase of 64 on the last picture before a restart), ``film_stripes`` (with film detection on, the two outputs of the picture before the start-up restart are made at α 0 from it alone and the time base goes on at *r*), ``unit-declink``, ``unit-decide``, and ``model-declink`` outside CI
    * - 14
      - At a scene cut both vector fields are zero and agree, so the outputs between the shots are blends of two unrelated pictures while the cut ramp is only part of the way to repetition.
      - medium
