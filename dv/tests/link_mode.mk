@@ -9,9 +9,3 @@ DV_KNOWN_ISSUES += link_leave_follower
 DV_KNOWN_ISSUES += link_leave_leader
 # link_upstream_window: upstream_bound_a fires on the record of the next picture plus 8
 DV_KNOWN_ISSUES += link_upstream_window
-# link_restart_held: a read acquire of an E buffer that is not complete after a restart to
-# numbers still held
-DV_KNOWN_ISSUES += link_restart_held
-# link_restart_behind: successor_flags_match_a fires after a restart three behind the next
-# picture
-DV_KNOWN_ISSUES += link_restart_behind
