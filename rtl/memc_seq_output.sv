@@ -245,8 +245,6 @@ module memc_seq_output
       .step       (rate_step)
   );
 
-  logic close_due;  // P of the last output outlived its sequence
-
   assign look_pic  = base_pic;
   assign rate_step = state_q == OutEnd;
 
@@ -692,6 +690,7 @@ module memc_seq_output
   // An output at a phase of 64 may have read the first picture of the next
   // sequence, so it is kept.
   logic end_behind;  // base_pic - 1 ends its sequence
+  logic close_due;  // P of the last output outlived its sequence
   logic [Behind:1] close_tail;  // b is base_pic - d, and only followers come after it
 
   assign end_behind = film_hit[Behind-1] && film_win[Behind-1].ended;
