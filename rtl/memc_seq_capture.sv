@@ -249,6 +249,9 @@ module memc_seq_capture
   logic                        use_apply_q;
   logic       [  GenWidth-1:0] use_gen_q;
   logic                        applied_any_q;
+  logic                        drained_q;      // rings loaded for the pending set, not yet applied
+  logic                        fresh_q;        // no buffer given since that load
+  logic       [  GenWidth-1:0] load_gen_q;
   logic                        chain_live_q;
   logic                        has_pred_q;
   logic                        draining_q;
@@ -472,9 +475,9 @@ module memc_seq_capture
 
   assign in_stripe = applied_any_q && cur_set_q.stripe_mode;
   assign apply_due = link_apply_valid && !pic_before(next_pic_q, link_apply_pic);
-  assign take_pend = ctrl_enable && pend_valid && (!in_stripe || apply_taken_q || apply_due);
+  assign take_pend = pend_valid && (!in_stripe || apply_taken_q || apply_due);
 
-  assign link_apply_ready = state_q == CapSopEval && ctrl_enable && in_stripe && apply_due;
+  assign link_apply_ready = state_q == CapSopEval && in_stripe && apply_due;
   assign link_err_pulse   = link_apply_ready && !pend_valid;
   assign apply_req        = pend_gen != seen_gen_q && pend_valid && in_stripe && cur_set_q.leader
                             && !apply_wait_q;
@@ -501,7 +504,11 @@ module memc_seq_capture
   cap_slot_t  new_slot;
   dec_entry_t new_dec;
 
-  assign start_sequence = take_pend && (!applied_any_q
+  // A set whose rings are loaded is applied by the next captured picture. If
+  // a picture was discarded on them or the set was replaced, they are loaded
+  // again, so that the picture that applies the set takes buffer 0 first.
+  assign start_sequence = take_pend && (drained_q ? !fresh_q || pend_gen != load_gen_q
+                                        : !applied_any_q
                                         || new_sequence(pend_set, pend_post, cur_set_q, cur_post_q));
   assign sop_set = take_pend ? pend_set : cur_set_q;
   assign sop_post = take_pend ? pend_post : cur_post_q;
@@ -671,6 +678,9 @@ module memc_seq_capture
       use_apply_q     <= 1'b0;
       use_gen_q       <= '0;
       applied_any_q   <= 1'b0;
+      drained_q       <= 1'b0;
+      fresh_q         <= 1'b0;
+      load_gen_q      <= '0;
       chain_live_q    <= 1'b0;
       has_pred_q      <= 1'b0;
       draining_q      <= 1'b0;
@@ -787,6 +797,7 @@ module memc_seq_capture
             use_set_q  <= pend_set;
             use_post_q <= pend_post;
             use_gen_q  <= pend_gen;
+            load_gen_q <= pend_gen;
             ring_cls_q <= '0;
             state_q    <= CapDrainLoad;
           end
@@ -798,20 +809,18 @@ module memc_seq_capture
           end
         end
         CapDrainEnd: begin
-          cur_set_q     <= use_set_q;
-          cur_post_q    <= use_post_q;
-          applied_any_q <= 1'b1;
-          draining_q    <= 1'b0;
-          state_q       <= CapIdle;
+          drained_q  <= 1'b1;
+          fresh_q    <= 1'b1;
+          draining_q <= 1'b0;
+          state_q    <= CapIdle;
         end
 
         // START OF PICTURE
+        // ENABLE is not read here. A picture held while it falls still drains
+        // the old sequence and waits for its buffers, and is discarded at its
+        // D grant.
         CapSopEval: begin
-          // With ENABLE low the picture still waits for its buffers, and is
-          // discarded once it has them. Without settings it has none to wait for.
-          if (!ctrl_enable && !applied_any_q) begin
-            state_q <= CapSopDiscard;
-          end else if (start_sequence) begin
+          if (start_sequence) begin
             draining_q <= 1'b1;
             state_q    <= CapIdle;
           end else begin
@@ -840,6 +849,7 @@ module memc_seq_capture
         end
         CapSopAcqP: begin
           if (op_exit) begin
+            fresh_q  <= 1'b0;
             got_p_q  <= fbm_rsp.ok;
             p_idx_q  <= fbm_rsp.idx;
             p_addr_q <= fbm_rsp.addr;
@@ -875,6 +885,7 @@ module memc_seq_capture
             cur_set_q     <= use_set_q;
             cur_post_q    <= use_post_q;
             applied_any_q <= 1'b1;
+            drained_q     <= 1'b0;
           end
           state_q <= CapIdle;
         end
@@ -918,6 +929,7 @@ module memc_seq_capture
             cur_set_q     <= use_set_q;
             cur_post_q    <= use_post_q;
             applied_any_q <= 1'b1;
+            drained_q     <= 1'b0;
           end
           state_q <= CapIdle;
         end
@@ -933,8 +945,7 @@ module memc_seq_capture
   assign cap_cmd_valid = cap_cmd_valid_q;
   assign cap_cmd = cap_cmd_q;
   assign cap_done_ready = state_q == CapDoneEnd;
-  assign apply_valid      = (state_q == CapDrainEnd)
-                            || ((state_q == CapSopEnd || state_q == CapSopDrop) && use_apply_q);
+  assign apply_valid = (state_q == CapSopEnd || state_q == CapSopDrop) && use_apply_q;
   assign apply_gen = use_gen_q;
   assign in_done_valid = state_q == CapDoneEnd && !slot0_q.drop;
   assign in_done_pic = slot0_q.pic;
@@ -1028,5 +1039,24 @@ module memc_seq_capture
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == CapSopAcqD && op_exit && fbm_rsp.ok && !link_restart_valid
       |=> state_q == ($past(ctrl_enable) ? CapSopSame : CapSopDiscardP));
+
+  // A start of picture is discarded only once its buffers were given or refused.
+  discard_after_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapSopDiscard |-> $past(state_q) inside {CapSopDiscardD, CapSopAbort});
+
+  // Loaded rings wait for their own set, and the picture that applies it
+  // takes buffer 0 first.
+  drained_set_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapSopEval && drained_q |-> take_pend);
+
+  fresh_ring_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CapSopAcqP && op_done && fresh_q |-> fbm_rsp.ok && fbm_rsp.idx == '0);
+
+  drained_not_applied_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply_valid && drained_q |-> !fresh_q && use_gen_q == load_gen_q);
 
 endmodule

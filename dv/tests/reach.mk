@@ -3,13 +3,7 @@
 # held open while the next estimation may start
 DV_TESTS += enable_sop_race param_clamp vec_held
 
-# enable_sop_race expects a capture when ENABLE is cleared one to five cycles before the start
-# of picture is accepted and a discard from six cycles. The design accepts and discards the beat
-# of run 0 four cycles after the clear, without giving it buffers, and in the discarded runs it
-# applies the pending set, where the specification keeps it pending.
-DV_KNOWN_ISSUES += enable_sop_race
-
 # vec_held reaches none of the V ring bins it was written for in this design (dv/cov/unhit.tsv)
-# and took 27 CPU seconds, so only make regress runs it. param_clamp took 24 CPU seconds, and
-# enable_sop_race stops at run 0 in under one.
+# and took 27 CPU seconds, so only make regress runs it. param_clamp took 24 CPU seconds and
+# enable_sop_race 30 on the coverage build.
 DV_REGRESS += vec_held
