@@ -1123,7 +1123,7 @@ The rings in use and their minimum counts are: D always (4 + *L*), P always (4 +
 Sequences
 ~~~~~~~~~
 
-A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting, ``ME_ENABLE``, rings and film enables (``CAD_CTRL.FILM_32`` and ``FILM_22``, which set the output delay and the ring minimums). When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture given its buffers. If that picture is discarded because ``ENABLE`` is low, the set stays pending and the rings are loaded again before the next picture that applies it, so that picture takes buffer 0 first. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
+A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting, ``ME_ENABLE``, rings and film enables (``CAD_CTRL.FILM_32`` and ``FILM_22``, which set the output delay and the ring minimums). When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every picture of the old sequence is captured and estimated, every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture given its buffers. If that picture is discarded because ``ENABLE`` is low, the set stays pending and the rings are loaded again before the next picture that applies it, so that picture takes buffer 0 first. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
 
 A commit that changes only other settings (rates, guards, output format, vector, penalties, the other cadence fields, drop mode and link bits) takes effect with the picture that applies it and does not start a new sequence.
 

@@ -405,6 +405,7 @@ module memc_seq
   proc_job_t                   proc_push;
   logic                        proc_quiet;
   logic                        sequence_start;
+  logic                        drain_queued;
   logic                        start_interlaced;
   logic                        start_bottom;
   cad_cfg_t                    start_cad;
@@ -436,6 +437,7 @@ module memc_seq
       .drop_valid        (drop_valid),
       .in_busy           (in_busy),
       .draining          (draining),
+      .drain_queued      (drain_queued),
       .new_valid         (ctx_new_valid),
       .new_ctx           (ctx_new),
       .succ_valid        (ctx_succ_valid),
@@ -614,7 +616,7 @@ module memc_seq
       .push_valid      (est_push_valid),
       .push_job        (est_push),
       .push_room       (est_room),
-      .draining        (draining),
+      .drain_queued    (drain_queued),
       .sequence_start  (sequence_start),
       .quiet           (est_quiet),
       .output_quiet    (output_quiet),

@@ -24,6 +24,7 @@ module memc_seq_capture
     output logic                     drop_valid,
     output logic                     in_busy,
     output logic                     draining,
+    output logic                     drain_queued,   // every picture of the old sequence queued
     output logic                     sequence_start, // new rings loaded
 
     // context table
@@ -952,6 +953,7 @@ module memc_seq_capture
   assign drop_valid = state_q == CapSopDrop;
   assign in_busy = (slot0_q.valid && !slot0_q.drop) || (slot1_q.valid && !slot1_q.drop);
   assign draining = draining_q;
+  assign drain_queued = draining_q && !slot0_q.valid;
   assign sequence_start = state_q == CapDrainEnd;
 
   // The returned picture number adds nothing here.

@@ -12,7 +12,7 @@ module memc_seq_estimate
     input  logic     push_valid,      // capture of a picture with ME_ENABLE done
     input  est_job_t push_job,
     output logic     push_room,       // room for every capture that may still push
-    input  logic     draining,
+    input  logic     drain_queued,    // draining, every picture of the old sequence queued
     input  logic     sequence_start,
     output logic     quiet,           // nothing queued, running or held
 
@@ -199,7 +199,7 @@ module memc_seq_estimate
   idx_t             ero_pick;
   logic             ero_drain;
 
-  assign ero_drain = draining && output_quiet && !job_valid;
+  assign ero_drain = drain_queued && output_quiet && !job_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic not_after(input pic_t pic, input pic_t limit);
@@ -382,7 +382,7 @@ module memc_seq_estimate
   assign post_finished = vpost_seen_q && (!job.estimate || gmf_seen_q);
   assign job_request   = (state_q == EstIdle && job_valid && decided
                           && (!post_phase_q || post_armed))
-                         || (state_q == EstIdle && !job_valid && draining
+                         || (state_q == EstIdle && !job_valid && drain_queued
                              && (vec_valid_q || src_valid_q))
                          || (state_q == EstPass && dones_q == 2'd2)
                          || (state_q == PostRun && post_finished);
@@ -730,7 +730,7 @@ module memc_seq_estimate
 
   drain_without_job_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q inside {EstDrainRel, EstDrainRet} |-> !job_valid && draining);
+      state_q inside {EstDrainRel, EstDrainRet} |-> !job_valid && drain_queued);
 
   temporal_is_predecessor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -757,6 +757,11 @@ module memc_seq_estimate
   cut_param_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       me_cmd_valid && job_cut |-> gmf_params == '0);
+
+  // No picture of the old sequence is queued after its drain step.
+  drain_after_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q inside {EstDrainRel, EstDrainRet} |-> !push_valid);
 
   fit_only_with_vectors_a :
   assert property (@(posedge clk) disable iff (!rst_n) gmf_cmd_valid |-> job.estimate);
