@@ -1466,7 +1466,7 @@ Procedure
 2. Every sample is checked against the first fit. With ``P_x = (p1*4096 + p3*x + 32768) >> 16`` and ``P_y = (p2*4096 + p4*y + 32768) >> 16`` (the parametric candidate without its clamp), the residual is ``|dx - P_x| + |dy - P_y|`` quarter pels. A sample is kept when its residual is at most ``GMF_CTRL.BOUND``.
 3. The refit runs over the kept samples. If it is degenerate, the result is the first fit and ``GMF_STATUS.REFIT_DEGENERATE`` is set. Otherwise the result is the refit.
 
-The result replaces the parameters when the fit ends, and ``GMF_P1`` to ``GMF_P4`` and ``GMF_STATUS`` are updated with it. ``GMF_STATUS.ACCEPTED`` is the number of samples kept in step 2, and zero when step 2 did not run. The parameters are zero after reset, at the start of every sequence and from the start of the estimation of a picture decided with a cut. If the parameters are cleared while a fit runs, that fit ends without changing them or the registers.
+The result replaces the parameters when the fit ends, and ``GMF_P1`` to ``GMF_P4`` and ``GMF_STATUS`` are updated with it. ``GMF_STATUS.ACCEPTED`` is the number of samples kept in step 2, and zero when step 2 did not run. The parameters are zero after reset, from the post-processing of the first picture of every sequence (also one that starts at a chain break, without a drain) and from the start of the estimation of a picture decided with a cut. A picture of the old sequence that is estimated after the first picture of the new one has been captured still uses the old parameters. If the parameters are cleared while a fit runs, that fit ends without changing them or the registers.
 
 Agreement with a double-precision fit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -696,9 +696,8 @@ module memc_seq
       .done_valid    (proc_done_valid)
   );
 
-  // The fitter starts every sequence, and every picture after a cut, from zero
-  // parameters. Its reset covers the time after rst_n.
-  assign gmf_clear = sequence_start || estimate_gmf_clear;
+  // Its reset covers the time after rst_n.
+  assign gmf_clear = estimate_gmf_clear;
 
   // STATISTICS
   assign in_done_sad_prev = cap_done.stats.sad_prev;

@@ -655,8 +655,10 @@ module memc_seq_estimate
   assign gmf_cmd_valid = state_q == PostRun && !gmf_sent_q;
 
   // The fitter is cleared before the passes of a picture that follows a cut,
-  // so its parametric candidate is zero. No fit runs at this point.
-  assign gmf_clear = state_q == EstRetStale && op_exit && job_cut;
+  // and at a picture without a predecessor, whose sequence starts with zero
+  // parameters. A picture of the old sequence still queued ahead of it keeps
+  // the old fit. No fit runs at this point.
+  assign gmf_clear = state_q == EstRetStale && op_exit && (job_cut || !job.estimate);
 
   // CONTEXT
   assign ero_valid = state_q == PostComplete && op_exit;
@@ -757,6 +759,11 @@ module memc_seq_estimate
   cut_param_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       me_cmd_valid && job_cut |-> gmf_params == '0);
+
+  // Without a kept source picture the estimation is the first of its sequence.
+  first_param_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      me_cmd_valid && !src_valid_q |-> gmf_params == '0);
 
   // No picture of the old sequence is queued after its drain step.
   drain_after_queue_a :
