@@ -66,7 +66,7 @@ The read client ports are ``*_rd_valid``, ``*_rd_ready``, ``*_rd_cmd``, ``*_rdat
 
 The shell accepts a command only when all three units are idle. It computes the field bases (F at the buffer base, B at ``base + BH*VP``), the parity phase and the probe lattice offset, passes the model parameters unchanged, counts the cycles of the pass and ORs the ``err`` bits of its read data and write acknowledgements into ``done.axi_err``. The offset is set by the forward command of each picture and given to the candidate generator for both passes.
 
-The sequencer clears ``temporal_valid`` when *s*-1 has no vectors and when *s* is decided with a cut, and the vector memory then offers zero temporal candidates without reading V(*s*-1). For a cut it also clears the fitter before the forward pass, so ``params`` is zero in both commands of *s*.
+The sequencer clears ``temporal_valid`` when *s*-1 has no vectors and when *s* is decided with a cut, and the vector memory then offers zero temporal candidates without reading V(*s*-1). For a cut it also clears the fitter before the forward pass, so ``params`` is zero in both commands of *s*. It clears the fitter as well when it takes the job of a picture without a predecessor, which starts a sequence, so the first estimation of every sequence gets zero ``params`` while the pictures of the old sequence queued ahead of it keep the old fit.
 
 ``memc_me_cand``
 ~~~~~~~~~~~~~~~~
