@@ -1,10 +1,11 @@
 // m0415: reset value of armed in memc_seq_take, for both of its instances.
 
 // The processing side reads armed only through start_ready, which needs a
-// queued job. applied_any_q of the capture side is set by the first sequence
-// start, which arms, and never cleared. Before it no settings with a
-// processing pass are in use, so no picture is pushed and the side stays
-// idle. The invariants below, proved together, give that.
+// queued job. On the capture side drained_q is set by the end of the first
+// drain, which arms, and stays set until applied_any_q takes over, which is
+// never cleared. Before that no settings with a processing pass are in use,
+// so no picture is pushed and the side stays idle. The invariants below,
+// proved together, give that.
 bind memc_seq memc_proof_load proof_m0415_p (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -12,13 +13,13 @@ bind memc_seq memc_proof_load proof_m0415_p (
     .next_value(32'(u_process.u_out.answered ? fbm_rsp.ok : 1'b1)),
     .value     (32'(u_process.armed)),
     .read      (u_process.job_valid),
-    .by        (u_capture.applied_any_q)
+    .by        (u_capture.applied_any_q || u_capture.drained_q)
 );
 
 bind memc_seq memc_proof_implies proof_m0415_quiet (
     .clk  (clk),
     .rst_n(rst_n),
-    .cond (!u_capture.applied_any_q),
+    .cond (!u_capture.applied_any_q && !u_capture.drained_q),
     .holds(proc_quiet)
 );
 
@@ -26,14 +27,14 @@ bind memc_seq_capture memc_proof_implies proof_m0415_push (
     .clk  (clk),
     .rst_n(rst_n),
     .cond (proc_push_valid),
-    .holds(applied_any_q)
+    .holds(applied_any_q || drained_q)
 );
 
 bind memc_seq_capture memc_proof_implies proof_m0415_slots (
     .clk  (clk),
     .rst_n(rst_n),
     .cond (slot0_q.process || slot1_q.process || slot_build_q.process),
-    .holds(applied_any_q)
+    .holds(applied_any_q || drained_q)
 );
 
 // The ring load of the first drain takes the pending settings into
@@ -43,14 +44,14 @@ bind memc_seq_capture memc_proof_implies proof_m0415_use (
     .rst_n(rst_n),
     .cond ((use_set_q.interlaced || use_set_q.nr_enable)
            && !(state_q inside {CapDrainLoad, CapDrainEnd})),
-    .holds(applied_any_q)
+    .holds(applied_any_q || drained_q)
 );
 
 bind memc_seq_capture memc_proof_implies proof_m0415_cur (
     .clk  (clk),
     .rst_n(rst_n),
     .cond (cur_set_q.interlaced || cur_set_q.nr_enable || use_apply_q),
-    .holds(applied_any_q)
+    .holds(applied_any_q || drained_q)
 );
 
 // The estimation side reads armed only while post_phase_q is set, which
