@@ -411,6 +411,7 @@ module memc_seq
   proc_job_t                   proc_push;
   logic                        proc_quiet;
   logic                        sequence_start;
+  logic                        drain_queued;
   logic                        start_interlaced;
   logic                        start_bottom;
   cad_cfg_t                    start_cad;
@@ -446,6 +447,7 @@ module memc_seq
       .drop_valid        (drop_valid),
       .in_busy           (in_busy),
       .draining          (draining),
+      .drain_queued      (drain_queued),
       .new_valid         (ctx_new_valid),
       .new_ctx           (ctx_new),
       .succ_valid        (ctx_succ_valid),
@@ -627,7 +629,7 @@ module memc_seq
       .push_valid      (est_push_valid),
       .push_job        (est_push),
       .push_room       (est_room),
-      .draining        (draining),
+      .drain_queued    (drain_queued),
       .sequence_start  (sequence_start),
       .quiet           (est_quiet),
       .output_quiet    (output_quiet),
@@ -707,9 +709,8 @@ module memc_seq
       .done_valid    (proc_done_valid)
   );
 
-  // The fitter starts every sequence, and every picture after a cut, from zero
-  // parameters. Its reset covers the time after rst_n.
-  assign gmf_clear = sequence_start || estimate_gmf_clear;
+  // Its reset covers the time after rst_n.
+  assign gmf_clear = estimate_gmf_clear;
 
   // STATISTICS
   assign in_done_sad_prev = cap_done.stats.sad_prev;
