@@ -30,15 +30,52 @@ Method
   reports with ``scripts/layout_table.py``. Neither it nor the layout runs in
   CI.
 
-Every port has a maximum and a minimum delay. The far side of an input or
-output takes a third of the period as its maximum and 20 ps, a flop delay at
-BC, as its minimum, against a virtual copy of the clock (Port latency,
-below). The reset port has delays of its own (Reset, below). Inputs are
-driven by a BUFx2 and outputs see 5 fF. Setup has 50 ps of clock
+Every port has a maximum delay from its budget (Port budgets, below) and a
+minimum of 20 ps, a flop delay at BC, against a virtual copy of the clock
+(Port latency, below). The reset port has delays of its own (Reset, below).
+Inputs are driven by a BUFx2 and outputs see 5 fF. Setup has 50 ps of clock
 uncertainty. Hold is repaired to a target of 20 ps (``HOLD_SLACK_MARGIN``)
 after the clock tree, where ``syn/cts_hold.tcl`` repeats the flow's repair
 with a limit of 60 % of the cells for its buffers instead of 20 %, and again
 after global routing. The router stops after 12 passes.
+
+Port budgets
+------------
+
+The sign-off units are the instances directly under ``memc_top``. A wire
+between two of them is timed in both unit SDCs, so the two budgets must add
+up to one period, or a path can pass both units and still miss the clock in
+the converter. We register every output that goes to another unit, with at
+most a buffer after the flop, and split the period as below.
+
+=========================================  ==========  ==========
+Port                                        Far side    Own side
+=========================================  ==========  ==========
+Output to another unit                      80 %        20 %
+Input from another unit                     20 %        80 %
+Input behind one gate of ``memc_top``       25 %        75 %
+Port at the converter's pins                33 %        67 %
+Port of a unit inside another unit          50 %        50 %
+=========================================  ==========  ==========
+
+- The driving unit keeps 625 ps for the clock-to-output delay and the drive,
+  and the receiving unit has the rest of the period. A path from an input
+  through a unit to an output is left no time, so the unit constraints
+  reject every combinational path between units.
+- The AXI, APB, video, stripe link and interrupt pins face registered
+  interfaces and keep the budget of the converter's own pins. An output that
+  goes both to a pin and to another unit (``link_stats_o``) takes the
+  stricter budget.
+- The glue of ``memc_top`` is one gate on two inputs. ``link_err_pulse`` of
+  ``memc_regs`` is the OR of three error pulses, and ``link_restart_valid``
+  of ``memc_in_writer`` is the AND of a valid and a ready. Both take a
+  twentieth of the period for the gate from the receiving side.
+- ``memc_tile_cache``, ``memc_deint``, ``memc_nr``, ``memc_match``,
+  ``memc_me_cand`` and ``memc_vec_mem`` sit inside other units, whose
+  sign-off times their ports as internal register paths. Their own SDCs
+  only estimate them alone, with half the period on either side.
+- ``memc_top`` has one SDC, ``syn/units/memc_top.sdc``, with every port at
+  the budget of the converter's pins.
 
 Exceptions
 ----------
@@ -60,7 +97,7 @@ Port latency
   ``syn/port_latency.tcl`` runs once the tree is built and moves every port
   delay onto the real clock, measured from the clock pin of the register at
   the median insertion delay (``-reference_pin``), so that each corner gets
-  the latency of its own tree. The setup and hold repair of the tree step
+  the latency of its own tree. Each delay keeps the value of the unit SDC. The setup and hold repair of the tree step
   waits for it (``PORTS_FROM_TREE`` and ``SKIP_CTS_REPAIR_TIMING``).
 
 Reset
@@ -74,10 +111,8 @@ Reset
   builds and repairs the reset tree like any other net.
   ``syn/port_latency.tcl`` keeps these two delays when it moves the ports
   onto the tree. At the converter's top ``rst_n`` only clears the
-  synchronizer, whose first stage may go metastable, so ``syn/memc.sdc`` and
-  ``syn/units/memc_top.sdc`` time no path from it there. ``syn/memc.sdc``
-  detects the synchronizer, and a unit timed alone against it gets the
-  register model above. ``make timing-unit`` leaves the reset pins out,
+  synchronizer, whose first stage may go metastable, so
+  ``syn/units/memc_top.sdc`` times no path from it there. ``make timing-unit`` leaves the reset pins out,
   because the reset is one unbuffered net before placement.
 
 Macro pins

@@ -3,14 +3,8 @@
 # several hundred ps, and hold repair then pads every input for it. The ports
 # are timed instead against the clock pin of the register at the median
 # insertion delay of our own tree, which gives each corner its own latency.
-# The port budget is that of the unit SDC and must be changed in both places.
-set period [get_property [get_clocks clk] period]
-set input_max [expr { $period * 0.33 }]
-set input_min 20
-set output_max [expr { $period * 0.33 }]
-set output_min 20
-set reset_max 70
-set reset_min 30
+# Every delay of the unit SDC is moved from clk_far onto that pin unchanged,
+# the reset delays included, so the port budgets stay those of the SDC.
 
 # Median sink at the slow corner
 set sinks {}
@@ -31,24 +25,27 @@ puts "Ports timed against [get_full_name $reference]:\
   sinks [format %.1f [lindex $sinks 0 0]] to [format %.1f [lindex $sinks end 0]] ps"
 
 # Port delays
-set reset_port [get_ports rst_n]
-set data_inputs {}
-foreach port [all_inputs -no_clocks] {
-  if { [get_full_name $port] ne "rst_n" } {
-    lappend data_inputs $port
+# The delays are read back from the constraints as written, because the
+# canonical SDC of the flow keeps no variables of the unit SDC.
+set constraints [file join $::env(RESULTS_DIR) port_delays.sdc]
+write_sdc -no_timestamp $constraints
+set moved {}
+set stream [open $constraints r]
+foreach line [split [read $stream] "\n"] {
+  if { [regexp {^set_(input|output)_delay .*-clock \[get_clocks \{clk_far\}\]} $line] } {
+    regsub {\[get_clocks \{clk_far\}\]} $line \
+      "\[get_clocks {clk}\] -reference_pin \[get_pins {[get_full_name $reference]}\]" line
+    lappend moved $line
   }
+}
+close $stream
+if { [llength $moved] == 0 } {
+  error "no port delay on clk_far to move"
 }
 unset_input_delay -clock clk_far [all_inputs -no_clocks]
 unset_output_delay -clock clk_far [all_outputs]
-set_input_delay -clock clk -reference_pin $reference -max $input_max $data_inputs
-set_input_delay -clock clk -reference_pin $reference -min $input_min $data_inputs
-set_output_delay -clock clk -reference_pin $reference -max $output_max [all_outputs]
-set_output_delay -clock clk -reference_pin $reference -min $output_min [all_outputs]
-
-# The reset register of the synchronizer sits on the same tree, so rst_n
-# keeps the clock-to-output delay that the unit SDC gives it
-set_input_delay -clock clk -reference_pin $reference -max $reset_max $reset_port
-set_input_delay -clock clk -reference_pin $reference -min $reset_min $reset_port
+foreach line $moved { eval $line }
+puts "Moved [llength $moved] port delays onto [get_full_name $reference]"
 
 # Repair of the clock tree step
 # The unit sets SKIP_CTS_REPAIR_TIMING, so setup and hold are repaired here

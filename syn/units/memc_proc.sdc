@@ -23,18 +23,21 @@ set_clock_uncertainty -hold 20 [get_clocks clk_far]
 # from the clock pin of the register at the median of the tree.
 
 # PORT DELAYS
-# The far side of every port takes a third of the period at the slow corner
-# and a flop delay at the fast one.
-set input_max [expr {$clock_period * 0.33}]
-set input_min 20
-set output_max [expr {$clock_period * 0.33}]
-set output_min 20
+# A port to another unit leaves a register, with at most a buffer after it.
+# The driving unit keeps a fifth of the period for its clock-to-output delay
+# and the drive, and the receiving unit takes the other four fifths, so the two
+# sides of a connection add up to one period. A path from an input through the
+# unit to an output is left no time at all. The minimum is a flop delay at
+# the fast corner.
+set unit_input_max [expr {$clock_period * 0.20}]
+set unit_output_max [expr {$clock_period * 0.80}]
+set port_min 20
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_far -max $input_max $data_inputs
-set_input_delay -clock clk_far -min $input_min $data_inputs
-set_output_delay -clock clk_far -max $output_max [all_outputs]
-set_output_delay -clock clk_far -min $output_min [all_outputs]
+set_input_delay -clock clk_far -max $unit_input_max $data_inputs
+set_input_delay -clock clk_far -min $port_min $data_inputs
+set_output_delay -clock clk_far -max $unit_output_max [all_outputs]
+set_output_delay -clock clk_far -min $port_min [all_outputs]
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -18,18 +18,19 @@ set_clock_uncertainty -setup 50 [get_clocks clk_far]
 set_clock_uncertainty -hold 20 [get_clocks clk_far]
 
 # PORT DELAYS
-# The far side of every port takes a third of the period at the slow corner
-# and a flop delay at the fast one.
-set input_max [expr {$clock_period * 0.33}]
-set input_min 20
-set output_max [expr {$clock_period * 0.33}]
-set output_min 20
+# The unit sits inside a larger unit, which signs off its port paths as
+# register paths of its own, so this file only estimates the unit alone. The
+# far side of every port takes half the period, so the two sides of a
+# connection between two such units add up to one period. The minimum is a
+# flop delay at the fast corner.
+set port_max [expr {$clock_period * 0.50}]
+set port_min 20
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_far -max $input_max $data_inputs
-set_input_delay -clock clk_far -min $input_min $data_inputs
-set_output_delay -clock clk_far -max $output_max [all_outputs]
-set_output_delay -clock clk_far -min $output_min [all_outputs]
+set_input_delay -clock clk_far -max $port_max $data_inputs
+set_input_delay -clock clk_far -min $port_min $data_inputs
+set_output_delay -clock clk_far -max $port_max [all_outputs]
+set_output_delay -clock clk_far -min $port_min [all_outputs]
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
