@@ -29,6 +29,7 @@ module memc_axi_rd
   localparam int unsigned BurstLenWidth = $clog2(Cfg.AxiMaxBurst);
   localparam int unsigned FlagDepth = MaxOut;
   localparam int unsigned ClientSlots = 2 ** ClientWidth;  // every value of a client index
+  localparam int unsigned RequestDepth = 2;
   localparam logic [ClientSlots-1:0] OutputSlots = ClientSlots'(OutputPath);
 
   typedef logic [ClientWidth-1:0] client_t;
@@ -49,12 +50,40 @@ module memc_axi_rd
     end
   end
 
+  // REQUEST BUFFERS
+  // Every client hands its command to a buffer of two entries, so cmd_ready
+  // leaves a register and the pick below starts from registered commands. A
+  // client can still hand over one command per cycle.
+  logic [NumClients-1:0] request_valid;
+  logic [NumClients-1:0] request_take;
+  cmd_t                  request        [NumClients];
+
+  // The buffers need no occupancy output.
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar c = 0; c < NumClients; c++) begin : g_request
+    memc_fifo #(
+        .T    (cmd_t),
+        .Depth(RequestDepth)
+    ) u_request (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (cmd_valid[c]),
+        .in_ready (cmd_ready[c]),
+        .in_data  (cmd[c]),
+        .out_valid(request_valid[c]),
+        .out_ready(request_take[c]),
+        .out_data (request[c]),
+        .count    ()
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // PAGE CROSSING PER CLIENT
   logic [NumClients-1:0] cmd_cross;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      cmd_cross[c] = crosses_page(cmd[c].addr[11-:PageBeatWidth], cmd[c].beats);
+      cmd_cross[c] = crosses_page(request[c].addr[11-:PageBeatWidth], request[c].beats);
     end
   end
 
@@ -96,7 +125,7 @@ module memc_axi_rd
 
   for (genvar s = 0; s < ClientSlots; s++) begin : g_slot
     if (s < NumClients) begin : g_client
-      assign cmd_slot[s] = cmd[s];
+      assign cmd_slot[s] = request[s];
     end else begin : g_spare
       assign cmd_slot[s] = '0;
     end
@@ -129,7 +158,7 @@ module memc_axi_rd
   ) u_out_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .request  (cmd_valid & OutputPath),
+      .request  (request_valid & OutputPath),
       .advance  (accept && out_any),
       .grant    (out_grant),
       .grant_idx(out_idx),
@@ -141,7 +170,7 @@ module memc_axi_rd
   ) u_other_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .request  (cmd_valid & ~OutputPath),
+      .request  (request_valid & ~OutputPath),
       .advance  (accept && !out_any),
       .grant    (other_grant),
       .grant_idx(other_idx),
@@ -149,8 +178,8 @@ module memc_axi_rd
   );
 
   always_comb begin
-    cmd_ready = '0;
-    if (accept) cmd_ready = out_any ? out_grant : other_grant;
+    request_take = '0;
+    if (accept) request_take = out_any ? out_grant : other_grant;
   end
 
   // SPLIT
@@ -343,13 +372,13 @@ module memc_axi_rd
   other_issue_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_fire && !ar_out.qos[0] |-> issued_q < OutWidth'(OtherMaxOut));
-  cmd_ready_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (cmd_ready & ~cmd_valid) == '0);
+  take_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (request_take & ~request_valid) == '0);
   output_first_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cmd_ready & ~OutputPath) != '0 |-> (cmd_valid & OutputPath) == '0);
-  cmd_ready_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmd_ready));
+      (request_take & ~OutputPath) != '0 |-> (request_valid & OutputPath) == '0);
+  take_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(request_take));
   flag_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) head_push |-> flag_in_ready[head_side.client]);
   r_expected_a :
@@ -379,6 +408,29 @@ module memc_axi_rd
     cmd_held_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         cmd_waiting_q |-> cmd_valid[c] && cmd[c] == cmd_prev_q);
+
+    // A buffer keeps its head until the pick takes it.
+    cmd_t request_prev_q;
+    logic request_waiting_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_waiting_q <= 1'b0;
+      end else begin
+        request_waiting_q <= request_valid[c] && !request_take[c];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      request_prev_q <= request[c];
+    end
+
+    request_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request_waiting_q |-> request_valid[c] && request[c] == request_prev_q);
+    request_kept_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_valid[c] && cmd_ready[c] |=> request_valid[c]);
   end
 
   rready_live_a :

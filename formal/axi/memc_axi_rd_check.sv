@@ -38,11 +38,17 @@ module memc_axi_rd_check
     input  logic        [NumClients-1:0][MaxOut-1:0] flag_store,
     input  logic               [NumClients-1:0][1:0] flag_read_ptr,
     input  logic               [NumClients-1:0][1:0] flag_write_ptr,
-    input  logic    [NumClients-1:0][CountWidth-1:0] flag_count
+    input  logic    [NumClients-1:0][CountWidth-1:0] flag_count,
+    input  logic               [NumClients-1:0][1:0] request_count,
+    input  logic                    [NumClients-1:0] request_read_ptr,
+    input  logic                    [NumClients-1:0] request_write_ptr,
+    input  mem_cmd_t           [NumClients-1:0][1:0] request_store
 );
 
   localparam logic [NumClients-1:0] OutputPath = NumClients'(1);  // client 0
   localparam int unsigned MaxBurst = MemcCfg.AxiMaxBurst;
+  localparam int unsigned Buffered = 2;  // commands held at the master before the pick
+  localparam int unsigned MaxTaken = MaxOut + Buffered;
 
   typedef logic [CountWidth-1:0] count_t;
 
@@ -136,7 +142,7 @@ module memc_axi_rd_check
   // CLIENT DATA
   // Commands taken per client, each with its beats, and the beats delivered
   // of the oldest.
-  logic [NumClients-1:0][MaxOut:0][LenWidth-1:0] taken_beats;
+  logic [NumClients-1:0][MaxTaken:0][LenWidth-1:0] taken_beats;
   logic [NumClients-1:0][CountWidth:0]           taken_count;
   logic [NumClients-1:0][  LenWidth-1:0]         delivered;
   logic [NumClients-1:0]                         expect_q;
@@ -150,14 +156,14 @@ module memc_axi_rd_check
       end
     end else begin
       for (int c = 0; c < NumClients; c++) begin
-        automatic logic push = cmd_ready[c];
+        automatic logic push = cmd_valid[c] && cmd_ready[c];
         automatic logic done = rdata_valid[c] && rdata.last;
         expect_q[c] <= r_fire && r_client == c;
         if (rdata_valid[c]) delivered[c] <= done ? '0 : delivered[c] + 1'b1;
         if (done) begin
-          for (int b = 0; b < MaxOut; b++) taken_beats[c][b] <= taken_beats[c][b+1];
+          for (int b = 0; b < MaxTaken; b++) taken_beats[c][b] <= taken_beats[c][b+1];
         end
-        if (push && 32'(taken_count[c]) <= MaxOut) begin
+        if (push && 32'(taken_count[c]) <= MaxTaken) begin
           taken_beats[c][32'(taken_count[c])-32'(done)] <= cmd[c].beats;
         end
         taken_count[c] <= taken_count[c] + (CountWidth + 1)'(push) - (CountWidth + 1)'(done);
@@ -222,9 +228,7 @@ module memc_axi_rd_check
         || (taken_count[c] != '0
             && rdata.last == (delivered[c] + 1'b1 == taken_beats[c][0])));
     taken_bound_p :
-    assert property (@(posedge clk) !rst_n || 32'(taken_count[c]) <= MaxOut);
-    ready_with_valid_p :
-    assert property (@(posedge clk) !rst_n || !cmd_ready[c] || cmd_valid[c]);
+    assert property (@(posedge clk) !rst_n || 32'(taken_count[c]) <= MaxTaken);
   end
 
   // INVARIANTS
@@ -278,7 +282,7 @@ module memc_axi_rd_check
     // The bursts of a client in order, on the bus, in the AR queue and in the
     // split register, with their final flags, must cover its commands exactly:
     // what is left of the oldest command, then each later one whole.
-    localparam int unsigned MaxBursts = MaxOut + 4;
+    localparam int unsigned MaxBursts = MaxOut + 4 + Buffered;
 
     typedef logic [7:0] walk_t;  // beats of a few commands
 
@@ -336,6 +340,16 @@ module memc_axi_rd_check
           bursts += 1;
         end
 
+        // In the request buffer, whole commands not yet picked
+        for (int e = 0; e < Buffered; e++) begin
+          automatic logic [0:0] entry = request_read_ptr[c] + 1'(e);
+          if (e < walk_t'(request_count[c])) begin
+            length[bursts] = walk_t'(request_store[c][entry].beats);
+            final_burst[bursts] = 1'b1;
+            bursts += 1;
+          end
+        end
+
         // Walk the commands
         walk_ok[c] = 1'b1;
         command = 0;
@@ -355,7 +369,7 @@ module memc_axi_rd_check
             if (final_burst[b]) begin
               command += 1;
               filled = 0;
-              left = command <= MaxOut ? walk_t'(taken_beats[c][command]) : 0;
+              left = command <= MaxTaken ? walk_t'(taken_beats[c][command]) : 0;
             end
           end
         end
@@ -385,10 +399,24 @@ module memc_axi_rd_check
       assert property (@(posedge clk) !rst_n || (taken_count[c] == '0 ? (delivered[c] == '0 && !expect_q[c])
           : (delivered[c] < taken_beats[c][0]
              && 32'(delivered[c]) + 32'(expect_q[c]) <= 32'(taken_beats[c][0]))));
-      for (genvar k = 0; k < MaxOut; k++) begin : g_taken
+      for (genvar k = 0; k < MaxTaken; k++) begin : g_taken
         taken_p :
         assert property (@(posedge clk) !rst_n || k >= 32'(taken_count[c])
             || (taken_beats[c][k] != '0 && taken_beats[c][k] <= LenWidth'(MaxBurst)));
+      end
+    end
+
+    for (genvar c = 0; c < NumClients; c++) begin : g_request
+      request_pointers_p :
+      assert property (@(posedge clk) !rst_n || (request_count[c] <= 2'd2
+          && (request_write_ptr[c] == request_read_ptr[c]) == (request_count[c] != 2'd1)));
+      for (genvar e = 0; e < Buffered; e++) begin : g_entry
+        mem_cmd_t entry;
+        assign entry = request_store[c][request_read_ptr[c]+1'(e)];
+
+        request_entry_p :
+        assert property (@(posedge clk) !rst_n || e >= 32'(request_count[c])
+            || (entry.beats != '0 && entry.beats <= LenWidth'(MaxBurst) && entry.addr[5:0] == '0));
       end
     end
 

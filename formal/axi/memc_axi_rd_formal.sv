@@ -81,6 +81,21 @@ module memc_axi_rd_formal
     assign flag_count[c]     = dut.g_flags[c].u_flag_fifo.count;
   end
 
+  // Request buffers of the design, for the invariants
+  logic     [NumClients-1:0][1:0] request_count;
+  logic     [NumClients-1:0]      request_read_ptr;
+  logic     [NumClients-1:0]      request_write_ptr;
+  mem_cmd_t [NumClients-1:0][1:0] request_store;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_request
+    for (genvar e = 0; e < 2; e++) begin : g_entry
+      assign request_store[c][e] = dut.g_request[c].u_request.g_flops.store[e];
+    end
+    assign request_count[c]     = dut.g_request[c].u_request.count;
+    assign request_read_ptr[c]  = dut.g_request[c].u_request.g_flops.read_ptr;
+    assign request_write_ptr[c] = dut.g_request[c].u_request.g_flops.write_ptr;
+  end
+
   memc_axi_rd_check checks (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -111,7 +126,11 @@ module memc_axi_rd_formal
       .flag_store    (flag_store),
       .flag_read_ptr (flag_read_ptr),
       .flag_write_ptr(flag_write_ptr),
-      .flag_count    (flag_count)
+      .flag_count    (flag_count),
+      .request_count    (request_count),
+      .request_read_ptr (request_read_ptr),
+      .request_write_ptr(request_write_ptr),
+      .request_store    (request_store)
   );
 
 endmodule
