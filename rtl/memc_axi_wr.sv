@@ -56,12 +56,42 @@ module memc_axi_wr
     end
   end
 
+  // REQUEST BUFFERS
+  // Every client hands its command to a buffer of two entries, so cmd_ready
+  // leaves a register and the pick below starts from registered commands. A
+  // client can still hand over one command per cycle.
+  localparam int unsigned RequestDepth = 2;
+
+  logic [NumClients-1:0] request_valid;
+  logic [NumClients-1:0] request_take;
+  cmd_t                  request        [NumClients];
+
+  // The buffers need no occupancy output.
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar c = 0; c < NumClients; c++) begin : g_request
+    memc_fifo #(
+        .T    (cmd_t),
+        .Depth(RequestDepth)
+    ) u_request (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (cmd_valid[c]),
+        .in_ready (cmd_ready[c]),
+        .in_data  (cmd[c]),
+        .out_valid(request_valid[c]),
+        .out_ready(request_take[c]),
+        .out_data (request[c]),
+        .count    ()
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // PAGE CROSSING PER CLIENT
   logic [NumClients-1:0] cmd_cross;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      cmd_cross[c] = crosses_page(cmd[c].addr[11-:PageBeatWidth], cmd[c].beats);
+      cmd_cross[c] = crosses_page(request[c].addr[11-:PageBeatWidth], request[c].beats);
     end
   end
 
@@ -91,14 +121,14 @@ module memc_axi_wr
 
   assign offer     = live_q && grant_any && fits[grant_idx];
   assign accept    = offer && head_ready;
-  assign cmd_ready = accept ? grant : '0;
+  assign request_take = accept ? grant : '0;
 
   memc_axi_arb #(
       .NumClients(NumClients)
   ) u_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .request  (cmd_valid),
+      .request  (request_valid),
       .advance  (accept),
       .grant    (grant),
       .grant_idx(grant_idx),
@@ -123,8 +153,8 @@ module memc_axi_wr
       .rst_n    (rst_n),
       .in_valid (offer),
       .in_ready (head_ready),
-      .in_addr  (cmd[grant_idx].addr),
-      .in_beats (cmd[grant_idx].beats),
+      .in_addr  (request[grant_idx].addr),
+      .in_beats (request[grant_idx].beats),
       .in_cross (cmd_cross[grant_idx]),
       .in_side  (accept_side),
       .out_valid(head_valid),
@@ -171,12 +201,18 @@ module memc_axi_wr
   // W BURST QUEUE
   // A burst enters the queue only when its AW is accepted, so no W beat can
   // overtake its address. The budget bounds the queue, so it never fills.
+  // The head burst waits in a stage of two entries, so that wdata_ready is
+  // decoded from a short register read rather than from the whole queue.
   w_burst_t                wq_in;
   logic     [OutWidth-1:0] wq_count;
+  w_burst_t                wq_next;
+  logic                    wq_next_valid;
+  logic                    wq_next_ready;
   w_burst_t                wq_head;
   logic                    wq_in_ready;
   logic                    wq_valid;
   logic                    wq_pop;
+  logic     [         1:0] wq_stage_count;
 
   assign wq_in.client      = client_t'(aw_out.ax.id);
   assign wq_in.len         = BurstLenWidth'(aw_out.ax.len);
@@ -191,10 +227,25 @@ module memc_axi_wr
       .in_valid (aw_fire),
       .in_ready (wq_in_ready),
       .in_data  (wq_in),
+      .out_valid(wq_next_valid),
+      .out_ready(wq_next_ready),
+      .out_data (wq_next),
+      .count    (wq_count)
+  );
+
+  memc_fifo #(
+      .T    (w_burst_t),
+      .Depth(2)
+  ) u_w_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wq_next_valid),
+      .in_ready (wq_next_ready),
+      .in_data  (wq_next),
       .out_valid(wq_valid),
       .out_ready(wq_pop),
       .out_data (wq_head),
-      .count    (wq_count)
+      .count    (wq_stage_count)
   );
 
   // W STEERING
@@ -390,13 +441,16 @@ module memc_axi_wr
   assert property (@(posedge clk) disable iff (!rst_n)
       issued_q + OutWidth'(aw_count) <= reserved_q);
   w_queue_owed_a :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_count <= w_owed_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      OutWidth'(wq_count) + OutWidth'(wq_stage_count) <= w_owed_q);
   reserved_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) reserved_q <= OutWidth'(MaxBursts));
   w_owed_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) w_owed_q <= issued_q);
-  cmd_ready_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmd_ready));
+  take_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(request_take));
+  take_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (request_take & ~request_valid) == '0);
   split_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> split_in_ready[grant_idx]);
   b_expected_a :
@@ -431,7 +485,37 @@ module memc_axi_wr
     wdata_held_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         wdata_waiting_q |-> wdata_valid[c] && wdata[c] == wdata_prev_q);
+
+    // A buffer keeps its head until the pick takes it.
+    cmd_t request_prev_q;
+    logic request_waiting_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_waiting_q <= 1'b0;
+      end else begin
+        request_waiting_q <= request_valid[c] && !request_take[c];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      request_prev_q <= request[c];
+    end
+
+    request_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request_waiting_q |-> request_valid[c] && request[c] == request_prev_q);
+    request_kept_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_valid[c] && cmd_ready[c] |=> request_valid[c]);
   end
+
+  // The head burst stays in place until its last beat is taken.
+  w_head_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wq_valid && !wq_pop |=> wq_valid && $stable(
+      wq_head
+  ));
 
   bready_live_a :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> axi_req.b_ready);
