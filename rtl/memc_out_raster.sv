@@ -344,8 +344,21 @@ module memc_out_raster
   assign m_vid_tuser[VidUserSop] = out_beat.beat.sop;
   assign m_vid_tuser[VidUserBottom] = out_beat.beat.bottom;
   assign m_vid_tlast = out_beat.beat.eol;
-  assign sent_valid = out_pop && out_beat.pic_end;
   assign busy = (pic_count != '0) || (full != '0) || (pending != '0);
+
+  // The end of a picture is reported a cycle after its last beat, so that
+  // sent_valid leaves a register and not the tready input of the pin.
+  logic sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= 1'b0;
+    end else begin
+      sent_q <= out_pop && out_beat.pic_end;
+    end
+  end
+
+  assign sent_valid = sent_q;
 
   // CHECKS
   logic after_reset;  // low in the first cycle after reset
