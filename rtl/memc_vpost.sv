@@ -88,6 +88,7 @@ module memc_vpost
   logic fetch_err;
   logic write_err;
   vpost_stats_t erode_stats;
+  logic [1:0] sample_count;
 
   assign start = (state == PassStart);
 
@@ -111,7 +112,9 @@ module memc_vpost
         PassBase:  state <= PassStart;
         PassStart: state <= PassRun;
         PassRun: begin
-          if (!erode_busy && !fetch_busy && write_complete) state <= PassDone;
+          if (!erode_busy && !fetch_busy && write_complete && sample_count == '0) begin
+            state <= PassDone;
+          end
         end
         PassDone: begin
           done_valid     <= 1'b1;
@@ -191,6 +194,9 @@ module memc_vpost
   logic        rec_valid;
   eroded_rec_t rec;
   logic        rec_final;
+  logic        erode_sample_valid;
+  logic        erode_sample_ready;
+  sample_t     erode_sample;
 
   memc_vpost_erode u_erode (
       .clk         (clk),
@@ -211,11 +217,28 @@ module memc_vpost
       .rec_valid   (rec_valid),
       .rec         (rec),
       .rec_final   (rec_final),
-      .sample_valid(sample_valid),
-      .sample_ready(sample_ready),
-      .sample      (sample),
+      .sample_valid(erode_sample_valid),
+      .sample_ready(erode_sample_ready),
+      .sample      (erode_sample),
       .stats       (erode_stats),
       .busy        (erode_busy)
+  );
+
+  // The samples leave through a stage of two entries, because the sample
+  // multiplexer of the erosion stage is too slow for a port to the fitter.
+  memc_fifo #(
+      .T    (sample_t),
+      .Depth(2)
+  ) u_sample (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (erode_sample_valid),
+      .in_ready (erode_sample_ready),
+      .in_data  (erode_sample),
+      .out_valid(sample_valid),
+      .out_ready(sample_ready),
+      .out_data (sample),
+      .count    (sample_count)
   );
 
   // WRITE
@@ -253,6 +276,11 @@ module memc_vpost
           && cmd.height[2:0] == '0 && cmd.height != '0);
   no_read_when_first_a :
   assert property (@(posedge clk) disable iff (!rst_n) state != PassIdle && cmd_q.first |-> !rd_valid);
+  sample_stage_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sample_valid && !sample_ready |=> sample_valid && $stable(
+      sample
+  ));
   samples_before_done_a :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !sample_valid);
   columns_empty_at_done_a :
