@@ -276,6 +276,9 @@ module memc_in_tiler
   logic                     order_src;
   logic                     order_push;
   logic                     order_pop;
+  logic                     beat_valid;
+  logic                     beat_ready;
+  wdata_t                   beat;
   logic [              2:0] beat_idx;
   logic                     beat_last;
 
@@ -357,8 +360,9 @@ module memc_in_tiler
 
   assign beat_last   = order_src ? (beat_idx == 3'(DecTileBeats - 1)) :
       (beat_idx == 3'(TileBeats - 1));
-  assign wdata_valid = order_valid;
-  assign order_pop = wdata_valid && wdata_ready && beat_last;
+  assign beat_valid = order_valid;
+  assign beat_ready = !wdata_valid || wdata_ready;
+  assign order_pop = beat_valid && beat_ready && beat_last;
   assign tile_done = order_pop && !order_src;
   assign dec_done = order_pop && order_src;
 
@@ -379,22 +383,38 @@ module memc_in_tiler
   end
 
   always_comb begin
-    wdata.last = beat_last;
+    beat      = '0;
+    beat.last = beat_last;
     if (order_src) begin
-      wdata.data = dec_data[DataWidth*beat_idx[0]+:DataWidth];
+      beat.data = dec_data[DataWidth*beat_idx[0]+:DataWidth];
     end else if (beat_idx < 3'(TilePartBeats)) begin
-      wdata.data = luma_beat;
+      beat.data = luma_beat;
     end else begin
-      wdata.data = chroma_beat;
+      beat.data = chroma_beat;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_idx <= '0;
-    end else if (wdata_valid && wdata_ready) begin
+    end else if (beat_valid && beat_ready) begin
       beat_idx <= beat_last ? '0 : beat_idx + 1'b1;
     end
+  end
+
+  // The beat is registered before the port, because the multiplexer of the
+  // tile parts is too slow for a port to the AXI master. The register takes a
+  // new beat in the cycle it sends one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdata_valid <= 1'b0;
+    end else if (beat_ready) begin
+      wdata_valid <= beat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid && beat_ready) wdata <= beat;
   end
 
   // ACKNOWLEDGEMENTS
@@ -443,7 +463,7 @@ module memc_in_tiler
     if (!rst_n) begin
       cmds_ahead <= '0;
     end else begin
-      cmds_ahead <= cmds_ahead + 3'(order_push) - 3'(order_pop);
+      cmds_ahead <= cmds_ahead + 3'(order_push) - 3'(wdata_valid && wdata_ready && wdata.last);
     end
   end
 
@@ -463,7 +483,7 @@ module memc_in_tiler
   assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_ready);
   beat_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wdata_valid |-> beat_idx < (order_src ? 3'(DecTileBeats) : 3'(TileBeats)));
+      beat_valid |-> beat_idx < (order_src ? 3'(DecTileBeats) : 3'(TileBeats)));
   row_distance_a :
   assert property (@(posedge clk) disable iff (!rst_n) (write_row - read_row) <= 2'd1);
   no_overwrite_a :
@@ -476,7 +496,7 @@ module memc_in_tiler
   assert property (@(posedge clk) disable iff (!rst_n) land |-> !full[land_buf]);
   data_full_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wdata_valid && !order_src |-> full[data_buf] && commanded[data_buf]);
+      beat_valid && !order_src |-> full[data_buf] && commanded[data_buf]);
   one_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(tile_done && dec_done));
   whole_tile_rows_a :
