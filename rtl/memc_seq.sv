@@ -346,6 +346,9 @@ module memc_seq
   fbm_req_t estimate_op_req;
   logic     estimate_op_done;
   logic     freed;
+  logic     arb_req_valid;
+  logic     arb_req_ready;
+  fbm_req_t arb_req;
 
   memc_seq_arbiter u_arbiter (
       .clk             (clk),
@@ -385,9 +388,9 @@ module memc_seq
       .estimate_op_req (estimate_op_req),
       .estimate_op_done(estimate_op_done),
       .freed           (freed),
-      .fbm_req_valid   (fbm_req_valid),
-      .fbm_req_ready   (fbm_req_ready),
-      .fbm_req         (fbm_req),
+      .fbm_req_valid   (arb_req_valid),
+      .fbm_req_ready   (arb_req_ready),
+      .fbm_req         (arb_req),
       .fbm_rsp_valid   (fbm_rsp_valid)
   );
 
@@ -414,6 +417,9 @@ module memc_seq
   pic_t                        newest_pic;
   logic                        restart_take;
   logic                        decide_busy;
+  logic                        cap_apply_req;
+  pic_t                        cap_apply_req_pic;
+  logic                        cap_link_err_pulse;
 
   memc_seq_capture #(
       .GenWidth  (GenWidth),
@@ -493,8 +499,8 @@ module memc_seq
       .decide_busy       (decide_busy),
       .stripe_mode       (link_stripe_mode),
       .leader            (link_leader),
-      .apply_req         (apply_req),
-      .apply_req_pic     (apply_req_pic),
+      .apply_req         (cap_apply_req),
+      .apply_req_pic     (cap_apply_req_pic),
       .link_apply_valid  (link_apply_valid),
       .link_apply_ready  (link_apply_ready),
       .link_apply_pic    (link_apply_pic),
@@ -502,10 +508,13 @@ module memc_seq
       .link_restart_ready(link_restart_ready),
       .link_restart_pic  (link_restart_pic),
       .stats_restart     (stats_restart),
-      .link_err_pulse    (link_err_pulse)
+      .link_err_pulse    (cap_link_err_pulse)
   );
 
   // DECISION SIDE
+  logic decide_restart_req;
+  pic_t decide_restart_req_pic;
+
   memc_seq_decide #(
       .Slots(ContextSlots)
   ) u_decide (
@@ -528,8 +537,8 @@ module memc_seq
       .cad_valid       (cad_valid),
       .cad_ready       (cad_ready),
       .cad_rec         (cad_rec),
-      .restart_req     (restart_req),
-      .restart_req_pic (restart_req_pic),
+      .restart_req     (decide_restart_req),
+      .restart_req_pic (decide_restart_req_pic),
       .hold            (link_restart_valid),
       .dec_valid       (dec_valid),
       .dec_ready       (dec_ready),
@@ -603,7 +612,13 @@ module memc_seq
   );
 
   // ESTIMATION SIDE
-  logic estimate_gmf_clear;
+  logic       estimate_gmf_clear;
+  logic       est_me_valid;
+  logic       est_me_ready;
+  me_cmd_t    est_me_cmd;
+  logic       est_vpost_valid;
+  logic       est_vpost_ready;
+  vpost_cmd_t est_vpost_cmd;
 
   memc_seq_estimate #(
       .Cfg      (Cfg),
@@ -640,13 +655,13 @@ module memc_seq
       .freed           (freed),
       .me_busy         (me_busy),
       .vpost_busy      (vpost_busy),
-      .me_cmd_valid    (me_cmd_valid),
-      .me_cmd_ready    (me_cmd_ready),
-      .me_cmd          (me_cmd),
+      .me_cmd_valid    (est_me_valid),
+      .me_cmd_ready    (est_me_ready),
+      .me_cmd          (est_me_cmd),
       .me_done_valid   (me_done_valid),
-      .vpost_cmd_valid (vpost_cmd_valid),
-      .vpost_cmd_ready (vpost_cmd_ready),
-      .vpost_cmd       (vpost_cmd),
+      .vpost_cmd_valid (est_vpost_valid),
+      .vpost_cmd_ready (est_vpost_ready),
+      .vpost_cmd       (est_vpost_cmd),
       .vpost_done_valid(vpost_done_valid),
       .gmf_cmd_valid   (gmf_cmd_valid),
       .gmf_cmd_ready   (gmf_cmd_ready),
@@ -657,6 +672,10 @@ module memc_seq
   );
 
   // PROCESSING SIDE
+  logic      pass_cmd_valid;
+  logic      pass_cmd_ready;
+  proc_cmd_t pass_cmd;
+
   memc_seq_process #(
       .Cfg       (Cfg),
       .proc_job_t(proc_job_t),
@@ -688,19 +707,109 @@ module memc_seq
       .fbm_rsp       (fbm_rsp),
       .freed         (freed),
       .proc_busy     (proc_busy),
-      .cmd_valid     (proc_cmd_valid),
-      .cmd_ready     (proc_cmd_ready),
-      .cmd           (proc_cmd),
+      .cmd_valid     (pass_cmd_valid),
+      .cmd_ready     (pass_cmd_ready),
+      .cmd           (pass_cmd),
       .done_valid    (proc_done_valid)
   );
 
+  // PORT STAGES
+  // Every output to another unit leaves a register. Requests and commands
+  // wait in a stage of one entry, because the sequencer never has a second one
+  // in flight to the same unit, and pulses are registered as they are. The
+  // stages need no occupancy output.
+  /* verilator lint_off PINCONNECTEMPTY */
+  memc_fifo #(
+      .T    (fbm_req_t),
+      .Depth(1)
+  ) u_fbm_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (arb_req_valid),
+      .in_ready (arb_req_ready),
+      .in_data  (arb_req),
+      .out_valid(fbm_req_valid),
+      .out_ready(fbm_req_ready),
+      .out_data (fbm_req),
+      .count    ()
+  );
+
+  memc_fifo #(
+      .T    (me_cmd_t),
+      .Depth(1)
+  ) u_me_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (est_me_valid),
+      .in_ready (est_me_ready),
+      .in_data  (est_me_cmd),
+      .out_valid(me_cmd_valid),
+      .out_ready(me_cmd_ready),
+      .out_data (me_cmd),
+      .count    ()
+  );
+
+  memc_fifo #(
+      .T    (vpost_cmd_t),
+      .Depth(1)
+  ) u_vpost_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (est_vpost_valid),
+      .in_ready (est_vpost_ready),
+      .in_data  (est_vpost_cmd),
+      .out_valid(vpost_cmd_valid),
+      .out_ready(vpost_cmd_ready),
+      .out_data (vpost_cmd),
+      .count    ()
+  );
+
+  memc_fifo #(
+      .T    (proc_cmd_t),
+      .Depth(1)
+  ) u_proc_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pass_cmd_valid),
+      .in_ready (pass_cmd_ready),
+      .in_data  (pass_cmd),
+      .out_valid(proc_cmd_valid),
+      .out_ready(proc_cmd_ready),
+      .out_data (proc_cmd),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // The fitter starts every sequence, and every picture after a cut, from zero
   // parameters. Its reset covers the time after rst_n.
-  assign gmf_clear = sequence_start || estimate_gmf_clear;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gmf_clear      <= 1'b0;
+      apply_req      <= 1'b0;
+      restart_req    <= 1'b0;
+      link_err_pulse <= 1'b0;
+    end else begin
+      gmf_clear      <= sequence_start || estimate_gmf_clear;
+      apply_req      <= cap_apply_req;
+      restart_req    <= decide_restart_req;
+      link_err_pulse <= cap_link_err_pulse;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    apply_req_pic   <= cap_apply_req_pic;
+    restart_req_pic <= decide_restart_req_pic;
+  end
 
   // STATISTICS
-  assign in_done_sad_prev = cap_done.stats.sad_prev;
-  assign in_done_sad_same = cap_done.stats.sad_same;
+  // The capture holds its done record from cap_done_valid until the sequencer
+  // takes it, so the registered copy is current when in_done_valid is raised.
+  always_ff @(posedge clk) begin
+    if (cap_done_valid) begin
+      in_done_sad_prev <= cap_done.stats.sad_prev;
+      in_done_sad_same <= cap_done.stats.sad_same;
+    end
+  end
 
   // The up-converter's status adds nothing here, and the capture's own errors
   // reach the registers directly.
@@ -721,5 +830,34 @@ module memc_seq
   one_complete_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(cap_complete_valid && proc_complete_valid));
+
+  in_done_sad_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_done_valid |-> in_done_sad_prev == cap_done.stats.sad_prev
+                        && in_done_sad_same == cap_done.stats.sad_same);
+
+  fbm_stage_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fbm_req_valid && !fbm_req_ready |=> fbm_req_valid && $stable(
+      fbm_req
+  ));
+
+  me_stage_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      me_cmd_valid && !me_cmd_ready |=> me_cmd_valid && $stable(
+      me_cmd
+  ));
+
+  vpost_stage_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vpost_cmd_valid && !vpost_cmd_ready |=> vpost_cmd_valid && $stable(
+      vpost_cmd
+  ));
+
+  proc_stage_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      proc_cmd_valid && !proc_cmd_ready |=> proc_cmd_valid && $stable(
+      proc_cmd
+  ));
 
 endmodule
