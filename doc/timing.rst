@@ -48,15 +48,14 @@ up to one period, or a path can pass both units and still miss the clock in
 the converter. We register every output that goes to another unit, with at
 most a buffer after the flop, and split the period as below.
 
-=========================================  ==========  ==========
-Port                                        Far side    Own side
-=========================================  ==========  ==========
-Output to another unit                      80 %        20 %
-Input from another unit                     20 %        80 %
-Input behind one gate of ``memc_top``       25 %        75 %
-Port at the converter's pins                33 %        67 %
-Port of a unit inside another unit          50 %        50 %
-=========================================  ==========  ==========
+=============================================  ==========  ==========
+Port                                            Far side    Own side
+=============================================  ==========  ==========
+Output to another unit                          80 %        20 %
+Input from another unit                         20 %        80 %
+Port at the converter's pins                    33 %        67 %
+Port of a unit inside another unit              50 %        50 %
+=============================================  ==========  ==========
 
 - The driving unit keeps 625 ps for the clock-to-output delay and the drive,
   and the receiving unit has the rest of the period. A path from an input
@@ -66,16 +65,46 @@ Port of a unit inside another unit          50 %        50 %
   interfaces and keep the budget of the converter's own pins. An output that
   goes both to a pin and to another unit (``link_stats_o``) takes the
   stricter budget.
-- The glue of ``memc_top`` is one gate on two inputs. ``link_err_pulse`` of
-  ``memc_regs`` is the OR of three error pulses, and ``link_restart_valid``
-  of ``memc_in_writer`` is the AND of a valid and a ready. Both take a
-  twentieth of the period for the gate from the receiving side.
 - ``memc_tile_cache``, ``memc_deint``, ``memc_nr``, ``memc_match``,
   ``memc_me_cand`` and ``memc_vec_mem`` sit inside other units, whose
   sign-off times their ports as internal register paths. Their own SDCs
   only estimate them alone, with half the period on either side.
 - ``memc_top`` has one SDC, ``syn/units/memc_top.sdc``, with every port at
   the budget of the converter's pins.
+
+A few connections are combinational on purpose or pass a gate of
+``memc_top``. Each has a split of its own in the SDCs of both sides, and the
+shares add up to one period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Connection
+     - Split
+     - Reason
+   * - ``ctrl_enable`` and ``pend_valid`` through ``memc_seq`` to
+       ``capture_en`` of ``memc_in_writer``
+     - 20 % ``memc_regs``, 15 % ``memc_seq``, 65 % ``memc_in_writer``
+     - The input and the sequencer must read ``CTRL.ENABLE`` in the same
+       cycle, so that they agree about every picture around a write of it.
+   * - ``link_apply_ready``, ``link_restart_ready`` and ``dec_ready`` of
+       ``memc_seq`` to ``memc_dec_link``
+     - 20 % ``memc_dec_link`` for the records, 45 % ``memc_seq``, 35 %
+       ``memc_dec_link`` for the readies
+     - The endpoint flushes its decision queue at a restart and flags an
+       apply that arrives while one waits, so no buffer may hold records
+       between the two units.
+   * - ``link_restart_valid`` of ``memc_in_writer``, the AND of the
+       endpoint's valid and the sequencer's ready
+     - 65 % as above, 5 % for the gate, 30 % ``memc_in_writer``
+     - The capture flags its own records in the cycle the restart is taken.
+   * - ``link_err_pulse`` of ``memc_regs``, the OR of three error pulses
+     - 20 % for the drivers, 5 % for the gate, 75 % ``memc_regs``
+     - The three sources share ``ERR_STATUS.LINK``.
+   * - ``link_stats_i`` of ``memc_in_writer``, whose restart bit is gated
+       with ``link_stripe_mode`` of ``memc_seq``
+     - 33 % as a pin
+     - The gated bit arrives within the pin budget.
 
 Exceptions
 ----------

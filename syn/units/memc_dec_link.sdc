@@ -40,6 +40,13 @@ set_output_delay -clock clk_far -min $port_min [all_outputs]
 set_input_delay -clock clk_far -max $pin_max [get_ports {link_decision_valid_i link_decision_i*}]
 set_output_delay -clock clk_far -max $pin_max [get_ports {link_decision_valid_o link_decision_o*}]
 
+# Combinational ports
+# The sequencer decides the readies of the apply, restart and decision records
+# in the cycle it sees them (memc_seq.sdc), so they arrive at 65 % of the
+# period.
+set_input_delay -clock clk_far -max [expr {$clock_period * 0.65}] \
+  [get_ports {apply_ready restart_ready dec_ready}]
+
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 5 [all_outputs]

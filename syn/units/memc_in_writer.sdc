@@ -28,7 +28,6 @@ set_clock_uncertainty -hold 20 [get_clocks clk_far]
 set unit_input_max [expr {$clock_period * 0.20}]
 set unit_output_max [expr {$clock_period * 0.80}]
 set pin_max [expr {$clock_period * 0.33}]
-set glue_input_max [expr {$clock_period * 0.25}]
 set port_min 20
 
 set data_inputs [all_inputs -no_clocks]
@@ -41,10 +40,13 @@ set_output_delay -clock clk_far -min $port_min [all_outputs]
 set_input_delay -clock clk_far -max $pin_max [get_ports {s_vid_tvalid s_vid_tdata* s_vid_tuser* s_vid_tlast link_stats_valid_i link_stats_i*}]
 set_output_delay -clock clk_far -max $pin_max [get_ports {s_vid_tready}]
 
-# Glue of the top
-# One gate of memc_top joins the outputs of other units into this input, and
-# is given a twentieth of the period out of the receiving side.
-set_input_delay -clock clk_far -max $glue_input_max [get_ports {link_restart_valid}]
+# Combinational ports
+# capture_en passes two gates of the sequencer from memc_regs (memc_seq.sdc).
+# link_restart_valid is the AND in memc_top of the endpoint's restart valid
+# and the sequencer's ready, which arrives at 65 % (memc_seq.sdc), and the
+# gate takes another 5 %.
+set_input_delay -clock clk_far -max [expr {$clock_period * 0.35}] [get_ports {capture_en}]
+set_input_delay -clock clk_far -max [expr {$clock_period * 0.70}] [get_ports {link_restart_valid}]
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -34,6 +34,20 @@ set_input_delay -clock clk_far -min $port_min $data_inputs
 set_output_delay -clock clk_far -max $unit_output_max [all_outputs]
 set_output_delay -clock clk_far -min $port_min [all_outputs]
 
+# Combinational ports
+# capture_en follows CTRL.ENABLE and the pending set in the cycle the
+# sequencer reads them, so that the input and the sequencer agree about every
+# picture around a write of ENABLE. memc_regs keeps 20 % of that path, two
+# gates here take 15 % and memc_in_writer keeps 65 %.
+set_output_delay -clock clk_far -max [expr {$clock_period * 0.65}] [get_ports {capture_en}]
+
+# The decision endpoint flushes its queue at a restart and flags an apply that
+# arrives while one waits, so the sequencer takes those records in the cycle it
+# decides on them, and no buffer may sit between the two units. memc_dec_link
+# keeps 20 % for its records and 35 % for the readies, and 45 % is left here.
+set_output_delay -clock clk_far -max [expr {$clock_period * 0.35}] \
+  [get_ports {link_apply_ready link_restart_ready dec_ready}]
+
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 5 [all_outputs]
