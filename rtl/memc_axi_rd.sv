@@ -56,7 +56,7 @@ module memc_axi_rd
   // client can still hand over one command per cycle.
   logic [NumClients-1:0] request_valid;
   logic [NumClients-1:0] request_take;
-  cmd_t                  request        [NumClients];
+  cmd_t                  request       [NumClients];
 
   // The buffers need no occupancy output.
   /* verilator lint_off PINCONNECTEMPTY */

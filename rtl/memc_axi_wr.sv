@@ -64,7 +64,7 @@ module memc_axi_wr
 
   logic [NumClients-1:0] request_valid;
   logic [NumClients-1:0] request_take;
-  cmd_t                  request        [NumClients];
+  cmd_t                  request       [NumClients];
 
   // The buffers need no occupancy output.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -119,8 +119,8 @@ module memc_axi_wr
   logic                     offer;
   logic                     accept;
 
-  assign offer     = live_q && grant_any && fits[grant_idx];
-  assign accept    = offer && head_ready;
+  assign offer        = live_q && grant_any && fits[grant_idx];
+  assign accept       = offer && head_ready;
   assign request_take = accept ? grant : '0;
 
   memc_axi_arb #(
@@ -512,8 +512,7 @@ module memc_axi_wr
 
   // The head burst stays in place until its last beat is taken.
   w_head_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wq_valid && !wq_pop |=> wq_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) wq_valid && !wq_pop |=> wq_valid && $stable(
       wq_head
   ));
 

@@ -276,9 +276,6 @@ module memc_in_tiler
   logic                     order_src;
   logic                     order_push;
   logic                     order_pop;
-  logic                     beat_valid;
-  logic                     beat_ready;
-  wdata_t                   beat;
   logic [              2:0] beat_idx;
   logic                     beat_last;
 
@@ -341,6 +338,10 @@ module memc_in_tiler
   end
 
   // WRITE DATA
+  logic   beat_valid;
+  logic   beat_ready;
+  wdata_t beat;
+
   memc_fifo #(
       .T    (logic),
       .Depth(4)
