@@ -47,6 +47,7 @@ module tb_memc_in_writer;
   mem_cmd_t rd_cmd;
   logic rd_rdata_valid = 1'b0;
   mem_rdata_t rd_rdata = '0;
+  logic link_stripe_mode = 1'b0;  // mode of the newest command
   logic link_restart_flag = 1'b0;
   logic link_restart_valid = 1'b0;
   logic [PicWidth-1:0] link_restart_pic = '0;
@@ -91,6 +92,7 @@ module tb_memc_in_writer;
       .rd_cmd            (rd_cmd),
       .rd_rdata_valid    (rd_rdata_valid),
       .rd_rdata          (rd_rdata),
+      .link_stripe_mode  (link_stripe_mode),
       .link_restart_flag (link_restart_flag),
       .link_restart_valid(link_restart_valid),
       .link_restart_pic  (link_restart_pic),
@@ -473,7 +475,7 @@ module tb_memc_in_writer;
     if (long_discard) begin
       if (last) long_discard = 1'b0;
     end else if (mode == ModeIdle) begin
-      exp_stray++;
+      if (enabled) exp_stray++;
     end else if (mode == ModeOpen) begin
       store_beat(data, last);
     end
@@ -543,6 +545,7 @@ module tb_memc_in_writer;
     c.dec_base = dec_addr(captured % Rings);
     c.stripe_mode = p.stripe;
     c.chain_first = p.chain_first;
+    link_stripe_mode = p.stripe;
     if (!p.drop && !new_sequence) begin
       c.prev_valid = chain >= 1;
       c.same_valid = chain >= 2;
@@ -1239,6 +1242,12 @@ module tb_memc_in_writer;
       f.long_percent = off ? 20 : 0;
       f.stray = off && chance(50);
       if (off) push_control(EntryEnable, 0);
+
+      // beats between pictures while disabled
+      if (off && chance(50)) begin
+        int beats = 1 + below(5);
+        for (int b = 0; b < beats; b++) push_beat(random_pixels(), 1'b0, 1'b0, b == beats - 1, plan_count);
+      end
       add_random_frame(f, 1'b0, 1'b0, 1'b0);
       if (off) push_control(EntryEnable, 1);
     end
