@@ -715,9 +715,10 @@ module memc_seq
 
   // PORT STAGES
   // Every output to another unit leaves a register. Requests and commands
-  // wait in a stage of one entry, because the sequencer never has a second one
-  // in flight to the same unit, and pulses are registered as they are. The
-  // stages need no occupancy output.
+  // wait in a stage of one entry, which costs no throughput because the buffer
+  // manager answers one request at a time and every pass takes one command at
+  // a time. Pulses are registered as they are. The stages need no occupancy
+  // output.
   /* verilator lint_off PINCONNECTEMPTY */
   memc_fifo #(
       .T    (fbm_req_t),
