@@ -174,12 +174,20 @@ module memc_vpost_write
   end
 
   // WRITE DATA
-  logic [BurstWidth-1:0] beat_in_burst;
+  logic   [BurstWidth-1:0] beat_in_burst;
+  logic                    beat_valid;
+  logic                    beat_ready;
+  wdata_t                  beat;
 
-  assign wdata_valid = fifo_valid && (granted != '0);
-  assign pop         = wdata_valid && wdata_ready;
-  assign wdata.data  = fifo_beat.data;
-  assign wdata.last  = (beat_in_burst == BurstWidth'(Burst - 1)) || fifo_beat.final_beat;
+  assign beat_valid = fifo_valid && (granted != '0);
+  assign beat_ready = !wdata_valid || wdata_ready;
+  assign pop        = beat_valid && beat_ready;
+
+  always_comb begin
+    beat      = '0;
+    beat.data = fifo_beat.data;
+    beat.last = (beat_in_burst == BurstWidth'(Burst - 1)) || fifo_beat.final_beat;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,8 +195,23 @@ module memc_vpost_write
     end else if (start) begin
       beat_in_burst <= '0;
     end else if (pop) begin
-      beat_in_burst <= wdata.last ? '0 : beat_in_burst + 1'b1;
+      beat_in_burst <= beat.last ? '0 : beat_in_burst + 1'b1;
     end
+  end
+
+  // The beat is registered before the port, because the output stage of the
+  // FIFO reaches it through a multiplexer whose select fans out to every bit.
+  // The register takes a new beat in the cycle it sends one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdata_valid <= 1'b0;
+    end else if (beat_ready) begin
+      wdata_valid <= beat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) wdata <= beat;
   end
 
   assign complete = final_sent && !wr_valid && (acked == issued);
@@ -209,5 +232,10 @@ module memc_vpost_write
   assert property (@(posedge clk) disable iff (!rst_n) rec_final |-> push);
   no_extra_ack_a :
   assert property (@(posedge clk) disable iff (!rst_n) wr_done_valid |-> acked != issued);
+  wdata_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wdata_valid && !wdata_ready |=> wdata_valid && $stable(
+      wdata
+  ));
 
 endmodule
