@@ -1125,7 +1125,7 @@ The rings in use and their minimum counts are: D always (4 + *L*), P always (4 +
 Sequences
 ~~~~~~~~~
 
-A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting, ``ME_ENABLE``, rings and film enables (``CAD_CTRL.FILM_32`` and ``FILM_22``, which set the output delay and the ring minimums). The rings are every ``RING_*`` register, also those of a ring not in use. When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture captured. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
+A *sequence* is a run of pictures captured with the same width, height, input format, noise-reduction setting, ``ME_ENABLE``, rings and film enables (``CAD_CTRL.FILM_32`` and ``FILM_22``, which set the output delay and the ring minimums). The rings are every ``RING_*`` register, also those of a ring not in use. When an applied commit changes any of these, the picture whose capture applies it starts a new sequence. Before that picture is captured the old sequence is drained: every picture of the old sequence is captured and estimated, every output picture that the old sequence can make is made and sent, and every buffer becomes free. Only then are the new rings loaded and the picture given its buffers. If that picture is discarded because ``ENABLE`` is low, the set stays pending and the rings are loaded again before the next picture that applies it, so that picture takes buffer 0 first. A commit written during a drain replaces the pending set as usual, and the set pending when the drain ends is the one applied. The picture then starts a new sequence even if that set no longer differs from the old one. While draining, ``STATUS.DRAINING`` is set and the input is stalled (``s_vid_tready`` low on the start-of-picture beat) in both input modes. No buffer of the new rings is written while any buffer of the old rings is held, so capture never overwrites a picture that is still being read.
 
 A commit that changes only other settings (rates, guards, output format, vector, penalties, the other cadence fields, drop mode and link bits) takes effect with the picture that applies it and does not start a new sequence.
 
@@ -1468,7 +1468,7 @@ Procedure
 2. Every sample is checked against the first fit. With ``P_x = (p1*4096 + p3*x + 32768) >> 16`` and ``P_y = (p2*4096 + p4*y + 32768) >> 16`` (the parametric candidate without its clamp), the residual is ``|dx - P_x| + |dy - P_y|`` quarter pels. A sample is kept when its residual is at most ``GMF_CTRL.BOUND``.
 3. The refit runs over the kept samples. If it is degenerate, the result is the first fit and ``GMF_STATUS.REFIT_DEGENERATE`` is set. Otherwise the result is the refit.
 
-The result replaces the parameters when the fit ends, and ``GMF_P1`` to ``GMF_P4`` and ``GMF_STATUS`` are updated with it. ``GMF_STATUS.ACCEPTED`` is the number of samples kept in step 2, and zero when step 2 did not run. The parameters are zero after reset, at the start of every sequence and from the start of the estimation of a picture decided with a cut. If the parameters are cleared while a fit runs, that fit ends without changing them or the registers.
+The result replaces the parameters when the fit ends, and ``GMF_P1`` to ``GMF_P4`` and ``GMF_STATUS`` are updated with it. ``GMF_STATUS.ACCEPTED`` is the number of samples kept in step 2, and zero when step 2 did not run. The parameters are zero after reset, from the post-processing of the first picture of every sequence (also one that starts at a chain break, without a drain) and from the start of the estimation of a picture decided with a cut. A picture of the old sequence that is estimated after the first picture of the new one has been captured still uses the old parameters. If the parameters are cleared while a fit runs, that fit ends without changing them or the registers.
 
 Agreement with a double-precision fit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -18,18 +18,35 @@ set_clock_uncertainty -setup 50 [get_clocks clk_far]
 set_clock_uncertainty -hold 20 [get_clocks clk_far]
 
 # PORT DELAYS
-# The far side of every port takes a third of the period at the slow corner
-# and a flop delay at the fast one.
-set input_max [expr {$clock_period * 0.33}]
-set input_min 20
-set output_max [expr {$clock_period * 0.33}]
-set output_min 20
+# A port to another unit leaves a register, with at most a buffer after it.
+# The driving unit keeps a fifth of the period for its clock-to-output delay
+# and the drive, and the receiving unit takes the other four fifths, so the two
+# sides of a connection add up to one period. A path from an input through the
+# unit to an output is left no time at all. The minimum is a flop delay at
+# the fast corner.
+set unit_input_max [expr {$clock_period * 0.20}]
+set unit_output_max [expr {$clock_period * 0.80}]
+set port_min 20
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_far -max $input_max $data_inputs
-set_input_delay -clock clk_far -min $input_min $data_inputs
-set_output_delay -clock clk_far -max $output_max [all_outputs]
-set_output_delay -clock clk_far -min $output_min [all_outputs]
+set_input_delay -clock clk_far -max $unit_input_max $data_inputs
+set_input_delay -clock clk_far -min $port_min $data_inputs
+set_output_delay -clock clk_far -max $unit_output_max [all_outputs]
+set_output_delay -clock clk_far -min $port_min [all_outputs]
+
+# Combinational ports
+# capture_en follows CTRL.ENABLE and the pending set in the cycle the
+# sequencer reads them, so that the input and the sequencer agree about every
+# picture around a write of ENABLE. memc_regs keeps 20 % of that path, two
+# gates here take 15 % and memc_in_writer keeps 65 %.
+set_output_delay -clock clk_far -max [expr {$clock_period * 0.65}] [get_ports {capture_en}]
+
+# The decision endpoint flushes its queue at a restart and flags an apply that
+# arrives while one waits, so the sequencer takes those records in the cycle it
+# decides on them, and no buffer may sit between the two units. memc_dec_link
+# keeps 20 % for its records and 35 % for the readies, and 45 % is left here.
+set_output_delay -clock clk_far -max [expr {$clock_period * 0.35}] \
+  [get_ports {link_apply_ready link_restart_ready dec_ready}]
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
