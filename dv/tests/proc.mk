@@ -1,10 +1,7 @@
 # Processing pass at the top level: de-interlacer, noise reducer, their errors and throughput
 DV_TESTS += static_1080i field_clips nr_exact nr_target field_repeat proc_axi_err proc_reset \
   proc_throughput
-
-# nr_exact: the first field estimated after the gap in ENABLE takes the fit of the last field
-# before the gap, where the new sequence starts with zero parameters, so P(14) differs.
-DV_KNOWN_ISSUES += nr_exact
+DV_KNOWN_ISSUES +=
 # A figure run, in make figures and not in CI
 DV_FIGURES += proc_throughput
 
