@@ -92,3 +92,18 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - Open. Passing the co-located samples through the tile caches saves the reads only where blocks on the median pass, as at small vectors (Interface specification, Vector and co-located reads), and the caches alone slow the output at the range ends.
      - ``bw_worst`` (``make figures``, a known issue): columns of two pans of (512, 256) and (512, 224) quarter pels per picture at 3840x1080, with the median threshold at 0, read share and pixels per cycle against their targets
+   * - 17
+     - After a reset of the leader its restart *r* lies behind the numbers the other instances still hold, so two pictures of one number are in the pipeline at once. A sequencer that finds its pictures by number alone mixes them: an output between two old pictures is made from the new picture of that number, and buffers of the old sequence are closed or read while the new one uses them.
+     - high
+     - The sequencer names every captured picture by a capture index that a restart never reuses, and its context table, passes and output side look pictures up by that index. The picture number stays for the link, the registers and the buffer manager.
+     - ``link_restart_held`` (the leader reset, *r* = 8 while older pictures of those numbers wait, eight seeds over progressive and interlaced input, noise reduction and estimation), ``link_restart_behind`` (*r* three behind the next picture, outputs against the model), ``stripe_restart``, ``unit-decide``
+   * - 18
+     - Software clears ``LINK`` while pictures captured in stripe mode still wait for the leader's decisions. The decision endpoint switches to its own loop at the picture that applies the set, so a follower never takes those decisions and a leader never sends them, and the chain stops for good.
+     - high
+     - Pictures captured in stripe mode take their decisions over the link until every one is decided, while the decisions of the own detector wait in a second queue. An instance that enters stripe mode again counts as out of step until its next restart (Interface specification, Stripe decisions).
+     - ``link_leave_follower``, ``link_leave_leader`` (3:2 fields and frames with the detector locked), ``unit-declink-switch``
+   * - 19
+     - Each unit is signed off alone, and every unit's constraints gave the far side of each port a third of the period. Between two units both sides took that share of one wire, so a register path could use about 4/3 of the period while both units passed, and the read master's ready was combinational from every client's request through its page check, budget and arbiter back into the client.
+     - high
+     - Every output from one unit to another leaves a register. The unit constraints give the driving side a fifth of the period and the receiving side four fifths, so both sides of a connection add to one period and a path through a unit to another has no time left. The read and write masters take commands into a buffer per client with a registered ready.
+     - ``make timing-unit`` and ``make pnr-unit`` of every unit under these budgets (``doc/timing.rst``), the read master's proofs (``make formal``), ``throughput`` and ``upc_throughput`` (``make figures``) for the rate
