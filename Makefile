@@ -179,9 +179,11 @@ formal-unbounded:
 	  sby -f --prefix $(BUILD)/formal/declink formal/declink/memc_dec_link.sby prove)
 
 # SYNTHESIS AND LAYOUT
-# Not run in CI. Both read syn/config.mk and need FLOW_HOME.
+# Not run in CI. Each needs FLOW_HOME. synth and pnr take the whole converter
+# with the settings of syn/units/memc_top.mk, as pnr-unit UNIT=memc_top does.
+TOP_CONFIG := syn/units/memc_top.mk
 synth:
-	@if $(SYNTH) syn/config.mk $(BUILD)/syn; then echo "PASS: synth"; else echo "FAIL: synth"; exit 1; fi
+	@if $(SYNTH) $(TOP_CONFIG) $(BUILD)/syn/memc_top; then echo "PASS: synth"; else echo "FAIL: synth"; exit 1; fi
 
 # One unit with its settings in syn/units, for example UNIT=memc_fbm. A reduced
 # size is given as UNIT_PARAMS="Sets 16", with a folder name of its own in
@@ -195,7 +197,7 @@ timing-unit: synth-unit
 	@if $(TIMING) $(UNIT) $(BUILD)/syn/$(UNIT_RUN); then echo "PASS: timing-$(UNIT_RUN)"; else echo "FAIL: timing-$(UNIT_RUN)"; exit 1; fi
 
 pnr: synth
-	@if $(PNR) syn/config.mk $(BUILD)/pnr/memc_top $(BUILD)/syn/results/asap7/memc/base/1_2_yosys.v; then \
+	@if $(PNR) $(TOP_CONFIG) $(BUILD)/pnr/memc_top $(BUILD)/syn/memc_top/results/asap7/memc_top/base/1_2_yosys.v; then \
 	  echo "PASS: pnr"; else echo "FAIL: pnr"; exit 1; fi
 
 # Floorplan to GDS of one unit at both corners, for example UNIT=memc_regs
@@ -246,10 +248,9 @@ gls-cache:
 # fails if one of those flops went unknown outside syn/gls/reset_exceptions.tsv.
 GLS_DUT ?= memc_gls_small
 GLS_TEST ?= coloc
-GLS_CONFIG := $(if $(filter memc_top,$(GLS_DUT)),syn/config.mk,syn/gls/$(GLS_DUT).mk)
-GLS_NICKNAME := $(if $(filter memc_top,$(GLS_DUT)),memc,$(GLS_DUT))
+GLS_CONFIG := $(if $(filter memc_top,$(GLS_DUT)),$(TOP_CONFIG),syn/gls/$(GLS_DUT).mk)
 GLS_SYNTH_DIR := $(BUILD)/syn/$(GLS_DUT)
-GLS_NETLIST := $(GLS_SYNTH_DIR)/results/asap7/$(GLS_NICKNAME)/base/1_2_yosys.v
+GLS_NETLIST := $(GLS_SYNTH_DIR)/results/asap7/$(GLS_DUT)/base/1_2_yosys.v
 GLS_TOP_DIR := $(BUILD)/gls/$(GLS_DUT)_$(GLS_TEST)
 GLS_FLOPS_DIR := $(BUILD)/gls/$(GLS_DUT)_flops
 

@@ -1,12 +1,11 @@
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
-export DESIGN_NAME = memc_top
-export DESIGN_NICKNAME = memc
+# Each makefile in units/ names its top and its own SDC, so that no unit is
+# timed against the constraints of another.
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/memc.f))
-export SDC_FILE = $(SYN_DIR)/memc.sdc
 
 # MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \

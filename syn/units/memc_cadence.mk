@@ -4,6 +4,5 @@ export DESIGN_NAME = memc_cadence
 export DESIGN_NICKNAME = memc_cadence
 export SDC_FILE = $(SYN_DIR)/units/memc_cadence.sdc
 
-# The detector is not in the shipped file list yet, so the unit names its own
-# sources.
+# The unit names its own sources so that it can be timed alone.
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,rtl/memc_pkg.sv rtl/memc_cadence.sv)

@@ -3,7 +3,6 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 export DESIGN_NAME = memc_nr
 export DESIGN_NICKNAME = memc_nr
 
-# The noise reducer is not in the shipped file list yet, so the unit names its
-# own sources.
+# The unit names its own sources so that it can be timed alone.
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,rtl/memc_pkg.sv rtl/memc_fifo.sv rtl/memc_ram_1r1w.sv \
   rtl/memc_nr.sv)

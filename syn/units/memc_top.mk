@@ -1,5 +1,7 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
+export DESIGN_NAME = memc_top
+export DESIGN_NICKNAME = memc_top
 export SDC_FILE = $(SYN_DIR)/units/memc_top.sdc
 
 # The whole design is placed flat. Its ports are timed against the tree once
