@@ -213,13 +213,11 @@ layout-report:
 	@if python3 scripts/layout_table.py doc/timing.rst $(BUILD)/pnr $(LAYOUT_UNITS); then \
 	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi
 
-# Routed netlist of one unit against its RTL, after make pnr-unit. The RTL of
-# the units in EQUIV_X_UNITS held x values (a read past the end of a table,
-# defaults of cases), and the check lets each of them take any value, as
-# synthesis does. Under the stricter rule their checks stayed undecided. Since
-# the FIFO and candidate bank reads are guarded, the small tile cache passes
-# under the stricter rule, and the other three have not been run again.
-EQUIV_X_UNITS ?= memc_me memc_tile_cache memc_proc_sets8
+# Routed netlist of one unit against its RTL, after make pnr-unit. The check
+# of a unit in EQUIV_X_UNITS lets every x value of its RTL take any value, as
+# synthesis does. The processing pass at 8 sets was last checked that way,
+# before the reads past the end of a table were guarded.
+EQUIV_X_UNITS ?= memc_proc_sets8
 equiv-unit:
 	@if EQUIV_GOLDEN_X=$(if $(filter $(UNIT_RUN),$(EQUIV_X_UNITS)),dont_care,free) \
 	    $(EQUIV) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT_RUN) $(BUILD)/pnr/$(UNIT_RUN) $(BUILD)/equiv/$(UNIT_RUN); then \

@@ -19,6 +19,9 @@ Method
   The settings are those of ``syn/config.mk`` and ``syn/units/<unit>.mk``. A
   reduced size is given as ``UNIT_PARAMS="Sets 8"`` with a folder name of its
   own in ``UNIT_RUN``.
+- ``make synth`` and ``make pnr`` take the whole converter through the same
+  steps with ``syn/units/memc_top.mk`` and its SDC, as ``make pnr-unit
+  UNIT=memc_top`` does.
 - A layout passes only if every stage finishes, the router leaves no
   violation and neither setup nor hold slack is negative at either corner
   with extracted parasitics. ``syn/final_corners.tcl`` writes the worst slack
