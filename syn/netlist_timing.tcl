@@ -26,11 +26,17 @@ proc report_endpoints {label} {
   set paths [find_timing_paths -path_delay max -group_path_count 1000000 \
     -endpoint_path_count 1 -to [data_endpoints]]
   set failing 0
+  set worst {}
   foreach path $paths {
-    if {[get_property $path slack] < 0} { incr failing }
+    set slack [get_property $path slack]
+    if {$slack < 0} { incr failing }
+    if {$worst eq {} || $slack < $worst} { set worst $slack }
   }
+
+  # The paths come grouped by clock, the port clock clk_far after clk, so the
+  # worst is searched over all of them
   puts [format "%s: endpoints %d, failing %d, worst slack %.1f" $label \
-    [llength $paths] $failing [get_property [lindex $paths 0] slack]]
+    [llength $paths] $failing $worst]
   return $paths
 }
 
