@@ -214,10 +214,9 @@ layout-report:
 	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi
 
 # Routed netlist of one unit against its RTL, after make pnr-unit. The check
-# of a unit in EQUIV_X_UNITS lets every x value of its RTL take any value, as
-# synthesis does. The processing pass at 8 sets was last checked that way,
-# before the reads past the end of a table were guarded.
-EQUIV_X_UNITS ?= memc_proc_sets8
+# of a unit named in EQUIV_X_UNITS lets every x value of its RTL take any
+# value, as synthesis does. Every unit passes without it.
+EQUIV_X_UNITS ?=
 equiv-unit:
 	@if EQUIV_GOLDEN_X=$(if $(filter $(UNIT_RUN),$(EQUIV_X_UNITS)),dont_care,free) \
 	    $(EQUIV) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT_RUN) $(BUILD)/pnr/$(UNIT_RUN) $(BUILD)/equiv/$(UNIT_RUN); then \
