@@ -9,8 +9,8 @@ dv-run-bw_full bw_full dv-run-bw_dense bw_dense: DV_TIMEOUT := 5400
 
 # bw_worst: the worst case that Vector and co-located reads gives, vectors at or near the range
 # ends with blocks on the median, which the specification itself puts at 80.5% of the port or
-# more. With the co-located samples taken from the tile caches it made 2.719 pixels per cycle,
-# below the target of 3.6, at a read share of 58.6% (40 CPU minutes, 41 minutes on a loaded
+# more. With the co-located samples taken from the tile caches it made 2.716 pixels per cycle,
+# below the target of 3.6, at a read share of 58.5% (40 CPU minutes, 41 minutes on a loaded
 # machine). Its check of the ID 3 beats still counts every needing tile of both pictures.
 DV_TESTS += bw_worst
 DV_FIGURES += bw_worst
