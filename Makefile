@@ -207,8 +207,8 @@ pnr-unit: synth-unit
 	  echo "PASS: pnr-$(UNIT_RUN)"; else echo "FAIL: pnr-$(UNIT_RUN)"; exit 1; fi
 
 # Layout tables of doc/timing.rst from the flow's reports of these units
-LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_gmf memc_vpost memc_in_writer memc_seq \
-  memc_tile_cache_small
+LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_dec_link memc_gmf memc_vpost \
+  memc_in_writer memc_seq memc_me memc_tile_cache_small memc_tile_cache_sets16 memc_tile_cache memc_proc_sets8
 layout-report:
 	@if python3 scripts/layout_table.py doc/timing.rst $(BUILD)/pnr $(LAYOUT_UNITS); then \
 	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi

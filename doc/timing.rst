@@ -123,14 +123,18 @@ Port latency
   latency. A neighbour on the same tree launches and captures at its own
   leaf latency (65 to 84 ps at BC in the small units), while a port timed
   against the ideal clock would launch at 0 ps and need hold buffers on
-  every input. In ``memc_upconv``, ``memc_proc``, ``memc_me`` and
-  ``memc_top`` the tree is several hundred ps deep, and 40 ps made every
-  input miss hold after the tree (by up to 858 ps in ``memc_upconv``). There
-  ``syn/port_latency.tcl`` runs once the tree is built and moves every port
-  delay onto the real clock, measured from the clock pin of the register at
-  the median insertion delay (``-reference_pin``), so that each corner gets
-  the latency of its own tree. Each delay keeps the value of the unit SDC. The setup and hold repair of the tree step
-  waits for it (``PORTS_FROM_TREE`` and ``SKIP_CTS_REPAIR_TIMING``).
+  every input. In ``memc_upconv``, ``memc_proc``, ``memc_me``, ``memc_vpost``,
+  ``memc_seq``, ``memc_in_writer`` and ``memc_top`` the tree is several
+  hundred ps deep. There 40 ps made every input miss hold after the tree (by
+  up to 858 ps in ``memc_upconv``), and it charged the depth of the tree to
+  the share of every output (the post-processor, the sequencer and the input
+  writer missed setup at WC by 44 to 237 ps on outputs to other units). In
+  these units ``syn/port_latency.tcl`` runs once the tree is built and moves
+  every port delay onto the real clock, measured from the clock pin of the
+  register at the median insertion delay (``-reference_pin``), so that each
+  corner gets the latency of its own tree. Each delay keeps the value of the
+  unit SDC. The setup and hold repair of the tree step waits for it
+  (``PORTS_FROM_TREE`` and ``SKIP_CTS_REPAIR_TIMING``).
 
 Reset
   A unit's ``rst_n`` comes from a register of the reset synchronizer
@@ -184,14 +188,17 @@ Results
 
 Slacks are in ps and areas in um². DRC is the router's count of violations
 and Antenna the nets with an antenna fault. Wall time and peak memory are
-those of the flow alone, on one core (two for the processing pass) of a
-machine shared with other builds. A slack
-marked (global route) was timed with global-route parasitics because
+those of the flow alone, on two cores of a machine shared with other builds.
+A slack marked (global route) was timed with global-route parasitics because
 extraction refused the layout. Every row was made with ``make pnr-unit
-UNIT=<unit>``, and the tables with ``make layout-report``. The row
-``memc_tile_cache_small`` is the tile cache at the size of its unit
-testbench (``UNIT=memc_tile_cache UNIT_PARAMS="Ways 4 Sets 8 Lookahead 32"
-UNIT_RUN=memc_tile_cache_small``).
+UNIT=<unit>``, and the tables with ``make layout-report``. Rows of a reduced
+size name it in the Size column and have a folder of their own:
+
+- ``memc_tile_cache_small`` is the tile cache at the size of its unit
+  testbench (``UNIT=memc_tile_cache``).
+- ``memc_tile_cache_sets16`` is the tile cache with 16 sets of 8 ways.
+- ``memc_proc_sets8`` is the processing pass with 8 sets in each of its
+  three caches (``UNIT=memc_proc``).
 
 .. layout table begin
 
@@ -199,45 +206,51 @@ UNIT_RUN=memc_tile_cache_small``).
    :header-rows: 1
 
    "Unit", "Size", "Setup", "Hold", "Cell area", "Macro area", "Utilization", "DRC", "Antenna", "Wall time", "Peak memory"
-   "``memc_regs``", "full", "597", "50", "1,662", "0", "52 %", "0", "0", "5 min", "0.4 GB"
-   "``memc_fbm``", "full", "530", "28", "1,092", "0", "44 %", "0", "0", "3 min", "0.4 GB"
-   "``memc_axi_rd``", "full", "236", "36", "1,467", "0", "54 %", "0", "0", "3 min", "0.4 GB"
-   "``memc_axi_wr``", "full", "459", "23", "1,438", "0", "28 %", "0", "0", "3 min", "0.4 GB"
-   "``memc_cadence``", "full", "549", "41", "1,914", "0", "49 %", "0", "0", "3 min", "0.4 GB"
-   "``memc_gmf``", "full", "475", "51", "3,334", "0", "45 %", "0", "0", "3 min", "0.5 GB"
-   "``memc_vpost``", "full", "351", "28", "6,563", "4,775", "46 %", "0", "0", "11 min", "0.9 GB"
-   "``memc_in_writer``", "full", "430", "40", "15,488", "17,680", "45 %", "0", "0", "24 min", "2.0 GB"
-   "``memc_seq``", "full", "146", "35", "12,573", "0", "48 %", "0", "0", "6 min", "1.3 GB"
-   "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "969", "60", "7,408", "13,483", "44 %", "0", "0", "7 min", "1.4 GB"
+   "``memc_regs``", "full", "278", "39", "1,659", "0", "51 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_fbm``", "full", "176", "28", "1,098", "0", "44 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_axi_rd``", "full", "240", "36", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_axi_wr``", "full", "194", "53", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
+   "``memc_cadence``", "full", "147", "39", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
+   "``memc_dec_link``", "full", "118", "37", "557", "0", "45 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_gmf``", "full", "159", "42", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
+   "``memc_vpost``", "full", "207", "29", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
+   "``memc_in_writer``", "full", "96", "33", "13,331", "17,680", "42 %", "0", "0", "3 min", "2.0 GB"
+   "``memc_seq``", "full", "65", "22", "11,814", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_me``", "full", "139", "77", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
+   "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "537", "64", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
+   "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "322", "57", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
+   "``memc_tile_cache``", "full", "314", "62", "36,554", "108,426", "43 %", "0", "0", "17 min", "5.5 GB"
+   "``memc_proc_sets8``", "``Sets 8``", "43", "16", "32,191", "46,348", "32 %", "0", "0", "14 min", "3.7 GB"
 
 .. csv-table:: Layout at BC
    :header-rows: 1
 
    "Unit", "Size", "Setup", "Hold", "Cell area", "Macro area", "Utilization", "DRC", "Antenna", "Wall time", "Peak memory"
-   "``memc_regs``", "full", "805", "18", "1,662", "0", "52 %", "0", "0", "5 min", "0.4 GB"
-   "``memc_fbm``", "full", "1,308", "20", "1,092", "0", "44 %", "0", "0", "3 min", "0.4 GB"
-   "``memc_axi_rd``", "full", "640", "20", "1,467", "0", "54 %", "0", "0", "3 min", "0.4 GB"
-   "``memc_axi_wr``", "full", "748", "21", "1,438", "0", "28 %", "0", "0", "3 min", "0.4 GB"
-   "``memc_cadence``", "full", "1,671", "19", "1,914", "0", "49 %", "0", "0", "3 min", "0.4 GB"
-   "``memc_gmf``", "full", "1,729", "19", "3,334", "0", "45 %", "0", "0", "3 min", "0.5 GB"
-   "``memc_vpost``", "full", "1,252", "19", "6,563", "4,775", "46 %", "0", "0", "11 min", "0.9 GB"
-   "``memc_in_writer``", "full", "741", "13", "15,488", "17,680", "45 %", "0", "0", "24 min", "2.0 GB"
-   "``memc_seq``", "full", "591", "19", "12,573", "0", "48 %", "0", "0", "6 min", "1.3 GB"
-   "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,542", "16", "7,408", "13,483", "44 %", "0", "0", "7 min", "1.4 GB"
+   "``memc_regs``", "full", "450", "21", "1,659", "0", "51 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_fbm``", "full", "397", "20", "1,098", "0", "44 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_axi_rd``", "full", "427", "20", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_axi_wr``", "full", "398", "21", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
+   "``memc_cadence``", "full", "384", "19", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
+   "``memc_dec_link``", "full", "365", "21", "557", "0", "45 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_gmf``", "full", "384", "20", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
+   "``memc_vpost``", "full", "393", "18", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
+   "``memc_in_writer``", "full", "333", "13", "13,331", "17,680", "42 %", "0", "0", "3 min", "2.0 GB"
+   "``memc_seq``", "full", "328", "12", "11,814", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_me``", "full", "363", "36", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
+   "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,067", "14", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
+   "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "967", "14", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
+   "``memc_tile_cache``", "full", "953", "3", "36,554", "108,426", "43 %", "0", "0", "17 min", "5.5 GB"
+   "``memc_proc_sets8``", "``Sets 8``", "314", "9", "32,191", "46,348", "32 %", "0", "0", "14 min", "3.7 GB"
 
 .. layout table end
 
 Every unit in the tables routes with no violation and no antenna fault and
 meets setup and hold at both corners with extracted parasitics. The worst
-hold slack at BC lies between 13 and 21 ps, positive everywhere but below
-the repair target of 20 ps in some units (Misses, below). The reset meets its
-recovery checks by 2,252 ps or more at WC and its removal checks by 35 ps or
-more at BC (the asynchronous group of ``6_finish.rpt`` from ``make pnr-unit``).
-
-The buffer manager and both AXI masters were laid out from the RTL before
-the read guards of ``memc_fifo`` and the candidate bank. None of the three
-has a FIFO whose depth is not a power of two, so the guards leave their
-logic as it was.
+hold slack at BC lies between 3 and 36 ps, positive everywhere but below the
+repair target of 20 ps in some units (Misses, below). The reset meets its
+recovery checks by 1,166 ps or more at WC and its removal checks by 35 ps or
+more at BC (the asynchronous group of ``6_finish.rpt`` from ``make
+pnr-unit``).
 
 Equivalence
 -----------
@@ -256,16 +269,13 @@ that must both pass:
 
 The units in ``EQUIV_X_UNITS`` (Makefile) take the RTL's unknown values as
 don't-care in the first check. Under the default rule the checker must also
-show that no unknown value reaches a compared point after reset, and a
-netlist that differs from the RTL only where the RTL gives an unknown value
-passes under the don't-care rule. The unknown values came from reads past
-the end of a table whose length is not a power of two (``memc_fifo`` at 31
-and 12 entries, the 20-entry candidate bank of the estimator) and from case
-selections that match no arm, and the search under the default rule did not
-end in the time. Those reads are now built as AND-OR multiplexers that read
-zero past the last entry. With them the small tile cache passes under the
-default rule in 22 s, where it was undecided after 20 minutes before, so it
-left the list. Every unit in the table below passed both checks under the
+show that no unknown value reaches a compared point after reset, while under
+the don't-care rule a netlist that differs from the RTL only where the RTL
+gives an unknown value passes. Reads past the end of a table whose length is
+not a power of two (``memc_fifo`` at 31 and 12 entries, the 20-entry
+candidate bank of the estimator) are built as AND-OR multiplexers that read
+zero past the last entry, so that they give no unknown value. No unit is
+listed, and every unit in the table below passed both checks under the
 default rule.
 
 .. equiv table begin
@@ -274,120 +284,115 @@ default rule.
    :header-rows: 1
 
    "Unit", "Result", "x in the RTL", "Wall time", "Peak memory"
-   "``memc_regs``", "equivalent", "free", "31 s + 4 s", "0.4 GB, 0.1 GB"
-   "``memc_fbm``", "equivalent", "free", "7 s + 2 s", "0.3 GB, 0.1 GB"
-   "``memc_axi_rd``", "equivalent", "free", "6 s + 1 s", "0.3 GB, 0.1 GB"
-   "``memc_axi_wr``", "equivalent", "free", "9 s + 2 s", "0.3 GB, 0.1 GB"
-   "``memc_cadence``", "equivalent", "free", "28 s + 5 s", "0.5 GB, 0.2 GB"
-   "``memc_gmf``", "equivalent", "free", "30 s + 5 s", "0.7 GB, 0.2 GB"
-   "``memc_vpost``", "equivalent", "free", "70 s + 17 s", "1.0 GB, 0.3 GB"
-   "``memc_in_writer``", "equivalent", "free", "62 s + 16 s", "1.9 GB, 0.4 GB"
-   "``memc_seq``", "equivalent", "free", "142 s + 8 s", "2.8 GB, 0.5 GB"
-   "``memc_tile_cache_small``", "equivalent", "free", "22 s + 4 s", "1.4 GB, 0.2 GB"
+   "``memc_regs``", "equivalent", "free", "4 s + 1 s", "0.4 GB, 0.1 GB"
+   "``memc_fbm``", "equivalent", "free", "3 s + 1 s", "0.3 GB, 0.1 GB"
+   "``memc_axi_rd``", "equivalent", "free", "7 s + 2 s", "0.4 GB, 0.1 GB"
+   "``memc_axi_wr``", "equivalent", "free", "4 s + 1 s", "0.4 GB, 0.1 GB"
+   "``memc_cadence``", "equivalent", "free", "17 s + 3 s", "0.5 GB, 0.1 GB"
+   "``memc_dec_link``", "equivalent", "free", "2 s + 1 s", "0.2 GB, 0.1 GB"
+   "``memc_gmf``", "equivalent", "free", "8 s + 1 s", "0.6 GB, 0.2 GB"
+   "``memc_vpost``", "equivalent", "free", "13 s + 2 s", "1.0 GB, 0.2 GB"
+   "``memc_in_writer``", "equivalent", "free", "13 s + 3 s", "2.1 GB, 0.3 GB"
+   "``memc_seq``", "equivalent", "free", "78 s + 6 s", "2.8 GB, 0.4 GB"
+   "``memc_me``", "equivalent", "free", "30 s + 6 s", "2.8 GB, 0.5 GB"
+   "``memc_tile_cache_small``", "equivalent", "free", "47 s + 10 s", "1.6 GB, 0.4 GB"
+   "``memc_tile_cache_sets16``", "equivalent", "free", "25 s + 3 s", "1.8 GB, 0.3 GB"
+   "``memc_tile_cache``", "equivalent", "free", "133 s + 10 s", "4.5 GB, 1.0 GB"
+   "``memc_proc_sets8``", "equivalent", "free", "80 s + 7 s", "4.6 GB, 0.7 GB"
 
 .. equiv table end
 
 Misses
 ------
 
+Up-converter
+  ``memc_upconv`` at full size (450,844 instances and 879 macros at
+  floorplan) was laid out with the port budgets above (``make pnr-unit
+  UNIT=memc_upconv``, two cores). Placement, the clock tree and global
+  routing took 24 minutes, global routing at a peak of 8.1 GB. The ports are
+  timed against a register at 917 ps at WC and 537 ps at BC, within sinks of
+  625 to 968 ps. After the repair that follows global routing, hold is met
+  to the 20 ps target with 8,476 buffers, and setup misses by 44 ps at WC on
+  one output, ``done_valid``. That port is the AND of registered flags and
+  of the idle state of both tile caches, taken from the count of their
+  descriptor FIFOs, so it does not leave a register as the budget of an
+  output to another unit assumes. Detailed routing was stopped after 43
+  minutes, with 10,085 violations still open in iteration 5 and a peak of
+  14.9 GB, more than the shared machine could spare. The best stage of the
+  up-converter is therefore global routing, with that setup miss, and it has
+  no routed netlist to check for equivalence. A second attempt did not fit in
+  the time.
+
 Processing pass at full size
   ``memc_proc`` at full size (three caches of 128 sets, 475,838 cells and 789
-  macros at floorplan) was laid out again with the wider macro halo and the
-  reset timing above (``make pnr-unit UNIT=memc_proc``, two cores). The core
-  is 970,359 um². Floorplan and power grid took 15 minutes, placement 30
-  minutes at a peak of 5.6 GB and the clock tree 16 minutes at 6.9 GB. The
-  ports are timed against a register at 954 ps at WC and 543 ps at BC, within
-  sinks of 634 to 1,016 ps. After the tree the worst setup slack is 261 ps at
-  WC, and 14,649 hold buffers closed hold at 9,557 endpoints. Global routing
-  no longer stops on the channel between the data macros. Its first route left
-  an overflow of 12,298 tracks on 10,133 edges of the grid, mostly among the
-  cells beside the macros of ``g_cache[0]``, and the flow went on to repair.
-  The repair met setup (+404 ps at WC) and brought hold to 20 ps with 11,485
-  buffers, but the incremental routes after it, around the congestion, left
-  hold at -75 ps at BC on the fill write data into a data macro of
-  ``g_cache[0]``. With global-route parasitics the worst setup slack is then
-  213 ps at WC, recovery 539 ps and removal 94 ps. The global routing stage
-  took 54 minutes at a peak of 8.8 GB. Detailed routing had not finished when
-  this page was written, so the best stage of the full-size processing pass is
-  global routing, with that hold miss, and ``memc_proc_sets8`` stands as its
-  reduced size. The hold loss on the macro write data is the one that led
-  ``memc_me`` to a 50 ps hold target.
-
-Units not laid out again
-  - ``memc_upconv`` (full size, 879 macros) was routed once (``make pnr-unit
-    UNIT=memc_upconv``), from the RTL before the pipelined way-state look-up
-    of the tile cache and the reset synchronizer, and with the reset port
-    timed as a data input. It met setup by 340 ps at WC and 734 ps at BC and
-    hold by 25 ps and 8 ps, the last below the repair target, and its routed
-    netlist was not checked for equivalence. The run took 147 minutes at a
-    peak of 11.8 GB, more than the memory we may take on the shared machine,
-    so it was not run again.
-  - ``memc_tile_cache`` at full size was last routed from the RTL before the
-    read guards, with the reset port timed as a data input (setup 378 ps at
-    WC, hold 16 ps at BC, 16 minutes at 5.1 GB). Its 5.1 GB did not fit beside
-    the processing pass.
-  - The tile cache at 16 sets of 8 ways and the processing pass at 8 sets were
-    last routed from the same earlier RTL, and both met setup and hold at both
-    corners with no router violation. ``memc_proc_sets8`` met setup by 906 ps
-    at WC and hold by 14 ps at BC.
-  - ``memc_me`` (full size) was last routed from the RTL before the read
-    guards and the reset timing, and met setup by 1,310 ps at WC and hold by
-    37 ps at BC with its 50 ps target. No core was left for it beside the
-    processing pass.
+  macros at floorplan) was not laid out with the port budgets above, because
+  no attempt has yet finished detailed routing and no time was left after the
+  up-converter. Its last attempt, with a third of the period on every port, a
+  4 um macro halo and 30 % utilization, reached global routing (54 minutes at
+  a peak of 8.8 GB). There the incremental routes around the congestion beside
+  the macros of ``g_cache[0]`` left hold at -75 ps at BC on the fill write
+  data into one of its data macros, and detailed routing did not finish.
+  ``memc_proc_sets8`` stands as its reduced size. The hold loss on the macro
+  write data is the one that led ``memc_me`` to a 50 ps hold target.
 
 Whole converter
   ``memc_top`` was placed flat twice (``make pnr-unit UNIT=memc_top``, 1.22
   million cells and 1,829 macros at floorplan), from the RTL before the
-  pipelined look-up and the reset synchronizer. The first attempt was stopped
-  in global placement for memory (7.4 GB at iteration 80 with less than 2 GB
-  left on the machine). The second placed for wire length alone
-  (``GPL_TIMING_DRIVEN = 0``) and reached detailed placement, its best stage,
-  where the worst register path missed setup by 2,521 ps at WC with an ideal
-  clock. That path runs from the read pointer of the stripe link's ownership
-  FIFO (``u_capture/u_link/u_own``) to ``link_stats_o``, almost all of it in
-  buffers and wire, and meets the clock by 701 ps in ``memc_in_writer`` alone.
-  From global placement on the flat layout needs 7.4 to 8.4 GB.
+  pipelined look-up, the reset synchronizer and the port budgets. The first
+  attempt was stopped in global placement for memory (7.4 GB at iteration 80
+  with less than 2 GB left on the machine). The second placed for wire length
+  alone (``GPL_TIMING_DRIVEN = 0``) and reached detailed placement, its best
+  stage, where the worst register path missed setup by 2,521 ps at WC with an
+  ideal clock. That path runs from the read pointer of the stripe link's
+  ownership FIFO (``u_capture/u_link/u_own``) to ``link_stats_o``, almost all
+  of it in buffers and wire. From global placement on the flat layout needs
+  7.4 to 8.4 GB.
+
+Outputs that do not leave a register
+  The budget of an output to another unit assumes a flop with at most a
+  buffer after it. Three outputs have logic after the flop: ``gmf_cmd`` of
+  ``memc_seq`` comes from the head of its job queue through the read
+  multiplexer, ``done`` of ``memc_in_writer`` from the head of its
+  statistics FIFO, and ``done_valid`` of ``memc_upconv`` from the idle state
+  of both tile caches. The first two meet their budget in the routed units,
+  with the ports timed against the unit's own tree. The third misses it
+  (Up-converter, above).
 
 Hold below the repair target
   Hold is positive everywhere but lies below the 20 ps target at BC in some
-  units (tables above), by up to 7 ps in ``memc_in_writer``, because detailed
-  routing moves the short paths after the last repair.
-
-Equivalence under the don't-care rule
-  ``memc_me``, ``memc_tile_cache`` and ``memc_proc_sets8`` were last proved
-  under the don't-care rule, from their earlier layouts and the RTL before the
-  read guards. They were not laid out and checked again, so whether the case
-  selections alone still leave them undecided under the default rule is not
-  known.
+  units (tables above), because detailed routing moves the short paths after
+  the last repair. The full-size tile cache keeps only 3 ps.
 
 Before layout
 -------------
 
 ``make timing-unit UNIT=<unit>`` times the synthesized netlist of a unit at
-WC against ``syn/memc.sdc`` with an ideal clock and no wires, before and
-after load repair. In its last runs every unit met the clock after load
-repair, the least by 156 ps (``memc_fbm``, from the request decode through
-the slot times stride product to ``rsp_addr_q``). The flat netlist of
-``memc_top`` failed at 4,608 endpoints as synthesized, all on the nets into
-the macro fields, and met the clock after load repair with 483 ps on the
-APB read multiplexer.
+WC against the unit's own SDC, as synthesis copied it beside the netlist,
+with an ideal clock and no wires, before and after load repair. On the
+netlists of the layouts above every unit met the clock after load repair,
+the least by 51 ps (``memc_seq``, from the read pointer of its job queue to
+``gmf_cmd``). The flat netlist of ``memc_top`` has not been timed against
+``syn/units/memc_top.sdc``.
 
 Gate-level simulation
 ---------------------
 
 ``make gls-cache`` runs the unit testbench of the tile cache at 8 sets, 4
 ways and a look-ahead of 32 on its routed netlist from unknown values,
-without timing. ``make gls-top`` runs one top-level test (``coloc``) on the
-synthesized converter from unknown values, and ``make gls-flops`` then fails
-if a flop with a reset went unknown after reset. Both ran last on
-``memc_gls_small``, the converter with 8 cache sets, 4 ways and a look-ahead
-of 32. Neither was run again for this sign-off. Synthesis of the full-size ``memc_top`` needs 6.4 to 7.9 GB for 14
-minutes or more, which did not fit beside the layout of the processing pass
-in the memory we may take on the shared machine, and no time was left after
-it for the reduced size.
+without timing. ``make gls-top`` runs one top-level test (``coloc``) from
+unknown values on the synthesized ``memc_gls_small``, the converter with 8
+cache sets, 4 ways and a look-ahead of 32, and ``make gls-flops`` then fails
+if a flop with a reset went unknown after reset. The full-size converter is
+not run, because its synthesis needs 6.4 to 7.9 GB for 14 minutes or more.
+Neither run was repeated on the RTL and layouts above.
 
 Not covered
 -----------
 
 - Sign-off DRC and LVS of the GDS. The violation counts are the router's.
-- A layout of the converter with the routed units as hard blocks.
+- A layout of the converter with the routed units as hard blocks, and with
+  it the reset synchronizer and the gates of ``memc_top`` between units,
+  which no unit contains.
+- ``memc_deint``, ``memc_nr``, ``memc_match``, ``memc_me_cand`` and
+  ``memc_vec_mem`` alone. They are laid out inside the processing pass and
+  the estimator.
