@@ -426,7 +426,7 @@ Each test has a Verilator twin with the suffix ``-vl``.
 Timing
 ------
 
-All three units meet the clock at the slow corner with the constraints of ``syn/memc.sdc``. Slacks are in ps, in the columns of the timing note (synthesis estimate, netlist as synthesized, netlist after load repair). ``memc_proc`` is synthesized with 16 of the 128 sets of each cache, as the cache unit is. The full-size cache of eight ways is timed within ``memc_upconv``, and the full-size caches of four ways have not been timed.
+All three units met the clock at the slow corner with the constraints used before the port budgets between units, which gave the far side of every port a third of the period. The layouts in the timing notes use the present unit constraints. Slacks are in ps, in the columns of the timing note (synthesis estimate, netlist as synthesized, netlist after load repair). ``memc_proc`` is synthesized with 16 of the 128 sets of each cache, as the cache unit is. The full-size cache of eight ways is timed within ``memc_upconv``, and the full-size caches of four ways have not been timed.
 
 .. list-table::
    :header-rows: 1
