@@ -115,7 +115,7 @@ MUTANT_PROVE := scripts/mutants/prove --build $(BUILD) $(MUTANT_TABLE)
 # their tests. A row listed as equivalent takes the verdict of its proof from
 # mutant-proofs-run, which make formal shares, so that one make runs each proof
 # once. A waived row prints its reason, and a third waiver fails the target.
-.PHONY: mutant-tests mutant-proofs-run mutant-proofs-formal mutant-proofs-verdict
+.PHONY: mutant-tests mutant-harness mutant-proofs-run mutant-proofs-formal mutant-proofs-verdict
 mutants: mutant-tests mutant-proofs-run
 	@if $(MUTANT_RUN) --report; then echo "PASS: mutants"; else echo "FAIL: mutants"; exit 1; fi
 
@@ -135,6 +135,17 @@ mutants-listed:
 
 mutant-%:
 	@$(MUTANT_RUN) --one $*
+
+# The copies of the top-level rows wait for the harness of an unchanged copy,
+# which fills the compiler cache, so that no two of them compile the whole
+# harness side by side.
+ifneq ($(filter mutant%,$(MAKECMDGOALS)),)
+$(addprefix mutant-,$(shell scripts/mutants/run --list --top-level --listed check $(MUTANT_TABLE)) \
+  $(shell scripts/mutants/run --list --top-level --listed only $(MUTANT_TABLE))): mutant-harness
+endif
+
+mutant-harness:
+	@$(MUTANT_RUN) --harness
 
 # The proofs of the rows listed as equivalent, about 11 CPU minutes, run once
 # a make. The run keeps one result per row and always ends without error, so

@@ -30,7 +30,7 @@ def read_rows(path, root):
 RULES = [
     ("mutants", r"scripts/mutants/run .*--one (\S+)"),
     ("formal", r"scripts/mutants/(prove) "),
-    ("mutants", r"scripts/mutants/run .*(--report|--list)"),
+    ("mutants", r"scripts/mutants/run .*(--report|--list|--harness)"),
     ("harness builds", r"^[\w ]*?verilat(?:or|e)\s+--cc .*?(memc_tb_\w+)\.sv"),
     ("top-level tests", r"log=\S+/logs/\$?\(?\d?\)?.*\+test=(\w+)"),
     ("unit tests", r"logs/([\w-]+)\.s\$\$?seed\.log"),
