@@ -116,10 +116,14 @@ Link endpoint
      - 1 each
      - in
      - settings, the instance sends when ``leader`` is set or ``stripe_mode`` is clear
+   * - ``mode_pic``
+     - 16
+     - in
+     - first picture of the applied set, read when ``stripe_mode`` changes
    * - ``cad_valid``, ``cad_ready``, ``cad_dec``
      - 1, 1, 42
      - in, out, in
-     - decisions of the detector, taken while no restart or apply waits
+     - decisions of the detector, taken while no restart or apply waits and the own decisions have room
    * - ``apply_req``, ``apply_req_pic``
      - 1, 16
      - in
@@ -149,9 +153,11 @@ Link endpoint
      - out
      - one cycle for every record that sets ``ERR_STATUS.LINK``
 
-The sender is one registered output stage behind a fixed priority, and the receiver is an input register, a compare of the picture number and a queue of eight decisions in flops. A decision that the detector hands over on edge *e* is offered by ``dec_valid`` in every instance from edge *e* + 2. ``make timing-unit UNIT=memc_dec_link`` synthesizes the unit to 1,995 cells with 536 registers and leaves 1,209 ps of slack at the slow corner after load repair, on the path from the detector's decision into the link register.
+The sender is one registered output stage behind a fixed priority, and the receiver is an input register, a compare of the picture number and a queue of eight decisions in flops. A decision that the detector hands over on edge *e* is offered by ``dec_valid`` in every instance from edge *e* + 2. ``make timing-unit UNIT=memc_dec_link`` synthesizes the unit to 3,391 cells with 902 registers and leaves 1,126 ps of slack at the slow corner after load repair, on the path from the detector's decision into the link register.
 
-The unit testbench (``unit-declink``) chains four instances as the SoC does, with the last as leader, and runs a fifth standalone. It checks every output on every edge against its own reading of Stripe decisions, and checks at the end that the four instances took the same decisions since the last restart. Besides normal traffic with backpressure it sends applies and restarts, stale decisions after a restart, stray records of every kind, decisions into a full queue, and resets of single instances, the leader included, at random points. The sequencer and the statistics chain are stand-ins in the testbench, so the rules they keep (Stripe decisions, Restart requests) are not tested here.
+When ``stripe_mode`` falls, the endpoint keeps the picture *m* of ``mode_pic`` and, if it was in step and still expects a picture before *m*, marks those decisions as owed. While they are owed, decisions of pictures before *m* are sent on the link by the former leader and received from the link, and the endpoint's own records wait in a second queue of eight, which is emptied into the input register once the decision of *m* - 1 has arrived. The detector is held while that queue holds seven records. It never needs to go further, because at most eight pictures are undecided and one of them is owed. A former follower drops its detector's decisions before *m* with the same filter that drops stale decisions after a restart. When ``stripe_mode`` rises, the endpoint forgets any restart it has taken, any owed decisions and the filter, and empties the second queue.
+
+The unit testbench (``unit-declink``) chains four instances as the SoC does, with the last as leader, and runs a fifth standalone. It checks every output on every edge against its own reading of Stripe decisions, and checks at the end that the four instances took the same decisions since the last restart. Besides normal traffic with backpressure it sends applies and restarts, stale decisions after a restart, stray records of every kind, decisions into a full queue, and resets of single instances, the leader included, at random points. The modes stay as set after reset. ``unit-declink-switch`` runs a leader and a follower through both changes of mode: leaving stripe mode at picture 12 while the decisions of 8 to 11 are still to come from the leader and the follower's detector has already decided 11 to 15, and entering stripe mode with two standalone pictures undecided, up to the restart, both from reset and after a restart taken in an earlier stripe period. The sequencer and the statistics chain are stand-ins in the testbench, so the rules they keep (Stripe decisions, Restart requests) are not tested here.
 
 Connecting the unit
 -------------------
@@ -160,7 +166,7 @@ The detector and ``memc_dec_link`` sit in ``memc_top`` of every instance. The de
 
 - Records. Every record that ``memc_stats_link`` sends on ``link_stats_o`` is offered to the detector when the instance is the leader or standalone. That is the chain sum in the leader and the own record standalone. ``interlaced``, ``bottom`` and ``cfg`` come from a table of 16 entries, indexed by the low bits of the picture number and written at each start of picture, because the chain record arrives long after its picture started. A queue of two holds records and flushes for ``in_ready``. A record with its restart bit set goes in as a flush and its picture goes to ``memc_dec_link`` as ``restart_req``.
 - Flushes. When the newest picture is known to have no successor (a new sequence, a drop, ``ENABLE`` low, a discarded start of picture), a flush is owed behind the record of that picture and is sent as soon as that record has gone in, even if the next sequence has started by then. A record that arrives in the cycle an owed flush goes in waits one cycle in a register of its own, because chain records of two pictures can leave the link on consecutive cycles. Taking a restart sends one at once. A flush is sent only when a record has gone in since the last one.
-- Decisions. Every decision offered by ``memc_dec_link`` is taken at once and written into the context of its picture (``decided``, ``cut`` and the film role), except while a restart waits. A decision whose picture has no live context is dropped by the context table. When a restart is taken, the pictures from the one after the last decision taken up to the newest are decided as video without a cut, one per cycle, at most the 16 newest, and the next decision expected is that of *r*.
+- Decisions. Every decision offered by ``memc_dec_link`` is taken at once and written into the context of its picture (``decided``, ``cut`` and the film role), except while a restart waits. A decision whose picture has no live context is dropped by the context table. The sequencer names its pictures by capture index, which counts the captured pictures from reset and runs on across a restart, and keeps the picture number only for the ports. After a reset of the leader the new numbering can reuse numbers of pictures that are still held, and the index keeps the two apart. The link offers the decisions in picture order, so the decision side gives each one the index after that of the last decision taken. When a restart is taken, the pictures from the one after the last decision taken up to the newest are decided as video without a cut, one per cycle, at most the 16 newest, and the next decision expected is that of *r*.
 - Settings. The capture side applies a pending set of an instance in stripe mode only at the apply picture, sends ``apply_req`` when a commit of the leader becomes pending, takes restarts between its tasks, and keeps the restart bit of the own records (``stats_restart``).
 
 ``CAD_CTRL``, ``CAD_THRESH`` and ``CUT_THRESH`` are committed into ``post_set_t.cad``, ``CAD_STATUS`` and the counters read ``status``, and the three pulses set bits 5 to 7 of ``IRQ_STATUS``. The context table turns each decision into a film role, using only ``cadence``, ``phase`` and the role of the picture before: video, first picture of a frame at phase 0, first picture of the second 3:2 frame at phase 2, or follower. Followers start no pass. The processing pass weaves the first field of a frame with its follower, the estimator pairs consecutive source pictures, and the output side takes each output between the source pictures around its time on the display timeline, all as the interface specification gives (Film in the passes, Time base and phase). The unit testbench ``unit-decide`` checks the decision side alone against its own reading of these rules, with random records (two on consecutive cycles among them), sequence ends, restarts and decisions.

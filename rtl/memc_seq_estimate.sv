@@ -12,7 +12,7 @@ module memc_seq_estimate
     input  logic     push_valid,      // capture of a picture with ME_ENABLE done
     input  est_job_t push_job,
     output logic     push_room,       // room for every capture that may still push
-    input  logic     draining,
+    input  logic     drain_queued,    // draining, every picture of the old sequence queued
     input  logic     sequence_start,
     output logic     quiet,           // nothing queued, running or held
 
@@ -199,7 +199,7 @@ module memc_seq_estimate
   idx_t             ero_pick;
   logic             ero_drain;
 
-  assign ero_drain = draining && output_quiet && !job_valid;
+  assign ero_drain = drain_queued && output_quiet && !job_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic not_after(input pic_t pic, input pic_t limit);
@@ -241,7 +241,7 @@ module memc_seq_estimate
       .rst_n       (rst_n),
       .acquire     (state_q == PostAcqEro),
       .complete    (state_q == PostComplete),
-      .pic         (job.pic),
+      .pic         (job.number),
       .arm         (state_q == EstRetStale && op_exit),
       .acquire_req (ero_acquire_req),
       .complete_req(ero_complete_req),
@@ -302,7 +302,7 @@ module memc_seq_estimate
         op_need    = 1'b1;
         op_req.op  = FbmComplete;
         op_req.idx = out_idx_q;
-        op_req.pic = job.pic;
+        op_req.pic = job.number;
       end
       EstRelCur: begin
         op_need       = src_valid_q;
@@ -382,7 +382,7 @@ module memc_seq_estimate
   assign post_finished = vpost_seen_q && (!job.estimate || gmf_seen_q);
   assign job_request   = (state_q == EstIdle && job_valid && decided
                           && (!post_phase_q || post_armed))
-                         || (state_q == EstIdle && !job_valid && draining
+                         || (state_q == EstIdle && !job_valid && drain_queued
                              && (vec_valid_q || src_valid_q))
                          || (state_q == EstPass && dones_q == 2'd2)
                          || (state_q == PostRun && post_finished);
@@ -635,7 +635,7 @@ module memc_seq_estimate
   // POST-PROCESSING AND FIT COMMANDS
   always_comb begin
     vpost_cmd            = '0;
-    vpost_cmd.pic        = job.pic;
+    vpost_cmd.pic        = job.number;
     vpost_cmd.width      = job.width;
     vpost_cmd.height     = job.height;
     vpost_cmd.first      = !job.estimate;
@@ -646,7 +646,7 @@ module memc_seq_estimate
     vpost_cmd.ero_base   = ero_held_addr;
 
     gmf_cmd              = '0;
-    gmf_cmd.pic          = job.pic;
+    gmf_cmd.pic          = job.number;
     gmf_cmd.bound        = job.gmf_bound;
     gmf_cmd.min_samples  = job.gmf_min_samples;
   end
@@ -655,8 +655,10 @@ module memc_seq_estimate
   assign gmf_cmd_valid = state_q == PostRun && !gmf_sent_q;
 
   // The fitter is cleared before the passes of a picture that follows a cut,
-  // so its parametric candidate is zero. No fit runs at this point.
-  assign gmf_clear = state_q == EstRetStale && op_exit && job_cut;
+  // and at a picture without a predecessor, whose sequence starts with zero
+  // parameters. A picture of the old sequence still queued ahead of it keeps
+  // the old fit. No fit runs at this point.
+  assign gmf_clear = state_q == EstRetStale && op_exit && (job_cut || !job.estimate);
 
   // CONTEXT
   assign ero_valid = state_q == PostComplete && op_exit;
@@ -730,7 +732,7 @@ module memc_seq_estimate
 
   drain_without_job_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q inside {EstDrainRel, EstDrainRet} |-> !job_valid && draining);
+      state_q inside {EstDrainRel, EstDrainRet} |-> !job_valid && drain_queued);
 
   temporal_is_predecessor_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -757,6 +759,16 @@ module memc_seq_estimate
   cut_param_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       me_cmd_valid && job_cut |-> gmf_params == '0);
+
+  // Without a kept source picture the estimation is the first of its sequence.
+  first_param_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      me_cmd_valid && !src_valid_q |-> gmf_params == '0);
+
+  // No picture of the old sequence is queued after its drain step.
+  drain_after_queue_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q inside {EstDrainRel, EstDrainRet} |-> !push_valid);
 
   fit_only_with_vectors_a :
   assert property (@(posedge clk) disable iff (!rst_n) gmf_cmd_valid |-> job.estimate);

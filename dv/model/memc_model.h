@@ -910,6 +910,7 @@ class Model {
   std::map<size_t, unsigned> vec_index_;
   unsigned vec_taken_ = 0;  // V buffers given since the ring load
   GmfParams params_;        // zero at a new sequence, then the last fit
+  size_t params_run_ = 0;    // run_start of the sequence params_ belongs to
   std::map<size_t, GmfParams> params_used_;
   unsigned lattice_offset_ = 0;  // probe lattice offset of the last estimated picture
 
@@ -959,6 +960,7 @@ class Model {
   bool restart_sent_ = false;      // a restart was sent and no decision of r or later since
   uint16_t last_restart_ = 0;
   void send_decision(const Decision&);
+  bool captured_as_leader(uint16_t number) const;  // newest picture of that number
   bool is_leader() const { return configured_ && current_.stripe_mode && current_.leader; }
   bool detector_here() const {
     return !external_ && (!configured_ || !current_.stripe_mode || current_.leader);
