@@ -107,7 +107,9 @@ elab-design:
 # $(BUILD)/mutants. Their top-level harness is built by the simulator, whose
 # build of a changed design takes seconds where Verilator takes minutes.
 MUTANT_JOBS ?= $(shell nproc)
-MUTANT_RUN := scripts/mutants/run --build $(BUILD) --verilate '$(SIM_VERILATE)' $(MUTANT_TABLE)
+MUTANT_ROWS ?=
+MUTANT_RUN := scripts/mutants/run --build $(BUILD) --verilate '$(SIM_VERILATE)' --rows '$(MUTANT_ROWS)' $(MUTANT_TABLE)
+MUTANT_LIST := scripts/mutants/run --rows '$(MUTANT_ROWS)' $(MUTANT_TABLE) --list
 MUTANT_PROVE := scripts/mutants/prove --build $(BUILD) $(MUTANT_TABLE)
 
 # make mutants prints one line for every row of the table and the counts. The
@@ -122,14 +124,14 @@ mutants: mutant-tests mutant-proofs-run
 mutant-tests:
 	@rm -f $(BUILD)/mutants/*/result
 	+-@$(MAKE) --no-print-directory -k $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) \
-	  $(addprefix mutant-,$(shell scripts/mutants/run --list $(MUTANT_TABLE)))
+	  $(addprefix mutant-,$(shell $(MUTANT_LIST)))
 
 # make regress runs the tests of the rows listed as equivalent or waived, and
 # fails when one of them is killed.
 mutants-listed:
 	@rm -f $(BUILD)/mutants/*/result
 	+-@$(MAKE) --no-print-directory -k $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) \
-	  $(addprefix mutant-,$(shell scripts/mutants/run --list --listed only $(MUTANT_TABLE)))
+	  $(addprefix mutant-,$(shell $(MUTANT_LIST) --listed only))
 	@if $(MUTANT_RUN) --listed only --report; then echo "PASS: mutants-listed"; \
 	else echo "FAIL: mutants-listed"; exit 1; fi
 
@@ -140,8 +142,7 @@ mutant-%:
 # which fills the compiler cache, so that no two of them compile the whole
 # harness side by side.
 ifneq ($(filter mutant%,$(MAKECMDGOALS)),)
-$(addprefix mutant-,$(shell scripts/mutants/run --list --top-level --listed check $(MUTANT_TABLE)) \
-  $(shell scripts/mutants/run --list --top-level --listed only $(MUTANT_TABLE))): mutant-harness
+$(addprefix mutant-,$(shell $(MUTANT_LIST) --top-level) $(shell $(MUTANT_LIST) --top-level --listed only)): mutant-harness
 endif
 
 mutant-harness:
