@@ -107,7 +107,9 @@ elab-design:
 # $(BUILD)/mutants. Their top-level harness is built by the simulator, whose
 # build of a changed design takes seconds where Verilator takes minutes.
 MUTANT_JOBS ?= $(shell nproc)
-MUTANT_RUN := scripts/mutants/run --build $(BUILD) --verilate '$(SIM_VERILATE)' $(MUTANT_TABLE)
+MUTANT_ROWS ?=
+MUTANT_RUN := scripts/mutants/run --build $(BUILD) --verilate '$(SIM_VERILATE)' --rows '$(MUTANT_ROWS)' $(MUTANT_TABLE)
+MUTANT_LIST := scripts/mutants/run --rows '$(MUTANT_ROWS)' $(MUTANT_TABLE) --list
 MUTANT_PROVE := scripts/mutants/prove --build $(BUILD) $(MUTANT_TABLE)
 
 # make mutants prints one line for every row of the table and the counts. The
@@ -115,26 +117,36 @@ MUTANT_PROVE := scripts/mutants/prove --build $(BUILD) $(MUTANT_TABLE)
 # their tests. A row listed as equivalent takes the verdict of its proof from
 # mutant-proofs-run, which make formal shares, so that one make runs each proof
 # once. A waived row prints its reason, and a third waiver fails the target.
-.PHONY: mutant-tests mutant-proofs-run mutant-proofs-formal mutant-proofs-verdict
+.PHONY: mutant-tests mutant-harness mutant-proofs-run mutant-proofs-formal mutant-proofs-verdict
 mutants: mutant-tests mutant-proofs-run
 	@if $(MUTANT_RUN) --report; then echo "PASS: mutants"; else echo "FAIL: mutants"; exit 1; fi
 
 mutant-tests:
 	@rm -f $(BUILD)/mutants/*/result
 	+-@$(MAKE) --no-print-directory -k $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) \
-	  $(addprefix mutant-,$(shell scripts/mutants/run --list $(MUTANT_TABLE)))
+	  $(addprefix mutant-,$(shell $(MUTANT_LIST)))
 
 # make regress runs the tests of the rows listed as equivalent or waived, and
 # fails when one of them is killed.
 mutants-listed:
 	@rm -f $(BUILD)/mutants/*/result
 	+-@$(MAKE) --no-print-directory -k $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) \
-	  $(addprefix mutant-,$(shell scripts/mutants/run --list --listed only $(MUTANT_TABLE)))
+	  $(addprefix mutant-,$(shell $(MUTANT_LIST) --listed only))
 	@if $(MUTANT_RUN) --listed only --report; then echo "PASS: mutants-listed"; \
 	else echo "FAIL: mutants-listed"; exit 1; fi
 
 mutant-%:
 	@$(MUTANT_RUN) --one $*
+
+# The copies of the top-level rows wait for the harness of an unchanged copy,
+# which fills the compiler cache, so that no two of them compile the whole
+# harness side by side.
+ifneq ($(filter mutant%,$(MAKECMDGOALS)),)
+$(addprefix mutant-,$(shell $(MUTANT_LIST) --top-level) $(shell $(MUTANT_LIST) --top-level --listed only)): mutant-harness
+endif
+
+mutant-harness:
+	@$(MUTANT_RUN) --harness
 
 # The proofs of the rows listed as equivalent, about 11 CPU minutes, run once
 # a make. The run keeps one result per row and always ends without error, so
