@@ -212,7 +212,7 @@ Eight records are enough, because the upstream instance can run at most eight pi
 
 Own records wait for their upstream records in a queue of two. Let *n* be the next picture an instance has to send. While the records of *n* and *n* + 1 wait, the capture of *n* + 2 does not complete (``IRQ_STATUS.IN_DONE`` waits with it), and because an instance has at most two pictures in capture, the start of picture of *n* + 4 is held until the record of *n* has been sent, whatever buffers are free. An instance in the chain therefore runs at most four pictures ahead of the records it has received. The chain cannot deadlock on this, because the first instance sends its records without waiting.
 
-The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions. A standalone instance holds ``link_decision_valid_o`` low and ignores ``link_decision_i``, except for the decisions still owed to pictures it captured in stripe mode (see Changes of mode).
+The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions. A standalone instance holds ``link_decision_valid_o`` low and ignores ``link_decision_i``, except for the decisions and restarts it takes while it owes decisions to pictures it captured in stripe mode (see Changes of mode).
 
 Reset
 -----
@@ -2207,13 +2207,14 @@ The sequencer and the registers follow these rules:
 Changes of mode
 ~~~~~~~~~~~~~~~
 
-Every picture takes its decision in the mode it was captured in. A commit that clears ``STRIPE_MODE`` takes effect with the picture *m* that applies it, while pictures before *m* may still wait for their decisions. An instance that had taken a restart since it entered stripe mode then goes on as follows until it has received the decision of *m* - 1:
+Every picture takes its decision in the mode it was captured in. A commit that clears ``STRIPE_MODE`` takes effect with the picture *m* that applies it, while pictures before *m* may still wait for their decisions. An instance that had taken a restart since it entered stripe mode then owes the decisions of those pictures and goes on as follows until it owes none:
 
-- The former leader sends the decisions of pictures before *m* on ``link_decision_o`` as in Sending, and those of *m* and later to its own receiver.
-- Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies and restarts there.
-- The decisions of its own detector for *m* and later wait, up to eight, and are queued after that of *m* - 1.
+- The former leader sends the decisions of pictures before *m* on ``link_decision_o``, and the restarts that chain records of pictures before *m* ask for, as in Sending. It sends the decisions of *m* and later to its own receiver.
+- Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies there.
+- A restart on ``link_decision_i`` settles the owed pictures as a restart does in stripe mode. The owed decisions queued are dropped, also one being offered, and every owed picture whose decision the sequencer has not taken is decided as video without a cut, in picture order. The instance then owes nothing. It neither ends its sequence nor renumbers its pictures, so *m* keeps *m* - 1 as its predecessor.
+- The decisions of its own detector for *m* and later wait, up to eight, and are queued after the last owed picture.
 
-A former follower drops the decisions of its own detector for pictures before *m* without an error. Pictures captured standalone and still undecided when an instance enters stripe mode are decided as video when it takes its first restart (see Receiving).
+A restart reaches every instance that owes decisions, because the restarts of a chain still in stripe mode pass the same link. An instance that owes decisions therefore decides the owed pictures as the instances still in stripe mode do, whichever pictures the four apply the commit at. A former follower drops the decisions of its own detector for pictures before *m* without an error. Pictures captured standalone and still undecided when an instance enters stripe mode are decided as video when it takes its first restart (see Receiving).
 
 Restart requests
 ~~~~~~~~~~~~~~~~
@@ -2240,5 +2241,6 @@ The message model of the link (``dv/unit/declink/declink.m``, run by ``make mode
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.
+- An instance that owes decisions after leaving stripe mode waits for them until the former leader has sent them or a restart has arrived. A leader that is reset while another instance owes decisions, and is then committed standalone, sends neither, and that instance waits until it is reset. Software therefore commits a reset leader into stripe mode again, takes its restart, and only then leaves stripe mode.
 - After a reset of the leader, *r* is counted from the leader's new numbering, so the other instances may still be reading pictures of that number. The sequencer keeps the pictures of the old and the new sequence apart.
 
