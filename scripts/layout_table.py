@@ -75,7 +75,8 @@ def run_figures(path):
         parts = [float(part) for part in wall.split(":")]
         minutes += (parts[0] * 60 + parts[1] + parts[2] / 60) if len(parts) == 3 else parts[0] + parts[1] / 60
     peak = max(int(value) for value in peaks)
-    return f"{minutes:.0f} min", f"{peak / 1024 / 1024:.1f} GB"
+    wall = "under 1 min" if minutes < 0.5 else f"{minutes:.0f} min"
+    return wall, f"{peak / 1024 / 1024:.1f} GB"
 
 
 def slack_cell(figure, wires):
@@ -150,7 +151,7 @@ def equiv_row(work, layout):
         f"``{work.name}``",
         verdicts[0] if verdicts else "equivalent",
         {"free": "free", "dont_care": "don't-care"}[steps[0][3].group(1)],
-        " + ".join(f"{step[1]:.0f} s" for step in steps),
+        " + ".join("under 1 s" if step[1] < 0.5 else f"{step[1]:.0f} s" for step in steps),
         ", ".join(f"{step[2] / 1024 / 1024:.1f} GB" for step in steps),
     ]
 
