@@ -2163,11 +2163,11 @@ The leader sends at most one record per cycle. Each record is a one-cycle pulse 
 - A waiting restart is sent first, then a waiting apply, then a decision. While a restart or an apply waits, the leader takes no decision from the detector.
 - A decision taken from the detector on edge *e* is sent on edge *e*, so ``link_decision_valid_o`` is high in the cycle after *e*. A request taken on edge *e* waits and is sent on edge *e* + 1 at the earliest.
 - Decisions are sent in picture order, one per picture with consecutive numbers, except across a restart.
-- When a commit of the leader becomes pending in stripe mode, the leader sends an apply with ``apply_pic`` = *n* + 2, where *n* is the picture it is capturing, or the last picture whose capture has started. Once a restart *r* has been taken and picture *r* has not started, *n* + 2 is *r* + 1. A second request before the apply is sent replaces it.
+- When a commit of the leader becomes pending in stripe mode, the leader sends an apply with ``apply_pic`` = *d* + 8, where *d* is the first picture whose decision it has not sent when the apply is sent. After it has sent a restart *r*, *d* is *r* until it sends a decision of *r* or later. A second request before the apply is sent replaces it.
 - When the chain record of picture *n* reaches the leader with its restart bit set, the leader sends a restart with *r* = *n* + 8. It ignores such a request while a restart waits, and ignores requests for pictures before the last *r* it sent until it has sent a decision of *r* or later.
 - After it has sent a restart *r*, the leader drops every decision of a picture before *r* without sending it, until it sends a decision of *r* or later. A leader that has entered stripe mode, after reset or later, drops every decision until it has received a restart since.
 
-The gap of 8 keeps *r* clear of every picture number in use. When the leader gets the chain record of *n*, the decision of *n* has not been sent, so every instance still holds the buffer of *n*, and an instance holds at most eight captured pictures. No instance can therefore have started picture *n* + 8.
+The gap of 8 keeps *r* and ``apply_pic`` clear of every picture number in use. When the leader gets the chain record of *n*, the decision of *n* has not been sent, so every instance still holds the buffer of *n*, and an instance holds at most eight captured pictures. No instance can therefore have started picture *n* + 8. In the same way, every instance still holds the buffer of *d* or has not started it when an apply arrives, so none has started *d* + 8 and all four apply the set at the same picture.
 
 Receiving
 ~~~~~~~~~
@@ -2187,10 +2187,8 @@ The instance expects the decisions in picture order. It queues up to eight of th
      - queued, the next picture is expected
    * - decision of any other picture, or with eight queued
      - dropped, ``ERR_STATUS.LINK``
-   * - apply, no apply held or the held one taken in the same cycle
-     - offered with its ``apply_pic``
-   * - apply while an earlier one is held
-     - dropped, ``ERR_STATUS.LINK``
+   * - apply
+     - offered with its ``apply_pic``, replacing a held one not yet taken
    * - both ``restart`` and ``apply`` set
      - dropped, ``ERR_STATUS.LINK``
 
@@ -2201,15 +2199,17 @@ The sequencer and the registers follow these rules:
 - The decision of picture *n* is taken before any pass of *n* is scheduled, and output *k* starts only when the decisions of all pictures it uses have been taken. The decision of *n* has arrived when the queue offers a decision with ``pic`` = *n*.
 - A held restart is taken between the sequencer's tasks without waiting for a picture, before the next picture starts and before any decision queued after it. The rules for pictures and records before *r* apply from then on. A start of picture that waits for its buffers has not started until its D buffer is given, so a restart offered before then is taken first, the buffers given so far are handed back, and the picture is numbered *r*. The instance then ends its sequence and decides every picture whose decision it has not taken as video without a cut, so those pictures are processed and output as at the end of a sequence. It sends a flush to the detector when it is the leader, and numbers its next captured picture *r*, without a predecessor. Decisions of pictures before *r* that arrive later are dropped with ``ERR_STATUS.LINK``.
 - A held apply is taken at the start of the first picture that is not before ``apply_pic``, and the pending set is applied with that picture. An instance that has no pending set then sets ``ERR_STATUS.LINK``. A picture that is discarded because ``ENABLE`` is low does not take the apply.
-- The leader asks for an apply (``apply_pic`` = *n* + 2) when a commit becomes pending while no apply of its own is waiting to be taken. The first commit after reset, which puts an instance into stripe mode, is applied at the next start of picture as standalone.
+- The leader asks for an apply (``apply_pic`` = *d* + 8, see Sending) when a commit becomes pending while no apply of its own is waiting to be taken. The first commit after reset, which puts an instance into stripe mode, is applied at the next start of picture as standalone.
 - A commit in an instance that is not the leader stays pending until an apply announces its picture. Software commits the three other instances first and the leader last, and commits a new set only after every instance has applied the one before, with ``STATUS.PENDING`` clear in all four. A commit that replaces the pending set of the leader after its apply was sent is applied at the announced picture without another apply.
 
 Changes of mode
 ~~~~~~~~~~~~~~~
 
+Software clears ``STRIPE_MODE`` with the software rule of commits above, and only once every instance has taken a restart since it entered stripe mode. An instance outputs no picture captured in stripe mode before it has taken a restart, so software can tell from the outputs. After a reset of the leader, software therefore commits the leader into stripe mode again and waits for its restart before it leaves.
+
 Every picture takes its decision in the mode it was captured in. A commit that clears ``STRIPE_MODE`` takes effect with the picture *m* that applies it, while pictures before *m* may still wait for their decisions. An instance that had taken a restart since it entered stripe mode then owes the decisions of those pictures and goes on as follows until it owes none:
 
-- The former leader sends the decisions of pictures before *m* on ``link_decision_o``, and the restarts that chain records of pictures before *m* ask for, as in Sending. It sends the decisions of *m* and later to its own receiver.
+- The former leader sends the decisions of pictures before *m* on ``link_decision_o`` as in Sending, with a restart first if a request was waiting when it applied the set. Chain records that reach it later follow the rules of a standalone instance, so their restart bit is ignored. It sends the decisions of *m* and later to its own receiver, and a restart it has sent drops only decisions of pictures before *m*.
 - Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies there.
 - A restart on ``link_decision_i`` settles the owed pictures as a restart does in stripe mode. The owed decisions queued are dropped, also one being offered, and every owed picture whose decision the sequencer has not taken is decided as video without a cut, in picture order. The instance then owes nothing. It neither ends its sequence nor renumbers its pictures, so *m* keeps *m* - 1 as its predecessor.
 - The decisions of its own detector for *m* and later wait, up to eight, and are queued after the last owed picture.
@@ -2241,6 +2241,6 @@ The message model of the link (``dv/unit/declink/declink.m``, run by ``make mode
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.
-- An instance that owes decisions after leaving stripe mode waits for them until the former leader has sent them or a restart has arrived. A leader that is reset while another instance owes decisions, and is then committed standalone, sends neither, and that instance waits until it is reset. Software therefore commits a reset leader into stripe mode again, takes its restart, and only then leaves stripe mode.
+- An instance that owes decisions after leaving stripe mode waits for them until the former leader has sent them or a restart has arrived. The former leader decides the pictures before *m* from their chain records. An instance that is reset after the leader has applied the set loses its records of those pictures, and a leader that is reset while another instance owes decisions sends nothing more, so the instances that owe decisions then wait until they are reset too.
 - After a reset of the leader, *r* is counted from the leader's new numbering, so the other instances may still be reading pictures of that number. The sequencer keeps the pictures of the old and the new sequence apart.
 
