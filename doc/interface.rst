@@ -2219,7 +2219,7 @@ A restart reaches every instance that owes decisions, because the restarts of a 
 Restart requests
 ~~~~~~~~~~~~~~~~
 
-The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode, which includes every instance after reset. Standalone the bit is never set, and a set bit on ``link_stats_i`` is ignored. The chain ORs the bit, and the rules of Stripe link change as follows:
+The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode, which includes every instance after reset. Standalone the bit is never set, also in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``, and a set bit on ``link_stats_i`` is ignored. The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
 - An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends.
