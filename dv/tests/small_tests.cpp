@@ -3,7 +3,8 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
-#include <map>
+#include <iterator>
+#include <string>
 
 using namespace tb;
 
