@@ -33,3 +33,36 @@ UNIT_TESTS += $(UNIT_ME_ALL)
 .PHONY: $(UNIT_ME_ALL) $(addprefix build-,$(UNIT_ME_ALL))
 
 unit-build: $(addprefix build-,$(UNIT_ME_ALL))
+
+# CONVERGENCE FIGURES
+# The model's search on plane waves at 200 velocities and six sizes, for the notes in
+# doc/estimator.rst. The model's fields equal the design's in every estimation test. Not in
+# CI nor in make figures, about 40 minutes of CPU time.
+ME_SEARCH_BUILD := $(UNIT_BUILD)/me_search
+ME_SEARCH_MODEL := $(filter-out %selftest.cpp,$(wildcard dv/model/*.cpp))
+ME_SEARCH_OBJS := $(patsubst dv/model/%.cpp,$(ME_SEARCH_BUILD)/%.o,$(ME_SEARCH_MODEL)) \
+  $(ME_SEARCH_BUILD)/me_search.o
+
+$(ME_SEARCH_BUILD)/%.o: dv/model/%.cpp dv/model/memc_model.h
+	@mkdir -p $(ME_SEARCH_BUILD)
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model -c $< -o $@
+
+$(ME_SEARCH_BUILD)/me_search.o: dv/unit/me/me_search.cpp dv/model/memc_model.h
+	@mkdir -p $(ME_SEARCH_BUILD)
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model -c $< -o $@
+
+$(ME_SEARCH_BUILD)/me_search: $(ME_SEARCH_OBJS)
+	$(CXX) $^ -o $@
+
+# A build error or a model exception fails the target.
+.PHONY: me-search
+me-search:
+	@mkdir -p $(ME_SEARCH_BUILD)
+	@if ! $(MAKE) --no-print-directory $(ME_SEARCH_BUILD)/me_search >$(ME_SEARCH_BUILD)/build.log 2>&1; then \
+	  tail -n 30 $(ME_SEARCH_BUILD)/build.log; echo "FAIL: me-search (build, log $(ME_SEARCH_BUILD)/build.log)"; exit 1; \
+	fi
+	@if $(ME_SEARCH_BUILD)/me_search >$(ME_SEARCH_BUILD)/me_search.log 2>&1; then \
+	  cat $(ME_SEARCH_BUILD)/me_search.log; \
+	else \
+	  tail -n 30 $(ME_SEARCH_BUILD)/me_search.log; echo "FAIL: me-search (log $(ME_SEARCH_BUILD)/me_search.log)"; exit 1; \
+	fi
