@@ -37,7 +37,7 @@ unit-build: $(addprefix build-,$(UNIT_ME_ALL))
 # CONVERGENCE FIGURES
 # The model's search on plane waves at 200 velocities and six sizes, for the notes in
 # doc/estimator.rst. The model's fields equal the design's in every estimation test. Not in
-# CI nor in make figures, about 40 minutes of CPU time.
+# CI nor in make figures, about 26 minutes of CPU time.
 ME_SEARCH_BUILD := $(UNIT_BUILD)/me_search
 ME_SEARCH_MODEL := $(filter-out %selftest.cpp,$(wildcard dv/model/*.cpp))
 ME_SEARCH_OBJS := $(patsubst dv/model/%.cpp,$(ME_SEARCH_BUILD)/%.o,$(ME_SEARCH_MODEL)) \
