@@ -26,6 +26,69 @@ Once one block holds the true vector, the previous-block and ahead candidates ca
 
 A false vector spreads the same way. A block whose ahead vector is false probes around that vector, so a region that takes a false vector early in a pass keeps it until one of its probes lands near the true vector. With a fixed lattice every block would try the same entries in every picture, and such a region could keep its false vector for several pictures. This happened on the first film pairs after the lock (``film_vectors``): the video pairs before the lock alternate between zero motion and a whole film frame, so the first pair of each kind starts from vectors that do not fit it. The same held for a vector that few probes reach. From a zero ahead vector only entry 1 at full scale gives 256 quarter pels vertically, and on a 128x192 picture only block 85, below the interior, tried it. The lattice therefore starts at an offset that moves on by 157 entries per picture, so a block tries other entries in each picture. ``memc_me`` keeps the offset of the last picture and clears it for a picture without temporal candidates.
 
+Small pictures
+~~~~~~~~~~~~~~
+
+A pass tries 12 probes per block, so the chance that some block of the pass lands near the true vector grows with the number of blocks. A pass takes every lattice entry at all three scales only from 128 blocks on. With fewer than 43 blocks it leaves some entries out and takes the others at one scale each. A 128x64 picture has 32 blocks, and a pass takes 192 entries, 64 of them at a quarter of the spacing. On detailed content the convergence after a cut then depends on where these few probes land, and a false vector can hold for many pictures.
+
+We measured this on the model with ``make me-search``. It runs twelve plane waves of 0.04 to 0.16 cycles per pixel from reset with default penalties. Every size runs the same 200 velocities, (74, 43) and 199 drawn evenly from -128 to 128 quarter pels horizontally and -64 to 64 vertically. A velocity is missed when F(6) or B(6) has fewer than 95% of its interior blocks within a quarter pel, with the interior of the top-level accuracy tests. The model's fields equal the design's in every estimation test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Picture
+     - Blocks
+     - Missed at picture 6 (F, B)
+     - Missed without the fit (F, B)
+     - F misses that meet the target from a later picture on
+   * - 128x64
+     - 32
+     - 45 (34, 22)
+     - 75 (41, 45)
+     - 33 of 34, from picture 10 (median) and 19 (last)
+   * - 128x128
+     - 64
+     - 38 (30, 16)
+     - 60 (35, 35)
+     - 28 of 30, from picture 8 (median) and 19 (last)
+   * - 256x64
+     - 64
+     - 12 (10, 3)
+     - 24 (14, 11)
+     - 10 of 10, from picture 11 (median) and 16 (last)
+   * - 256x128
+     - 128
+     - 11 (10, 1)
+     - 22 (12, 12)
+     - 10 of 10, from picture 8 (median) and 13 (last)
+   * - 384x192
+     - 288
+     - 6 (5, 1)
+     - 20 (7, 14)
+     - 5 of 5, from picture 8 (median) and 11 (last)
+   * - 512x256
+     - 512
+     - 4 (4, 0)
+     - 8 (7, 1)
+     - 4 of 4, from picture 10 at the latest
+
+Even at 512x256 the target is missed at 4 of the 200 velocities, so on this texture it holds at picture 6 for most velocities but not for all, and it is missed more often the smaller the picture.
+
+A false vector holds for these reasons:
+
+- On this texture the SAD of a block falls below that of wrong vectors only within about 6 quarter pels of the true vector. Block (2, 1) of F(6) at (74, 43) on 128x64 has a SAD of 312 at the true vector, 669 to 738 at 4 quarter pels from it and 1,150 to 1,258 at 8, as high as the wrong vectors that win in the passes before. The quarter-scale probes are 16 by 8 quarter pels apart, so one of them comes within 8 by 4 of any vector in its reach, and the coarser scales do so only now and then. Their reach is 128 by 64 quarter pels around the ahead vector.
+- The winner of a block without a close probe is the lowest of many similar SADs. It is then offered to the rest of the region in every pass, as the previous-block and ahead candidate (penalty 0), as a temporal candidate (8) and, once the fit takes it up, as the parametric candidate (0). The probes of those blocks are taken around it.
+- A true vector found in a lower row reaches the rows above only through the temporal candidate below, one block row per picture.
+- A true vector more than 128 by 64 quarter pels from every vector the region holds must first be hit by a half-scale or full-scale probe. Those entries are 32 by 16 and 64 by 32 quarter pels apart, so few of them land within 6 quarter pels. On 256x128 the plane waves at (500, 0) and (-360, 180) leave F(6) wrong in every interior block, and at (-150, 90) and (0, -248) B(6) (``make figures``, ``me_sizes``).
+- The fitter samples F alone, and the backward pass takes the negated fit. B therefore converges once F holds, while F gets nothing from a correct B. Without the fit feedback F and B miss about equally often. This is why a false F beside a correct B is far more common than the reverse.
+
+At (74, 43) quarter pels per picture on 128x64 the interior blocks of F hold wrong vectors in passes 1 to 4, among them (0, 0), (1, 0), (320, 96) and (-512, -117), with SADs of 1,048 to 1,942 against 206 to 407 at the true vector. F takes (72, 43), half a pel off, in pass 5 and (73, 43) in pass 6. B holds (-60, 64) in most interior blocks in passes 2 and 3 and is within a quarter pel from pass 5. The design writes the same fields (``me_small`` in ``make test``), so the vector target is met at picture 6. The luma PSNR at alpha 32 between pictures 5 and 6 is 19.5 dB over the picture and 40.8 dB off the blocks at its edges, and with ``CONST_VEC`` at the true vector it is 26.8 dB and 43.4 dB. At this motion the PSNR of a small picture is therefore set by its edges:
+
+- A strip of half the motion (9.25 pixels or 5.4 lines) at each edge is seen in only one of the two pictures. With true vectors this alone brings the picture down to 26.8 dB.
+- The blocks whose displaced block leaves the plane seldom take the true vector, because the clamped reads raise its SAD. F(6) holds (0, 0), (2, 0), (2, 0) and (201, -37) in column 7, whose SADs at the true vector are 1,981 to 2,772 against 1,236 to 1,622 for these winners. B(6) misses in every block of row 0 and column 0.
+
+The design follows the specification in all of this, and the misses are the limit of a search with 12 probes per block and a fit of F alone. Mending them would take more probes per block on small pictures, a second iteration of each pass, or fit samples from B as well. Each of these changes Motion estimation in the interface specification, and the first two the pass time.
+
 Interfaces
 ----------
 
