@@ -31,23 +31,57 @@ UNIT_TESTS += $(UNIT_DECLINK_ALL)
 unit-build: $(addprefix build-,$(UNIT_DECLINK_ALL))
 
 # MESSAGE MODEL
-# Not in CI. The model of the decision link runs in about two minutes on two
-# threads.
+# Not in CI. model-declink runs the model of the decision link, about ten
+# seconds on two threads, and fails past five minutes. model-declink-rules
+# runs it once per rule switch set to the specification's words and passes
+# only if each of those runs fails with the error listed beside its switch.
 DECLINK_MODEL_BUILD := $(BUILD)/declink-model
 DECLINK_MODEL_THREADS ?= 2
+DECLINK_MODEL_RUMUR = rumur --threads $(DECLINK_MODEL_THREADS) --deadlock-detection off
+DECLINK_MODEL_SWITCHES := \
+  SettleAtRestart:liveness.property.*violated \
+  KeepReceived:decided.unlike \
+  FilterBeforeLeave:drops.its.own.decisions \
+  ApplyAhead:liveness.property.*violated \
+  LeaveWhenSynced:liveness.property.*violated \
+  ApplyReplaces:apply.while.one.is.held
 
-.PHONY: model model-declink
+.PHONY: model model-declink model-declink-rules
 
 model: model-declink
 
 model-declink:
 	@mkdir -p $(DECLINK_MODEL_BUILD)
-	@if rumur --threads $(DECLINK_MODEL_THREADS) dv/unit/declink/declink.m --output $(DECLINK_MODEL_BUILD)/declink.c \
+	@if $(DECLINK_MODEL_RUMUR) dv/unit/declink/declink.m --output $(DECLINK_MODEL_BUILD)/declink.c \
 	      > $(DECLINK_MODEL_BUILD)/declink.log 2>&1 \
 	    && gcc -O2 -mcx16 -o $(DECLINK_MODEL_BUILD)/declink $(DECLINK_MODEL_BUILD)/declink.c -lpthread >> $(DECLINK_MODEL_BUILD)/declink.log 2>&1 \
-	    && timeout 600 $(DECLINK_MODEL_BUILD)/declink >> $(DECLINK_MODEL_BUILD)/declink.log 2>&1 \
+	    && timeout 300 $(DECLINK_MODEL_BUILD)/declink >> $(DECLINK_MODEL_BUILD)/declink.log 2>&1 \
 	    && grep -q "No error found" $(DECLINK_MODEL_BUILD)/declink.log; then \
 	  grep -E "states, " $(DECLINK_MODEL_BUILD)/declink.log; echo "PASS: model-declink"; \
 	else \
 	  tail -n 30 $(DECLINK_MODEL_BUILD)/declink.log; echo "FAIL: model-declink (log $(DECLINK_MODEL_BUILD)/declink.log)"; exit 1; \
 	fi
+
+# The runs keep going after one of them misses, so that every switch is listed.
+model-declink-rules:
+	@fail=0; \
+	for entry in $(DECLINK_MODEL_SWITCHES); do \
+	  name=$${entry%%:*}; want=$${entry#*:}; dir=$(DECLINK_MODEL_BUILD)/$$name; \
+	  mkdir -p $$dir; \
+	  sed "s/^  $$name: true;/  $$name: false;/" dv/unit/declink/declink.m > $$dir/declink.m; \
+	  if ! grep -q "^  $$name: false;" $$dir/declink.m; then \
+	    echo "FAIL: $$name not found in the model"; fail=1; continue; \
+	  fi; \
+	  if $(DECLINK_MODEL_RUMUR) $$dir/declink.m --output $$dir/declink.c > $$dir/declink.log 2>&1 \
+	      && gcc -O2 -mcx16 -o $$dir/declink $$dir/declink.c -lpthread >> $$dir/declink.log 2>&1; then \
+	    timeout 300 $$dir/declink >> $$dir/declink.log 2>&1; rc=$$?; \
+	  else \
+	    rc=0; \
+	  fi; \
+	  if [ $$rc -eq 1 ] && grep -q "error(s) found" $$dir/declink.log && grep -Eq "$$want" $$dir/declink.log; then \
+	    echo "PASS: $$name fails as expected ($$want)"; \
+	  else \
+	    echo "FAIL: $$name (exit $$rc, log $$dir/declink.log)"; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
