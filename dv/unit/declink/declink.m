@@ -9,8 +9,8 @@ const
   Insts: 2;   -- instance 0 is the leader
 
   -- RULE SWITCHES
-  -- A false value gives the rule as the specification words it, and the model
-  -- then fails. make model-declink runs the values below.
+  -- Each switch set false gives a rule that the model shows failing, and make
+  -- model-declink runs the values below.
   SettleAtRestart: true;  -- false: an instance that owes decisions ignores restarts
   KeepReceived: true;     -- false: a restart drops the decisions already received
   FilterBeforeLeave: true; -- false: the former leader's filter also drops its own decisions

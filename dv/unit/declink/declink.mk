@@ -33,8 +33,8 @@ unit-build: $(addprefix build-,$(UNIT_DECLINK_ALL))
 # MESSAGE MODEL
 # Not in CI. model-declink runs the model of the decision link, about ten
 # seconds on two threads, and fails past five minutes. model-declink-rules
-# runs it once per rule switch set to the specification's words and passes
-# only if each of those runs fails with the error listed beside its switch.
+# runs it once per rule switch set false and passes only if each of those
+# runs fails with the error listed beside its switch.
 DECLINK_MODEL_BUILD := $(BUILD)/declink-model
 DECLINK_MODEL_THREADS ?= 2
 DECLINK_MODEL_RUMUR = rumur --threads $(DECLINK_MODEL_THREADS) --deadlock-detection off
