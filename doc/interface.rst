@@ -2237,7 +2237,7 @@ Until it takes its first restart, a reset instance applies the rules of Stripe l
 Checks and limits
 ~~~~~~~~~~~~~~~~~
 
-The message model of the link (``dv/unit/declink/declink.m``, run by ``make model``) has the leader and one other instance, 16 picture numbers, a gap of 3, a queue of 2 and rings of 2 buffers. Pads request restarts at any time, either instance can be reset, and software clears ``STRIPE_MODE`` by the rule of Stripe decisions, so either instance can apply that set first, before or after a restart, and a reset leader is committed into stripe mode again. The model checks that decisions are received and taken in order and only for captured pictures, that two instances of one numbering decide every picture alike across a restart, and that once pads and resets stop, every instance leaves stripe mode and owes nothing. It found that a restart must be taken before the next picture starts and that the leader must drop stale decisions by serial order. It also finds six ways in which the link hangs or decides a picture unlike, and ``make model-declink-rules`` shows each of them. An instance that ignores restarts while it owes decisions waits for good once the chain restarts. A restart that drops the decisions queued decides a picture as video in one instance after another has taken its decision from the link. The filter of a former leader that has sent a restart drops its own decisions of *m* and later. A follower that runs ahead has already started ``apply_pic`` = *n* + 2 when the apply arrives, so it applies the set after the leader and owes decisions that the former leader never sends. A follower committed before its first restart drops the apply and stays in stripe mode without a leader. An apply sent by a reset leader is dropped while the apply from before the reset is still held. ``make model`` passes with the six rules changed as the switches at the top of the model give, which differ from the rules above. The model takes the statistics chain, the detector and the buffer bound as given, starts no standalone picture after *m* and has no commit that keeps stripe mode. It does not check that all instances apply a set at the same picture.
+The message model of the link (``dv/unit/declink/declink.m``, run by ``make model``) has the leader and one other instance, 16 picture numbers, a gap of 3, a queue of 2 and rings of 2 buffers. Pads request restarts at any time, either instance can be reset, and software clears ``STRIPE_MODE`` by the rule of Changes of mode, so either instance can apply that set first, before or after a restart, and a reset leader is committed into stripe mode again. The model checks that decisions are received and taken in order and only for captured pictures, that two instances of one numbering decide every picture alike across a restart, and that once pads and resets stop, every instance leaves stripe mode and owes nothing. It found that a restart must be taken before the next picture starts and that the leader must drop stale decisions by serial order. It also found the rules of this section on leaving stripe mode, each of which ``make model-declink-rules`` shows failing when it is set back: an instance that ignores restarts while it owes decisions waits for good once the chain restarts, a former leader whose restart drops its own decisions of *m* and later stops, a follower that has already started ``apply_pic`` = *n* + 2 applies the set after the leader and owes decisions that no one sends, a follower that leaves before its first restart stays in stripe mode without a leader, and an apply from a reset leader is dropped while the one from before the reset is held. The model scales ``apply_pic`` to *d* plus its ring of 2. One rule of the model differs from Receiving: a restart keeps the decisions queued, and the pictures without one are decided as video. With the rule as specified, where a restart drops them, the model finds a picture decided with its detector's decision in an instance whose sequencer took it a cycle before the restart and as video in one that still held it queued. That split is a known limit of this build. The model takes the statistics chain, the detector and the buffer bound as given, starts no standalone picture after *m* and has no commit that keeps stripe mode. It does not check that all instances apply a set at the same picture.
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.

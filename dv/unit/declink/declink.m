@@ -12,6 +12,8 @@ const
   -- Each switch set false gives a rule that the model shows failing, and make
   -- model-declink runs the values below.
   SettleAtRestart: true;  -- false: an instance that owes decisions ignores restarts
+  -- KeepReceived true is not the rule of the interface specification, whose
+  -- restart drops the decisions queued; false shows the split that follows.
   KeepReceived: true;     -- false: a restart drops the decisions already received
   FilterBeforeLeave: true; -- false: the former leader's filter also drops its own decisions
   ApplyAhead: true;       -- false: apply_pic is the capturing picture plus 2
