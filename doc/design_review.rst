@@ -71,7 +71,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Software commits a new source rate in each of the four stripes through its own APB port, and an output picture starts between the writes. From then on the stripes' time bases stay 0.3 of a picture apart and moving objects break at the seams.
      - high
      - In stripe mode the leader announces on the decision link the picture at which every instance applies its committed settings.
-     - ``stripe_commit`` (one apply record at *n* + 2, all four apply at the same picture, ``ERR_STATUS.LINK`` for an apply with no pending set), ``unit-declink``
+     - ``stripe_commit`` (one apply record at *d* + 8, ``apply_ahead`` with stripes ahead of the leader, ``apply_restart``, all four apply at the same picture, ``ERR_STATUS.LINK`` for an apply with no pending set), ``unit-declink``
    * - 13
      - One stripe loses a start of picture and counts every later picture one ahead, or one instance is reset and the other three wait forever for its statistics.
      - high
