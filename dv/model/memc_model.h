@@ -759,6 +759,12 @@ class Model {
   int cad_step_of(unsigned pic) const;  // index in cad_steps() of the picture's record, -1 if none
   unsigned link_errors() const { return link_errors_; }  // records that set ERR_STATUS.LINK
   unsigned restarts() const { return restarts_; }        // restarts taken
+  unsigned settles() const { return settles_; }          // restarts that settled owed pictures
+
+  // Standalone after stripe mode, with pictures captured in stripe mode still undecided. A
+  // restart on the link then decides them as video, and a former leader still sends the
+  // restarts that their chain records ask for.
+  bool owes_decisions() const;
 
   // Leader: the records it must send, each kind in its own order. The sender puts a
   // waiting restart before a waiting apply before a decision, so only the order within
@@ -863,6 +869,7 @@ class Model {
   void take_decision(const Decision&);
   void run_passes();
   void take_restart();
+  void settle_owed();
   void estimate(size_t pic);
   void post_process(size_t pic);
   void process(size_t pic, bool weave);
@@ -953,6 +960,7 @@ class Model {
   uint16_t expected_pic_ = 0;
   unsigned link_errors_ = 0;
   unsigned restarts_ = 0;
+  unsigned settles_ = 0;
   bool external_ = false;
   bool leader_dropping_ = false;  // left reset in stripe mode, no restart received yet
   std::optional<Decision> restart_out_, apply_out_;

@@ -512,7 +512,8 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
     }
 
   // Once the leader has left stripe mode its pictures in stripe mode still go to the
-  // detector by their chain records, and the records of later pictures are its own.
+  // detector by their chain records, and the records of later pictures are its own. It
+  // sends the restarts they ask for while it owes decisions.
   if (!is_leader()) {
     if (!configured_ || current_.stripe_mode)
       throw std::logic_error("chain_record: not the leader in stripe mode");
@@ -521,7 +522,7 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
 
   if (restart) {
     const bool stale = restart_sent_ && pic_before(sum.pic, last_restart_);
-    if (!restart_out_ && !stale) {
+    if (!restart_out_ && !stale && (is_leader() || owes_decisions())) {
       Decision r;
       r.restart = true;
       r.pic = static_cast<uint16_t>(sum.pic + 8);  // LinkRestartGap
@@ -561,13 +562,14 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
 }
 
 void Model::link_record(const Decision& d) {
-  // Standalone, the link serves only the decisions that pictures captured in stripe mode
-  // still owe, in order, and its applies and restarts are ignored
+  // Standalone, the link serves only the pictures captured in stripe mode that still owe
+  // their decisions. Applies are ignored, and a restart settles the owed pictures.
   if (!external_ && configured_ && !current_.stripe_mode) {
-    bool owed = false;
-    for (const Picture& picture : pictures_)
-      owed = owed || (picture.settings.stripe_mode && !picture.decided);
-    if (!owed || !expecting_ || (d.restart != d.apply)) return;
+    if (!owes_decisions() || (d.apply && !d.restart)) return;
+    if (d.restart && !d.apply) {
+      settle_owed();
+      return;
+    }
   }
 
   if (d.restart && d.apply) {
@@ -606,6 +608,28 @@ void Model::link_record(const Decision& d) {
   }
   ++expected_pic_;
   take_decision(d);
+  run_passes();
+  advance_outputs();
+  evict();
+}
+
+bool Model::owes_decisions() const {
+  if (external_ || !configured_ || current_.stripe_mode || !expecting_) return false;
+  for (const Picture& picture : pictures_)
+    if (picture.settings.stripe_mode && !picture.decided) return true;
+  return false;
+}
+
+// Every owed picture is decided as video without a cut, in picture order. The sequence and
+// the numbering go on, so the first standalone picture keeps its predecessor.
+void Model::settle_owed() {
+  ++settles_;
+  for (Picture& picture : pictures_) {
+    if (!picture.settings.stripe_mode || picture.decided) continue;
+    picture.decided = true;
+    picture.decision = Decision();
+    picture.decision.pic = picture.number;
+  }
   run_passes();
   advance_outputs();
   evict();

@@ -4532,6 +4532,115 @@ static void test_cadence_stripes() {
 }
 
 
+// Leaving stripe mode with decisions owed: a restart on the link decides the owed pictures
+// as video, in a former follower and in a former leader that asks for it
+static void test_cadence_leave_stripe() {
+  std::mt19937 rng(91);
+  const unsigned width = 64, height = 16;
+  auto video = [](const Model& m, unsigned pic) {
+    return m.decided(pic) && m.decision(pic).cadence == CadVideo && !m.decision(pic).cut &&
+           m.decision(pic).pic == m.number_of(pic);
+  };
+  auto picture = [&](Model& m) { feed(m, beats_of(random_source(width, height, rng))); };
+  auto restart_record = [](uint16_t r) {
+    Decision d;
+    d.restart = true;
+    d.pic = r;
+    return d;
+  };
+
+  // FORMER FOLLOWER
+  Settings stripe = small_settings(width, height);
+  stripe.rings[RingDec].count = 8;
+  stripe.rings[RingProc].count = 8;
+  stripe.stripe_mode = stripe.chain_first = true;
+  Settings standalone = stripe;
+  standalone.stripe_mode = standalone.chain_first = false;
+  Model follower;
+  check(follower.commit(stripe) == 0, "stripe settings accepted");
+  follower.set_enable(true);
+  picture(follower);
+  follower.link_record(restart_record(8));
+  for (unsigned n = 0; n < 3; ++n) picture(follower);
+  for (uint16_t pic : {8, 9}) {
+    Decision d;
+    d.pic = pic;
+    follower.link_record(d);
+  }
+  check(follower.commit(standalone) == 0, "standalone settings accepted");
+  Decision apply;
+  apply.apply = true;
+  apply.apply_pic = 12;
+  follower.link_record(apply);
+  for (unsigned n = 0; n < 4; ++n) picture(follower);
+  drain(follower);
+  const unsigned outputs_before = follower.outputs_made();
+  check(follower.number_of(5) == 12 && !follower.settings_of(5).stripe_mode &&
+            follower.settings_of(4).stripe_mode && follower.owes_decisions() &&
+            !follower.decided(3) && !follower.decided(4),
+        "the set applies at picture 12 and pictures 10 and 11 owe their decisions");
+
+  follower.link_record(restart_record(18));
+  check(!follower.owes_decisions() && follower.settles() == 1 && follower.restarts() == 1 &&
+            video(follower, 3) && video(follower, 4) && follower.link_errors() == 0,
+        "a restart while owing decides 10 and 11 as video without a cut");
+  check(follower.outputs_made() > outputs_before, "the outputs of 10 and 11 follow the restart");
+  picture(follower);
+  check(follower.number_of(8) == 15 && follower.has_predecessor(5) && follower.has_predecessor(8),
+        "the restart neither renumbers nor ends the sequence");
+  Decision late;
+  late.pic = 10;
+  late.cadence = Cad32;
+  follower.link_record(late);
+  follower.link_record(restart_record(26));
+  check(video(follower, 3) && follower.link_errors() == 0 && follower.settles() == 1,
+        "records after the settle are ignored without an error");
+
+  // FORMER LEADER
+  Settings leading = stripe;
+  leading.leader = true;
+  Settings alone = standalone;
+  Model leader;
+  std::vector<Decision> sent;
+  auto deliver = [&]() {
+    Decision d;
+    while (leader.pop_sent_restart(d) || leader.pop_sent_apply(d) || leader.pop_sent_decision(d)) {
+      sent.push_back(d);
+      leader.link_record(d);
+    }
+  };
+  auto chain = [&](unsigned pic, bool restart) {
+    leader.chain_record(leader.stats(pic), restart);
+    deliver();
+  };
+  check(leader.commit(leading) == 0, "leader settings accepted");
+  leader.set_enable(true);
+  picture(leader);
+  chain(0, leader.record_restart(0));
+  for (unsigned pic = 1; pic < 3; ++pic) {
+    picture(leader);
+    chain(pic, false);
+  }
+  check(leader.commit(alone) == 0, "standalone settings accepted");
+  deliver();
+  check(!sent.empty() && sent.back().apply && sent.back().apply_pic == 11,
+        "the leader announces picture 11");
+  for (unsigned n = 0; n < 3; ++n) picture(leader);
+  check(leader.number_of(4) == 11 && !leader.settings_of(4).stripe_mode &&
+            leader.owes_decisions() && !leader.decided(3),
+        "picture 10 owes its decision after the set applies at 11");
+
+  const size_t before = sent.size();
+  chain(3, true);
+  bool decision_sent = false;
+  for (size_t i = before; i < sent.size(); ++i) decision_sent |= !sent[i].restart;
+  check(sent.size() > before && sent[before].restart && sent[before].pic == 18 && !decision_sent,
+        "the flagged chain record of 10 sends restart 18 and no decision");
+  check(!leader.owes_decisions() && leader.settles() == 1 && video(leader, 3) &&
+            leader.has_predecessor(4) && leader.number_of(5) == 12,
+        "the former leader takes its restart and decides 10 as video");
+}
+
 // 3:2 fields of a panning texture: the lock holds fields back, and ENABLE low flushes them
 static void test_cadence_model_film() {
   const unsigned width = 96, height = 64;
@@ -4757,6 +4866,7 @@ int main() {
   group("cadence: cut in fields", test_cadence_model_fields);
   group("cadence: film fields in the model", test_cadence_model_film);
   group("cadence: stripe link", test_cadence_stripes);
+  group("cadence: leaving stripe mode", test_cadence_leave_stripe);
   group("film in the passes", test_film_passes);
   group("buffers seen", test_buffers_seen);
   group("run time", test_speed);
