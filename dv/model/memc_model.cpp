@@ -604,6 +604,7 @@ void Model::store_beat(const Beat& beat) {
     if (beat.eol) {
       // short line, the rest takes pixel 3 of this beat
       ++errors_.short_line;
+      if (pictures_[open_pic_].settings.stripe_mode) restart_flag_ = true;
       std::fill(frame.y.begin() + row + x + 4, frame.y.begin() + row + width,
                 static_cast<uint16_t>(last_y_ << 2));
       std::fill(frame.c.begin() + row + x + 4, frame.c.begin() + row + width,

@@ -4561,7 +4561,15 @@ static void test_cadence_leave_stripe() {
   follower.set_enable(true);
   picture(follower);
   follower.link_record(restart_record(8));
-  for (unsigned n = 0; n < 3; ++n) picture(follower);
+  for (unsigned n = 0; n < 2; ++n) picture(follower);
+  std::vector<Beat> padded = beats_of(random_source(width, height, rng));
+  const size_t line = 5 * width / 4;
+  padded.erase(padded.begin() + static_cast<long>(line) + 3,
+               padded.begin() + static_cast<long>(line + width / 4));
+  padded[line + 2].eol = true;
+  feed(follower, padded);
+  check(follower.record_restart(3) && !follower.record_restart(2),
+        "a short line in stripe mode flags the record of its picture");
   for (uint16_t pic : {8, 9}) {
     Decision d;
     d.pic = pic;
