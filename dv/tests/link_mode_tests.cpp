@@ -30,6 +30,7 @@ class TestLeader {
 
   unsigned min_delay = 100, max_delay = 400;  // decision after its chain record
   std::optional<uint16_t> last_pic;  // no record from this picture on goes to the detector
+  std::optional<uint16_t> hold_from;  // records from this picture on wait for release()
   std::vector<bool> bottom;          // parity of every picture sent, in capture order
 
   struct Sent {
@@ -42,6 +43,8 @@ class TestLeader {
   void reset() {
     live_ = false;
     last_pic.reset();
+    hold_from.reset();
+    held_.clear();
     due_.clear();
     detector_ = memc::CadenceDetector();
     stepped_ = false;
@@ -80,6 +83,16 @@ class TestLeader {
 
   bool idle() const { return due_.empty() && !bench_.decisions_waiting(); }
 
+  // The records held back reach the leader now, so their decisions and restarts go out on
+  // consecutive cycles, as from a leader whose chain input ran behind
+  size_t held() const { return held_.size(); }
+  void release() {
+    hold_from.reset();
+    std::vector<std::pair<size_t, std::vector<uint8_t>>> records;
+    records.swap(held_);
+    for (const auto& record : records) take(record.first, record.second, true);
+  }
+
  private:
   struct Due {
     uint64_t cycle;
@@ -107,6 +120,14 @@ class TestLeader {
   void record(const std::vector<uint8_t>& bits) {
     const size_t index = records_ - 1;
     if (!live_) return;
+    if (hold_from && !memc::pic_before(uint16_t(record_pic(bits)), *hold_from)) {
+      held_.push_back({index, bits});
+      return;
+    }
+    take(index, bits, false);
+  }
+
+  void take(size_t index, const std::vector<uint8_t>& bits, bool at_once) {
     bool flagged = false;
     const memc::PicStats stats = memc::unpack_link_stats(bits, &flagged);
     if (waiting_for_) {
@@ -126,6 +147,10 @@ class TestLeader {
     input.stats = stats;
     stepped_ = true;
     for (const memc::Decision& d : detector_.step(input).decisions) {
+      if (at_once) {
+        push_now(d);
+        continue;
+      }
       const uint64_t delay = min_delay + bench_.rng.below(max_delay - min_delay + 1);
       const uint64_t at = std::max(bench_.cycle() + delay, due_.empty() ? 0 : due_.back().cycle + 1);
       due_.push_back({at, d});
@@ -140,6 +165,7 @@ class TestLeader {
   size_t records_ = 0;
   std::optional<uint16_t> waiting_for_;
   std::deque<Due> due_;
+  std::vector<std::pair<size_t, std::vector<uint8_t>>> held_;
 };
 
 Image pan(unsigned width, unsigned height, unsigned n, uint64_t scene = 23) {
@@ -641,3 +667,322 @@ void restart_cases(Bench& bench, bool behind) {
 MEMC_TEST(link_restart_held, 9104) { restart_cases(bench, false); }
 
 MEMC_TEST(link_restart_behind, 9105) { restart_cases(bench, true); }
+
+// LEAVING STRIPE MODE, RESTART WHILE OWING
+// One instance leaves stripe mode at picture 12 while the decisions of pictures before 12 are
+// still owed, and the chain's restart arrives after it has applied the standalone set. The
+// owed pictures must be decided as video and output, and the standalone pictures go on with
+// their numbers. As follower the instance is first in the chain behind a leader that the
+// harness plays, whose chain input runs behind, so the flagged record reaches it only after
+// the apply. The routes differ in the cause of the flag, in whether an owed decision still
+// sits in the queue when the restart arrives, and in where the restart meets the apply. As
+// former leader the instance is last in the chain and the harness plays the upstream
+// records, whose flagged record of 11 arrives after the apply.
+namespace {
+
+enum class Route { Pad, AtApply, Stray, Queued, BeforeApply, FormerLeader };
+
+const char* route_name(Route route) {
+  switch (route) {
+    case Route::Pad: return "short line in 10";
+    case Route::AtApply: return "short line in 10, restart at the start of 12";
+    case Route::Stray: return "stray beats before 10";
+    case Route::Queued: return "stray beats before 11, decision of 10 just ahead of the restart";
+    case Route::BeforeApply: return "short line in 10, restart before the start of 12";
+    case Route::FormerLeader: return "former leader, flagged upstream record of 11";
+  }
+  return "";
+}
+
+class LeaveRestart {
+ public:
+  LeaveRestart(Bench& bench, Route route, unsigned index)
+      : bench_(bench), dut_(bench.dut()), route_(route) {
+    Rng& rng = bench.rng;
+    rng = Rng(bench.seed() * 16 + index);
+    const unsigned extra_dec = rng.below(4), extra_proc = rng.below(4);
+    delay_ = route == Route::AtApply || route == Route::BeforeApply ? 0 : rng.below(151);
+    snprintf(what_, sizeof what_, "case %u (%s, D %u P %u, delay %u)", index, route_name(route),
+             4 + extra_dec, 4 + extra_proc, delay_);
+    note("%s", what_);
+
+    stripe_ = settings(kWidth, kHeight, 60, 120);
+    stripe_.vec_x = 12;
+    stripe_.vec_y = -4;
+    stripe_.rings[memc::RingDec].count = 4 + extra_dec;
+    stripe_.rings[memc::RingProc].count = 4 + extra_proc;
+    stripe_.stripe_mode = true;
+    stripe_.chain_first = route != Route::FormerLeader;
+    stripe_.leader = route == Route::FormerLeader;
+    standalone_ = stripe_;
+    standalone_.stripe_mode = standalone_.chain_first = standalone_.leader = false;
+  }
+
+  void run() {
+    if (route_ == Route::FormerLeader)
+      as_leader();
+    else
+      as_follower();
+    check_owed();
+  }
+
+ private:
+  static constexpr unsigned kWidth = 64, kHeight = 16, kApplyAt = 12, kLast = 19;
+  static constexpr unsigned kFirstStandalone = 5;  // capture index of 12: 0, 8, 9, 10, 11, 12
+
+  unsigned starts() {
+    for (; scanned_ < dut_.accepted_beats.size(); ++scanned_)
+      starts_ += dut_.accepted_beats[scanned_].sop;
+    return starts_;
+  }
+
+  // Line 5 of the padded picture ends after three beats
+  void picture(unsigned number, int padded) {
+    std::vector<memc::Beat> beats = picture_beats(pan(kWidth, kHeight, number));
+    if (int(number) == padded) {
+      const size_t line = 5 * kWidth / 4;
+      beats.erase(beats.begin() + long(line) + 3, beats.begin() + long(line + kWidth / 4));
+      beats[line + 2].eol = true;
+    }
+    dut_.send_beats(beats);
+  }
+
+  void stray_beats() {
+    std::vector<memc::Beat> stray = picture_beats(pan(kWidth, kHeight, 40));
+    stray.resize(3);
+    stray[0].sop = false;
+    dut_.send_beats(stray);
+  }
+
+  void start(bool leads) {
+    dut_.retain = 24;
+    dut_.own_records = !leads;
+    bench_.link_models = leads;
+    bench_.link_loopback = leads;
+    bench_.check_chain_sums = false;
+    bench_.reset();
+    bring_up(dut_);
+    traffic(dut_, 0.9, 0.9, 60, 40);
+    scanned_ = starts_ = 0;
+  }
+
+  // FOLLOWER
+  void as_follower() {
+    const bool queued = route_ == Route::Queued;
+    const int padded = route_ == Route::Stray || queued ? -1 : 10;
+    const uint16_t flagged = queued ? 11 : 10;
+    start(false);
+    TestLeader leader(bench_, dut_, stripe_);
+    leader.min_delay = 1;
+    leader.max_delay = 40;
+    leader.last_pic = flagged;
+    leader.hold_from = uint16_t(10);
+    check(dut_.commit(stripe_) == 0, "%s: stripe settings refused", what_);
+
+    // Picture 0, the restart to 8, pictures 8 and 9
+    picture(0, padded);
+    bench_.run_until([&] { return leader.restarts() == 1; }, "start-up restart");
+    bench_.run(32);
+    picture(8, padded);
+    picture(9, padded);
+    bench_.run_until([&] { return dut_.link_records.size() >= 3; }, "record of 9");
+    if (route_ == Route::Stray) stray_beats();
+
+    // LINK cleared while 10 is captured, and the leader's apply for 12 at once
+    picture(10, padded);
+    bench_.run_until([&] { return starts() >= 4; }, "start of picture 10");
+    check(dut_.model->number_of(3) == 10, "%s: the fourth picture is numbered %u", what_,
+          dut_.model->number_of(3));
+    check(dut_.commit(standalone_) == 0, "%s: standalone settings refused", what_);
+    leader.apply(uint16_t(kApplyAt));
+    if (queued) {
+      bench_.run_until([&] { return dut_.link_records.size() >= 4; }, "record of 10");
+      stray_beats();
+    }
+
+    // The restart from the held records, before or after the start of 12
+    const size_t held = queued ? 2 : 1;
+    if (route_ == Route::BeforeApply) {
+      picture(11, padded);
+      bench_.run_until([&] {
+        return dut_.source.empty() && dut_.link_records.size() >= 5 && leader.held() >= held;
+      }, "record of 11");
+      leader.release();
+      bench_.run_until([&] { return leader.idle(); }, "restart sent");
+      bench_.run(4);
+      for (unsigned number = kApplyAt; number <= kLast; ++number) picture(number, padded);
+    } else {
+      for (unsigned number = 11; number <= kLast; ++number) picture(number, padded);
+      bench_.run_until([&] { return starts() > kFirstStandalone && leader.held() >= held; },
+                       "start of picture 12 and the held records");
+      bench_.run(delay_);
+      leader.release();
+    }
+
+    bench_.run_until([&] { return dut_.source.empty(); }, "pictures up to 19 accepted");
+    bench_.run_until([&] {
+      return dut_.link_records.size() >= dut_.model->captured() && leader.idle();
+    }, "records of every picture");
+    dut_.set_enable(false);
+    drain_and_check(dut_);
+
+    const unsigned taken = check_taken(dut_, leader, 0, leader.sent.size(), 0,
+                                       dut_.model->captured() - 1, what_);
+    const unsigned expected = queued ? 3 : 2;
+    check(taken == expected, "%s: %u decisions sent, %u expected", what_, taken, expected);
+  }
+
+  // FORMER LEADER
+  // The upstream record of each of the pictures 8 to 11 carries the instance's own statistics
+  // of that picture, 40 cycles after its last beat. Those of 10 and 11 wait until picture 12
+  // has started, and that of 11 carries the restart bit, as from a neighbour that padded 11.
+  // Standalone pictures get no upstream record.
+  void as_leader() {
+    const unsigned held_index = 3, flagged_index = 4;
+    start(true);
+    size_t upstream = 1;
+    bool released = false;
+    std::deque<std::pair<uint64_t, std::vector<uint8_t>>> due;
+    dut_.on_cycle = [&](uint64_t) {
+      while (upstream < dut_.model->captured() && upstream <= flagged_index &&
+             (released || upstream < held_index)) {
+        const unsigned pic = unsigned(upstream++);
+        due.push_back({bench_.cycle() + 40,
+                       memc::pack_link_stats(dut_.model->stats(pic), pic == flagged_index)});
+      }
+      if (!due.empty() && due.front().first <= bench_.cycle()) {
+        bench_.drive_link(true, due.front().second);
+        due.pop_front();
+      }
+    };
+    check(dut_.commit(stripe_) == 0, "%s: stripe settings refused", what_);
+
+    // Picture 0 with a flagged upstream record during its capture, then the restart to 8
+    picture(0, -1);
+    bench_.run_until([&] { return starts() >= 1; }, "start of picture 0");
+    memc::PicStats first{};
+    due.push_back({bench_.cycle() + 40, memc::pack_link_stats(first, true)});
+    bench_.run_until([&] {
+      return std::any_of(dut_.link_decisions.begin(), dut_.link_decisions.end(), is_restart);
+    }, "start-up restart");
+    bench_.run(32);
+
+    // LINK cleared while 10 is captured, so the instance announces 12 itself
+    for (unsigned number = 8; number <= 10; ++number) picture(number, -1);
+    bench_.run_until([&] { return starts() >= 4; }, "start of picture 10");
+    check(dut_.commit(standalone_) == 0, "%s: standalone settings refused", what_);
+    for (unsigned number = 11; number <= kLast; ++number) picture(number, -1);
+    bench_.run_until([&] { return starts() > kFirstStandalone; }, "start of picture 12");
+    bench_.run(delay_);
+    released = true;
+
+    bench_.run_until([&] { return dut_.source.empty(); }, "pictures up to 19 accepted");
+    bench_.run_until([&] {
+      return dut_.link_records.size() >= dut_.model->captured() && due.empty();
+    }, "records of every picture");
+    dut_.set_enable(false);
+    const uint64_t give_up = bench_.cycle() + 4000;
+    bench_.run_until([&] { return !dut_.model->sends_pending() || bench_.cycle() > give_up; },
+                     "records the model sends");
+    bench_.check_link_sent();
+    drain_and_check(dut_);
+    dut_.on_cycle = nullptr;
+
+    // Chain records: 8 to 10 summed with the upstream records, 11 flagged, the standalone
+    // pictures their own statistics
+    memc::Model& model = *dut_.model;
+    for (unsigned pic = 1; pic < model.captured(); ++pic) {
+      if (pic == flagged_index) continue;
+      memc::PicStats expected = model.stats(pic);
+      if (pic < flagged_index) expected = memc::add_stats(expected, model.stats(pic));
+      expected.pic = model.number_of(pic);
+      check(dut_.link_records[pic] == memc::pack_link_stats(expected, false), "%s: chain record "
+            "of picture %u differs from the %s", what_, expected.pic,
+            pic < flagged_index ? "sum of the own and the upstream statistics"
+                                : "own statistics");
+    }
+    check(record_restart(dut_.link_records[flagged_index]), "%s: the chain record of 11 lacks "
+          "the restart bit of its upstream record", what_);
+
+    // At the ports: the apply for 12, the restart 19, no decision of 11 and none before 19
+    // once the restart has left
+    const uint16_t r = uint16_t(11 + kRestartGap);
+    bool apply = false, restart = false;
+    for (const memc::Decision& d : dut_.link_decisions) {
+      if (is_apply(d)) apply = apply || d.apply_pic == kApplyAt;
+      if (is_restart(d) && d.pic == r) restart = true;
+      if (!is_decision(d)) continue;
+      check(d.pic != 11, "%s: the decision of 11 left on link_decision_o, restart %u expected "
+            "in its place", what_, r);
+      check(!restart || !memc::pic_before(d.pic, r), "%s: decision of %u sent after restart %u",
+            what_, d.pic, r);
+    }
+    check(apply, "%s: no apply for %u on link_decision_o", what_, kApplyAt);
+    check(restart, "%s: no restart %u on link_decision_o", what_, r);
+  }
+
+  // Pictures 10 and 11 decided as video and output, 12 on without a new sequence
+  void check_owed() {
+    memc::Model& model = *dut_.model;
+    for (unsigned pic = 3; pic < kFirstStandalone; ++pic) {
+      const bool video = model.decided(pic) && model.decision(pic).cadence == memc::CadVideo &&
+                         !model.decision(pic).cut;
+      check(model.settings_of(pic).stripe_mode && video, "%s: picture %u is %s, video without a "
+            "cut expected", what_, model.number_of(pic),
+            model.decided(pic) ? describe(model.decision(pic)).c_str() : "undecided");
+    }
+    const unsigned first = kFirstStandalone;
+    check(!model.settings_of(first).stripe_mode, "%s: the standalone set is not applied at the "
+          "sixth picture", what_);
+    if (route_ == Route::BeforeApply) {
+      check(model.restarts() == 2 && model.settles() == 0 && model.number_of(first) == 18 &&
+                !model.has_predecessor(first),
+            "%s: the restart before the start of 12 must number it 18 without a predecessor "
+            "(model: %u restarts, %u settles, picture %u)", what_, model.restarts(),
+            model.settles(), model.number_of(first));
+    } else {
+      check(model.restarts() == 1 && model.settles() == 1 && model.number_of(first) == 12 &&
+                model.has_predecessor(first),
+            "%s: the restart while owing must leave 12 numbered with its predecessor (model: %u "
+            "restarts, %u settles, picture %u)", what_, model.restarts(), model.settles(),
+            model.number_of(first));
+    }
+    bool ten = false, eleven = false;
+    for (const memc::OutPicture& out : dut_.outputs) {
+      ten = ten || out.a == 3;
+      eleven = eleven || out.a == 4;
+    }
+    const unsigned captured = model.captured();
+    check(ten && eleven && captured == kLast - 6 && !dut_.outputs.empty() &&
+              dut_.outputs.back().a + 2 >= captured,
+          "%s: %u pictures captured, outputs of 10 %s, of 11 %s, last output from picture %u",
+          what_, captured, ten ? "made" : "missing", eleven ? "made" : "missing",
+          dut_.outputs.empty() ? 0 : dut_.outputs.back().a);
+    note("case %s: %u outputs against the model", what_, dut_.sink.pictures_seen());
+  }
+
+  Bench& bench_;
+  Instance& dut_;
+  Route route_;
+  unsigned delay_ = 0;
+  char what_[160];
+  memc::Settings stripe_, standalone_;
+  size_t scanned_ = 0;
+  unsigned starts_ = 0;
+};
+
+}  // namespace
+
+// +case=N runs case N alone
+MEMC_TEST(link_leave_restart, 9106) {
+  const Route routes[] = {Route::Pad, Route::AtApply, Route::Stray, Route::Queued,
+                          Route::BeforeApply, Route::FormerLeader};
+  const std::string only = bench.option("case", "");
+  unsigned index = 0;
+  for (unsigned round = 0; round < 2; ++round) {
+    for (Route route : routes) {
+      if (only.empty() || std::stoul(only) == index) LeaveRestart(bench, route, index).run();
+      ++index;
+    }
+  }
+}
