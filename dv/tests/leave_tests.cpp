@@ -1,0 +1,565 @@
+#include "common.h"
+#include "stripe_link.h"
+
+#include <cinttypes>
+#include <cstdio>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+using namespace tb;
+
+namespace {
+
+// 64 columns shown by each stripe, 32-column guards, 16 lines
+const StripeLayout kLayout{64, 32, 16};
+
+Image input_picture(unsigned t) {
+  return texture_image(kLayout.whole_width(), kLayout.height, 3 * int(t), int(t % 2), 41);
+}
+
+std::vector<memc::Beat> stripe_beats(unsigned t, int i) {
+  return picture_beats(stripe_of(input_picture(t), kLayout, i));
+}
+
+// Line cut short after keep beats, so capture pads the rest of it (SHORT_LINE)
+std::vector<memc::Beat> cut_line(std::vector<memc::Beat> beats, unsigned width, unsigned line,
+                                 unsigned keep) {
+  const size_t per_line = width / 4, first = size_t(line) * per_line;
+  beats[first + keep - 1].eol = true;
+  beats.erase(beats.begin() + long(first + keep), beats.begin() + long(first + per_line));
+  return beats;
+}
+
+std::vector<memc::Beat> stray_beats(int i) {
+  std::vector<memc::Beat> stray = stripe_beats(0, i);
+  stray.resize(3);
+  stray[0].sop = false;
+  return stray;
+}
+
+// Pictures the model has started, the one in capture included
+unsigned started(const memc::Model& model) {
+  const unsigned captured = model.captured();
+  try {
+    model.settings_of(captured);
+    return captured + 1;
+  } catch (const std::out_of_range&) {
+    return captured;
+  }
+}
+
+// +case=N runs case N alone
+bool selected(Bench& bench, unsigned index) {
+  const std::string only = bench.option("case", "");
+  return only.empty() || std::stoul(only) == index;
+}
+
+bool video_without_cut(const memc::Decision& d) {
+  return d.cadence == memc::CadVideo && d.phase == 0 && !d.weave_prev && !d.repeat_pic &&
+         !d.cut && !d.restart && !d.apply;
+}
+
+// STATE AT THE RESTART
+struct InstanceState {
+  unsigned started = 0;
+  bool stripe = false;            // newest picture started in stripe mode
+  std::vector<unsigned> owed;     // pictures in stripe mode not yet decided
+};
+
+// CHAIN LEAVING STRIPE MODE
+// Four stripes whose inputs the test gives picture by picture to each instance, so that
+// some instances run ahead of others around the commit that clears LINK.
+class LeaveChain {
+ public:
+  LeaveChain(Bench& bench, const std::string& what, Rng& rng)
+      : bench(bench), what(what), rng(rng) {}
+
+  Bench& bench;
+  std::string what;
+  Rng& rng;
+  LinkMonitor link;
+  memc::Settings stripe[4], standalone[4];
+  unsigned fed[4] = {};                   // next input picture of each instance
+  std::vector<memc::Beat> rest[4];        // beats held back from an instance
+  unsigned t_n = 0;                       // input picture numbered n
+  uint16_t first = 0, n = 0, m = 0;       // start-up restart, commit picture, apply picture
+  LinkMonitor::Mark sequence{}, before_n{}, at_commit{};
+  bool snapped = false;
+  uint64_t restart_cycle = 0;
+  InstanceState state[4];
+  uint64_t reset_cycle[4] = {};           // own reset, records before it are not checked
+
+  const char* name() const { return what.c_str(); }
+
+  // Settings, the start-up restart and a few pictures in stripe mode. Stops with every
+  // record of picture n - 1 through the chain.
+  void start() {
+    memc::Settings base = settings(kLayout.width(1), kLayout.height, 60, 120);
+    const unsigned buffers = 6 + rng.below(3);
+    base.rings[memc::RingDec].count = buffers;
+    base.rings[memc::RingProc].count = buffers;
+    for (int i = 0; i < 4; ++i) {
+      stripe[i] = stripe_settings(base, kLayout, i);
+      standalone[i] = stripe[i];
+      standalone[i].stripe_mode = standalone[i].chain_first = standalone[i].leader = false;
+      fed[i] = 1;
+      rest[i].clear();
+      reset_cycle[i] = 0;
+    }
+    snapped = false;
+    bench.check_chain_sums = true;
+    first = start_stripes(bench, link, kLayout, stripe, input_picture(0));
+    sequence = link.mark();
+    watch();
+
+    const unsigned steady = 2 + rng.below(2);
+    for (unsigned t = 1; t <= steady; ++t) {
+      for (int i = 0; i < 4; ++i) feed(i, t);
+      wait_accepted(bench);
+    }
+    t_n = steady + 1;
+    n = uint16_t(first + steady);
+    bench.run_until([&] {
+      for (const StatsSeen& seen : link.stats[3])
+        if (!seen.restart() && seen.pic() == uint16_t(n - 1)) return true;
+      return false;
+    }, "chain record of picture n - 1 at the leader");
+    before_n = link.mark();
+    note("%s: %u D and P buffers, start-up restart %u, commit during picture %u", name(), buffers,
+         first, n);
+  }
+
+  void feed(int i, unsigned t) {
+    bench.dut(i).send_beats(stripe_beats(t, i));
+    fed[i] = t + 1;
+  }
+
+  void feed_beats(int i, const std::vector<memc::Beat>& beats, unsigned t) {
+    bench.dut(i).send_beats(beats);
+    fed[i] = t + 1;
+  }
+
+  void feed_to(int i, unsigned end) {
+    while (fed[i] < end) feed(i, fed[i]);
+  }
+
+  // First part of a picture now, the rest on release
+  void feed_part(int i, std::vector<memc::Beat> beats, unsigned t) {
+    const size_t part = beats.size() * (30 + rng.below(51)) / 100;
+    rest[i].assign(beats.begin() + long(part), beats.end());
+    beats.resize(part);
+    feed_beats(i, beats, t);
+  }
+
+  void release(int i) {
+    bench.dut(i).send_beats(rest[i]);
+    rest[i].clear();
+  }
+
+  void wait_sources() {
+    bench.run_until([&] {
+      for (int i = 0; i < 4; ++i)
+        if (!bench.dut(i).source.empty()) return false;
+      return true;
+    }, "inputs given so far accepted");
+  }
+
+  void wait_started(int i, unsigned count, const char* step) {
+    const uint64_t give_up = bench.cycle() + 40000;
+    bench.run_until([&] { return started(*bench.dut(i).model) >= count || bench.cycle() > give_up; },
+                    step);
+    check(started(*bench.dut(i).model) >= count, "%s: instance %d started %u pictures in 40,000 "
+          "cycles, %u expected (%s)", name(), i, started(*bench.dut(i).model), count, step);
+  }
+
+  // The three others first and the leader last. Standalone records of instances after the
+  // first are their own statistics, which the bench's chain sums do not allow for, so the
+  // records from here on are checked by check_records.
+  void commit_leave() {
+    bench.check_chain_sums = false;
+    at_commit = link.mark();
+    for (int i = 0; i < 4; ++i) {
+      const uint32_t cause = bench.dut(i).commit(standalone[i]);
+      check(cause == 0, "%s: instance %d standalone settings refused, cause 0x%x", name(), i, cause);
+      if (i < 3)
+        check(link.count_decisions(at_commit, 3, is_apply) == 0, "%s: the leader sent an apply "
+              "before its own commit", name());
+    }
+    const uint64_t give_up = bench.cycle() + 200;
+    bench.run_until([&] {
+      return link.find_decision(at_commit, 3, is_apply) != nullptr || bench.cycle() > give_up;
+    }, "apply record of the leader");
+    const DecisionSeen* apply = link.find_decision(at_commit, 3, is_apply);
+    check(apply != nullptr, "%s: no apply record within 200 cycles of the leader's commit", name());
+    m = uint16_t(n + kApplyLead);
+    check(apply->record.apply_pic == m && link.count_decisions(at_commit, 3, is_apply) == 1,
+          "%s: apply record %s after a commit during picture %u, apply_pic %u expected", name(),
+          describe(apply->record).c_str(), n, m);
+  }
+
+  // Records the state of every model at the edge that sends the restart, before any
+  // instance has taken it
+  void watch() {
+    Instance& leader = bench.dut(3);
+    auto monitor = leader.on_cycle;
+    leader.on_cycle = [this, monitor](uint64_t cycle) {
+      if (monitor) monitor(cycle);
+      if (snapped || link.decisions[3].empty()) return;
+      const DecisionSeen& last = link.decisions[3].back();
+      if (last.cycle != bench.cycle() || !is_restart(last.record) ||
+          link.decisions[3].size() <= at_commit.decisions[3] || at_commit.decisions[3] == 0)
+        return;
+      snapped = true;
+      restart_cycle = last.cycle;
+      for (int i = 0; i < 4; ++i) {
+        const memc::Model& model = *bench.dut(i).model;
+        InstanceState& s = state[i];
+        s = InstanceState();
+        s.started = started(model);
+        s.stripe = s.started > 0 && model.settings_of(s.started - 1).stripe_mode;
+        for (unsigned pic = 0; pic < s.started; ++pic)
+          if (model.settings_of(pic).stripe_mode && !model.decided(pic)) s.owed.push_back(pic);
+      }
+    };
+  }
+
+  std::string describe_state() const {
+    std::string text;
+    for (int i = 0; i < 4; ++i) {
+      char part[96];
+      snprintf(part, sizeof part, "; instance %d: %u pictures started, %s, %zu owed", i,
+               state[i].started, state[i].stripe ? "stripe mode" : "standalone",
+               state[i].owed.size());
+      text += part;
+    }
+    return text;
+  }
+
+  // Instances listed as early had applied the set and owed decisions when the restart was
+  // sent, and the others were still in stripe mode
+  void check_window(const std::vector<int>& early) {
+    check(snapped, "%s: no restart after the commit", name());
+    for (int i = 0; i < 4; ++i) {
+      const bool ahead = std::find(early.begin(), early.end(), i) != early.end();
+      const bool met = ahead ? !state[i].stripe && !state[i].owed.empty() : state[i].stripe;
+      check(met, "%s: the stimulus needs instance %d %s at the restart%s", name(), i,
+            ahead ? "standalone and owing decisions" : "in stripe mode", describe_state().c_str());
+    }
+    note("%s: restart sent at edge %" PRIu64 "%s", name(), restart_cycle, describe_state().c_str());
+  }
+
+  // The pictures owed at the restart are decided as video without a cut, and an instance
+  // that had applied the set keeps the predecessor of m. An instance in stripe mode starts
+  // picture r standalone and without a predecessor.
+  void check_settled(uint16_t r) {
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& model = *bench.dut(i).model;
+      if (reset_cycle[i]) continue;
+      for (unsigned pic : state[i].owed) {
+        check(model.decided(pic) && video_without_cut(model.decision(pic)) &&
+                  model.decision(pic).pic == model.number_of(pic),
+              "%s: instance %d picture %u, owed at the restart, decided %s", name(), i,
+              model.number_of(pic),
+              model.decided(pic) ? describe(model.decision(pic)).c_str() : "never");
+      }
+      const unsigned next = state[i].started;
+      check(model.captured() > next, "%s: instance %d captured nothing after the restart", name(),
+            i);
+      if (state[i].stripe) {
+        check(model.number_of(next) == r && !model.has_predecessor(next) &&
+                  !model.settings_of(next).stripe_mode,
+              "%s: instance %d, in stripe mode at restart %u, numbered its next picture %u (%s, "
+              "%s)", name(), i, r, model.number_of(next),
+              model.has_predecessor(next) ? "with a predecessor" : "without a predecessor",
+              model.settings_of(next).stripe_mode ? "stripe mode" : "standalone");
+      } else {
+        int at_m = -1;
+        for (unsigned pic = 0; pic < model.captured() && at_m < 0; ++pic)
+          if (!model.settings_of(pic).stripe_mode) at_m = int(pic);
+        check(at_m > 0 && model.number_of(unsigned(at_m)) == m &&
+                  model.has_predecessor(unsigned(at_m)),
+              "%s: instance %d applied the set at picture %u, expected m = %u with its "
+              "predecessor", name(), i, at_m > 0 ? model.number_of(unsigned(at_m)) : 0u, m);
+      }
+    }
+  }
+
+  // Every record since the commit: standalone ones are the own statistics, and unflagged
+  // ones in stripe mode the sum of the own statistics and the record of the same picture
+  // last received from upstream.
+  void check_records() {
+    unsigned checked = 0;
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& model = *bench.dut(i).model;
+      for (size_t k = at_commit.stats[i]; k < link.stats[i].size(); ++k) {
+        const StatsSeen& seen = link.stats[i][k];
+        if (seen.cycle <= reset_cycle[i] || seen.restart()) continue;
+        const int pic = model.find_picture(uint16_t(seen.pic()));
+        check(pic >= 0, "%s: instance %d sent the record of picture %u, which its model never "
+              "captured", name(), i, seen.pic());
+        const memc::Settings& s = model.settings_of(unsigned(pic));
+        memc::PicStats expected = model.stats(unsigned(pic));
+        if (s.stripe_mode && !s.chain_first) {
+          const StatsSeen* upstream = nullptr;
+          for (const StatsSeen& before : link.stats[i - 1])
+            if (before.cycle < seen.cycle && before.pic() == seen.pic() && !before.restart())
+              upstream = &before;
+          check(upstream != nullptr, "%s: instance %d sent the unflagged record of picture %u in "
+                "stripe mode, and no record of it came from upstream", name(), i, seen.pic());
+          expected = memc::add_stats(memc::unpack_link_stats(upstream->bits), expected);
+          expected.pic = uint16_t(seen.pic());
+        }
+        check(memc::pack_link_stats(expected, false) == seen.bits, "%s: instance %d record of "
+              "picture %u (%s) at edge %" PRIu64 " differs from the %s", name(), i, seen.pic(),
+              s.stripe_mode ? "stripe mode" : "standalone", seen.cycle,
+              s.stripe_mode && !s.chain_first ? "sum with the upstream record" : "own statistics");
+        ++checked;
+      }
+    }
+    note("%s: %u statistics records since the commit checked", name(), checked);
+  }
+
+  // The stats link of instances that have left stripe mode drops records of pictures
+  // outside the next eight and sets ERR_STATUS.LINK, which the model does not count, so
+  // LINK is left out.
+  void finish() {
+    for (int i = 0; i < 4; ++i) bench.dut(i).finish_input();
+    for (int i = 0; i < 4; ++i) bench.dut(i).wait_outputs();
+    bench.check_link_sent();
+    for (int i = 0; i < 4; ++i) {
+      Instance& dut = bench.dut(i);
+      dut.check_counters(reg::kErrLink);
+      dut.check_irq_steady();
+      const uint32_t status = dut.read(reg::kStatus);
+      check(!(status & reg::kStatusPending), "%s: instance %d STATUS 0x%x at the end", name(), i,
+            status);
+    }
+    check_records();
+  }
+
+  unsigned outputs() const {
+    unsigned total = 0;
+    for (int i = 0; i < 4; ++i) total += bench.dut(i).sink.pictures_seen();
+    return total;
+  }
+};
+
+// Picture n for every instance, padded or after stray beats in cause, and only its first
+// part for held
+void send_flagged(LeaveChain& chain, int cause, int held, bool stray) {
+  const unsigned t = chain.t_n;
+  for (int i = 0; i < 4; ++i) {
+    std::vector<memc::Beat> beats = stripe_beats(t, i);
+    if (i == cause && stray) chain.bench.dut(i).send_beats(stray_beats(i));
+    if (i == cause && !stray) {
+      const unsigned per_line = kLayout.width(i) / 4;
+      beats = cut_line(beats, kLayout.width(i), 1 + chain.rng.below(kLayout.height - 2),
+                       1 + chain.rng.below(per_line - 1));
+    }
+    if (i == held)
+      chain.feed_part(i, beats, t);
+    else
+      chain.feed_beats(i, beats, t);
+  }
+  chain.wait_sources();
+}
+
+// RESTART WHILE DECISIONS ARE OWED
+// The flagged record of picture n is held back in instance held until the early instances
+// have applied the set at m, so the restart meets them while they owe the decisions of n and
+// n + 1. The other instances are still in stripe mode and take it as a restart.
+void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, int held,
+                   const std::vector<int>& early, bool stray) {
+  LeaveChain chain(bench, what, rng);
+  chain.start();
+  send_flagged(chain, cause, held, stray);
+  chain.commit_leave();
+
+  // Early instances through m, or through m + 1
+  const unsigned extra = rng.below(2);
+  const unsigned t_m = chain.t_n + kApplyLead;
+  for (int i : early) chain.feed_to(i, t_m + 1 + extra);
+  for (int i : early) chain.wait_started(i, t_m + 1 + extra, "early instance past m");
+  bench.run(rng.below(400));
+
+  // Let the flag through, then the rest of the input
+  chain.release(held);
+  const uint16_t r = expect_restart(bench, chain.link, chain.before_n, chain.n, chain.n,
+                                    chain.name());
+  chain.check_window(early);
+  const unsigned end = chain.t_n + 7;
+  for (int i = 0; i < 4; ++i) chain.feed_to(i, end);
+  chain.finish();
+  chain.check_settled(r);
+  note("%s: restart %u, %u outputs against the models", chain.name(), r, chain.outputs());
+}
+
+struct FlagCase {
+  int cause, held;
+  std::vector<int> early;
+  bool stray;
+};
+
+void run_flag_cases(Bench& bench, const char* test, const std::vector<FlagCase>& cases) {
+  unsigned index = 0;
+  for (const FlagCase& c : cases) {
+    Rng rng(bench.seed() * 16 + index++);
+    if (!selected(bench, index)) continue;
+    char what[96];
+    snprintf(what, sizeof what, "%s case %u, %s in instance %d, instance %d held", test, index,
+             c.stray ? "stray beats" : "padded picture", c.cause, c.held);
+    leave_flagged(bench, what, rng, c.cause, c.held, c.early, c.stray);
+  }
+}
+
+// First, middle and last instance as the cause, with the leader in stripe mode at the restart
+std::vector<FlagCase> leader_cases(bool stray) {
+  return {{0, 3, {0, 1, 2}, stray}, {2, 2, {0, 1}, stray}, {3, 3, {0, 1, 2}, stray},
+          {0, 1, {0}, stray}};
+}
+
+}  // namespace
+
+// LEAVING WITHOUT A RESTART
+// All four apply the set at m. The instance held back runs up to a picture behind, so the
+// decisions of the last pictures in stripe mode reach the early instances after their apply,
+// and a held leader sends them after its own.
+MEMC_CHAIN_TEST(leave_plain, 9201) {
+  const int held_choices[] = {3, 2, -1, 3};
+  unsigned index = 0;
+  for (int held : held_choices) {
+    Rng rng(bench.seed() * 16 + index++);
+    if (!selected(bench, index)) continue;
+    char what[64];
+    snprintf(what, sizeof what, "leave_plain case %u, %s", index,
+             held < 0 ? "no instance held" : held == 3 ? "leader held" : "instance 2 held");
+    LeaveChain chain(bench, what, rng);
+    chain.start();
+    send_flagged(chain, -1, held, false);
+    chain.commit_leave();
+
+    const unsigned t_m = chain.t_n + kApplyLead, extra = rng.below(2);
+    for (int i = 0; i < 4; ++i)
+      if (i != held) chain.feed_to(i, t_m + 1 + extra);
+    for (int i = 0; i < 4; ++i)
+      if (i != held) chain.wait_started(i, t_m + 1 + extra, "instance past m");
+    bench.run(rng.below(400));
+    if (held >= 0) chain.release(held);
+    for (int i = 0; i < 4; ++i) chain.feed_to(i, chain.t_n + 7);
+    chain.finish();
+
+    // No restart, every picture in stripe mode with the leader's decision, m in all four
+    check(chain.link.count_decisions(chain.at_commit, 3, is_restart) == 0, "%s: restart after "
+          "the commit", chain.name());
+    const unsigned decisions = check_decisions(bench, chain.link, chain.sequence, chain.name());
+    check(decisions == chain.t_n + kApplyLead - 1, "%s: %u decisions sent, those of %u to %u "
+          "expected", chain.name(), decisions, chain.first, chain.m - 1);
+    unsigned late = 0;
+    for (size_t k = chain.at_commit.decisions[3]; k < chain.link.decisions[3].size(); ++k)
+      late += is_decision(chain.link.decisions[3][k].record);
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& model = *bench.dut(i).model;
+      for (unsigned pic = 1; pic < model.captured(); ++pic) {
+        const bool before_m = pic < t_m;
+        check(model.settings_of(pic).stripe_mode == before_m, "%s: instance %d picture %u "
+              "captured %s", chain.name(), i, model.number_of(pic),
+              before_m ? "standalone, before m" : "in stripe mode, from m on");
+        if (!before_m) continue;
+        const DecisionSeen* sent = chain.link.find_decision(chain.sequence, 3, [&](const memc::Decision& d) {
+          return is_decision(d) && d.pic == model.number_of(pic);
+        });
+        check(sent && model.decided(pic) && model.decision(pic) == sent->record, "%s: instance %d "
+              "picture %u decided %s, the leader sent %s", chain.name(), i, model.number_of(pic),
+              model.decided(pic) ? describe(model.decision(pic)).c_str() : "never",
+              sent ? describe(sent->record).c_str() : "none");
+      }
+      check(model.number_of(t_m) == chain.m && model.has_predecessor(t_m), "%s: instance %d "
+            "picture at m numbered %u", chain.name(), i, model.number_of(t_m));
+    }
+    note("%s: %u decisions sent after the commit, %u outputs against the models", chain.name(),
+         late, chain.outputs());
+  }
+}
+
+MEMC_CHAIN_TEST(leave_pad, 9202) { run_flag_cases(bench, "leave_pad", leader_cases(false)); }
+
+MEMC_CHAIN_TEST(leave_stray, 9203) { run_flag_cases(bench, "leave_stray", leader_cases(true)); }
+
+// RESTART FROM A FORMER LEADER
+// Instance 2 holds back the flagged record of n while the other three, the leader among
+// them, apply the set at m. The leader's chain record of n, a picture it captured in stripe
+// mode, must carry the bit, and the former leader sends the restart it asks for.
+MEMC_CHAIN_TEST(leave_former_leader, 9205) {
+  run_flag_cases(bench, "leave_former_leader", {{1, 2, {0, 1, 3}, false},
+                                                {0, 2, {0, 1, 3}, true},
+                                                {2, 2, {0, 1, 3}, false}});
+}
+
+// RESET OF A FOLLOWER WHILE LEAVING
+// Instance f is reset inside picture n, after the commit, and brought back into stripe mode
+// with its stripe settings, so its first record after the reset is flagged. The early
+// instances upstream of it have applied the set or are about to, and the instances after it
+// are still in stripe mode with their records of n waiting for it. The leader's restart
+// settles the early instances and renumbers the others, f included.
+// Only an apply takes a follower out of stripe mode, and the leader sends none once it has
+// applied the set, so f stays in stripe mode. It gets one picture after the restart, which
+// it must hold undecided, and no more, because further pictures would only fill its rings.
+MEMC_CHAIN_TEST(leave_reset, 9204) {
+  struct ResetCase {
+    int reset;
+    bool before_m;  // reset before the early instances start m
+  };
+  const ResetCase cases[] = {{2, false}, {1, true}, {2, true}, {1, false}};
+  unsigned index = 0;
+  for (const ResetCase& c : cases) {
+    Rng rng(bench.seed() * 16 + index++);
+    if (!selected(bench, index)) continue;
+    char what[96];
+    snprintf(what, sizeof what, "leave_reset case %u, instance %d reset %s m", index, c.reset,
+             c.before_m ? "before the early instances reach" : "after the early instances start");
+    LeaveChain chain(bench, what, rng);
+    chain.start();
+    send_flagged(chain, -1, c.reset, false);
+    chain.commit_leave();
+
+    std::vector<int> early;
+    for (int i = 0; i < c.reset; ++i) early.push_back(i);
+    const unsigned t_m = chain.t_n + kApplyLead, extra = rng.below(2);
+    Instance& dut = bench.dut(c.reset);
+    auto reset = [&] {
+      chain.rest[c.reset].clear();
+      bench.reset_instance(c.reset, 8);
+      chain.reset_cycle[c.reset] = bench.cycle();
+      bring_up(dut);
+      traffic(dut, 0.85, 0.85, 60, 40);
+    };
+    for (int i : early) chain.feed_to(i, t_m + 1 + extra);
+    if (c.before_m) reset();
+    for (int i : early) chain.wait_started(i, t_m + 1 + extra, "early instance past m");
+    if (!c.before_m) reset();
+
+    // Back into stripe mode with one picture, the restart, then one picture more
+    check(dut.commit(chain.stripe[c.reset]) == 0, "%s: stripe settings refused after the reset",
+          chain.name());
+    chain.feed(c.reset, chain.t_n + 1);
+    const uint16_t r = expect_restart(bench, chain.link, chain.before_n, chain.n, chain.n,
+                                      chain.name());
+    chain.check_window(early);
+    chain.feed(c.reset, chain.t_n + 2);
+    for (int i = 0; i < 4; ++i)
+      if (i != c.reset) chain.feed_to(i, chain.t_n + 7);
+    chain.finish();
+    chain.check_settled(r);
+
+    const memc::Model& back = *dut.model;
+    check(back.captured() == 2 && back.restarts() == 1 && back.decided(0) &&
+              video_without_cut(back.decision(0)) && back.number_of(1) == r &&
+              back.settings_of(1).stripe_mode && !back.decided(1),
+          "%s: instance %d after its reset: %u pictures, %u restarts, picture 0 %s, the next "
+          "one expected as picture %u in stripe mode and undecided", chain.name(), c.reset,
+          back.captured(), back.restarts(),
+          back.captured() && back.decided(0) ? describe(back.decision(0)).c_str() : "undecided", r);
+    note("%s: restart %u, %u outputs against the models", chain.name(), r, chain.outputs());
+  }
+}
