@@ -57,46 +57,86 @@ module memc_dec_link
   // MODE CHANGES
   // Pictures captured in stripe mode take their decisions over the link even
   // after a commit has cleared STRIPE_MODE, so that all four instances decide
-  // them alike. While any of them is owed, the former leader sends them on the
-  // link, and the decisions of the own detector wait.
+  // them alike. Until the sequencer has taken all of them, the former leader
+  // sends them and its restarts on the link, and the decisions of the own
+  // detector wait. A restart from the link settles them as video.
   logic                mode_q;
   logic                leader_q;
-  logic                owed;
+  logic                owed;          // pictures before owed_end wait for decisions
   logic [PicWidth-1:0] owed_end;      // first picture captured standalone
+  logic                owed_sender;   // the former leader
+  logic                left;          // standalone since stripe mode was left
+  logic                left_now;
+  logic                settled;       // a restart decided the owed pictures
+  logic [PicWidth-1:0] taken_pic;     // next decision the sequencer takes
+  logic [PicWidth-1:0] taken_next;
   logic                mode_left;
   logic                mode_entered;
-  logic                owed_pic;
+  logic                owe_start;
+  logic                owing;         // owed, also in the cycle of the mode change
+  logic [PicWidth-1:0] owing_end;
+  logic                owing_sender;
+  logic                owing_link;    // owed pictures still come over the link
+  logic                owed_pic;      // own decision of an owed picture
   logic [PicWidth-1:0] expect_pic;
+  logic                restart_valid_q;
+  logic                settle;
 
   assign mode_left    = mode_q && !stripe_mode;
   assign mode_entered = !mode_q && stripe_mode;
-  assign owed_pic     = owed && pic_before(cad_dec.pic, owed_end);
+  assign left_now     = mode_left || (left && !stripe_mode);
+
+  // The registers follow a mode change one cycle late, so its first cycle
+  // reads the new values from the inputs.
+  assign owe_start    = synced && pic_before(taken_pic, mode_pic);
+  assign owing        = mode_left ? owe_start : owed;
+  assign owing_end    = mode_left ? mode_pic : owed_end;
+  assign owing_sender = mode_left ? leader_q : owed_sender;
+  assign owing_link   = owing && (mode_left || !settled);
+  assign owed_pic     = owing && pic_before(cad_dec.pic, owing_end);
+
+  always_comb begin
+    taken_next = taken_pic;
+    if (restart_valid_q && restart_ready) taken_next = restart_pic;
+    else if (dec_valid && dec_ready) taken_next = dec.pic + 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_q   <= 1'b0;
-      leader_q <= 1'b0;
-      owed     <= 1'b0;
-      owed_end <= '0;
+      mode_q      <= 1'b0;
+      leader_q    <= 1'b0;
+      owed        <= 1'b0;
+      owed_end    <= '0;
+      owed_sender <= 1'b0;
+      left        <= 1'b0;
+      settled     <= 1'b0;
+      taken_pic   <= '0;
     end else begin
-      mode_q   <= stripe_mode;
-      leader_q <= leader;
+      mode_q    <= stripe_mode;
+      leader_q  <= leader;
+      taken_pic <= taken_next;
+      left      <= left_now;
       if (mode_left) begin
-        owed     <= synced && pic_before(expect_pic, mode_pic);
-        owed_end <= mode_pic;
-      end else if (mode_entered || !pic_before(expect_pic, owed_end)) begin
+        owed        <= owe_start;
+        owed_end    <= mode_pic;
+        owed_sender <= leader_q;
+      end else if (mode_entered || !pic_before(taken_pic, owed_end)) begin
         owed <= 1'b0;
       end
+      if (mode_left || mode_entered) settled <= 1'b0;
+      if (settle) settled <= 1'b1;
     end
   end
 
   // HELD REQUESTS
   logic                restart_held;
+  logic                restart_link;   // the held restart goes on the link
   logic [PicWidth-1:0] restart_target;
   logic                apply_held;
   logic [PicWidth-1:0] apply_target;
   logic                filter_on;      // decisions before filter_pic are stale
   logic [PicWidth-1:0] filter_pic;
+  logic                restart_ask;
   logic                restart_take;
   logic                send_restart;
   logic                send_apply;
@@ -112,18 +152,30 @@ module memc_dec_link
     else live <= 1'b1;
   end
 
-  assign restart_take = sender && restart_req && !restart_held
+  // After stripe mode the former leader takes only requests for owed
+  // pictures, to send on the link.
+  always_comb begin
+    if (stripe_mode) restart_ask = leader;
+    else if (left_now) restart_ask = owing_link && owing_sender && pic_before(restart_req_pic, owing_end);
+    else restart_ask = 1'b1;
+  end
+
+  assign restart_take = restart_req && restart_ask && !restart_held
                         && !(filter_on && pic_before(restart_req_pic, filter_pic));
   assign send_restart = restart_held;
   assign send_apply   = apply_held && !restart_held;
   assign cad_ready    = live && !restart_held && !apply_held && wait_room;
   assign cad_take     = cad_valid && cad_ready;
-  assign cad_stale    = (stripe_mode && !synced) || (filter_on && pic_before(cad_dec.pic, filter_pic));
+
+  // Owed pictures that this instance does not send on the link are dropped.
+  assign cad_stale = (stripe_mode && !synced) || (filter_on && pic_before(cad_dec.pic, filter_pic))
+                     || (!stripe_mode && owed_pic && !(owing_link && owing_sender));
   assign send_decision = cad_take && sender && !cad_stale;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_held   <= 1'b0;
+      restart_link   <= 1'b0;
       restart_target <= '0;
       apply_held     <= 1'b0;
       apply_target   <= '0;
@@ -132,6 +184,7 @@ module memc_dec_link
     end else begin
       if (restart_take) begin
         restart_held   <= 1'b1;
+        restart_link   <= stripe_mode || owing;
         restart_target <= restart_req_pic + PicWidth'(LinkRestartGap);
       end else if (send_restart) begin
         restart_held <= 1'b0;
@@ -145,13 +198,17 @@ module memc_dec_link
         apply_held <= 1'b0;
       end
 
+      // After stripe mode the filter ends at the first standalone picture,
+      // because r can lie after it and the own pictures from there on count.
       if (send_restart) begin
         filter_on  <= 1'b1;
-        filter_pic <= restart_target;
+        filter_pic <= (left_now && pic_before(owing_end, restart_target)) ? owing_end : restart_target;
       end else if (mode_left && synced && !leader_q) begin
         // The own detector of a follower decides nothing before the first
         // standalone picture, because those decisions come from the leader.
         filter_on  <= 1'b1;
+        filter_pic <= mode_pic;
+      end else if (mode_left && pic_before(mode_pic, filter_pic)) begin
         filter_pic <= mode_pic;
       end else if (mode_entered) begin
         filter_on <= 1'b0;
@@ -184,7 +241,7 @@ module memc_dec_link
   end
 
   assign send      = send_restart || send_apply || send_decision;
-  assign send_link = stripe_mode || (send_decision && owed_pic);
+  assign send_link = stripe_mode || (send_restart ? restart_link : !send_apply && owed_pic);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,8 +269,7 @@ module memc_dec_link
   dec_t                  wait_rec;
   logic [CountWidth-1:0] wait_count;
 
-  assign link_take = link_decision_valid_i
-                     && (stripe_mode || (owed && !link_decision_i.apply && !link_decision_i.restart));
+  assign link_take = link_decision_valid_i && (stripe_mode || (owing_link && !link_decision_i.apply));
   assign wait_push = loop_valid && !stripe_mode && (owed || wait_valid);
   assign wait_pop  = wait_valid && (stripe_mode || !owed);
   assign loop_take = !stripe_mode && (wait_valid ? wait_pop : loop_valid && !owed);
@@ -239,13 +295,16 @@ module memc_dec_link
   // RECEIVE
   // The record is registered first, because the link runs across the chip.
   logic in_valid;
+  logic in_link;  // taken from link_decision_i
   dec_t in_rec;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
+      in_link  <= 1'b0;
     end else begin
       in_valid <= link_take || loop_take;
+      in_link  <= link_take;
     end
   end
 
@@ -254,25 +313,45 @@ module memc_dec_link
   end
 
   logic                  is_restart;
+  logic                  restart_in;    // offered to the sequencer
   logic                  is_apply;
   logic                  is_decision;
   logic                  accepting;
+  logic                  link_ignored;  // standalone, not an owed picture expected
+  logic                  filling;       // settled pictures still to be queued
   logic [CountWidth-1:0] count;
   logic                  room;
   logic                  push;
   logic                  pop;
   logic                  bad;
+  dec_t                  video;
 
-  assign is_restart  = in_valid && in_rec.restart && !in_rec.apply;
-  assign is_apply    = in_valid && in_rec.apply && !in_rec.restart;
-  assign is_decision = in_valid && !in_rec.apply && !in_rec.restart;
-  assign accepting   = synced || !stripe_mode;
-  assign room        = (count != CountWidth'(Depth));
-  assign push        = is_decision && accepting && (in_rec.pic == expect_pic) && room;
-  assign pop         = dec_valid && dec_ready && !is_restart;
+  assign is_restart   = in_valid && in_rec.restart && !in_rec.apply;
+  assign restart_in   = is_restart && (stripe_mode || !in_link);
+  assign is_apply     = in_valid && in_rec.apply && !in_rec.restart;
+  assign is_decision  = in_valid && !in_rec.apply && !in_rec.restart;
+  assign accepting    = synced || !stripe_mode;
+  assign link_ignored = in_link && !stripe_mode
+                        && !(owing_link && pic_before(in_rec.pic, owing_end));
+  assign filling      = settled && owed && pic_before(expect_pic, owed_end);
+  assign room         = (count != CountWidth'(Depth));
+  assign push         = (is_decision && accepting && !link_ignored && (in_rec.pic == expect_pic) && room)
+                        || (filling && room);
+  assign pop          = dec_valid && dec_ready;
   assign bad = (in_valid && in_rec.apply && in_rec.restart)
-               || (is_decision && accepting && !push)
+               || (is_decision && accepting && !link_ignored && !push)
                || (is_apply && accepting && apply_valid && !apply_ready);
+
+  // A restart settles the owed pictures when it comes after the mode change,
+  // or when the sequencer has not taken it by then. The queue is emptied and
+  // refilled with video decisions from the first picture not taken.
+  assign settle = (is_restart && in_link && !stripe_mode && owing_link)
+                  || (mode_left && restart_valid_q);
+
+  always_comb begin
+    video     = '0;
+    video.pic = expect_pic;
+  end
 
   // QUEUE
   dec_t                 slot [Depth];
@@ -289,9 +368,14 @@ module memc_dec_link
       count      <= '0;
       write_slot <= '0;
       read_slot  <= '0;
-    end else if (is_restart) begin
+    end else if (restart_in) begin
       synced     <= 1'b1;
       expect_pic <= in_rec.pic;
+      count      <= '0;
+      write_slot <= '0;
+      read_slot  <= '0;
+    end else if (settle) begin
+      expect_pic <= taken_next;
       count      <= '0;
       write_slot <= '0;
       read_slot  <= '0;
@@ -307,17 +391,21 @@ module memc_dec_link
   end
 
   always_ff @(posedge clk) begin
-    if (push) slot[write_slot] <= in_rec;
+    if (push) slot[write_slot] <= filling ? video : in_rec;
   end
 
   // APPLY AND RESTART
+  // Standalone, a restart from the link is never offered, because the
+  // sequencer neither ends its sequence nor renumbers for it.
+  assign restart_valid = restart_valid_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apply_valid   <= 1'b0;
-      apply_pic     <= '0;
-      restart_valid <= 1'b0;
-      restart_pic   <= '0;
-      err_pulse     <= 1'b0;
+      apply_valid     <= 1'b0;
+      apply_pic       <= '0;
+      restart_valid_q <= 1'b0;
+      restart_pic     <= '0;
+      err_pulse       <= 1'b0;
     end else begin
       err_pulse <= bad;
 
@@ -328,11 +416,11 @@ module memc_dec_link
         apply_valid <= 1'b0;
       end
 
-      if (is_restart) begin
-        restart_valid <= 1'b1;
-        restart_pic   <= in_rec.pic;
-      end else if (restart_ready) begin
-        restart_valid <= 1'b0;
+      if (restart_in) begin
+        restart_valid_q <= 1'b1;
+        restart_pic     <= in_rec.pic;
+      end else if (restart_ready || settle) begin
+        restart_valid_q <= 1'b0;
       end
     end
   end
@@ -350,21 +438,28 @@ module memc_dec_link
       dec_valid |-> dec.pic + PicWidth'(count) == expect_pic);
   dec_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid && !dec_ready && !is_restart |=> dec_valid && $stable(dec));
+      dec_valid && !dec_ready && !restart_in && !settle |=> dec_valid && $stable(dec));
   apply_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       apply_valid && !apply_ready && !is_apply |=> apply_valid && $stable(apply_pic));
   restart_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restart_valid && !restart_ready && !is_restart |=> restart_valid && $stable(restart_pic));
+      restart_valid && !restart_ready && !restart_in && !settle |=> restart_valid && $stable(restart_pic));
   quiet_follower_a :
   assert property (@(posedge clk) disable iff (!rst_n) !sender |-> !send);
 
-  // No decision before the last restart sent, and none in stripe mode before
-  // the first restart has come back
+  // The sequencer takes decisions in picture order, and no restart in the
+  // cycle stripe mode is left.
+  taken_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && dec_ready |-> dec.pic == taken_pic);
+  restart_not_left_a :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_valid && restart_ready |-> !mode_left);
+
+  // No decision on the link before the last restart sent, and none in stripe
+  // mode before the first restart has come back
   no_stale_decision_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send_decision |-> !(filter_on && pic_before(cad_dec.pic, filter_pic)));
+      send_decision && send_link |-> !(filter_on && pic_before(cad_dec.pic, filter_pic)));
   synced_decision_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_decision && stripe_mode |-> synced);
@@ -375,9 +470,19 @@ module memc_dec_link
   owed_standalone_a :
   assert property (@(posedge clk) disable iff (!rst_n) owed |-> !mode_q);
   link_owed_only_a :
-  assert property (@(posedge clk) disable iff (!rst_n) send && send_link |-> stripe_mode || owed);
+  assert property (@(posedge clk) disable iff (!rst_n) send && send_link |-> stripe_mode || owing_sender);
+  link_owed_decision_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_decision && send_link && !stripe_mode |-> owing_link && owing_sender);
+  own_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cad_take && !stripe_mode && owing && !pic_before(cad_dec.pic, owing_end) |-> send_decision && !send_link);
   owed_first_a :
   assert property (@(posedge clk) disable iff (!rst_n) owed && !stripe_mode |-> !loop_take);
+  link_loop_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_take && loop_take));
+  fill_owed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) filling |-> !is_decision || link_ignored);
   wait_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) wait_push |-> wait_count < CountWidth'(Depth));
   loop_quiet_a :

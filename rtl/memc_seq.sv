@@ -432,6 +432,19 @@ module memc_seq
   pic_t                        cap_apply_req_pic;
   logic                        cap_link_err_pulse;
 
+  // A restart still offered in the first cycle after a commit has left stripe
+  // mode is held back. The decision link withdraws it on that edge and settles
+  // the owed pictures instead.
+  logic stripe_mode_q;
+  logic restart_offered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stripe_mode_q <= 1'b0;
+    else stripe_mode_q <= link_stripe_mode;
+  end
+
+  assign restart_offered = link_restart_valid && !(stripe_mode_q && !link_stripe_mode);
+
   memc_seq_capture #(
       .GenWidth  (GenWidth),
       .out_set_t (out_set_t),
@@ -520,7 +533,7 @@ module memc_seq
       .link_apply_valid  (link_apply_valid),
       .link_apply_ready  (link_apply_ready),
       .link_apply_pic    (link_apply_pic),
-      .link_restart_valid(link_restart_valid),
+      .link_restart_valid(restart_offered),
       .link_restart_ready(link_restart_ready),
       .link_restart_pic  (link_restart_pic),
       .stats_restart     (stats_restart),
