@@ -31,6 +31,24 @@ module tb_memc_dec_link_switch;
   logic           restart_valid [Units];
   pic_t           restart_pic   [Units];
   logic           err_pulse     [Units];
+  logic           seq_ready     [Units];  // the sequencer takes decisions
+  logic           seq_restart   [Units];  // the sequencer takes restarts
+  logic           mode_was      [Units];
+  logic           dec_ready     [Units];
+  logic           restart_ready [Units];
+
+  // As in the sequencer, nothing is taken while a restart waits, and no
+  // restart in the first cycle after stripe mode was left.
+  always_comb begin
+    for (int u = 0; u < Units; u++) begin
+      dec_ready[u] = seq_ready[u] && !restart_valid[u];
+      restart_ready[u] = seq_restart[u] && !(mode_was[u] && !stripe_mode[u]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int u = 0; u < Units; u++) mode_was[u] <= rst_n && stripe_mode[u];
+  end
 
   // The leader's output reaches both instances, the leader included.
   for (genvar u = 0; u < Units; u++) begin : g_unit
@@ -52,13 +70,13 @@ module tb_memc_dec_link_switch;
         .link_decision_valid_i(valid_o[Lead]),
         .link_decision_i      (rec_o[Lead]),
         .dec_valid            (dec_valid[u]),
-        .dec_ready            (1'b1),
+        .dec_ready            (dec_ready[u]),
         .dec                  (dec[u]),
         .apply_valid          (apply_valid[u]),
         .apply_ready          (1'b1),
         .apply_pic            (apply_pic[u]),
         .restart_valid        (restart_valid[u]),
-        .restart_ready        (1'b1),
+        .restart_ready        (restart_ready[u]),
         .restart_pic          (restart_pic[u]),
         .err_pulse            (err_pulse[u])
     );
@@ -77,6 +95,7 @@ module tb_memc_dec_link_switch;
   // Every instance takes what it is offered at once.
   link_decision_t taken[Units][$];
   int             link_sent[$];  // pictures of decisions on link_decision_o
+  pic_t           link_restarts[$];
   int             link_errors[Units];
   pic_t           restarts[Units][$];
 
@@ -84,11 +103,12 @@ module tb_memc_dec_link_switch;
     cycle <= cycle + 1;
     if (rst_n) begin
       for (int u = 0; u < Units; u++) begin
-        if (dec_valid[u] && !restart_valid[u]) taken[u].push_back(dec[u]);
-        if (restart_valid[u]) restarts[u].push_back(restart_pic[u]);
+        if (dec_valid[u] && dec_ready[u]) taken[u].push_back(dec[u]);
+        if (restart_valid[u] && restart_ready[u]) restarts[u].push_back(restart_pic[u]);
         if (err_pulse[u]) link_errors[u]++;
       end
       if (valid_o[Lead] && !rec_o[Lead].restart && !rec_o[Lead].apply) link_sent.push_back(int'(rec_o[Lead].pic));
+      if (valid_o[Lead] && rec_o[Lead].restart) link_restarts.push_back(rec_o[Lead].pic);
       if (valid_o[Follow]) fail("the follower sent a record");
     end
   end
@@ -146,11 +166,14 @@ module tb_memc_dec_link_switch;
       cad_dec[u] = '0;
       restart_req[u] = 1'b0;
       restart_req_pic[u] = '0;
+      seq_ready[u] = 1'b1;
+      seq_restart[u] = 1'b1;
       taken[u].delete();
       restarts[u].delete();
       link_errors[u] = 0;
     end
     link_sent.delete();
+    link_restarts.delete();
     wait_cycles(3);
     rst_n = 1'b1;
     wait_cycles(3);
@@ -170,6 +193,187 @@ module tb_memc_dec_link_switch;
         fail($sformatf("%s: unit %0d decision %0d is pic %0d cadence %0d, expected pic %0d cadence %0d", what,
                        u, k, taken[u][k].pic, taken[u][k].cadence, pic, want.cadence));
     end
+  endtask
+
+  task automatic set_unit_mode(int u, bit stripe, pic_t first);
+    @(negedge clk);
+    stripe_mode[u] = stripe;
+    leader[u] = stripe && u == Lead;
+    mode_pic[u] = first;
+  endtask
+
+  // A restart a pad or a drop asks for, without waiting for it
+  task automatic ask_restart(pic_t flagged);
+    @(negedge clk);
+    restart_req[Lead] = 1'b1;
+    restart_req_pic[Lead] = flagged;
+    @(negedge clk);
+    restart_req[Lead] = 1'b0;
+  endtask
+
+  // A settled picture is decided as video without a cut.
+  function automatic link_decision_t video(pic_t pic);
+    link_decision_t d = '0;
+    d.pic = pic;
+    return d;
+  endfunction
+
+  task automatic expect_list(string what, int u, link_decision_t want[$]);
+    if (taken[u].size() != want.size()) begin
+      fail($sformatf("%s: unit %0d took %0d decisions, expected %0d", what, u, taken[u].size(), want.size()));
+      for (int k = 0; k < taken[u].size(); k++)
+        $display("  %s: unit %0d took pic %0d cadence %0d phase %0d cut %0d", what, u, taken[u][k].pic,
+                 taken[u][k].cadence, taken[u][k].phase, taken[u][k].cut);
+      return;
+    end
+    for (int k = 0; k < want.size(); k++)
+      if (taken[u][k] !== want[k])
+        fail($sformatf("%s: unit %0d decision %0d is pic %0d cadence %0d cut %0d, expected pic %0d cadence %0d cut %0d",
+                       what, u, k, taken[u][k].pic, taken[u][k].cadence, taken[u][k].cut, want[k].pic,
+                       want[k].cadence, want[k].cut));
+  endtask
+
+  task automatic expect_quiet(string what);
+    for (int u = 0; u < Units; u++)
+      if (link_errors[u] != 0) fail($sformatf("%s: unit %0d flagged %0d link errors", what, u, link_errors[u]));
+  endtask
+
+  task automatic start_synced();
+    reset_all();
+    set_mode(1'b1, '0);
+    restart(0);
+    for (int u = 0; u < Units; u++)
+      if (restarts[u].size() != 1 || restarts[u][0] != pic_t'(RestartGap))
+        fail($sformatf("unit %0d did not take the start-up restart", u));
+  endtask
+
+  // RESTART WHILE DECISIONS ARE OWED
+  // Pictures 8 to 11 are captured in stripe mode and the follower applies the
+  // standalone set at 12, while the leader stays in stripe mode. The leader
+  // sends 8 and 9, then the restart that a flagged record of 10 asks for. The
+  // follower decides 10 and 11 as video, takes no restart, and goes on with
+  // its own decisions of 12 to 15, which waited.
+  task automatic restart_follower_owes();
+    link_decision_t want[$];
+    start_synced();
+    offer(Lead, 8);
+    offer(Lead, 9);
+    wait_cycles(5);
+    set_unit_mode(Follow, 1'b0, 12);
+    for (int pic = 10; pic <= 15; pic++) offer(Follow, pic_t'(pic));
+    ask_restart(10);
+    wait_cycles(30);
+    for (int pic = 8; pic <= 9; pic++) want.push_back(decision(Lead, pic_t'(pic)));
+    expect_list("follower owes", Lead, want);
+    for (int pic = 10; pic <= 11; pic++) want.push_back(video(pic_t'(pic)));
+    for (int pic = 12; pic <= 15; pic++) want.push_back(decision(Follow, pic_t'(pic)));
+    expect_list("follower owes", Follow, want);
+    if (restarts[Lead].size() != 2 || restarts[Lead][1] != pic_t'(10 + RestartGap))
+      fail("follower owes: the leader took no restart at 18");
+    if (restarts[Follow].size() != 1) fail("follower owes: the follower took the restart as in stripe mode");
+    expect_quiet("follower owes");
+  endtask
+
+  // The leader sends 8 and 9, and both instances leave stripe mode at 12. The
+  // flagged record of 9 then asks for a restart, which the former leader sends
+  // on the link as 17, and one of 12 asks for nothing. With late set the
+  // request is taken in the last cycle of stripe mode. Both settle 10 and 11.
+  // The former leader's own decisions of 12 to 16 lie before 17 and are kept.
+  task automatic restart_leader_owes(bit late);
+    link_decision_t want[2][$];
+    string what = late ? "leader owes, late request" : "leader owes";
+    start_synced();
+    link_restarts.delete();
+    offer(Lead, 8);
+    offer(Lead, 9);
+    wait_cycles(5);
+    if (late) begin
+      @(negedge clk);
+      restart_req[Lead] = 1'b1;
+      restart_req_pic[Lead] = 9;
+      @(negedge clk);
+      restart_req[Lead] = 1'b0;
+      for (int u = 0; u < Units; u++) begin
+        stripe_mode[u] = 1'b0;
+        leader[u] = 1'b0;
+        mode_pic[u] = 12;
+      end
+    end else begin
+      set_mode(1'b0, 12);
+      ask_restart(12);
+      wait_cycles(5);
+      if (link_restarts.size() != 0) fail($sformatf("%s: a restart was sent for picture 12", what));
+      ask_restart(9);
+    end
+    wait_cycles(10);
+    for (int pic = 10; pic <= 16; pic++) begin
+      offer(Lead, pic_t'(pic));
+      offer(Follow, pic_t'(pic));
+    end
+    wait_cycles(30);
+    for (int u = 0; u < Units; u++) begin
+      for (int pic = 8; pic <= 9; pic++) want[u].push_back(decision(Lead, pic_t'(pic)));
+      for (int pic = 10; pic <= 11; pic++) want[u].push_back(video(pic_t'(pic)));
+      for (int pic = 12; pic <= 16; pic++) want[u].push_back(decision(u, pic_t'(pic)));
+      expect_list(what, u, want[u]);
+      if (restarts[u].size() != 1) fail($sformatf("%s: unit %0d took the restart as in stripe mode", what, u));
+    end
+    if (link_restarts.size() != 1 || link_restarts[0] != pic_t'(9 + RestartGap))
+      fail($sformatf("%s: %0d restarts on the link, expected one at 17", what, link_restarts.size()));
+    if (link_sent.size() != 2 || link_sent[0] != 8 || link_sent[1] != 9)
+      fail($sformatf("%s: %0d decisions on the link, expected those of 8 and 9", what, link_sent.size()));
+    expect_quiet(what);
+  endtask
+
+  // The follower has received 8 to 11 but its sequencer has taken none of
+  // them, the oldest being offered, when restart 19 arrives. All four are
+  // decided as video.
+  task automatic restart_untaken();
+    link_decision_t want[$];
+    start_synced();
+    set_unit_mode(Follow, 1'b0, 12);
+    seq_ready[Follow] = 1'b0;
+    for (int pic = 8; pic <= 11; pic++) offer(Lead, pic_t'(pic));
+    for (int pic = 12; pic <= 13; pic++) offer(Follow, pic_t'(pic));
+    wait_cycles(5);
+    ask_restart(11);
+    wait_cycles(5);
+    seq_ready[Follow] = 1'b1;
+    wait_cycles(20);
+    for (int pic = 8; pic <= 11; pic++) want.push_back(video(pic_t'(pic)));
+    for (int pic = 12; pic <= 13; pic++) want.push_back(decision(Follow, pic_t'(pic)));
+    expect_list("untaken", Follow, want);
+    if (restarts[Follow].size() != 1) fail("untaken: the follower took the restart as in stripe mode");
+    expect_quiet("untaken");
+  endtask
+
+  // The follower leaves stripe mode offset cycles after restart 18 is on the
+  // link. Its sequencer is busy with the start of picture 12 and takes no
+  // restart meanwhile, so the restart is taken or offered in stripe mode at
+  // the larger offsets and still settles 10 and 11 once the follower has left.
+  task automatic restart_at_apply(int offset);
+    link_decision_t want[$];
+    string what = $sformatf("apply at offset %0d", offset);
+    start_synced();
+    offer(Lead, 8);
+    offer(Lead, 9);
+    wait_cycles(5);
+    seq_restart[Follow] = 1'b0;
+    ask_restart(10);
+    while (!(valid_o[Lead] && rec_o[Lead].restart)) @(negedge clk);
+    repeat (offset) @(negedge clk);
+    stripe_mode[Follow] = 1'b0;
+    mode_pic[Follow] = 12;
+    wait_cycles(3);
+    seq_restart[Follow] = 1'b1;
+    for (int pic = 10; pic <= 13; pic++) offer(Follow, pic_t'(pic));
+    wait_cycles(30);
+    for (int pic = 8; pic <= 9; pic++) want.push_back(decision(Lead, pic_t'(pic)));
+    for (int pic = 10; pic <= 11; pic++) want.push_back(video(pic_t'(pic)));
+    for (int pic = 12; pic <= 13; pic++) want.push_back(decision(Follow, pic_t'(pic)));
+    expect_list(what, Follow, want);
+    if (restarts[Follow].size() != 1) fail($sformatf("%s: the follower took the restart", what));
+    expect_quiet(what);
   endtask
 
   // LEAVING STRIPE MODE
@@ -274,7 +478,12 @@ module tb_memc_dec_link_switch;
     leave_stripe_mode();
     reenter_stripe_mode();
     enter_stripe_mode();
-    $display("METRIC: switches leave, enter again and enter, %0d cycles", cycle);
+    restart_follower_owes();
+    restart_leader_owes(1'b0);
+    restart_leader_owes(1'b1);
+    restart_untaken();
+    for (int offset = 0; offset <= 4; offset++) restart_at_apply(offset);
+    $display("METRIC: switches leave, enter again, enter and 9 restarts while owed, %0d cycles", cycle);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
