@@ -3,8 +3,7 @@
 DV_TESTS += link_leave_follower link_leave_leader link_upstream_window link_restart_held \
   link_restart_behind link_leave_restart
 
-# link_leave_restart: an instance that has left stripe mode ignores the restart that meets it
-# while it owes decisions of pictures captured in stripe mode, so its follower cases stall for
-# good, and a former leader leaves the restart bit of an upstream record of such a picture out
-# of its chain record and sends the decision instead of the restart.
+# link_leave_restart: a former leader leaves the restart bit of an upstream record of a picture
+# captured in stripe mode out of its chain record once it has applied the standalone set, and
+# sends the decision of that picture in place of the restart.
 DV_KNOWN_ISSUES += link_leave_restart

@@ -771,7 +771,9 @@ class LeaveRestart {
     const bool queued = route_ == Route::Queued;
     const int padded = route_ == Route::Stray || queued ? -1 : 10;
     const uint16_t flagged = queued ? 11 : 10;
+    size_t in_stripe_mode = SIZE_MAX;  // records sent before picture 12 was presented
     start(false);
+    dut_.own_records = false;
     TestLeader leader(bench_, dut_, stripe_);
     leader.min_delay = 1;
     leader.max_delay = 40;
@@ -812,12 +814,23 @@ class LeaveRestart {
       bench_.run(4);
       for (unsigned number = kApplyAt; number <= kLast; ++number) picture(number, padded);
     } else {
-      for (unsigned number = 11; number <= kLast; ++number) picture(number, padded);
-      bench_.run_until([&] { return starts() > kFirstStandalone && leader.held() >= held; },
-                       "start of picture 12 and the held records");
+      // The flag of 11 counts only while the instance is in stripe mode
+      unsigned next = 11;
+      if (queued) {
+        picture(next++, padded);
+        bench_.run_until([&] { return dut_.link_records.size() >= 5; }, "record of 11");
+      }
+      for (unsigned number = next; number <= kLast; ++number) picture(number, padded);
+      bench_.run_until([&] {
+        if (starts() == kFirstStandalone && dut_.source.presenting_sop())
+          in_stripe_mode = std::min(in_stripe_mode, dut_.link_records.size());
+        return starts() > kFirstStandalone && leader.held() >= held;
+      }, "start of picture 12 and the held records");
       bench_.run(delay_);
       leader.release();
     }
+    check(leader.restarts() == 2, "%s: no record from 10 on reached the leader with the restart "
+          "bit", what_);
 
     bench_.run_until([&] { return dut_.source.empty(); }, "pictures up to 19 accepted");
     bench_.run_until([&] {
@@ -825,6 +838,23 @@ class LeaveRestart {
     }, "records of every picture");
     dut_.set_enable(false);
     drain_and_check(dut_);
+
+    // Own records against the model. A record of a picture captured in stripe mode and sent
+    // after the apply may carry the restart bit or not, because Restart requests has a
+    // standalone instance never set it, so only its statistics are compared.
+    memc::Model& model = *dut_.model;
+    check(dut_.link_records.size() == model.captured(), "%s: %zu statistics records, %u pictures "
+          "captured", what_, dut_.link_records.size(), model.captured());
+    for (unsigned pic = 0; pic < model.captured(); ++pic) {
+      memc::PicStats expected = model.stats(pic);
+      expected.pic = model.number_of(pic);
+      bool restart = model.record_restart(pic);
+      if (pic >= in_stripe_mode && model.settings_of(pic).stripe_mode)
+        restart = record_restart(dut_.link_records[pic]);
+      check(dut_.link_records[pic] == memc::pack_link_stats(expected, restart), "%s: statistics "
+            "record of picture %u differs from the model (restart bit %d, model %d)", what_,
+            expected.pic, record_restart(dut_.link_records[pic]), model.record_restart(pic));
+    }
 
     const unsigned taken = check_taken(dut_, leader, 0, leader.sent.size(), 0,
                                        dut_.model->captured() - 1, what_);
@@ -973,16 +1003,18 @@ class LeaveRestart {
 
 }  // namespace
 
+// Case N takes route N mod 6 with a seed of its own, the former leader's cases last, and
 // +case=N runs case N alone
 MEMC_TEST(link_leave_restart, 9106) {
   const Route routes[] = {Route::Pad, Route::AtApply, Route::Stray, Route::Queued,
                           Route::BeforeApply, Route::FormerLeader};
+  const unsigned count = 6, rounds = 3;
   const std::string only = bench.option("case", "");
-  unsigned index = 0;
-  for (unsigned round = 0; round < 2; ++round) {
-    for (Route route : routes) {
+  for (bool leads : {false, true}) {
+    for (unsigned index = 0; index < count * rounds; ++index) {
+      const Route route = routes[index % count];
+      if ((route == Route::FormerLeader) != leads) continue;
       if (only.empty() || std::stoul(only) == index) LeaveRestart(bench, route, index).run();
-      ++index;
     }
   }
 }
