@@ -821,9 +821,11 @@ class LeaveRestart {
         bench_.run_until([&] { return dut_.link_records.size() >= 5; }, "record of 11");
       }
       for (unsigned number = next; number <= kLast; ++number) picture(number, padded);
+      bool presented = false;
       bench_.run_until([&] {
-        if (starts() == kFirstStandalone && dut_.source.presenting_sop())
-          in_stripe_mode = std::min(in_stripe_mode, dut_.link_records.size());
+        presented = presented || starts() > kFirstStandalone ||
+                    (starts() == kFirstStandalone && dut_.source.presenting_sop());
+        if (!presented) in_stripe_mode = dut_.link_records.size();
         return starts() > kFirstStandalone && leader.held() >= held;
       }, "start of picture 12 and the held records");
       bench_.run(delay_);
@@ -988,7 +990,7 @@ class LeaveRestart {
           "%s: %u pictures captured, outputs of 10 %s, of 11 %s, last output from picture %u",
           what_, captured, ten ? "made" : "missing", eleven ? "made" : "missing",
           dut_.outputs.empty() ? 0 : dut_.outputs.back().a);
-    note("case %s: %u outputs against the model", what_, dut_.sink.pictures_seen());
+    note("%s: %u outputs against the model", what_, dut_.sink.pictures_seen());
   }
 
   Bench& bench_;
