@@ -1,9 +1,9 @@
 # Leaving stripe mode with pictures in flight, restarts to numbers still held and upstream
 # records of a standalone instance, at the ports of one instance
 DV_TESTS += link_leave_follower link_leave_leader link_upstream_window link_restart_held \
-  link_restart_behind link_leave_restart
+  link_restart_behind link_leave_restart link_leave_upstream_flag
 
-# link_leave_restart: a former leader leaves the restart bit of an upstream record of a picture
-# captured in stripe mode out of its chain record once it has applied the standalone set, and
+# link_leave_upstream_flag: a former leader leaves the restart bit of an upstream record that
+# arrives after its apply out of its chain record of a picture captured in stripe mode, and
 # sends the decision of that picture in place of the restart.
-DV_KNOWN_ISSUES += link_leave_restart
+DV_KNOWN_ISSUES += link_leave_upstream_flag

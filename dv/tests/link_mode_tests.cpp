@@ -677,10 +677,11 @@ MEMC_TEST(link_restart_behind, 9105) { restart_cases(bench, true); }
 // the apply. The routes differ in the cause of the flag, in whether an owed decision still
 // sits in the queue when the restart arrives, and in where the restart meets the apply. As
 // former leader the instance is last in the chain and the harness plays the upstream
-// records, whose flagged record of 11 arrives after the apply.
+// records, and the restart bit of 11 comes from one of them, either held over the apply or
+// arriving after it.
 namespace {
 
-enum class Route { Pad, AtApply, Stray, Queued, BeforeApply, FormerLeader };
+enum class Route { Pad, AtApply, Stray, Queued, BeforeApply, FormerLeader, HeldFlag };
 
 const char* route_name(Route route) {
   switch (route) {
@@ -690,6 +691,7 @@ const char* route_name(Route route) {
     case Route::Queued: return "stray beats before 11, decision of 10 just ahead of the restart";
     case Route::BeforeApply: return "short line in 10, restart before the start of 12";
     case Route::FormerLeader: return "former leader, flagged upstream record of 11";
+    case Route::HeldFlag: return "former leader, flag of 11 held over the apply";
   }
   return "";
 }
@@ -712,14 +714,14 @@ class LeaveRestart {
     stripe_.rings[memc::RingDec].count = 4 + extra_dec;
     stripe_.rings[memc::RingProc].count = 4 + extra_proc;
     stripe_.stripe_mode = true;
-    stripe_.chain_first = route != Route::FormerLeader;
-    stripe_.leader = route == Route::FormerLeader;
+    stripe_.chain_first = !leads();
+    stripe_.leader = leads();
     standalone_ = stripe_;
     standalone_.stripe_mode = standalone_.chain_first = standalone_.leader = false;
   }
 
   void run() {
-    if (route_ == Route::FormerLeader)
+    if (leads())
       as_leader();
     else
       as_follower();
@@ -729,6 +731,8 @@ class LeaveRestart {
  private:
   static constexpr unsigned kWidth = 64, kHeight = 16, kApplyAt = 12, kLast = 19;
   static constexpr unsigned kFirstStandalone = 5;  // capture index of 12: 0, 8, 9, 10, 11, 12
+
+  bool leads() const { return route_ == Route::FormerLeader || route_ == Route::HeldFlag; }
 
   unsigned starts() {
     for (; scanned_ < dut_.accepted_beats.size(); ++scanned_)
@@ -866,25 +870,39 @@ class LeaveRestart {
 
   // FORMER LEADER
   // The upstream record of each of the pictures 8 to 11 carries the instance's own statistics
-  // of that picture, 40 cycles after its last beat. Those of 10 and 11 wait until picture 12
-  // has started, and that of 11 carries the restart bit, as from a neighbour that padded 11.
-  // Standalone pictures get no upstream record.
+  // of that picture, 40 cycles after its last beat, and that of 11 carries the restart bit, as
+  // from a neighbour that padded 11. On the first route the records of 10 and 11 wait until
+  // picture 12 has started. On the second the flagged record of 11 comes once the own record
+  // of 10 has left, during the capture of 11, whose last writes are answered 800 cycles late,
+  // so the capture of 11 completes and its own record leaves with the bit only after 12 has
+  // started. Standalone pictures get no upstream record.
   void as_leader() {
     const unsigned held_index = 3, flagged_index = 4;
+    const bool late = route_ == Route::FormerLeader;
     start(true);
-    size_t upstream = 1;
+    size_t upstream = 1, records = 0;
     bool released = false;
+    uint64_t started_12 = 0, record_11 = 0;
     std::deque<std::pair<uint64_t, std::vector<uint8_t>>> due;
     dut_.on_cycle = [&](uint64_t) {
-      while (upstream < dut_.model->captured() && upstream <= flagged_index &&
-             (released || upstream < held_index)) {
+      const bool capturing_11 = !late && records > held_index;
+      while (upstream <= flagged_index &&
+             (upstream < dut_.model->captured() || (capturing_11 && upstream == flagged_index)) &&
+             (released || !late || upstream < held_index)) {
         const unsigned pic = unsigned(upstream++);
-        due.push_back({bench_.cycle() + 40,
-                       memc::pack_link_stats(dut_.model->stats(pic), pic == flagged_index)});
+        memc::PicStats stats = pic < dut_.model->captured() ? dut_.model->stats(pic)
+                                                              : memc::PicStats{};
+        stats.pic = uint16_t(8 + pic - 1);
+        due.push_back({bench_.cycle() + 40, memc::pack_link_stats(stats, pic == flagged_index)});
       }
       if (!due.empty() && due.front().first <= bench_.cycle()) {
         bench_.drive_link(true, due.front().second);
         due.pop_front();
+      }
+      if (!started_12 && starts() > kFirstStandalone) started_12 = bench_.cycle();
+      for (; records < dut_.link_records.size(); ++records) {
+        if (records == held_index && !late) dut_.dram.config.write_latency = 800;
+        if (records == flagged_index) record_11 = bench_.cycle();
       }
     };
     check(dut_.commit(stripe_) == 0, "%s: stripe settings refused", what_);
@@ -905,6 +923,7 @@ class LeaveRestart {
     check(dut_.commit(standalone_) == 0, "%s: standalone settings refused", what_);
     for (unsigned number = 11; number <= kLast; ++number) picture(number, -1);
     bench_.run_until([&] { return starts() > kFirstStandalone; }, "start of picture 12");
+    dut_.dram.config.write_latency = DramConfig().write_latency;
     bench_.run(delay_);
     released = true;
 
@@ -933,6 +952,9 @@ class LeaveRestart {
             pic < flagged_index ? "sum of the own and the upstream statistics"
                                 : "own statistics");
     }
+    check(record_11 > started_12, "%s: the record of 11 left at cycle %llu, before picture 12 "
+          "started at %llu", what_, (unsigned long long)record_11,
+          (unsigned long long)started_12);
     check(record_restart(dut_.link_records[flagged_index]), "%s: the chain record of 11 lacks "
           "the restart bit of its upstream record", what_);
 
@@ -1003,20 +1025,23 @@ class LeaveRestart {
   unsigned starts_ = 0;
 };
 
+// Case N takes route N mod the routes given, with a seed of its own, and +case=N runs case N
+// alone
+void leave_restart_cases(Bench& bench, const std::vector<Route>& routes, unsigned rounds) {
+  const std::string only = bench.option("case", "");
+  for (unsigned index = 0; index < unsigned(routes.size()) * rounds; ++index)
+    if (only.empty() || std::stoul(only) == index)
+      LeaveRestart(bench, routes[index % routes.size()], index).run();
+}
+
 }  // namespace
 
-// Case N takes route N mod 6 with a seed of its own, the former leader's cases last, and
-// +case=N runs case N alone
 MEMC_TEST(link_leave_restart, 9106) {
-  const Route routes[] = {Route::Pad, Route::AtApply, Route::Stray, Route::Queued,
-                          Route::BeforeApply, Route::FormerLeader};
-  const unsigned count = 6, rounds = 3;
-  const std::string only = bench.option("case", "");
-  for (bool leads : {false, true}) {
-    for (unsigned index = 0; index < count * rounds; ++index) {
-      const Route route = routes[index % count];
-      if ((route == Route::FormerLeader) != leads) continue;
-      if (only.empty() || std::stoul(only) == index) LeaveRestart(bench, route, index).run();
-    }
-  }
+  leave_restart_cases(bench, {Route::Pad, Route::AtApply, Route::Stray, Route::Queued,
+                              Route::BeforeApply, Route::HeldFlag}, 3);
+}
+
+// The former leader gets the flagged upstream record of 11 only after its apply
+MEMC_TEST(link_leave_upstream_flag, 9107) {
+  leave_restart_cases(bench, {Route::FormerLeader}, 3);
 }
