@@ -58,20 +58,20 @@ module memc_dec_link
   // Pictures captured in stripe mode take their decisions over the link even
   // after a commit has cleared STRIPE_MODE, so that all four instances decide
   // them alike. Until the sequencer has taken all of them, the former leader
-  // sends them and its restarts on the link, and the decisions of the own
-  // detector wait. A restart from the link settles them as video.
+  // sends them and the restarts they ask for on the link, and the decisions of
+  // the own detector wait. A restart from the link settles them as video.
   logic                mode_q;
   logic                leader_q;
   logic                owed;          // pictures before owed_end wait for decisions
   logic [PicWidth-1:0] owed_end;      // first picture captured standalone
   logic                owed_sender;   // the former leader
   logic                left;          // standalone since stripe mode was left
-  logic                left_now;
   logic                settled;       // a restart decided the owed pictures
   logic [PicWidth-1:0] taken_pic;     // next decision the sequencer takes
   logic [PicWidth-1:0] taken_next;
   logic                mode_left;
   logic                mode_entered;
+  logic                left_now;
   logic                owe_start;
   logic                owing;         // owed, also in the cycle of the mode change
   logic [PicWidth-1:0] owing_end;
@@ -79,7 +79,7 @@ module memc_dec_link
   logic                owing_link;    // owed pictures still come over the link
   logic                owed_pic;      // own decision of an owed picture
   logic [PicWidth-1:0] expect_pic;
-  logic                restart_valid_q;
+  logic                restart_offer;
   logic                settle;
 
   assign mode_left    = mode_q && !stripe_mode;
@@ -97,32 +97,38 @@ module memc_dec_link
 
   always_comb begin
     taken_next = taken_pic;
-    if (restart_valid_q && restart_ready) taken_next = restart_pic;
+    if (restart_offer && restart_ready) taken_next = restart_pic;
     else if (dec_valid && dec_ready) taken_next = dec.pic + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_q      <= 1'b0;
-      leader_q    <= 1'b0;
-      owed        <= 1'b0;
-      owed_end    <= '0;
+      mode_q   <= 1'b0;
+      leader_q <= 1'b0;
+      owed     <= 1'b0;
+      owed_end <= '0;
+    end else begin
+      mode_q   <= stripe_mode;
+      leader_q <= leader;
+      if (mode_left) begin
+        owed     <= owe_start;
+        owed_end <= mode_pic;
+      end else if (mode_entered || !pic_before(taken_pic, owed_end)) begin
+        owed <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       owed_sender <= 1'b0;
       left        <= 1'b0;
       settled     <= 1'b0;
       taken_pic   <= '0;
     end else begin
-      mode_q    <= stripe_mode;
-      leader_q  <= leader;
-      taken_pic <= taken_next;
+      if (mode_left) owed_sender <= leader_q;
       left      <= left_now;
-      if (mode_left) begin
-        owed        <= owe_start;
-        owed_end    <= mode_pic;
-        owed_sender <= leader_q;
-      end else if (mode_entered || !pic_before(taken_pic, owed_end)) begin
-        owed <= 1'b0;
-      end
+      taken_pic <= taken_next;
       if (mode_left || mode_entered) settled <= 1'b0;
       if (settle) settled <= 1'b1;
     end
@@ -143,6 +149,8 @@ module memc_dec_link
   logic                send_decision;
   logic                cad_take;
   logic                cad_stale;
+  logic                cad_own;        // own standalone picture after stripe mode
+  logic                cad_drop;
   logic                wait_room;      // the own detector's decisions can wait
 
   logic live;  // low in reset and the first cycle after it
@@ -155,22 +163,24 @@ module memc_dec_link
   // After stripe mode the former leader takes only requests for owed
   // pictures, to send on the link.
   always_comb begin
-    if (stripe_mode) restart_ask = leader;
-    else if (left_now) restart_ask = owing_link && owing_sender && pic_before(restart_req_pic, owing_end);
+    if (left_now) restart_ask = owing_link && owing_sender && pic_before(restart_req_pic, owing_end);
     else restart_ask = 1'b1;
   end
 
-  assign restart_take = restart_req && restart_ask && !restart_held
-                        && !(filter_on && pic_before(restart_req_pic, filter_pic));
+  assign restart_take = sender && restart_req && !restart_held
+                        && restart_ask && !(filter_on && pic_before(restart_req_pic, filter_pic));
   assign send_restart = restart_held;
   assign send_apply   = apply_held && !restart_held;
   assign cad_ready    = live && !restart_held && !apply_held && wait_room;
   assign cad_take     = cad_valid && cad_ready;
+  assign cad_stale    = (stripe_mode && !synced) || (filter_on && pic_before(cad_dec.pic, filter_pic));
+  assign cad_own      = left_now && !pic_before(cad_dec.pic, owing_end);
 
-  // Owed pictures that this instance does not send on the link are dropped.
-  assign cad_stale = (stripe_mode && !synced) || (filter_on && pic_before(cad_dec.pic, filter_pic))
-                     || (!stripe_mode && owed_pic && !(owing_link && owing_sender));
-  assign send_decision = cad_take && sender && !cad_stale;
+  // After stripe mode a restart filter drops owed pictures only, because r
+  // can lie after owing_end. Owed pictures that this instance does not send
+  // on the link are dropped as well.
+  assign cad_drop = (cad_stale && !cad_own) || (!stripe_mode && owed_pic && !(owing_link && owing_sender));
+  assign send_decision = cad_take && sender && !cad_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,17 +208,13 @@ module memc_dec_link
         apply_held <= 1'b0;
       end
 
-      // After stripe mode the filter ends at the first standalone picture,
-      // because r can lie after it and the own pictures from there on count.
       if (send_restart) begin
         filter_on  <= 1'b1;
-        filter_pic <= (left_now && pic_before(owing_end, restart_target)) ? owing_end : restart_target;
+        filter_pic <= restart_target;
       end else if (mode_left && synced && !leader_q) begin
         // The own detector of a follower decides nothing before the first
         // standalone picture, because those decisions come from the leader.
         filter_on  <= 1'b1;
-        filter_pic <= mode_pic;
-      end else if (mode_left && pic_before(mode_pic, filter_pic)) begin
         filter_pic <= mode_pic;
       end else if (mode_entered) begin
         filter_on <= 1'b0;
@@ -313,40 +319,42 @@ module memc_dec_link
   end
 
   logic                  is_restart;
-  logic                  restart_in;    // offered to the sequencer
   logic                  is_apply;
   logic                  is_decision;
   logic                  accepting;
-  logic                  link_ignored;  // standalone, not an owed picture expected
-  logic                  filling;       // settled pictures still to be queued
   logic [CountWidth-1:0] count;
   logic                  room;
   logic                  push;
   logic                  pop;
   logic                  bad;
+  logic                  link_restart;  // standalone, from the link
+  logic                  link_ignored;  // standalone, not an owed picture
+  logic                  filling;       // settled pictures still to be queued
+  logic                  fill;
   dec_t                  video;
 
-  assign is_restart   = in_valid && in_rec.restart && !in_rec.apply;
-  assign restart_in   = is_restart && (stripe_mode || !in_link);
-  assign is_apply     = in_valid && in_rec.apply && !in_rec.restart;
-  assign is_decision  = in_valid && !in_rec.apply && !in_rec.restart;
-  assign accepting    = synced || !stripe_mode;
-  assign link_ignored = in_link && !stripe_mode
-                        && !(owing_link && pic_before(in_rec.pic, owing_end));
-  assign filling      = settled && owed && pic_before(expect_pic, owed_end);
-  assign room         = (count != CountWidth'(Depth));
-  assign push         = (is_decision && accepting && !link_ignored && (in_rec.pic == expect_pic) && room)
-                        || (filling && room);
-  assign pop          = dec_valid && dec_ready;
+  // Standalone, a restart from the link is never offered, because the
+  // sequencer neither ends its sequence nor renumbers for it.
+  assign is_restart  = in_valid && in_rec.restart && !in_rec.apply && (stripe_mode || !in_link);
+  assign is_apply    = in_valid && in_rec.apply && !in_rec.restart;
+  assign is_decision = in_valid && !in_rec.apply && !in_rec.restart;
+  assign accepting   = synced || !stripe_mode;
+  assign room        = (count != CountWidth'(Depth));
+  assign push        = is_decision && accepting && !link_ignored && (in_rec.pic == expect_pic) && room;
+  assign pop         = dec_valid && dec_ready && !is_restart;
   assign bad = (in_valid && in_rec.apply && in_rec.restart)
                || (is_decision && accepting && !link_ignored && !push)
                || (is_apply && accepting && apply_valid && !apply_ready);
 
+  assign link_restart = in_valid && in_rec.restart && !in_rec.apply && in_link && !stripe_mode;
+  assign link_ignored = in_link && !stripe_mode && !(owing_link && pic_before(in_rec.pic, owing_end));
+  assign filling      = settled && owed && pic_before(expect_pic, owed_end);
+  assign fill         = filling && room;
+
   // A restart settles the owed pictures when it comes after the mode change,
   // or when the sequencer has not taken it by then. The queue is emptied and
   // refilled with video decisions from the first picture not taken.
-  assign settle = (is_restart && in_link && !stripe_mode && owing_link)
-                  || (mode_left && restart_valid_q);
+  assign settle = (link_restart && owing_link) || (mode_left && restart_offer);
 
   always_comb begin
     video     = '0;
@@ -368,7 +376,7 @@ module memc_dec_link
       count      <= '0;
       write_slot <= '0;
       read_slot  <= '0;
-    end else if (restart_in) begin
+    end else if (is_restart) begin
       synced     <= 1'b1;
       expect_pic <= in_rec.pic;
       count      <= '0;
@@ -381,31 +389,30 @@ module memc_dec_link
       read_slot  <= '0;
     end else begin
       if (mode_entered) synced <= 1'b0;
-      if (push) begin
+      if (push || fill) begin
         expect_pic <= expect_pic + 1'b1;
         write_slot <= (write_slot == LastSlot) ? '0 : write_slot + 1'b1;
       end
       if (pop) read_slot <= (read_slot == LastSlot) ? '0 : read_slot + 1'b1;
-      if (push != pop) count <= push ? count + 1'b1 : count - 1'b1;
+      if ((push || fill) != pop) count <= (push || fill) ? count + 1'b1 : count - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (push) slot[write_slot] <= filling ? video : in_rec;
+    if (push) slot[write_slot] <= in_rec;
+    if (fill) slot[write_slot] <= video;
   end
 
   // APPLY AND RESTART
-  // Standalone, a restart from the link is never offered, because the
-  // sequencer neither ends its sequence nor renumbers for it.
-  assign restart_valid = restart_valid_q;
+  assign restart_valid = restart_offer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apply_valid     <= 1'b0;
-      apply_pic       <= '0;
-      restart_valid_q <= 1'b0;
-      restart_pic     <= '0;
-      err_pulse       <= 1'b0;
+      apply_valid   <= 1'b0;
+      apply_pic     <= '0;
+      restart_offer <= 1'b0;
+      restart_pic   <= '0;
+      err_pulse     <= 1'b0;
     end else begin
       err_pulse <= bad;
 
@@ -416,11 +423,11 @@ module memc_dec_link
         apply_valid <= 1'b0;
       end
 
-      if (restart_in) begin
-        restart_valid_q <= 1'b1;
-        restart_pic     <= in_rec.pic;
+      if (is_restart) begin
+        restart_offer <= 1'b1;
+        restart_pic   <= in_rec.pic;
       end else if (restart_ready || settle) begin
-        restart_valid_q <= 1'b0;
+        restart_offer <= 1'b0;
       end
     end
   end
@@ -438,13 +445,13 @@ module memc_dec_link
       dec_valid |-> dec.pic + PicWidth'(count) == expect_pic);
   dec_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid && !dec_ready && !restart_in && !settle |=> dec_valid && $stable(dec));
+      dec_valid && !dec_ready && !is_restart && !settle |=> dec_valid && $stable(dec));
   apply_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       apply_valid && !apply_ready && !is_apply |=> apply_valid && $stable(apply_pic));
   restart_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restart_valid && !restart_ready && !restart_in && !settle |=> restart_valid && $stable(restart_pic));
+      restart_valid && !restart_ready && !is_restart && !settle |=> restart_valid && $stable(restart_pic));
   quiet_follower_a :
   assert property (@(posedge clk) disable iff (!rst_n) !sender |-> !send);
 
@@ -476,13 +483,13 @@ module memc_dec_link
       send_decision && send_link && !stripe_mode |-> owing_link && owing_sender);
   own_kept_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cad_take && !stripe_mode && owing && !pic_before(cad_dec.pic, owing_end) |-> send_decision && !send_link);
+      cad_take && left_now && !pic_before(cad_dec.pic, owing_end) |-> send_decision && !send_link);
   owed_first_a :
   assert property (@(posedge clk) disable iff (!rst_n) owed && !stripe_mode |-> !loop_take);
   link_loop_apart_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(link_take && loop_take));
-  fill_owed_a :
-  assert property (@(posedge clk) disable iff (!rst_n) filling |-> !is_decision || link_ignored);
+  fill_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n) filling |-> !push);
   wait_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) wait_push |-> wait_count < CountWidth'(Depth));
   loop_quiet_a :
