@@ -26,6 +26,7 @@ module memc_dec_link_check
     input logic                restart_held,
     input logic                rtl_mode_q,
     input logic                owed,
+    input logic                left,
     input logic                wait_valid,
     input logic                rtl_in_valid,
     input logic                rtl_in_restart,
@@ -199,10 +200,11 @@ module memc_dec_link_check
     filter_p :
     assert property (@(posedge clk) !rst_n
         || (filter_on == stale_on_next && (!filter_on || filter_pic == stale_pic_next)));
-    // The mode is held, so nothing is owed and no own record waits. The
-    // endpoint sees the mode change once after reset, when it is not synced.
+    // The mode is held, so nothing is owed, stripe mode was never left and
+    // no own record waits. The endpoint sees the mode change once after
+    // reset, when it is not synced.
     mode_held_p :
-    assert property (@(posedge clk) !rst_n || (!owed && !wait_valid
+    assert property (@(posedge clk) !rst_n || (!owed && !left && !wait_valid
         && (rtl_mode_q == stripe_mode || (!synced && !filter_on))));
     held_asked_p :
     assert property (@(posedge clk) !rst_n || !restart_held || (asked_q && !is_restart));

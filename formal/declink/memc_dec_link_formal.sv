@@ -107,6 +107,7 @@ module memc_dec_link_formal
       .restart_held  (dut.restart_held),
       .rtl_mode_q    (dut.mode_q),
       .owed          (dut.owed),
+      .left          (dut.left),
       .wait_valid    (dut.wait_valid),
       .rtl_in_valid  (dut.in_valid),
       .rtl_in_restart(dut.in_rec.restart),
