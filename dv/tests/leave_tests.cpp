@@ -1,6 +1,7 @@
 #include "common.h"
 #include "stripe_link.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <stdexcept>
@@ -89,6 +90,7 @@ class LeaveChain {
   uint64_t restart_cycle = 0;
   InstanceState state[4];
   uint64_t reset_cycle[4] = {};           // own reset, records before it are not checked
+  uint64_t leader_at_m = 0;               // edge at which the leader's model started m
 
   const char* name() const { return what.c_str(); }
 
@@ -108,6 +110,8 @@ class LeaveChain {
       reset_cycle[i] = 0;
     }
     snapped = false;
+    leader_at_m = 0;
+    m = 0;
     bench.check_chain_sums = true;
     first = start_stripes(bench, link, kLayout, stripe, input_picture(0));
     sequence = link.mark();
@@ -205,6 +209,8 @@ class LeaveChain {
     auto monitor = leader.on_cycle;
     leader.on_cycle = [this, monitor](uint64_t cycle) {
       if (monitor) monitor(cycle);
+      if (m && !leader_at_m && started(*bench.dut(3).model) > t_n + kApplyLead)
+        leader_at_m = bench.cycle();
       if (snapped || link.decisions[3].empty()) return;
       const DecisionSeen& last = link.decisions[3].back();
       if (last.cycle != bench.cycle() || !is_restart(last.record) ||
@@ -455,9 +461,12 @@ MEMC_CHAIN_TEST(leave_plain, 9201) {
     const unsigned decisions = check_decisions(bench, chain.link, chain.sequence, chain.name());
     check(decisions == chain.t_n + kApplyLead - 1, "%s: %u decisions sent, those of %u to %u "
           "expected", chain.name(), decisions, chain.first, chain.m - 1);
-    unsigned late = 0;
-    for (size_t k = chain.at_commit.decisions[3]; k < chain.link.decisions[3].size(); ++k)
-      late += is_decision(chain.link.decisions[3][k].record);
+    unsigned late = 0, after_apply = 0;
+    for (size_t k = chain.at_commit.decisions[3]; k < chain.link.decisions[3].size(); ++k) {
+      const DecisionSeen& seen = chain.link.decisions[3][k];
+      late += is_decision(seen.record);
+      after_apply += is_decision(seen.record) && chain.leader_at_m && seen.cycle > chain.leader_at_m;
+    }
     for (int i = 0; i < 4; ++i) {
       const memc::Model& model = *bench.dut(i).model;
       for (unsigned pic = 1; pic < model.captured(); ++pic) {
@@ -477,8 +486,10 @@ MEMC_CHAIN_TEST(leave_plain, 9201) {
       check(model.number_of(t_m) == chain.m && model.has_predecessor(t_m), "%s: instance %d "
             "picture at m numbered %u", chain.name(), i, model.number_of(t_m));
     }
-    note("%s: %u decisions sent after the commit, %u outputs against the models", chain.name(),
-         late, chain.outputs());
+    check(after_apply > 0, "%s: the leader sent every decision before it started m, the stimulus "
+          "needs one after", chain.name());
+    note("%s: %u decisions sent after the commit, %u of them after the leader started m, %u "
+         "outputs against the models", chain.name(), late, after_apply, chain.outputs());
   }
 }
 
