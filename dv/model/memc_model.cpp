@@ -441,11 +441,11 @@ uint32_t Model::commit(const Settings& s) {
     pending_ = register_view(s);
     has_pending_ = true;
 
-    // the leader announces the picture at which every instance applies the set
-    if (is_leader() && !pictures_.empty()) {
+    // The leader asks for an apply unless its own is sent and not yet taken. The picture is
+    // filled in when the apply is sent, see pop_sent_apply.
+    if (is_leader() && !apply_in_flight_ && !apply_held_) {
       Decision apply;
       apply.apply = true;
-      apply.apply_pic = static_cast<uint16_t>(pictures_.back().number + 2);  // LinkApplyLead
       apply_out_ = apply;
     }
   } else {

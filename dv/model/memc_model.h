@@ -768,7 +768,8 @@ class Model {
 
   // Leader: the records it must send, each kind in its own order. The sender puts a
   // waiting restart before a waiting apply before a decision, so only the order within
-  // a kind is fixed.
+  // a kind is fixed. The records must be popped in the order they leave, because an
+  // apply takes its apply_pic from the restarts and decisions popped before it.
   bool pop_sent_restart(Decision&);
   bool pop_sent_apply(Decision&);
   bool pop_sent_decision(Decision&);
@@ -967,6 +968,8 @@ class Model {
   std::deque<Decision> decisions_out_;
   bool restart_sent_ = false;      // a restart was sent and no decision of r or later since
   uint16_t last_restart_ = 0;
+  uint16_t unsent_ = 0;            // d of an apply: first picture whose decision has not left
+  bool apply_in_flight_ = false;   // own apply sent and not yet received
   void send_decision(const Decision&);
   bool captured_as_leader(uint16_t number) const;  // newest picture of that number
   bool is_leader() const { return configured_ && current_.stripe_mode && current_.leader; }

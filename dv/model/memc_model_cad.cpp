@@ -565,6 +565,7 @@ void Model::link_record(const Decision& d) {
   // Standalone, the link serves only the pictures captured in stripe mode that still owe
   // their decisions. Applies are ignored, and a restart settles the owed pictures.
   if (!external_ && configured_ && !current_.stripe_mode) {
+    if (d.apply && !d.restart) apply_in_flight_ = false;
     if (!owes_decisions() || (d.apply && !d.restart)) return;
     if (d.restart && !d.apply) {
       settle_owed();
@@ -592,12 +593,9 @@ void Model::link_record(const Decision& d) {
     evict();
     return;
   }
+  if (d.apply) apply_in_flight_ = false;
   if (!expecting_) return;  // stripe mode from reset, nothing expected before a restart
   if (d.apply) {
-    if (apply_held_) {
-      ++link_errors_;
-      return;
-    }
     apply_held_ = true;
     apply_pic_ = d.apply_pic;
     return;
@@ -665,13 +663,17 @@ bool Model::pop_sent_restart(Decision& d) {
   if (!restart_out_) return false;
   d = *restart_out_;
   restart_out_.reset();
+  unsent_ = d.pic;
   return true;
 }
 
+// apply_pic counts from the first picture whose decision has not left when the apply leaves
 bool Model::pop_sent_apply(Decision& d) {
   if (!apply_out_) return false;
   d = *apply_out_;
+  d.apply_pic = static_cast<uint16_t>(unsent_ + 8);  // LinkApplyGap
   apply_out_.reset();
+  apply_in_flight_ = true;
   return true;
 }
 
@@ -679,6 +681,7 @@ bool Model::pop_sent_decision(Decision& d) {
   if (decisions_out_.empty()) return false;
   d = decisions_out_.front();
   decisions_out_.pop_front();
+  unsent_ = static_cast<uint16_t>(d.pic + 1);
   return true;
 }
 

@@ -4499,19 +4499,19 @@ static void test_cadence_stripes() {
             stripes[0].cad_steps().empty(),
         "only the leader's detector gets records");
 
-  // a commit: three stripes first, the leader last, applied two pictures on
+  // a commit: three stripes first, the leader last, applied eight pictures after 15
   for (int i = 0; i < 4; ++i) {
     set[i].rate_out = 180;
     check(stripes[i].commit(set[i]) == 0, "new rate accepted");
   }
   deliver();
-  check(sent.back().apply && sent.back().apply_pic == 16, "the leader announces picture 16");
-  for (unsigned n = 0; n < 3; ++n) picture();
+  check(sent.back().apply && sent.back().apply_pic == 23, "the leader announces picture 23");
+  for (unsigned n = 0; n < 9; ++n) picture();
   bool applied = true;
   for (Model& m : stripes)
-    applied &= m.settings_of(8).rate_out == 120 && m.settings_of(9).rate_out == 180 &&
-               m.number_of(9) == 16 && !m.pending() && m.link_errors() == 0;
-  check(applied, "every stripe applies the set at picture 16");
+    applied &= m.settings_of(15).rate_out == 120 && m.settings_of(16).rate_out == 180 &&
+               m.number_of(16) == 23 && !m.pending() && m.link_errors() == 0;
+  check(applied, "every stripe applies the set at picture 23");
 
   // an early start of picture flags a restart in one stripe
   std::vector<Beat> early = beats_of(random_source(width, height, rng));
@@ -4520,15 +4520,174 @@ static void test_cadence_stripes() {
   for (int i = 0; i < 4; ++i)
     if (i != 1) feed(stripes[i], beats_of(random_source(width, height, rng)));
   for (Model& m : stripes) m.input_beat(beats_of(random_source(width, height, rng))[0]);
-  check(stripes[1].record_restart(11) && !stripes[0].record_restart(11),
+  check(stripes[1].record_restart(17) && !stripes[0].record_restart(17),
         "a padded picture flags the stripe's own record");
-  PicStats sum = stripes[0].stats(11);
-  for (int i = 1; i < 4; ++i) sum = add_stats(sum, stripes[i].stats(11));
+  PicStats sum = stripes[0].stats(17);
+  for (int i = 1; i < 4; ++i) sum = add_stats(sum, stripes[i].stats(17));
   const size_t before = sent.size();
   leader.chain_record(sum, true);
   deliver();
-  check(sent.size() > before && sent[before].restart && sent[before].pic == 26,
-        "the flagged chain record of picture 18 asks for restart 26");
+  check(sent.size() > before && sent[before].restart && sent[before].pic == 32,
+        "the flagged chain record of picture 24 asks for restart 32");
+}
+
+// Applies in stripe mode: apply_pic is eight after the first picture whose decision has not
+// left, so a stripe whose input runs ahead of the leader's applies the set with the others.
+// After a restart r the count starts at r. A second apply replaces a held one.
+static void test_cadence_apply() {
+  std::mt19937 rng(97);
+  const unsigned width = 64, height = 16;
+  Model stripes[4];
+  Settings set[4];
+  for (int i = 0; i < 4; ++i) {
+    set[i] = small_settings(width, height);
+    set[i].rings[RingDec].count = 8;
+    set[i].rings[RingProc].count = 8;
+    set[i].stripe_mode = true;
+    set[i].chain_first = i == 0;
+    set[i].leader = i == 3;
+    check(stripes[i].commit(set[i]) == 0, "stripe settings accepted");
+    stripes[i].set_enable(true);
+  }
+  Model& leader = stripes[3];
+  std::vector<Decision> sent;
+  auto deliver = [&]() {
+    Decision d;
+    while (leader.pop_sent_restart(d) || leader.pop_sent_apply(d) || leader.pop_sent_decision(d)) {
+      sent.push_back(d);
+      for (Model& m : stripes) m.link_record(d);
+    }
+  };
+  auto capture = [&](int i) { feed(stripes[i], beats_of(random_source(width, height, rng))); };
+  auto chain = [&](unsigned pic, bool restart) {
+    PicStats sum = stripes[0].stats(pic);
+    for (int i = 1; i < 4; ++i) sum = add_stats(sum, stripes[i].stats(pic));
+    leader.chain_record(sum, restart);
+  };
+  auto lockstep = [&]() {
+    for (int i = 0; i < 4; ++i) capture(i);
+    const unsigned newest = leader.captured() - 1;
+    chain(newest, false);
+    deliver();
+  };
+
+  // START-UP RESTART AND PICTURES 8 TO 11
+  for (int i = 0; i < 4; ++i) capture(i);
+  chain(0, true);
+  deliver();
+  for (unsigned n = 0; n < 4; ++n) lockstep();
+  check(leader.decisions().back().pic == 11, "pictures 8 to 11 decided");
+
+  // STRIPE 0 THREE PICTURES AHEAD
+  // The leader has started 11 and sent its decision, so n + 2 would be 13, which stripe 0 has
+  // already started.
+  for (unsigned n = 0; n < 3; ++n)
+    for (int i = 0; i < 3; ++i) capture(i);
+  for (int i = 0; i < 4; ++i) {
+    set[i].rate_out = 180;
+    check(stripes[i].commit(set[i]) == 0, "new rate accepted");
+  }
+  size_t before = sent.size();
+  deliver();
+  check(sent.size() == before + 1 && sent.back().apply && sent.back().apply_pic == 20,
+        "the apply of a commit after the decision of 11 announces picture 20");
+  for (unsigned n = 0; n < 3; ++n) {
+    capture(3);
+    chain(leader.captured() - 1, false);
+    deliver();
+  }
+  for (unsigned n = 0; n < 7; ++n) lockstep();
+  bool together = true;
+  for (Model& m : stripes) {
+    const int at = m.find_picture(20), last = m.find_picture(19);
+    together &= at > 0 && last > 0 && m.settings_of(unsigned(last)).rate_out == 120 &&
+                m.settings_of(unsigned(at)).rate_out == 180 && !m.pending() &&
+                m.link_errors() == 0;
+  }
+  check(together, "every stripe applies the set at picture 20, stripe 0 too");
+
+  // A commit while the apply is held sends no second apply
+  for (int i = 0; i < 4; ++i) check(stripes[i].commit(set[i]) == 0, "same set accepted");
+  before = sent.size();
+  deliver();
+  check(sent.size() == before + 1 && sent.back().apply_pic == 30,
+        "the apply of a commit after the decision of 21 announces picture 30");
+  set[3].vec_x = 8;
+  check(leader.commit(set[3]) == 0, "leader vector accepted");
+  deliver();
+  check(sent.size() == before + 1, "a commit while the own apply is held sends none");
+
+  // Decisions not yet sent do not count for d
+  lockstep();
+  capture(0);
+  capture(1);
+  capture(2);
+  capture(3);
+  chain(leader.captured() - 1, false);
+  Decision record;
+  check(leader.pop_sent_decision(record) && record.pic == 23, "decision of 23 waits");
+  for (Model& m : stripes) m.link_record(record);
+  for (unsigned n = 0; n < 7; ++n) lockstep();
+  check(leader.settings_of(unsigned(leader.find_picture(30))).vec_x == 8 &&
+            leader.link_errors() == 0,
+        "the replaced set of the leader applies at the announced picture");
+
+  // APPLY RIGHT AFTER A RESTART
+  // The flagged record of 31 asks for restart 39. The commit comes before the restart leaves,
+  // so the apply follows it with 39 + 8.
+  for (int i = 0; i < 4; ++i) capture(i);
+  const unsigned flagged = leader.captured() - 1;
+  check(leader.number_of(flagged) == 31, "picture 31 captured");
+  chain(flagged, true);
+  for (int i = 0; i < 4; ++i) {
+    set[i].rate_out = 120;
+    check(stripes[i].commit(set[i]) == 0, "rate accepted");
+  }
+  before = sent.size();
+  deliver();
+  check(sent.size() == before + 2 && sent[before].restart && sent[before].pic == 39 &&
+            sent[before + 1].apply && sent[before + 1].apply_pic == 47,
+        "restart 39 leaves first and the apply announces picture 47");
+  for (unsigned n = 0; n < 9; ++n) lockstep();
+  together = true;
+  for (Model& m : stripes) {
+    const int at = m.find_picture(47), last = m.find_picture(46);
+    together &= at > 0 && last > 0 && m.settings_of(unsigned(last)).rate_out == 180 &&
+                m.settings_of(unsigned(at)).rate_out == 120 && !m.pending() &&
+                m.link_errors() == 0;
+  }
+  check(together, "every stripe applies the set at picture 47");
+
+  // A SECOND APPLY REPLACES A HELD ONE
+  Model follower;
+  Settings first = small_settings(width, height);
+  first.stripe_mode = first.chain_first = true;
+  check(follower.commit(first) == 0, "follower settings accepted");
+  follower.set_enable(true);
+  feed(follower, beats_of(random_source(width, height, rng)));
+  Decision restart;
+  restart.restart = true;
+  restart.pic = 8;
+  follower.link_record(restart);
+  Settings next = first;
+  next.vec_x = -12;
+  check(follower.commit(next) == 0, "follower vector accepted");
+  Decision apply;
+  apply.apply = true;
+  apply.apply_pic = 10;
+  follower.link_record(apply);
+  apply.apply_pic = 12;
+  follower.link_record(apply);
+  for (uint16_t pic = 8; pic < 14; ++pic) {
+    feed(follower, beats_of(random_source(width, height, rng)));
+    Decision d;
+    d.pic = pic;
+    follower.link_record(d);
+  }
+  const int eleven = follower.find_picture(11), twelve = follower.find_picture(12);
+  check(eleven > 0 && twelve > 0 && follower.settings_of(unsigned(eleven)).vec_x == 0 &&
+            follower.settings_of(unsigned(twelve)).vec_x == -12 && follower.link_errors() == 0,
+        "the second apply replaces the first without an error and the set applies at 12");
 }
 
 
@@ -4631,22 +4790,28 @@ static void test_cadence_leave_stripe() {
   }
   check(leader.commit(alone) == 0, "standalone settings accepted");
   deliver();
-  check(!sent.empty() && sent.back().apply && sent.back().apply_pic == 11,
-        "the leader announces picture 11");
-  for (unsigned n = 0; n < 3; ++n) picture(leader);
-  check(leader.number_of(4) == 11 && !leader.settings_of(4).stripe_mode &&
-            leader.owes_decisions() && !leader.decided(3),
-        "picture 10 owes its decision after the set applies at 11");
+  check(!sent.empty() && sent.back().apply && sent.back().apply_pic == 18,
+        "the leader announces picture 18");
+  for (unsigned pic = 3; pic < 11; ++pic) {
+    picture(leader);
+    if (pic < 10) chain(pic, false);
+  }
+  picture(leader);
+  check(leader.number_of(11) == 18 && !leader.settings_of(11).stripe_mode &&
+            leader.settings_of(10).stripe_mode && leader.owes_decisions() &&
+            !leader.decided(10) && leader.decided(9),
+        "picture 17 owes its decision after the set applies at 18");
 
   const size_t before = sent.size();
-  chain(3, true);
+  chain(10, true);
   bool decision_sent = false;
   for (size_t i = before; i < sent.size(); ++i) decision_sent |= !sent[i].restart;
-  check(sent.size() > before && sent[before].restart && sent[before].pic == 18 && !decision_sent,
-        "the flagged chain record of 10 sends restart 18 and no decision");
-  check(!leader.owes_decisions() && leader.settles() == 1 && video(leader, 3) &&
-            leader.has_predecessor(4) && leader.number_of(5) == 12,
-        "the former leader takes its restart and decides 10 as video");
+  check(sent.size() > before && sent[before].restart && sent[before].pic == 25 && !decision_sent,
+        "the flagged chain record of 17 sends restart 25 and no decision");
+  picture(leader);
+  check(!leader.owes_decisions() && leader.settles() == 1 && video(leader, 10) &&
+            leader.has_predecessor(11) && leader.number_of(12) == 19,
+        "the former leader takes its restart and decides 17 as video");
 }
 
 // 3:2 fields of a panning texture: the lock holds fields back, and ENABLE low flushes them
@@ -4874,6 +5039,7 @@ int main() {
   group("cadence: cut in fields", test_cadence_model_fields);
   group("cadence: film fields in the model", test_cadence_model_film);
   group("cadence: stripe link", test_cadence_stripes);
+  group("cadence: applies in stripe mode", test_cadence_apply);
   group("cadence: leaving stripe mode", test_cadence_leave_stripe);
   group("film in the passes", test_film_passes);
   group("buffers seen", test_buffers_seen);
