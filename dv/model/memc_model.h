@@ -762,8 +762,8 @@ class Model {
   unsigned settles() const { return settles_; }          // restarts that settled owed pictures
 
   // Standalone after stripe mode, with pictures captured in stripe mode still undecided. A
-  // restart on the link then decides them as video, and a former leader still sends the
-  // restarts that their chain records ask for.
+  // restart on the link then decides them as video. A former leader sends a restart that
+  // waited at its apply, and ignores the restart bit of later chain records.
   bool owes_decisions() const;
 
   // Leader: the records it must send, each kind in its own order. The sender puts a

@@ -512,17 +512,19 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
     }
 
   // Once the leader has left stripe mode its pictures in stripe mode still go to the
-  // detector by their chain records, and the records of later pictures are its own. It
-  // sends the restarts they ask for while it owes decisions.
+  // detector by their chain records, and the records of later pictures are its own. Their
+  // restart bit is ignored as standalone, and only a restart asked for before the apply
+  // is still sent.
   if (!is_leader()) {
     if (!configured_ || current_.stripe_mode)
       throw std::logic_error("chain_record: not the leader in stripe mode");
     if (held == pictures_.size() || !captured_as_leader(sum.pic)) return CadStep{};
+    restart = false;
   }
 
   if (restart) {
     const bool stale = restart_sent_ && pic_before(sum.pic, last_restart_);
-    if (!restart_out_ && !stale && (is_leader() || owes_decisions())) {
+    if (!restart_out_ && !stale) {
       Decision r;
       r.restart = true;
       r.pic = static_cast<uint16_t>(sum.pic + 8);  // LinkRestartGap

@@ -4802,16 +4802,60 @@ static void test_cadence_leave_stripe() {
             !leader.decided(10) && leader.decided(9),
         "picture 17 owes its decision after the set applies at 18");
 
+  // A flagged chain record after the apply is taken as standalone
   const size_t before = sent.size();
   chain(10, true);
+  bool restart_sent = false;
+  for (size_t i = before; i < sent.size(); ++i) restart_sent |= sent[i].restart;
+  check(!restart_sent && sent.size() == before + 1 && sent.back().pic == 17 &&
+            leader.decided(10) && !leader.owes_decisions() && leader.settles() == 0,
+        "the flagged chain record of 17 after the apply sends its decision and no restart");
+
+  // A restart asked for before the apply leaves after it and settles the owed picture
+  Model second;
+  sent.clear();
+  auto deliver_second = [&]() {
+    Decision d;
+    while (second.pop_sent_restart(d) || second.pop_sent_apply(d) || second.pop_sent_decision(d)) {
+      sent.push_back(d);
+      second.link_record(d);
+    }
+  };
+  check(second.commit(leading) == 0, "leader settings accepted");
+  second.set_enable(true);
+  picture(second);
+  second.chain_record(second.stats(0), second.record_restart(0));
+  deliver_second();
+  for (unsigned pic = 1; pic < 3; ++pic) {
+    picture(second);
+    second.chain_record(second.stats(pic), false);
+    deliver_second();
+  }
+  check(second.commit(alone) == 0, "standalone settings accepted");
+  deliver_second();
+  for (unsigned pic = 3; pic < 11; ++pic) {
+    picture(second);
+    if (pic < 10) {
+      second.chain_record(second.stats(pic), false);
+      deliver_second();
+    }
+  }
+  const size_t waiting = sent.size();
+  second.chain_record(second.stats(10), true);
+  picture(second);
+  check(second.number_of(11) == 18 && !second.settings_of(11).stripe_mode && second.owes_decisions(),
+        "the set applies at 18 with a restart waiting for the record of 17");
+  deliver_second();
   bool decision_sent = false;
-  for (size_t i = before; i < sent.size(); ++i) decision_sent |= !sent[i].restart;
-  check(sent.size() > before && sent[before].restart && sent[before].pic == 25 && !decision_sent,
-        "the flagged chain record of 17 sends restart 25 and no decision");
-  picture(leader);
-  check(!leader.owes_decisions() && leader.settles() == 1 && video(leader, 10) &&
-            leader.has_predecessor(11) && leader.number_of(12) == 19,
-        "the former leader takes its restart and decides 17 as video");
+  for (size_t i = waiting; i < sent.size(); ++i) decision_sent |= !sent[i].restart;
+  check(sent.size() > waiting && sent[waiting].restart && sent[waiting].pic == 25 &&
+            !decision_sent,
+        "the restart waiting at the apply leaves as restart 25, with no decision of 17");
+  picture(second);
+  drain(second);
+  check(!second.owes_decisions() && second.settles() == 1 && video(second, 10) &&
+            second.has_predecessor(11) && second.number_of(12) == 19 && second.decided(11),
+        "the former leader takes its restart, decides 17 as video and keeps its own decisions");
 }
 
 // 3:2 fields of a panning texture: the lock holds fields back, and ENABLE low flushes them
