@@ -98,7 +98,7 @@ module memc_dec_link
   always_comb begin
     taken_next = taken_pic;
     if (restart_offer && restart_ready) taken_next = restart_pic;
-    else if (dec_valid && dec_ready) taken_next = dec.pic + 1'b1;
+    else if (dec_valid && dec_ready) taken_next = taken_pic + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
