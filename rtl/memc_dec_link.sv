@@ -16,7 +16,7 @@ module memc_dec_link
     output logic                cad_ready,
     input  dec_t                cad_dec,
     input  logic                apply_req,        // a commit of the leader is pending
-    input  logic [PicWidth-1:0] apply_req_pic,    // picture being captured
+    input  logic [PicWidth-1:0] apply_req_pic,    // picture being captured, unused
     input  logic                restart_req,      // chain record flagged for a restart
     input  logic [PicWidth-1:0] restart_req_pic,  // picture of that record
     // Link
@@ -139,7 +139,7 @@ module memc_dec_link
   logic                restart_link;   // the held restart goes on the link
   logic [PicWidth-1:0] restart_target;
   logic                apply_held;
-  logic [PicWidth-1:0] apply_target;
+  logic [PicWidth-1:0] unsent_pic;     // first picture whose decision is not sent
   logic                filter_on;      // decisions before filter_pic are stale
   logic [PicWidth-1:0] filter_pic;
   logic                restart_ask;
@@ -160,11 +160,12 @@ module memc_dec_link
     else live <= 1'b1;
   end
 
-  // After stripe mode the former leader takes only requests for owed
-  // pictures, to send on the link.
+  // After stripe mode the chain records follow the rules of a standalone
+  // instance. A request still on its way from the sequencer when the set
+  // applies came from a stripe record, so the former leader sends it.
   always_comb begin
-    if (left_now) restart_ask = owing_link && owing_sender && pic_before(restart_req_pic, owing_end);
-    else restart_ask = 1'b1;
+    if (mode_left) restart_ask = leader_q && pic_before(restart_req_pic, mode_pic);
+    else restart_ask = !left_now;
   end
 
   assign restart_take = sender && restart_req && !restart_held
@@ -188,13 +189,13 @@ module memc_dec_link
       restart_link   <= 1'b0;
       restart_target <= '0;
       apply_held     <= 1'b0;
-      apply_target   <= '0;
+      unsent_pic     <= '0;
       filter_on      <= 1'b0;
       filter_pic     <= '0;
     end else begin
       if (restart_take) begin
         restart_held   <= 1'b1;
-        restart_link   <= stripe_mode || owing;
+        restart_link   <= stripe_mode || mode_left;
         restart_target <= restart_req_pic + PicWidth'(LinkRestartGap);
       end else if (send_restart) begin
         restart_held <= 1'b0;
@@ -202,11 +203,14 @@ module memc_dec_link
 
       // A newer request replaces one not yet sent.
       if (sender && apply_req) begin
-        apply_held   <= 1'b1;
-        apply_target <= apply_req_pic + PicWidth'(LinkApplyLead);
+        apply_held <= 1'b1;
       end else if (send_apply) begin
         apply_held <= 1'b0;
       end
+
+      // Stale decisions before r are never sent, so r is the first unsent.
+      if (send_restart) unsent_pic <= restart_target;
+      else if (send_decision) unsent_pic <= cad_dec.pic + 1'b1;
 
       if (send_restart) begin
         filter_on  <= 1'b1;
@@ -237,7 +241,7 @@ module memc_dec_link
       record.restart = 1'b1;
     end else if (send_apply) begin
       record.apply     = 1'b1;
-      record.apply_pic = apply_target;
+      record.apply_pic = unsent_pic + PicWidth'(LinkApplyLead);
     end else begin
       record           = cad_dec;
       record.restart   = 1'b0;
@@ -343,8 +347,7 @@ module memc_dec_link
   assign push        = is_decision && accepting && !link_ignored && (in_rec.pic == expect_pic) && room;
   assign pop         = dec_valid && dec_ready && !is_restart;
   assign bad = (in_valid && in_rec.apply && in_rec.restart)
-               || (is_decision && accepting && !link_ignored && !push)
-               || (is_apply && accepting && apply_valid && !apply_ready);
+               || (is_decision && accepting && !link_ignored && !push);
 
   assign link_restart = in_valid && in_rec.restart && !in_rec.apply && in_link && !stripe_mode;
   assign link_ignored = in_link && !stripe_mode && !(owing_link && pic_before(in_rec.pic, owing_end));
@@ -404,6 +407,10 @@ module memc_dec_link
   end
 
   // APPLY AND RESTART
+  // The apply picture follows from the decisions sent.
+  logic unused_req;
+  assign unused_req = ^apply_req_pic;
+
   assign restart_valid = restart_offer;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -416,7 +423,7 @@ module memc_dec_link
     end else begin
       err_pulse <= bad;
 
-      if (is_apply && accepting && !(apply_valid && !apply_ready)) begin
+      if (is_apply && accepting) begin
         apply_valid <= 1'b1;
         apply_pic   <= in_rec.apply_pic;
       end else if (apply_ready) begin

@@ -678,7 +678,7 @@ package memc_pkg;
   } cad_status_t;
 
   // STRIPE LINK
-  localparam int unsigned LinkApplyLead = 2;  // apply_pic after the picture being captured
+  localparam int unsigned LinkApplyLead = MemcCfg.RingMax;  // apply_pic after the first decision not sent
   localparam int unsigned LinkRestartGap = MemcCfg.RingMax;  // restart picture after the flagged one
   localparam int unsigned LinkQueueDepth = MemcCfg.RingMax;  // decisions held for the sequencer
 
