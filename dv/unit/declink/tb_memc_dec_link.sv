@@ -7,7 +7,7 @@ module tb_memc_dec_link;
   localparam int Solo = Stripes;  // standalone instance
   localparam int Units = Stripes + 1;
   localparam int QueueDepth = 8;
-  localparam int ApplyLead = 2;
+  localparam int ApplyLead = 8;
   localparam int RestartGap = 8;
   localparam longint CycleLimit = 2_000_000;
 
@@ -118,6 +118,7 @@ module tb_memc_dec_link;
   bit needs_restart[2];  // a decision was lost to a full queue, per group
   link_decision_t sent_log[2][int];  // last decision sent per picture, per group
   bit restart_targets[2][int];  // restart pictures of accepted requests, per group
+  bit apply_targets[2][int];  // apply pictures sent, per group
 
   // REFERENCE
   // One model per instance, stepped on every rising edge with the inputs
@@ -128,7 +129,7 @@ module tb_memc_dec_link;
     bit             restart_wait;
     pic_t           restart_target;
     bit             apply_wait;
-    pic_t           apply_target;
+    pic_t           unsent;  // first picture whose decision is not sent
     bit             filter_on;
     pic_t           filter_pic;
     bit             out_valid;  // link_decision_valid_o
@@ -214,16 +215,18 @@ module tb_memc_dec_link;
       n.restart_wait = 1'b0;
       n.filter_on = 1'b1;
       n.filter_pic = m.restart_target;
+      n.unsent = m.restart_target;
     end else if (m.apply_wait) begin
       send = 1'b1;
       record.apply = 1'b1;
-      record.apply_pic = m.apply_target;
+      record.apply_pic = m.unsent + PicWidth'(ApplyLead);
       n.apply_wait = 1'b0;
     end else if (cad_valid[u] && m.live) begin
       if (sender && !(stripe_mode[u] && !m.synced) && !(m.filter_on && pic_before(cad_dec[u].pic, m.filter_pic))) begin
         send = 1'b1;
         record = decision_record(cad_dec[u]);
         n.filter_on = 1'b0;
+        n.unsent = cad_dec[u].pic + 1'b1;
       end else if (sender) begin
         stale_drops++;
       end
@@ -234,7 +237,6 @@ module tb_memc_dec_link;
     end
     if (sender && apply_req[u]) begin
       n.apply_wait = 1'b1;
-      n.apply_target = apply_req_pic[u] + PicWidth'(ApplyLead);
     end
     n.live = 1'b1;
     n.out_valid = send && stripe_mode[u];
@@ -246,6 +248,7 @@ module tb_memc_dec_link;
         needs_restart[u == Solo] = 1'b0;
       end else if (record.apply) begin
         sent_applies[u == Solo]++;
+        apply_targets[u == Solo][int'(record.apply_pic)] = 1'b1;
       end else begin
         sent_decisions[u == Solo]++;
         sent_log[u == Solo][int'(record.pic)] = record;
@@ -273,12 +276,9 @@ module tb_memc_dec_link;
       end else if (!accepting) begin
         strays[3]++;
       end else if (r.apply) begin
-        if (m.apply_held && !apply_ready[u]) begin
-          n.err = 1'b1;
-        end else begin
-          n.apply_held = 1'b1;
-          n.apply_held_pic = r.apply_pic;
-        end
+        // a new apply replaces one not yet taken
+        n.apply_held = 1'b1;
+        n.apply_held_pic = r.apply_pic;
       end else if (r.pic == m.expect_pic && queued_before[u] < QueueDepth) begin
         queue[u].push_back(r);
         n.expect_pic = r.pic + 1'b1;
@@ -465,9 +465,8 @@ module tb_memc_dec_link;
     end
     if (apply_valid[u] && apply_ready[u]) begin
       applies_taken[u]++;
-      if (group[g].apply_req_seen && apply_pic[u] !== group[g].last_apply_req + PicWidth'(ApplyLead) &&
-          !(g == 0 && stray_apply_live))
-        fail($sformatf("unit %0d apply at %0d, last request %0d", u, apply_pic[u], group[g].last_apply_req));
+      if (!apply_targets[g].exists(int'(apply_pic[u])) && !(g == 0 && stray_apply_live))
+        fail($sformatf("unit %0d apply at %0d, never sent", u, apply_pic[u]));
     end
   endfunction
 

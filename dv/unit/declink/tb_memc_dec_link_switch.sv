@@ -274,35 +274,43 @@ module tb_memc_dec_link_switch;
     expect_quiet("follower owes");
   endtask
 
-  // The leader sends 8 and 9, and both instances leave stripe mode at 12. The
-  // flagged record of 9 then asks for a restart, which the former leader sends
-  // on the link as 17, and one of 12 asks for nothing. With late set the
-  // request is taken in the last cycle of stripe mode. Both settle 10 and 11.
-  // The former leader's own decisions of 12 to 16 lie before 17 and are kept.
-  task automatic restart_leader_owes(bit late);
+  // The leader sends 8 and 9, and both instances leave stripe mode at 12. A
+  // restart request for the flagged record of 9 is taken in the last stripe
+  // cycle (when 1) or reaches the endpoint in the first standalone cycle,
+  // still from a stripe record (when 2). The former leader sends it on the
+  // link as 17, both instances settle 10 and 11, and its own decisions of 12
+  // to 16, before 17, are kept. A request after the apply (when 0) follows
+  // the rules of a standalone instance and is ignored, so the former leader
+  // sends its decisions of 10 and 11 on the link.
+  task automatic restart_leader_owes(int when);
     link_decision_t want[2][$];
-    string what = late ? "leader owes, late request" : "leader owes";
+    bit restart = when != 0;
+    string what = $sformatf("leader owes, request %0d", when);
     start_synced();
     link_restarts.delete();
     offer(Lead, 8);
     offer(Lead, 9);
     wait_cycles(5);
-    if (late) begin
-      @(negedge clk);
+    @(negedge clk);
+    if (when == 1) begin
       restart_req[Lead] = 1'b1;
       restart_req_pic[Lead] = 9;
       @(negedge clk);
       restart_req[Lead] = 1'b0;
-      for (int u = 0; u < Units; u++) begin
-        stripe_mode[u] = 1'b0;
-        leader[u] = 1'b0;
-        mode_pic[u] = 12;
-      end
-    end else begin
-      set_mode(1'b0, 12);
-      ask_restart(12);
-      wait_cycles(5);
-      if (link_restarts.size() != 0) fail($sformatf("%s: a restart was sent for picture 12", what));
+    end
+    for (int u = 0; u < Units; u++) begin
+      stripe_mode[u] = 1'b0;
+      leader[u] = 1'b0;
+      mode_pic[u] = 12;
+    end
+    if (when == 2) begin
+      restart_req[Lead] = 1'b1;
+      restart_req_pic[Lead] = 9;
+      @(negedge clk);
+      restart_req[Lead] = 1'b0;
+    end
+    if (when == 0) begin
+      wait_cycles(3);
       ask_restart(9);
     end
     wait_cycles(10);
@@ -313,15 +321,17 @@ module tb_memc_dec_link_switch;
     wait_cycles(30);
     for (int u = 0; u < Units; u++) begin
       for (int pic = 8; pic <= 9; pic++) want[u].push_back(decision(Lead, pic_t'(pic)));
-      for (int pic = 10; pic <= 11; pic++) want[u].push_back(video(pic_t'(pic)));
+      for (int pic = 10; pic <= 11; pic++) want[u].push_back(restart ? video(pic_t'(pic)) : decision(Lead, pic_t'(pic)));
       for (int pic = 12; pic <= 16; pic++) want[u].push_back(decision(u, pic_t'(pic)));
       expect_list(what, u, want[u]);
       if (restarts[u].size() != 1) fail($sformatf("%s: unit %0d took the restart as in stripe mode", what, u));
     end
-    if (link_restarts.size() != 1 || link_restarts[0] != pic_t'(9 + RestartGap))
+    if (restart && (link_restarts.size() != 1 || link_restarts[0] != pic_t'(9 + RestartGap)))
       fail($sformatf("%s: %0d restarts on the link, expected one at 17", what, link_restarts.size()));
-    if (link_sent.size() != 2 || link_sent[0] != 8 || link_sent[1] != 9)
-      fail($sformatf("%s: %0d decisions on the link, expected those of 8 and 9", what, link_sent.size()));
+    if (!restart && link_restarts.size() != 0) fail($sformatf("%s: a restart was sent after the apply", what));
+    if (link_sent.size() != (restart ? 2 : 4) || link_sent[0] != 8 || link_sent[link_sent.size() - 1] != (restart ? 9 : 11))
+      fail($sformatf("%s: %0d decisions on the link, expected those of 8 to %0d", what, link_sent.size(),
+                     restart ? 9 : 11));
     expect_quiet(what);
   endtask
 
@@ -479,11 +489,10 @@ module tb_memc_dec_link_switch;
     reenter_stripe_mode();
     enter_stripe_mode();
     restart_follower_owes();
-    restart_leader_owes(1'b0);
-    restart_leader_owes(1'b1);
+    for (int when = 0; when <= 2; when++) restart_leader_owes(when);
     restart_untaken();
     for (int offset = 0; offset <= 4; offset++) restart_at_apply(offset);
-    $display("METRIC: switches leave, enter again, enter and 9 restarts while owed, %0d cycles", cycle);
+    $display("METRIC: switches leave, enter again, enter and 10 restarts while owed, %0d cycles", cycle);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
