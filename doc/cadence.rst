@@ -103,7 +103,7 @@ The waiting pictures are always consecutive, and a release is always one run of 
 Link endpoint
 -------------
 
-``memc_dec_link`` carries the decisions to every instance. In the leader, or standalone, it takes the detector's decisions and the apply and restart requests and sends them as records. In every instance it receives the records, checks their order, queues the decisions for the sequencer and holds an apply and a restart until they are taken. The records and every rule it keeps are those of the interface specification (Stripe decisions), and the numbers 2, 8 and 8 are ``LinkApplyLead``, ``LinkRestartGap`` and ``LinkQueueDepth`` in ``memc_pkg``.
+``memc_dec_link`` carries the decisions to every instance. In the leader, or standalone, it takes the detector's decisions and the apply and restart requests and sends them as records. In every instance it receives the records, checks their order, queues the decisions for the sequencer and holds an apply and a restart until they are taken. The records and every rule it keeps are those of the interface specification (Stripe decisions), and the numbers 8, 8 and 8 are ``LinkApplyLead``, ``LinkRestartGap`` and ``LinkQueueDepth`` in ``memc_pkg``.
 
 .. list-table::
    :header-rows: 1
