@@ -127,7 +127,7 @@ Link endpoint
    * - ``apply_req``, ``apply_req_pic``
      - 1, 16
      - in
-     - a commit of the leader is pending, with the picture being captured
+     - a commit of the leader is pending, with the picture being captured, which is not read
    * - ``restart_req``, ``restart_req_pic``
      - 1, 16
      - in
@@ -153,13 +153,13 @@ Link endpoint
      - out
      - one cycle for every record that sets ``ERR_STATUS.LINK``
 
-The sender is one registered output stage behind a fixed priority, and the receiver is an input register, a compare of the picture number and a queue of eight decisions in flops. A decision that the detector hands over on edge *e* is offered by ``dec_valid`` in every instance from edge *e* + 2. ``make timing-unit UNIT=memc_dec_link`` synthesizes the unit to 3,614 cells with 923 registers. After load repair its slowest path at the slow corner, from the queue's read pointer to the ``dec`` port, keeps 209.8 ps of slack against the port budget.
+The sender is one registered output stage behind a fixed priority, and the receiver is an input register, a compare of the picture number and a queue of eight decisions in flops. A decision that the detector hands over on edge *e* is offered by ``dec_valid`` in every instance from edge *e* + 2. ``make timing-unit UNIT=memc_dec_link`` synthesizes the unit to 3,634 cells with 923 registers. After load repair its slowest path at the slow corner, from the queue's read pointer to the ``dec`` port, keeps 201.3 ps of slack against the port budget.
 
 When ``stripe_mode`` falls, the endpoint keeps the picture *m* of ``mode_pic`` and, if it was in step and its sequencer has not yet taken the decision of some picture before *m*, marks those decisions as owed. The endpoint counts the decisions the sequencer takes (``taken_pic``), so it knows the first picture not taken. While decisions are owed, decisions of pictures before *m* are sent on the link by the former leader and received from the link, and the endpoint's own records wait in a second queue of eight, which is emptied into the input register once the sequencer has taken the decision of *m* - 1. The detector is held while that queue holds seven records. It never needs to go further, because at most eight pictures are undecided and one of them is owed. A former follower drops its detector's decisions before *m* with the same filter that drops stale decisions after a restart. The filter of a restart drops no own decision of *m* or later, because *r* can lie after *m*.
 
-A restart settles the owed pictures. It does so when it comes from the link after the mode change, and also when it was offered in stripe mode and is still waiting when ``stripe_mode`` falls. ``memc_seq`` holds the restart back in that first standalone cycle, and the endpoint withdraws it on the same edge. The endpoint then empties its queue, sets the next picture expected to the first one the sequencer has not taken, and queues a video decision without a cut for every picture up to *m* - 1, one per cycle. From then on it takes nothing from the link, and the own records follow once the sequencer has taken these decisions. The former leader takes the restart requests of owed pictures and sends them on the link, also one it took in the last cycle of stripe mode, and receives them there like every other instance. When ``stripe_mode`` rises, the endpoint forgets any restart it has taken, any owed decisions and the filter, and empties the second queue.
+A restart settles the owed pictures. It does so when it comes from the link after the mode change, and also when it was offered in stripe mode and is still waiting when ``stripe_mode`` falls. ``memc_seq`` holds the restart back in that first standalone cycle, and the endpoint withdraws it on the same edge. The endpoint then empties its queue, sets the next picture expected to the first one the sequencer has not taken, and queues a video decision without a cut for every picture up to *m* - 1, one per cycle. From then on it takes nothing from the link, and the own records follow once the sequencer has taken these decisions. A restart request that was waiting when the set applied, also one still on its way from the sequencer, goes on the link from the former leader, which receives it there like every other instance. Later requests follow the rules of a standalone instance and are ignored. When ``stripe_mode`` rises, the endpoint forgets any restart it has taken, any owed decisions and the filter, and empties the second queue.
 
-The unit testbench (``unit-declink``) chains four instances as the SoC does, with the last as leader, and runs a fifth standalone. It checks every output on every edge against its own reading of Stripe decisions, and checks at the end that the four instances took the same decisions since the last restart. Besides normal traffic with backpressure it sends applies and restarts, stale decisions after a restart, stray records of every kind, decisions into a full queue, and resets of single instances, the leader included, at random points. The modes stay as set after reset. ``unit-declink-switch`` runs a leader and a follower through both changes of mode: leaving stripe mode at picture 12 while the decisions of 8 to 11 are still to come from the leader and the follower's detector has already decided 11 to 15, and entering stripe mode with two standalone pictures undecided, up to the restart, both from reset and after a restart taken in an earlier stripe period. It then sends restarts that meet an instance owing decisions: to a follower that has left stripe mode while the leader has not, from a former leader for the flagged record of an owed picture (also a request taken in the last stripe cycle, and with *r* after its own pictures 12 to 16), while the owed decisions have arrived but wait untaken, and to a follower that leaves stripe mode zero to four cycles after the restart is on the link while its sequencer takes no restart. The sequencer stand-in takes no decision while a restart waits and no restart in the first standalone cycle, as ``memc_seq`` does. The sequencer and the statistics chain are stand-ins in the testbench, so the rules they keep (Stripe decisions, Restart requests) are not tested here.
+The unit testbench (``unit-declink``) chains four instances as the SoC does, with the last as leader, and runs a fifth standalone. It checks every output on every edge against its own reading of Stripe decisions, and checks at the end that the four instances took the same decisions since the last restart. Besides normal traffic with backpressure it sends applies and restarts, stale decisions after a restart, stray records of every kind, decisions into a full queue, and resets of single instances, the leader included, at random points. The modes stay as set after reset. ``unit-declink-switch`` runs a leader and a follower through both changes of mode: leaving stripe mode at picture 12 while the decisions of 8 to 11 are still to come from the leader and the follower's detector has already decided 11 to 15, and entering stripe mode with two standalone pictures undecided, up to the restart, both from reset and after a restart taken in an earlier stripe period. It then sends restarts that meet an instance owing decisions: to a follower that has left stripe mode while the leader has not, from a former leader for a request waiting when the set applied (taken in the last stripe cycle, or reaching the endpoint in the first standalone cycle, with *r* after its own pictures 12 to 16) and none for a request after the apply, while the owed decisions have arrived but wait untaken, and to a follower that leaves stripe mode zero to four cycles after the restart is on the link while its sequencer takes no restart. The sequencer stand-in takes no decision while a restart waits and no restart in the first standalone cycle, as ``memc_seq`` does. The sequencer and the statistics chain are stand-ins in the testbench, so the rules they keep (Stripe decisions, Restart requests) are not tested here.
 
 Connecting the unit
 -------------------
