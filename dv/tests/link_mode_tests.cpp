@@ -760,7 +760,7 @@ class LeaveRestart {
 
   void start(bool leads) {
     dut_.retain = 24;
-    dut_.own_records = !leads;
+    dut_.own_records = false;  // each route compares the records itself
     bench_.link_models = leads;
     bench_.link_loopback = leads;
     bench_.check_chain_sums = false;
@@ -777,7 +777,6 @@ class LeaveRestart {
     const uint16_t flagged = queued ? 11 : 10;
     size_t in_stripe_mode = SIZE_MAX;  // records sent before picture 12 was presented
     start(false);
-    dut_.own_records = false;
     TestLeader leader(bench_, dut_, stripe_);
     leader.min_delay = 1;
     leader.max_delay = 40;
