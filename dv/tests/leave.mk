@@ -3,10 +3,8 @@
 DV_TESTS += leave_plain leave_pad leave_stray leave_reset leave_former_leader
 DV_CHAIN_TESTS += leave_plain leave_pad leave_stray leave_reset leave_former_leader
 
-# An instance that has applied the set ignores a restart on link_decision_i while it owes
-# decisions, so the owed pictures are never decided and its input stalls for good.
-DV_KNOWN_ISSUES += leave_pad leave_stray leave_reset
 # A former leader sends its chain record of a picture captured in stripe mode without the
 # restart bit of the upstream record, so the restart that Changes of mode asks of it is
-# never sent.
+# never sent. Restart requests has a standalone instance ignore that bit, and the test
+# follows Changes of mode.
 DV_KNOWN_ISSUES += leave_former_leader
