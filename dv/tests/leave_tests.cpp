@@ -425,12 +425,66 @@ std::vector<FlagCase> leader_cases(bool stray) {
           {0, 1, {0}, stray}};
 }
 
+// RESET OF A FOLLOWER WHILE LEAVING
+// Instance f is reset inside picture n, after the commit, and brought back into stripe mode
+// with its stripe settings, so its first record after the reset is flagged. The early
+// instances have applied the set or are about to, and the others are still in stripe mode
+// with their records of n waiting for f. The restart settles the early instances and
+// renumbers the others, f included.
+// Only an apply takes a follower out of stripe mode, and the leader sends none once it has
+// applied the set, so f stays in stripe mode. It gets one picture after the restart, which
+// it must hold undecided, and no more, because further pictures would only fill its rings.
+void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset, bool before_m,
+                      const std::vector<int>& early) {
+  LeaveChain chain(bench, what, rng);
+  chain.start();
+  send_flagged(chain, -1, reset, false);
+  chain.commit_leave();
+
+  const unsigned t_m = chain.t_n + kApplyLead, extra = rng.below(2);
+  Instance& dut = bench.dut(reset);
+  auto reset_now = [&] {
+    chain.rest[reset].clear();
+    bench.reset_instance(reset, 8);
+    chain.reset_cycle[reset] = bench.cycle();
+    bring_up(dut);
+    traffic(dut, 0.85, 0.85, 60, 40);
+  };
+  for (int i : early) chain.feed_to(i, t_m + 1 + extra);
+  if (before_m) reset_now();
+  for (int i : early) chain.wait_started(i, t_m + 1 + extra, "early instance past m");
+  if (!before_m) reset_now();
+
+  // Back into stripe mode with one picture, the restart, then one picture more
+  check(dut.commit(chain.stripe[reset]) == 0, "%s: stripe settings refused after the reset",
+        chain.name());
+  chain.feed(reset, chain.t_n + 1);
+  const uint16_t r = expect_restart(bench, chain.link, chain.before_n, chain.n, chain.n,
+                                    chain.name());
+  chain.check_window(early);
+  chain.feed(reset, chain.t_n + 2);
+  for (int i = 0; i < 4; ++i)
+    if (i != reset) chain.feed_to(i, chain.t_n + 7);
+  chain.finish();
+  chain.check_settled(r);
+
+  const memc::Model& back = *dut.model;
+  check(back.captured() == 2 && back.restarts() == 1 && back.decided(0) &&
+            video_without_cut(back.decision(0)) && back.number_of(1) == r &&
+            back.settings_of(1).stripe_mode && !back.decided(1),
+        "%s: instance %d after its reset: %u pictures, %u restarts, picture 0 %s, the next "
+        "one expected as picture %u in stripe mode and undecided", chain.name(), reset,
+        back.captured(), back.restarts(),
+        back.captured() && back.decided(0) ? describe(back.decision(0)).c_str() : "undecided", r);
+  note("%s: restart %u, %u outputs against the models", chain.name(), r, chain.outputs());
+}
+
 }  // namespace
 
 // LEAVING WITHOUT A RESTART
 // All four apply the set at m. The instance held back runs up to a picture behind, so the
 // decisions of the last pictures in stripe mode reach the early instances after their apply,
-// and a held leader sends them after its own.
+// and the leader sends at least one of them after its own.
 MEMC_CHAIN_TEST(leave_plain, 9201) {
   const int held_choices[] = {3, 2, -1, 3};
   unsigned index = 0;
@@ -501,21 +555,20 @@ MEMC_CHAIN_TEST(leave_stray, 9203) { run_flag_cases(bench, "leave_stray", leader
 // Instance 2 holds back the flagged record of n while the other three, the leader among
 // them, apply the set at m. The leader's chain record of n, a picture it captured in stripe
 // mode, must carry the bit, and the former leader sends the restart it asks for.
+// The last case resets instance 2 in place of a flag, so only its flagged records can let
+// the former leader's record of n through.
 MEMC_CHAIN_TEST(leave_former_leader, 9205) {
   run_flag_cases(bench, "leave_former_leader", {{1, 2, {0, 1, 3}, false},
                                                 {0, 2, {0, 1, 3}, true},
                                                 {2, 2, {0, 1, 3}, false}});
+  Rng rng(bench.seed() * 16 + 3);
+  if (selected(bench, 4))
+    leave_reset_case(bench, "leave_former_leader case 4, instance 2 reset", rng, 2, false,
+                     {0, 1, 3});
 }
 
-// RESET OF A FOLLOWER WHILE LEAVING
-// Instance f is reset inside picture n, after the commit, and brought back into stripe mode
-// with its stripe settings, so its first record after the reset is flagged. The early
-// instances upstream of it have applied the set or are about to, and the instances after it
-// are still in stripe mode with their records of n waiting for it. The leader's restart
-// settles the early instances and renumbers the others, f included.
-// Only an apply takes a follower out of stripe mode, and the leader sends none once it has
-// applied the set, so f stays in stripe mode. It gets one picture after the restart, which
-// it must hold undecided, and no more, because further pictures would only fill its rings.
+// Reset of instance 1 or 2 with the leader in stripe mode, before or after the early
+// instances start m
 MEMC_CHAIN_TEST(leave_reset, 9204) {
   struct ResetCase {
     int reset;
@@ -529,48 +582,8 @@ MEMC_CHAIN_TEST(leave_reset, 9204) {
     char what[96];
     snprintf(what, sizeof what, "leave_reset case %u, instance %d reset %s m", index, c.reset,
              c.before_m ? "before the early instances reach" : "after the early instances start");
-    LeaveChain chain(bench, what, rng);
-    chain.start();
-    send_flagged(chain, -1, c.reset, false);
-    chain.commit_leave();
-
     std::vector<int> early;
     for (int i = 0; i < c.reset; ++i) early.push_back(i);
-    const unsigned t_m = chain.t_n + kApplyLead, extra = rng.below(2);
-    Instance& dut = bench.dut(c.reset);
-    auto reset = [&] {
-      chain.rest[c.reset].clear();
-      bench.reset_instance(c.reset, 8);
-      chain.reset_cycle[c.reset] = bench.cycle();
-      bring_up(dut);
-      traffic(dut, 0.85, 0.85, 60, 40);
-    };
-    for (int i : early) chain.feed_to(i, t_m + 1 + extra);
-    if (c.before_m) reset();
-    for (int i : early) chain.wait_started(i, t_m + 1 + extra, "early instance past m");
-    if (!c.before_m) reset();
-
-    // Back into stripe mode with one picture, the restart, then one picture more
-    check(dut.commit(chain.stripe[c.reset]) == 0, "%s: stripe settings refused after the reset",
-          chain.name());
-    chain.feed(c.reset, chain.t_n + 1);
-    const uint16_t r = expect_restart(bench, chain.link, chain.before_n, chain.n, chain.n,
-                                      chain.name());
-    chain.check_window(early);
-    chain.feed(c.reset, chain.t_n + 2);
-    for (int i = 0; i < 4; ++i)
-      if (i != c.reset) chain.feed_to(i, chain.t_n + 7);
-    chain.finish();
-    chain.check_settled(r);
-
-    const memc::Model& back = *dut.model;
-    check(back.captured() == 2 && back.restarts() == 1 && back.decided(0) &&
-              video_without_cut(back.decision(0)) && back.number_of(1) == r &&
-              back.settings_of(1).stripe_mode && !back.decided(1),
-          "%s: instance %d after its reset: %u pictures, %u restarts, picture 0 %s, the next "
-          "one expected as picture %u in stripe mode and undecided", chain.name(), c.reset,
-          back.captured(), back.restarts(),
-          back.captured() && back.decided(0) ? describe(back.decision(0)).c_str() : "undecided", r);
-    note("%s: restart %u, %u outputs against the models", chain.name(), r, chain.outputs());
+    leave_reset_case(bench, what, rng, c.reset, c.before_m, early);
   }
 }
