@@ -333,8 +333,10 @@ class LeaveChain {
     for (int i = 0; i < 4; ++i) bench.dut(i).finish_input();
     for (int i = 0; i < 4; ++i) bench.dut(i).wait_outputs();
     bench.check_link_sent();
+    std::string link_errors;
     for (int i = 0; i < 4; ++i) {
       Instance& dut = bench.dut(i);
+      if (read_err(dut) & reg::kErrLink) link_errors += " " + std::to_string(i);
       dut.check_counters(reg::kErrLink);
       dut.check_irq_steady();
       const uint32_t status = dut.read(reg::kStatus);
@@ -342,6 +344,8 @@ class LeaveChain {
             status);
     }
     check_records();
+    note("%s: ERR_STATUS.LINK set in instances%s", name(),
+         link_errors.empty() ? " none" : link_errors.c_str());
   }
 
   unsigned outputs() const {
