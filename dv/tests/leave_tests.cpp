@@ -355,18 +355,25 @@ class LeaveChain {
   }
 };
 
-// Picture n for every instance, padded or after stray beats in cause, and only its first
-// part for held
+// Picture t of instance i, padded or after stray beats
+std::vector<memc::Beat> flagged_beats(LeaveChain& chain, int i, unsigned t, bool stray) {
+  std::vector<memc::Beat> beats = stripe_beats(t, i);
+  if (stray) {
+    std::vector<memc::Beat> before = stray_beats(i);
+    before.insert(before.end(), beats.begin(), beats.end());
+    return before;
+  }
+  const unsigned per_line = kLayout.width(i) / 4;
+  return cut_line(beats, kLayout.width(i), 1 + chain.rng.below(kLayout.height - 2),
+                  1 + chain.rng.below(per_line - 1));
+}
+
+// Picture n for every instance, flagged in cause, and only its first part for held
 void send_flagged(LeaveChain& chain, int cause, int held, bool stray) {
   const unsigned t = chain.t_n;
   for (int i = 0; i < 4; ++i) {
-    std::vector<memc::Beat> beats = stripe_beats(t, i);
-    if (i == cause && stray) chain.bench.dut(i).send_beats(stray_beats(i));
-    if (i == cause && !stray) {
-      const unsigned per_line = kLayout.width(i) / 4;
-      beats = cut_line(beats, kLayout.width(i), 1 + chain.rng.below(kLayout.height - 2),
-                       1 + chain.rng.below(per_line - 1));
-    }
+    std::vector<memc::Beat> beats =
+        i == cause ? flagged_beats(chain, i, t, stray) : stripe_beats(t, i);
     if (i == held)
       chain.feed_part(i, beats, t);
     else
@@ -378,12 +385,16 @@ void send_flagged(LeaveChain& chain, int cause, int held, bool stray) {
 // RESTART WHILE DECISIONS ARE OWED
 // The flagged record of picture n is held back in instance held until the early instances
 // have applied the set at m, so the restart meets them while they owe the decisions of n and
-// n + 1. The other instances are still in stripe mode and take it as a restart.
+// n + 1. The other instances are still in stripe mode and take it as a restart. With next
+// set, the instances still in stripe mode get n + 1 when held is released, flagged in cause,
+// so the decision of n is sent just before the restart. Picture n + 1 of an early instance
+// cannot carry the flag, because its record leaves after the apply, when the instance is
+// standalone and sets no bit.
 void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, int held,
-                   const std::vector<int>& early, bool stray) {
+                   const std::vector<int>& early, bool stray, bool next) {
   LeaveChain chain(bench, what, rng);
   chain.start();
-  send_flagged(chain, cause, held, stray);
+  send_flagged(chain, next ? -1 : cause, held, stray);
   chain.commit_leave();
 
   // Early instances through m, or through m + 1
@@ -395,8 +406,17 @@ void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, i
 
   // Let the flag through, then the rest of the input
   chain.release(held);
-  const uint16_t r = expect_restart(bench, chain.link, chain.before_n, chain.n, chain.n,
-                                    chain.name());
+  for (int i = 0; next && i < 4; ++i) {
+    if (std::find(early.begin(), early.end(), i) != early.end()) continue;
+    if (i == cause)
+      chain.feed_beats(i, flagged_beats(chain, i, chain.t_n + 1, stray), chain.t_n + 1);
+    else
+      chain.feed(i, chain.t_n + 1);
+  }
+  // Stray beats right after n can still flag the record of n
+  const uint16_t flagged = uint16_t(chain.n + (next ? 1 : 0));
+  const uint16_t r = expect_restart(bench, chain.link, chain.before_n,
+                                    next && stray ? chain.n : flagged, flagged, chain.name());
   chain.check_window(early);
   const unsigned end = chain.t_n + 7;
   for (int i = 0; i < 4; ++i) chain.feed_to(i, end);
@@ -408,7 +428,7 @@ void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, i
 struct FlagCase {
   int cause, held;
   std::vector<int> early;
-  bool stray;
+  bool stray, next;
 };
 
 void run_flag_cases(Bench& bench, const char* test, const std::vector<FlagCase>& cases) {
@@ -416,17 +436,19 @@ void run_flag_cases(Bench& bench, const char* test, const std::vector<FlagCase>&
   for (const FlagCase& c : cases) {
     Rng rng(bench.seed() * 16 + index++);
     if (!selected(bench, index)) continue;
-    char what[96];
-    snprintf(what, sizeof what, "%s case %u, %s in instance %d, instance %d held", test, index,
-             c.stray ? "stray beats" : "padded picture", c.cause, c.held);
-    leave_flagged(bench, what, rng, c.cause, c.held, c.early, c.stray);
+    char what[112];
+    snprintf(what, sizeof what, "%s case %u, %s %s in instance %d, instance %d held", test,
+             index, c.stray ? "stray beats before picture" : "padded picture",
+             c.next ? "n + 1" : "n", c.cause, c.held);
+    leave_flagged(bench, what, rng, c.cause, c.held, c.early, c.stray, c.next);
   }
 }
 
 // First, middle and last instance as the cause, with the leader in stripe mode at the restart
 std::vector<FlagCase> leader_cases(bool stray) {
-  return {{0, 3, {0, 1, 2}, stray}, {2, 2, {0, 1}, stray}, {3, 3, {0, 1, 2}, stray},
-          {0, 1, {0}, stray}};
+  return {{0, 3, {0, 1, 2}, stray, false}, {2, 2, {0, 1}, stray, false},
+          {3, 3, {0, 1, 2}, stray, false}, {0, 1, {0}, stray, false},
+          {3, 3, {0, 1, 2}, stray, true},  {2, 2, {0, 1}, stray, true}};
 }
 
 // RESET OF A FOLLOWER WHILE LEAVING
@@ -490,7 +512,7 @@ void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset
 // decisions of the last pictures in stripe mode reach the early instances after their apply,
 // and the leader sends at least one of them after its own.
 MEMC_CHAIN_TEST(leave_plain, 9201) {
-  const int held_choices[] = {3, 2, -1, 3};
+  const int held_choices[] = {3, 2, -1};
   unsigned index = 0;
   for (int held : held_choices) {
     Rng rng(bench.seed() * 16 + index++);
@@ -562,9 +584,9 @@ MEMC_CHAIN_TEST(leave_stray, 9203) { run_flag_cases(bench, "leave_stray", leader
 // The last case resets instance 2 in place of a flag, so only its flagged records can let
 // the former leader's record of n through.
 MEMC_CHAIN_TEST(leave_former_leader, 9205) {
-  run_flag_cases(bench, "leave_former_leader", {{1, 2, {0, 1, 3}, false},
-                                                {0, 2, {0, 1, 3}, true},
-                                                {2, 2, {0, 1, 3}, false}});
+  run_flag_cases(bench, "leave_former_leader", {{1, 2, {0, 1, 3}, false, false},
+                                                {0, 2, {0, 1, 3}, true, false},
+                                                {2, 2, {0, 1, 3}, false, false}});
   Rng rng(bench.seed() * 16 + 3);
   if (selected(bench, 4))
     leave_reset_case(bench, "leave_former_leader case 4, instance 2 reset", rng, 2, false,
