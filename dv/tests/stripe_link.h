@@ -8,6 +8,7 @@
 namespace tb {
 
 constexpr unsigned kApplyLead = 2, kRestartGap = 8;  // apply_pic = n + 2, r = n + 8
+constexpr unsigned kApplyGap = 8;  // apply_pic = d + 8
 
 // STATISTICS RECORD FIELDS
 // link_stats_t: restart in bit 466 above pic_stats_t, whose prev_valid is bit 449
@@ -100,6 +101,19 @@ class LinkMonitor {
 inline bool is_restart(const memc::Decision& d) { return d.restart && !d.apply; }
 inline bool is_apply(const memc::Decision& d) { return d.apply && !d.restart; }
 inline bool is_decision(const memc::Decision& d) { return !d.apply && !d.restart; }
+
+// d of an apply the leader sent: the first picture whose decision had not left before it,
+// or r when a restart was the later of the two
+inline uint16_t first_unsent(const std::vector<DecisionSeen>& sent,
+                             const DecisionSeen& apply) {
+  uint16_t d = 0;
+  for (const DecisionSeen& seen : sent) {
+    if (&seen == &apply) break;
+    if (seen.record.restart && !seen.record.apply) d = seen.record.pic;
+    if (!seen.record.restart && !seen.record.apply) d = uint16_t(seen.record.pic + 1);
+  }
+  return d;
+}
 
 inline std::string describe(const memc::Decision& d) {
   char text[160];

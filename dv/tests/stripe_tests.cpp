@@ -38,8 +38,9 @@ void check_stripes(Bench& bench, unsigned unchecked = 0) {
 }  // namespace
 
 // COMMIT IN STRIPE MODE
-// A new vector committed in all four, the leader last, is announced by one apply record and
-// applied by every instance at the announced picture. Then a commit of the leader alone
+// A new vector committed in all four, the leader last, is announced by one apply record for
+// d + 8, d the first picture whose decision had not left the leader, and applied by every
+// instance at the announced picture. Then a commit of the leader alone
 // announces a picture at which the other three have no pending set.
 MEMC_CHAIN_TEST(stripe_commit, 4010) {
   // Strides of the widest stripe serve all four
@@ -79,7 +80,7 @@ MEMC_CHAIN_TEST(stripe_commit, 4010) {
         link.count_decisions(before, 3, is_apply));
   memc::Decision announced;
   announced.apply = true;
-  announced.apply_pic = uint16_t(number + kApplyLead);
+  announced.apply_pic = uint16_t(first_unsent(link.decisions[3], *apply) + kApplyGap);
   check(apply->record == announced, "apply record %s after the commit during picture %u, "
         "expected %s", describe(apply->record).c_str(), number, describe(announced).c_str());
   for (int i = 0; i < 3; ++i)
@@ -99,7 +100,7 @@ MEMC_CHAIN_TEST(stripe_commit, 4010) {
             "(apply %u): IRQ_STATUS 0x%x", i, number, announced.apply_pic, irq);
     }
     if (applied) break;
-    check(uint16_t(announced.apply_pic - number) <= kApplyLead, "picture %u passed, apply %u "
+    check(uint16_t(announced.apply_pic - number) <= kApplyGap, "picture %u passed, apply %u "
           "never reached", number, announced.apply_pic);
   }
   send_next();
@@ -112,7 +113,7 @@ MEMC_CHAIN_TEST(stripe_commit, 4010) {
   check(bench.dut(3).commit(second[3]) == 0, "leader: second commit refused");
   apply = link.find_decision(before, 3, is_apply);
   check(apply != nullptr, "no apply record after the leader's second commit");
-  announced.apply_pic = uint16_t(number + kApplyLead);
+  announced.apply_pic = uint16_t(first_unsent(link.decisions[3], *apply) + kApplyGap);
   check(apply->record == announced, "apply record %s after the commit during picture %u, "
         "expected %s", describe(apply->record).c_str(), number, describe(announced).c_str());
   for (;;) {
