@@ -176,9 +176,8 @@ class ApplyChain {
   }
 };
 
-// Stripes 0 to 2 run ahead pictures past the leader's newest picture n, which has its
-// decision sent. Under the n + 2 of earlier revisions stripe 0 would then have started the
-// announced picture already.
+// Stripes 0 to 2 get that many pictures past the leader's newest picture n once the decision
+// of n has left, so stripe 0 has started n + 2 or later when the apply arrives
 void run_ahead_of_leader(ApplyChain& chain, unsigned ahead) {
   chain.settle(0xF);
   Bench& bench = chain.bench;
