@@ -252,6 +252,11 @@ MEMC_CHAIN_TEST(apply_ahead, 4510) {
   // The stats link of a standalone instance drops upstream records of pictures outside its
   // next eight and sets ERR_STATUS.LINK, which the model does not count.
   chain.finish(reg::kErrLink);
+  std::string link_set;
+  for (int i = 0; i < 4; ++i)
+    if (read_err(bench.dut(i)) & reg::kErrLink) link_set += " " + std::to_string(i);
+  note("ERR_STATUS.LINK set at the end in instances:%s",
+       link_set.empty() ? " none" : link_set.c_str());
   for (int i = 0; i < 4; ++i) {
     const memc::Model& model = *bench.dut(i).model;
     const int at = model.find_picture(m);
