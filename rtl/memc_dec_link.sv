@@ -16,7 +16,6 @@ module memc_dec_link
     output logic                cad_ready,
     input  dec_t                cad_dec,
     input  logic                apply_req,        // a commit of the leader is pending
-    input  logic [PicWidth-1:0] apply_req_pic,    // picture being captured, unused
     input  logic                restart_req,      // chain record flagged for a restart
     input  logic [PicWidth-1:0] restart_req_pic,  // picture of that record
     // Link
@@ -407,10 +406,6 @@ module memc_dec_link
   end
 
   // APPLY AND RESTART
-  // The apply picture follows from the decisions sent.
-  logic unused_req;
-  assign unused_req = ^apply_req_pic;
-
   assign restart_valid = restart_offer;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -92,7 +92,6 @@ module memc_seq
     output logic                restart_req,         // chain record flagged for a restart
     output logic [PicWidth-1:0] restart_req_pic,
     output logic                apply_req,           // a commit of the leader became pending
-    output logic [PicWidth-1:0] apply_req_pic,
     input  logic                dec_valid,
     output logic                dec_ready,
     input  link_decision_t      dec,
@@ -429,7 +428,6 @@ module memc_seq
   logic                        restart_take;
   logic                        decide_busy;
   logic                        cap_apply_req;
-  pic_t                        cap_apply_req_pic;
   logic                        cap_link_err_pulse;
 
   // A restart still offered in the first cycle after a commit has left stripe
@@ -529,7 +527,6 @@ module memc_seq
       .leader            (link_leader),
       .set_pic           (link_set_pic),
       .apply_req         (cap_apply_req),
-      .apply_req_pic     (cap_apply_req_pic),
       .link_apply_valid  (link_apply_valid),
       .link_apply_ready  (link_apply_ready),
       .link_apply_pic    (link_apply_pic),
@@ -827,7 +824,6 @@ module memc_seq
   end
 
   always_ff @(posedge clk) begin
-    apply_req_pic   <= cap_apply_req_pic;
     restart_req_pic <= decide_restart_req_pic;
   end
 

@@ -105,7 +105,6 @@ module memc_seq_capture
     output logic                leader,
     output logic [PicWidth-1:0] set_pic,           // first picture of the applied set
     output logic                apply_req,
-    output logic [PicWidth-1:0] apply_req_pic,
     input  logic                link_apply_valid,
     output logic                link_apply_ready,
     input  logic [PicWidth-1:0] link_apply_pic,
@@ -479,7 +478,6 @@ module memc_seq_capture
   assign link_err_pulse   = link_apply_ready && !pend_valid;
   assign apply_req        = pend_gen != seen_gen_q && pend_valid && in_stripe && cur_set_q.leader
                             && !apply_wait_q;
-  assign apply_req_pic    = next_pic_q - 1'b1;
   assign stripe_mode      = in_stripe;
   assign leader           = in_stripe && cur_set_q.leader;
   assign feed             = !in_stripe || cur_set_q.leader;

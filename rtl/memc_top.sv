@@ -244,7 +244,6 @@ module memc_top
   logic                            restart_req;
   logic        [     PicWidth-1:0] restart_req_pic;
   logic                            apply_req;
-  logic        [     PicWidth-1:0] apply_req_pic;
   logic                            dec_valid;
   logic                            dec_ready;
   link_decision_t                  dec;
@@ -394,7 +393,6 @@ module memc_top
       .restart_req       (restart_req),
       .restart_req_pic   (restart_req_pic),
       .apply_req         (apply_req),
-      .apply_req_pic     (apply_req_pic),
       .dec_valid         (dec_valid),
       .dec_ready         (dec_ready),
       .dec               (dec),
@@ -725,7 +723,6 @@ module memc_top
       .cad_ready            (cad_out_ready),
       .cad_dec              (cad_dec),
       .apply_req            (apply_req),
-      .apply_req_pic        (apply_req_pic),
       .restart_req          (restart_req),
       .restart_req_pic      (restart_req_pic),
       .link_decision_valid_o(link_decision_valid_o),
