@@ -124,10 +124,10 @@ Link endpoint
      - 1, 1, 42
      - in, out, in
      - decisions of the detector, taken while no restart or apply waits and the own decisions have room
-   * - ``apply_req``, ``apply_req_pic``
-     - 1, 16
+   * - ``apply_req``
+     - 1
      - in
-     - a commit of the leader is pending, with the picture being captured, which is not read
+     - a commit of the leader is pending
    * - ``restart_req``, ``restart_req_pic``
      - 1, 16
      - in

@@ -25,7 +25,6 @@ module tb_memc_dec_link;
   logic           cad_ready     [Units];
   link_decision_t cad_dec       [Units];
   logic           apply_req     [Units];
-  pic_t           apply_req_pic [Units];
   logic           restart_req   [Units];
   pic_t           restart_req_pic[Units];
   logic           valid_o       [Units];
@@ -54,7 +53,6 @@ module tb_memc_dec_link;
         .cad_ready            (cad_ready[u]),
         .cad_dec              (cad_dec[u]),
         .apply_req            (apply_req[u]),
-        .apply_req_pic        (apply_req_pic[u]),
         .restart_req          (restart_req[u]),
         .restart_req_pic      (restart_req_pic[u]),
         .link_decision_valid_o(valid_o[u]),
@@ -307,8 +305,6 @@ module tb_memc_dec_link;
     pic_t capture_next;  // number of the next captured picture
     pic_t decide_next;   // next picture the detector decides
     bit   offering;
-    pic_t last_apply_req;
-    bit   apply_req_seen;
   } group_t;
 
   group_t group[2];  // 0 stripes, 1 standalone
@@ -402,12 +398,7 @@ module tb_memc_dec_link;
     end else begin
       restart_req_pic[l] = PicWidth'(next_random());
     end
-    if (!apply_outstanding(g) && per_mille(4)) begin
-      apply_req[l] = 1'b1;
-      apply_req_pic[l] = group[g].capture_next - 1'b1;
-    end else begin
-      apply_req_pic[l] = PicWidth'(next_random());
-    end
+    if (!apply_outstanding(g) && per_mille(4)) apply_req[l] = 1'b1;
   endtask
 
   // A stripe that is not the leader has no detector, so its inputs carry
@@ -418,7 +409,6 @@ module tb_memc_dec_link;
     restart_req[u] = per_mille(20);
     restart_req_pic[u] = PicWidth'(next_random());
     apply_req[u] = per_mille(20);
-    apply_req_pic[u] = PicWidth'(next_random());
   endtask
 
   task automatic drive_readies(int u);
@@ -547,11 +537,7 @@ module tb_memc_dec_link;
             restart_targets[g][int'(restart_req_pic[l] + PicWidth'(RestartGap))] = 1'b1;
           end
         end
-        if (rst_n[l] && apply_req[l]) begin
-          group[g].last_apply_req = apply_req_pic[l];
-          group[g].apply_req_seen = 1'b1;
-          if (g == 0) stray_apply_live = 1'b0;
-        end
+        if (rst_n[l] && apply_req[l] && g == 0) stray_apply_live = 1'b0;
       end
 
       for (int u = 0; u < Units; u++) begin
@@ -652,7 +638,6 @@ module tb_memc_dec_link;
       cad_valid[u] = 1'b0;
       cad_dec[u] = '0;
       apply_req[u] = 1'b0;
-      apply_req_pic[u] = '0;
       restart_req[u] = 1'b0;
       restart_req_pic[u] = '0;
       dec_ready[u] = 1'b0;

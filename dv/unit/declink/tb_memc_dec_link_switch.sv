@@ -62,7 +62,6 @@ module tb_memc_dec_link_switch;
         .cad_ready            (cad_ready[u]),
         .cad_dec              (cad_dec[u]),
         .apply_req            (1'b0),
-        .apply_req_pic        ('0),
         .restart_req          (restart_req[u]),
         .restart_req_pic      (restart_req_pic[u]),
         .link_decision_valid_o(valid_o[u]),
