@@ -57,8 +57,9 @@ module memc_dec_link
   // Pictures captured in stripe mode take their decisions over the link even
   // after a commit has cleared STRIPE_MODE, so that all four instances decide
   // them alike. Until the sequencer has taken all of them, the former leader
-  // sends them and the restarts they ask for on the link, and the decisions of
-  // the own detector wait. A restart from the link settles them as video.
+  // sends them on the link, after a restart that was waiting at the apply,
+  // and the decisions of the own detector wait. A restart from the link
+  // settles them as video.
   logic                mode_q;
   logic                leader_q;
   logic                owed;          // pictures before owed_end wait for decisions
