@@ -4579,8 +4579,7 @@ static void test_cadence_apply() {
   check(leader.decisions().back().pic == 11, "pictures 8 to 11 decided");
 
   // STRIPE 0 THREE PICTURES AHEAD
-  // The leader has started 11 and sent its decision, so n + 2 would be 13, which stripe 0 has
-  // already started.
+  // The leader has started 11 and sent its decision, and stripes 0 to 2 have started 14
   for (unsigned n = 0; n < 3; ++n)
     for (int i = 0; i < 3; ++i) capture(i);
   for (int i = 0; i < 4; ++i) {
