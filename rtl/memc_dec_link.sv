@@ -16,7 +16,6 @@ module memc_dec_link
     output logic                cad_ready,
     input  dec_t                cad_dec,
     input  logic                apply_req,        // a commit of the leader is pending
-    input  logic [PicWidth-1:0] apply_req_pic,    // picture being captured, unused
     input  logic                restart_req,      // chain record flagged for a restart
     input  logic [PicWidth-1:0] restart_req_pic,  // picture of that record
     // Link
@@ -58,8 +57,9 @@ module memc_dec_link
   // Pictures captured in stripe mode take their decisions over the link even
   // after a commit has cleared STRIPE_MODE, so that all four instances decide
   // them alike. Until the sequencer has taken all of them, the former leader
-  // sends them and the restarts they ask for on the link, and the decisions of
-  // the own detector wait. A restart from the link settles them as video.
+  // sends them on the link, after a restart that was waiting at the apply,
+  // and the decisions of the own detector wait. A restart from the link
+  // settles them as video.
   logic                mode_q;
   logic                leader_q;
   logic                owed;          // pictures before owed_end wait for decisions
@@ -407,10 +407,6 @@ module memc_dec_link
   end
 
   // APPLY AND RESTART
-  // The apply picture follows from the decisions sent.
-  logic unused_req;
-  assign unused_req = ^apply_req_pic;
-
   assign restart_valid = restart_offer;
 
   always_ff @(posedge clk or negedge rst_n) begin
