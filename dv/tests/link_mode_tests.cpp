@@ -15,6 +15,17 @@ namespace {
 
 uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
 
+// d of an apply sent after the records first to last: the picture after the newest decision,
+// or r when a restart came later
+uint16_t first_unsent(const std::vector<memc::Decision>& records, size_t last) {
+  uint16_t d = 0;
+  for (size_t n = 0; n < last && n < records.size(); ++n) {
+    if (is_restart(records[n])) d = records[n].pic;
+    if (is_decision(records[n])) d = uint16_t(records[n].pic + 1);
+  }
+  return d;
+}
+
 // TEST LEADER
 // Stands in for the leader of a chain whose first instance is the one under test, so the
 // chain record of every picture is the instance's own record on link_stats_o. The detector
@@ -62,11 +73,15 @@ class TestLeader {
     live_ = true;
   }
 
-  void apply(uint16_t pic) {
+  // The apply of a commit that is pending now, d + 8 from what has been sent
+  uint16_t apply() {
+    std::vector<memc::Decision> records;
+    for (const Sent& s : sent) records.push_back(s.record);
     memc::Decision record;
     record.apply = true;
-    record.apply_pic = pic;
+    record.apply_pic = uint16_t(first_unsent(records, records.size()) + kApplyGap);
     push_now(record);
+    return record.apply_pic;
   }
 
   unsigned restarts() const {
@@ -197,20 +212,19 @@ unsigned check_taken(Instance& dut, const TestLeader& leader, size_t from, size_
 
 // LEAVING STRIPE MODE, FOLLOWER
 // The instance is first in the chain, behind a leader whose decisions come 1,500 to 4,000
-// cycles after their chain records. While picture m - 1 is captured a commit clears LINK,
-// and the apply for m arrives before the decisions of the last pictures captured in stripe
-// mode. The leader is standalone from m on as well, so it sends no later decision. The
+// cycles after their chain records. While picture c is captured a commit clears LINK, and
+// the leader announces m = d + 8 at once, so the decisions of d to m - 1 all come after the
+// apply. The leader is standalone from m on as well, so it sends no later decision. The
 // pictures in stripe mode must take the leader's decisions and be output, and the instance
-// must go on as standalone. The first case switches at 12, the second at 17 with a darker
-// scene from 15 on, so that an owed decision carries a cut, which a restart cannot give
-// before the detector's averages have taken four measures.
+// must go on as standalone. The first case commits during 11, the second during 16 with a
+// darker scene from 15 on, so that an owed decision carries a cut, which a restart cannot
+// give before the detector's averages have taken four measures.
 namespace {
 
-void leave_as_follower(Bench& bench, unsigned apply_at, unsigned cut_at) {
+void leave_as_follower(Bench& bench, unsigned commit_in, unsigned cut_at) {
   const unsigned width = 64, height = 16, standalone_pictures = 4;
-  const unsigned last = apply_at + standalone_pictures - 1;
   char what[64];
-  snprintf(what, sizeof what, "apply at %u%s", apply_at, cut_at ? ", cut owed" : "");
+  snprintf(what, sizeof what, "commit during %u%s", commit_in, cut_at ? ", cut owed" : "");
   Instance& dut = bench.dut();
   dut.retain = 24;
   memc::Settings s = settings(width, height, 60, 120);
@@ -231,7 +245,6 @@ void leave_as_follower(Bench& bench, unsigned apply_at, unsigned cut_at) {
   TestLeader leader(bench, dut, s);
   leader.min_delay = 1500;
   leader.max_delay = 4000;
-  leader.last_pic = uint16_t(apply_at);
   check(dut.commit(s) == 0, "%s: stripe settings refused", what);
 
   // Picture 0, then the restart to 8
@@ -240,23 +253,26 @@ void leave_as_follower(Bench& bench, unsigned apply_at, unsigned cut_at) {
   check(leader.sent.back().record.pic == 8, "%s: start-up restart to %u, 8 expected", what,
         leader.sent.back().record.pic);
   bench.run(32);
-  for (unsigned number = 8; number + 1 < apply_at; ++number) dut.send(picture(number));
-  bench.run_until([&] { return dut.source.empty(); }, "pictures before m - 1 accepted");
+  for (unsigned number = 8; number < commit_in; ++number) dut.send(picture(number));
+  bench.run_until([&] { return dut.source.empty(); }, "pictures before c accepted");
 
-  // Commit during the capture of m - 1, then the leader's apply for m
-  const unsigned switching = apply_at - 1;
-  dut.send(picture(switching));
+  // Commit during the capture of c, then the leader's apply
+  dut.send(picture(commit_in));
   const size_t accepted = dut.accepted_beats.size();
-  bench.run_until([&] { return dut.accepted_beats.size() > accepted; }, "start of picture m - 1");
-  check(dut.model->number_of(dut.model->captured()) == switching, "%s: picture %u is numbered "
-        "%u", what, switching, dut.model->number_of(dut.model->captured()));
+  bench.run_until([&] { return dut.accepted_beats.size() > accepted; }, "start of picture c");
+  check(dut.model->number_of(dut.model->captured()) == commit_in, "%s: picture %u is numbered "
+        "%u", what, commit_in, dut.model->number_of(dut.model->captured()));
   check(dut.commit(standalone) == 0, "%s: standalone settings refused", what);
   check(!dut.source.empty(), "%s: picture %u was captured before the commit was written", what,
-        switching);
+        commit_in);
   const size_t apply_sent = leader.sent.size();
-  leader.apply(uint16_t(apply_at));
+  const unsigned apply_at = leader.apply();
+  leader.last_pic = uint16_t(apply_at);
+  const unsigned last = apply_at + standalone_pictures - 1;
+  check(apply_at > commit_in && (!cut_at || apply_at > cut_at), "%s: apply of %u, the pictures "
+        "up to %u are needed in stripe mode", what, apply_at, std::max(commit_in, cut_at));
 
-  for (unsigned number = apply_at; number <= last; ++number) dut.send(picture(number));
+  for (unsigned number = commit_in + 1; number <= last; ++number) dut.send(picture(number));
   bench.run_until([&] { return dut.source.empty(); }, "standalone pictures accepted");
   bench.run_until([&] { return leader.idle(); }, "decisions of the pictures in stripe mode");
   unsigned owed = 0;
@@ -280,32 +296,37 @@ void leave_as_follower(Bench& bench, unsigned apply_at, unsigned cut_at) {
                                      dut.model->captured() - 1, what);
   check(taken == apply_at - 8, "%s: %u decisions sent, those of 8 to %u expected", what, taken,
         apply_at - 1);
+  const int at = dut.model->find_picture(uint16_t(apply_at));
+  check(at > 0 && !dut.model->settings_of(unsigned(at)).stripe_mode &&
+            dut.model->settings_of(unsigned(at) - 1).stripe_mode,
+        "%s: the model did not apply the standalone set at picture %u", what, apply_at);
   const uint32_t status = dut.read(reg::kStatus);
   check(!(status & reg::kStatusPending), "%s: STATUS 0x%x at the end, the standalone set is "
         "applied", what, status);
-  note("%s: %u decisions after the apply, %u outputs against the model", what, owed,
-       dut.sink.pictures_seen());
+  note("%s: apply at %u, %u decisions after the apply, %u outputs against the model", what,
+       apply_at, owed, dut.sink.pictures_seen());
 }
 
 }  // namespace
 
 MEMC_TEST(link_leave_follower, 9101) {
-  leave_as_follower(bench, 12, 0);
-  leave_as_follower(bench, 17, 15);
+  leave_as_follower(bench, 11, 0);
+  leave_as_follower(bench, 16, 15);
 }
 
 // LEAVING STRIPE MODE, LEADER
 // One instance leads a chain of one with its decision output wired to its input, on 3:2
-// fields and on 3:2 frames with LOCK_PERIODS 1. Once CAD_STATUS predicts phase 0 for the
-// next picture n, a commit clears LINK, so the apply goes out for n + 1 and n is captured in
-// stripe mode. Its decision is released after the switch. The leader must send it, and
-// every other decision of a picture captured in stripe mode, on link_decision_o, and no
-// decision of a later picture.
+// fields and on 3:2 frames with LOCK_PERIODS 1. A commit clears LINK between two pictures
+// once the apply it gives, m = d + 8, falls on a picture m - 1 that CAD_STATUS predicts at a
+// phase that is not small, so m - 1 is captured in stripe mode and its decision waits for a
+// later record and is released after the start of m. The leader must send it, and every
+// other decision of a picture captured in stripe mode, on link_decision_o, and no decision
+// of a later picture.
 namespace {
 
 void leave_as_leader(Bench& bench, bool fields) {
   const char* what = fields ? "3:2 fields" : "3:2 frames";
-  const unsigned width = fields ? 64 : 96, height = fields ? 64 : 32, count = 26;
+  const unsigned width = fields ? 64 : 96, height = fields ? 64 : 32, count = 26, period = 5;
   using namespace tb::pulldown;
   Clip clip = pulldown_clip(bench, fields ? "fields_32" : "frames_32",
                             fields ? "--pattern 23 --scan fields" : "--pattern 23 --scan frames",
@@ -334,21 +355,38 @@ void leave_as_leader(Bench& bench, bool fields) {
   bench.reset();
   bring_up(dut);
   traffic(dut, 0.9, 0.9, 60, 40);
+
+  // Records on link_decision_o before the start of each picture
+  std::vector<size_t> sent_before;
+  size_t scanned = 0;
+  dut.on_cycle = [&](uint64_t) {
+    for (; scanned < dut.accepted_beats.size(); ++scanned)
+      if (dut.accepted_beats[scanned].sop) sent_before.push_back(dut.link_decisions.size());
+  };
   check(dut.commit(s) == 0, "%s: stripe settings refused", what);
 
-  int switched = -1;  // capture index of n
+  int switched = -1;  // capture index of m - 1
+  uint16_t m = 0;
   for (unsigned t = 0; t < count; ++t) {
     dut.send(clip.pictures[t].image, clip.pictures[t].bottom);
     bench.run_until([&] { return dut.link_records.size() > t; }, "record of the picture");
     bench.run(Instance::kCadSettle);
     if (switched >= 0 || t < 2) continue;
     const uint32_t cad = dut.read(reg::kCadStatus);
-    if ((cad & 3) != memc::Cad32 || ((cad >> 4) & 7) != 0) continue;
+    if ((cad & 3) != memc::Cad32) continue;
+
+    // Pictures from the next one to m - 1, at one phase each
+    const uint16_t next = uint16_t(dut.model->number_of(t) + 1);
+    const uint16_t d = first_unsent(dut.link_decisions, dut.link_decisions.size());
+    const unsigned ahead = uint16_t(d + kApplyGap - 1 - next);
+    const unsigned phase = (((cad >> 4) & 7) + ahead) % period;
+    if (memc::cad_small_at(memc::Cad32, fields, phase)) continue;
     check(dut.commit(standalone) == 0, "%s: standalone settings refused", what);
-    switched = int(t) + 1;
+    switched = int(t + 1 + ahead);
+    m = uint16_t(d + kApplyGap);
   }
-  check(switched >= 0 && switched + 4 < int(count), "%s: CAD_STATUS never predicted phase 0 "
-        "early enough in %u pictures", what, count);
+  check(switched >= 0 && switched + 4 < int(count), "%s: CAD_STATUS never predicted a phase "
+        "that waits for m - 1 early enough in %u pictures", what, count);
   bench.run_until([&] { return dut.source.empty(); }, "every picture accepted");
   bench.run_until([&] { return dut.link_records.size() >= count; }, "record of the last picture");
   dut.set_enable(false);
@@ -359,31 +397,40 @@ void leave_as_leader(Bench& bench, bool fields) {
                   "decisions of the pictures in stripe mode");
   bench.check_link_sent();
   drain_and_check(dut);
+  dut.on_cycle = nullptr;
 
   // Link records against the pictures' modes
   const uint16_t n = dut.model->number_of(unsigned(switched));
-  check(dut.model->settings_of(unsigned(switched)).stripe_mode &&
+  check(n == uint16_t(m - 1) && dut.model->settings_of(unsigned(switched)).stripe_mode &&
             !dut.model->settings_of(unsigned(switched) + 1).stripe_mode,
-        "%s: the model applied the standalone set elsewhere than at picture %u", what, n + 1);
-  bool apply = false, decision_of_n = false;
-  for (const memc::Decision& d : dut.link_decisions) {
+        "%s: the model applied the standalone set elsewhere than at picture %u", what, m);
+  bool apply = false;
+  int decision_of_n = -1;
+  for (size_t i = 0; i < dut.link_decisions.size(); ++i) {
+    const memc::Decision& d = dut.link_decisions[i];
     if (is_apply(d)) {
-      check(d.apply_pic == uint16_t(n + 1), "%s: apply of %u, %u expected", what, d.apply_pic,
-            n + 1);
+      const uint16_t unsent = first_unsent(dut.link_decisions, i);
+      check(d.apply_pic == m && d.apply_pic == uint16_t(unsent + kApplyGap), "%s: apply of %u "
+            "with %u the first picture whose decision had not left, %u expected", what,
+            d.apply_pic, unsent, m);
       apply = true;
     }
     if (!is_decision(d)) continue;
     const int pic = dut.model->find_picture(d.pic);
     check(pic >= 0 && dut.model->settings_of(unsigned(pic)).stripe_mode, "%s: decision of %u "
           "sent, a picture captured standalone", what, d.pic);
-    decision_of_n = decision_of_n || d.pic == n;
+    if (d.pic == n) decision_of_n = int(i);
   }
   check(apply, "%s: no apply sent", what);
-  check(decision_of_n, "%s: the decision of %u, captured in stripe mode, never left on "
+  check(decision_of_n >= 0, "%s: the decision of %u, captured in stripe mode, never left on "
         "link_decision_o", what, n);
+  check(sent_before.size() > unsigned(switched) + 1 &&
+            size_t(decision_of_n) >= sent_before[unsigned(switched) + 1],
+        "%s: the decision of %u left before picture %u started, the stimulus needs it later",
+        what, n, m);
   const memc::Decision& decided = dut.model->decision(unsigned(switched));
-  note("%s: LINK cleared before picture %u, decided %s, %u outputs against the model", what, n,
-       describe(decided).c_str(), dut.sink.pictures_seen());
+  note("%s: LINK cleared for picture %u, %u decided %s, %u outputs against the model", what, m,
+       n, describe(decided).c_str(), dut.sink.pictures_seen());
 }
 
 }  // namespace
@@ -397,7 +444,7 @@ MEMC_TEST(link_leave_leader, 9102) {
 // The instance leads a chain and is not first, with its decision output wired to its input,
 // and the harness plays its upstream neighbour. After the start-up restart it captures
 // pictures with the neighbour's records, then a commit clears LINK at the announced
-// picture. The input ends and ENABLE is cleared while the neighbour, standalone as well,
+// picture d + 8. The input ends and ENABLE is cleared while the neighbour, standalone as well,
 // sends the records of its next 12 pictures 300 cycles apart. The records of the next
 // eight pictures are held without an error, and each later one must be dropped and set
 // ERR_STATUS.LINK.
@@ -478,7 +525,15 @@ MEMC_TEST(link_upstream_window, 9103) {
     return false;
   }, "apply record");
   const memc::Decision announced = dut.link_decisions[apply];
-  for (unsigned n = 0; n < kApplyLead + after; ++n) send_next();
+  const uint16_t unsent = first_unsent(dut.link_decisions, apply);
+  check(announced.apply_pic == uint16_t(unsent + kApplyGap), "apply of %u with %u the first "
+        "picture whose decision had not left, d + 8 expected", announced.apply_pic, unsent);
+  const uint16_t last_number = uint16_t(announced.apply_pic + after - 1);
+  for (unsigned guard = 0; memc::pic_before(dut.model->number_of(dut.model->captured() - 1),
+                                            last_number); ++guard) {
+    check(guard < kApplyGap + after, "picture %u not reached", last_number);
+    send_next();
+  }
   bench.run_until([&] { return dut.link_records.size() >= sent && due.empty(); },
                   "records of every picture");
   const unsigned last = dut.model->captured() - 1;
@@ -669,29 +724,30 @@ MEMC_TEST(link_restart_held, 9104) { restart_cases(bench, false); }
 MEMC_TEST(link_restart_behind, 9105) { restart_cases(bench, true); }
 
 // LEAVING STRIPE MODE, RESTART WHILE OWING
-// One instance leaves stripe mode at picture 12 while the decisions of pictures before 12 are
-// still owed, and the chain's restart arrives after it has applied the standalone set. The
-// owed pictures must be decided as video and output, and the standalone pictures go on with
-// their numbers. As follower the instance is first in the chain behind a leader that the
-// harness plays, whose chain input runs behind, so the flagged record reaches it only after
-// the apply. The routes differ in the cause of the flag, in whether an owed decision still
-// sits in the queue when the restart arrives, and in where the restart meets the apply. As
-// former leader the instance is last in the chain and the harness plays the upstream
-// records, and the restart bit of 11 comes from one of them, either held over the apply or
-// arriving after it.
+// One instance clears LINK during picture 10 and leaves stripe mode at the announced picture
+// 18, while the decisions of 16 and 17 are still owed. As follower it is first in the chain
+// behind a leader that the harness plays, whose chain input runs behind from 16 on, so the
+// flagged record reaches it only after the apply. The owed pictures must be decided as video
+// and output, and the standalone pictures go on with their numbers. The routes differ in the
+// cause of the flag, in whether an owed decision still sits in the queue when the restart
+// arrives, and in where the restart meets the apply. As former leader the instance is last
+// in the chain and the harness plays the upstream records. The restart bit of 17 comes from
+// one of them, either held over the apply or arriving after it, and the chain record of 17
+// leaves after the apply in both. That record must carry no restart bit, no restart may
+// follow, and the former leader must decide 17 from it and send the decision.
 namespace {
 
 enum class Route { Pad, AtApply, Stray, Queued, BeforeApply, FormerLeader, HeldFlag };
 
 const char* route_name(Route route) {
   switch (route) {
-    case Route::Pad: return "short line in 10";
-    case Route::AtApply: return "short line in 10, restart at the start of 12";
-    case Route::Stray: return "stray beats before 10";
-    case Route::Queued: return "stray beats before 11, decision of 10 just ahead of the restart";
-    case Route::BeforeApply: return "short line in 10, restart before the start of 12";
-    case Route::FormerLeader: return "former leader, flagged upstream record of 11";
-    case Route::HeldFlag: return "former leader, flag of 11 held over the apply";
+    case Route::Pad: return "short line in 16";
+    case Route::AtApply: return "short line in 16, restart at the start of 18";
+    case Route::Stray: return "stray beats before 16";
+    case Route::Queued: return "stray beats before 17, decision of 16 just ahead of the restart";
+    case Route::BeforeApply: return "short line in 16, restart before the start of 18";
+    case Route::FormerLeader: return "former leader, flagged upstream record of 17 after the apply";
+    case Route::HeldFlag: return "former leader, flag of 17 held over the apply";
   }
   return "";
 }
@@ -729,8 +785,11 @@ class LeaveRestart {
   }
 
  private:
-  static constexpr unsigned kWidth = 64, kHeight = 16, kApplyAt = 12, kLast = 19;
-  static constexpr unsigned kFirstStandalone = 5;  // capture index of 12: 0, 8, 9, 10, 11, 12
+  // The apply leaves during the capture of 10 with the decision of 9 sent, so d is 10
+  static constexpr unsigned kWidth = 64, kHeight = 16, kApplyAt = 18, kOwed = 16, kLast = 25;
+  static constexpr unsigned kFirstStandalone = 11;  // capture index of 18: 0, 8 to 17, 18
+
+  static unsigned index_of(unsigned number) { return number - 7; }  // 8 and on, before a restart
 
   bool leads() const { return route_ == Route::FormerLeader || route_ == Route::HeldFlag; }
 
@@ -773,80 +832,96 @@ class LeaveRestart {
   // FOLLOWER
   void as_follower() {
     const bool queued = route_ == Route::Queued;
-    const int padded = route_ == Route::Stray || queued ? -1 : 10;
-    const uint16_t flagged = queued ? 11 : 10;
-    size_t in_stripe_mode = SIZE_MAX;  // records sent before picture 12 was presented
+    const int padded = route_ == Route::Stray || queued ? -1 : int(kOwed);
+    const unsigned flagged = queued ? kOwed + 1 : kOwed;
+    const unsigned stray_before = route_ == Route::Stray ? kOwed : queued ? kOwed + 1 : 0;
+    size_t in_stripe_mode = SIZE_MAX;  // records sent before picture 18 was presented
+    size_t before_start = SIZE_MAX;    // records sent before its start was accepted
     start(false);
     TestLeader leader(bench_, dut_, stripe_);
     leader.min_delay = 1;
     leader.max_delay = 40;
-    leader.last_pic = flagged;
-    leader.hold_from = uint16_t(10);
+    leader.last_pic = uint16_t(flagged);
+    leader.hold_from = uint16_t(kOwed);
     check(dut_.commit(stripe_) == 0, "%s: stripe settings refused", what_);
+    unsigned next = 11;
+    auto send_to = [&](unsigned last) {
+      for (; next <= last; ++next) picture(next, padded);
+    };
+    auto record_of = [&](unsigned number, const char* what) {
+      bench_.run_until([&] { return dut_.link_records.size() > index_of(number); }, what);
+    };
 
-    // Picture 0, the restart to 8, pictures 8 and 9
+    // Picture 0, the restart to 8, pictures 8 and 9 decided
     picture(0, padded);
     bench_.run_until([&] { return leader.restarts() == 1; }, "start-up restart");
     bench_.run(32);
     picture(8, padded);
     picture(9, padded);
-    bench_.run_until([&] { return dut_.link_records.size() >= 3; }, "record of 9");
-    if (route_ == Route::Stray) stray_beats();
+    bench_.run_until([&] { return leader.find(9) != nullptr; }, "decision of 9");
 
-    // LINK cleared while 10 is captured, and the leader's apply for 12 at once
+    // LINK cleared while 10 is captured, and the leader's apply at once
     picture(10, padded);
     bench_.run_until([&] { return starts() >= 4; }, "start of picture 10");
     check(dut_.model->number_of(3) == 10, "%s: the fourth picture is numbered %u", what_,
           dut_.model->number_of(3));
     check(dut_.commit(standalone_) == 0, "%s: standalone settings refused", what_);
-    leader.apply(uint16_t(kApplyAt));
-    if (queued) {
-      bench_.run_until([&] { return dut_.link_records.size() >= 4; }, "record of 10");
+    const unsigned apply_at = leader.apply();
+    check(apply_at == kApplyAt, "%s: the leader announced %u, the stimulus needs %u", what_,
+          apply_at, kApplyAt);
+
+    // Pictures up to 15 decided, then the records from 16 on held back
+    if (stray_before) {
+      send_to(stray_before - 1);
+      record_of(stray_before - 1, "record before the stray beats");
       stray_beats();
     }
 
-    // The restart from the held records, before or after the start of 12
+    // The restart from the held records, before or after the start of 18
     const size_t held = queued ? 2 : 1;
     if (route_ == Route::BeforeApply) {
-      picture(11, padded);
+      send_to(kApplyAt - 1);
       bench_.run_until([&] {
-        return dut_.source.empty() && dut_.link_records.size() >= 5 && leader.held() >= held;
-      }, "record of 11");
+        return dut_.source.empty() && dut_.link_records.size() > index_of(kApplyAt - 1) &&
+               leader.held() >= held;
+      }, "record of 17");
       leader.release();
       bench_.run_until([&] { return leader.idle(); }, "restart sent");
       bench_.run(4);
-      for (unsigned number = kApplyAt; number <= kLast; ++number) picture(number, padded);
+      send_to(kLast);
     } else {
-      // The flag of 11 counts only while the instance is in stripe mode
-      unsigned next = 11;
+      // The flag of 17 counts only while the instance is in stripe mode
       if (queued) {
-        picture(next++, padded);
-        bench_.run_until([&] { return dut_.link_records.size() >= 5; }, "record of 11");
+        send_to(flagged);
+        record_of(flagged, "record of 17");
       }
-      for (unsigned number = next; number <= kLast; ++number) picture(number, padded);
+      send_to(kLast);
       bool presented = false;
       bench_.run_until([&] {
         presented = presented || starts() > kFirstStandalone ||
                     (starts() == kFirstStandalone && dut_.source.presenting_sop());
         if (!presented) in_stripe_mode = dut_.link_records.size();
+        if (starts() <= kFirstStandalone) before_start = dut_.link_records.size();
         return starts() > kFirstStandalone && leader.held() >= held;
-      }, "start of picture 12 and the held records");
+      }, "start of picture 18 and the held records");
       bench_.run(delay_);
       leader.release();
     }
-    check(leader.restarts() == 2, "%s: no record from 10 on reached the leader with the restart "
+    check(leader.restarts() == 2, "%s: no record from 16 on reached the leader with the restart "
           "bit", what_);
 
-    bench_.run_until([&] { return dut_.source.empty(); }, "pictures up to 19 accepted");
+    bench_.run_until([&] { return dut_.source.empty(); }, "pictures up to 25 accepted");
     bench_.run_until([&] {
       return dut_.link_records.size() >= dut_.model->captured() && leader.idle();
     }, "records of every picture");
     dut_.set_enable(false);
     drain_and_check(dut_);
 
-    // Own records against the model. A record of a picture captured in stripe mode and sent
-    // after the apply may carry the restart bit or not, because Restart requests has a
-    // standalone instance never set it, so only its statistics are compared.
+    // Own records against the model. The model sets the restart bit by the mode a picture
+    // was captured in, while Restart requests clears it in every record sent after the apply.
+    // Those sent after the start of 18 was accepted must therefore carry no bit, and those
+    // sent between its presentation and acceptance may carry it or not, because the design
+    // takes the apply when it gives the D buffer, which the ports do not show.
     memc::Model& model = *dut_.model;
     check(dut_.link_records.size() == model.captured(), "%s: %zu statistics records, %u pictures "
           "captured", what_, dut_.link_records.size(), model.captured());
@@ -854,7 +929,9 @@ class LeaveRestart {
       memc::PicStats expected = model.stats(pic);
       expected.pic = model.number_of(pic);
       bool restart = model.record_restart(pic);
-      if (pic >= in_stripe_mode && model.settings_of(pic).stripe_mode)
+      if (pic >= before_start)
+        restart = false;
+      else if (pic >= in_stripe_mode && model.settings_of(pic).stripe_mode)
         restart = record_restart(dut_.link_records[pic]);
       check(dut_.link_records[pic] == memc::pack_link_stats(expected, restart), "%s: statistics "
             "record of picture %u differs from the model (restart bit %d, model %d)", what_,
@@ -863,45 +940,47 @@ class LeaveRestart {
 
     const unsigned taken = check_taken(dut_, leader, 0, leader.sent.size(), 0,
                                        dut_.model->captured() - 1, what_);
-    const unsigned expected = queued ? 3 : 2;
+    const unsigned expected = kOwed - 8 + (queued ? 1 : 0);
     check(taken == expected, "%s: %u decisions sent, %u expected", what_, taken, expected);
   }
 
   // FORMER LEADER
-  // The upstream record of each of the pictures 8 to 11 carries the instance's own statistics
-  // of that picture, 40 cycles after its last beat, and that of 11 carries the restart bit, as
-  // from a neighbour that padded 11. On the first route the records of 10 and 11 wait until
-  // picture 12 has started. On the second the flagged record of 11 comes once the own record
-  // of 10 has left, during the capture of 11, whose last writes are answered 800 cycles late,
-  // so the capture of 11 completes and its own record leaves with the bit only after 12 has
-  // started. Standalone pictures get no upstream record.
+  // The upstream record of each of the pictures 8 to 17 carries the instance's own statistics
+  // of that picture, 40 cycles after its last beat, and that of 17 carries the restart bit, as
+  // from a neighbour that padded 17. On the first route the records of 16 and 17 wait until
+  // picture 18 has started. On the second the flagged record of 17 comes once the own record
+  // of 16 has left, during the capture of 17, whose last writes are answered 800 cycles late,
+  // so the capture of 17 completes and its own record leaves only after 18 has started.
+  // Standalone pictures get no upstream record.
   void as_leader() {
-    const unsigned held_index = 3, flagged_index = 4;
+    const unsigned held_index = index_of(kOwed), flagged_index = index_of(kOwed + 1);
     const bool late = route_ == Route::FormerLeader;
     start(true);
     size_t upstream = 1, records = 0;
     bool released = false;
-    uint64_t started_12 = 0, record_11 = 0;
+    uint64_t started_18 = 0, record_17 = 0;
+    std::vector<memc::PicStats> sent(flagged_index + 1);
     std::deque<std::pair<uint64_t, std::vector<uint8_t>>> due;
     dut_.on_cycle = [&](uint64_t) {
-      const bool capturing_11 = !late && records > held_index;
+      const bool capturing_17 = !late && records > held_index;
       while (upstream <= flagged_index &&
-             (upstream < dut_.model->captured() || (capturing_11 && upstream == flagged_index)) &&
+             (upstream < dut_.model->captured() || (capturing_17 && upstream == flagged_index)) &&
              (released || !late || upstream < held_index)) {
         const unsigned pic = unsigned(upstream++);
         memc::PicStats stats = pic < dut_.model->captured() ? dut_.model->stats(pic)
                                                               : memc::PicStats{};
         stats.pic = uint16_t(8 + pic - 1);
+        sent[pic] = stats;
         due.push_back({bench_.cycle() + 40, memc::pack_link_stats(stats, pic == flagged_index)});
       }
       if (!due.empty() && due.front().first <= bench_.cycle()) {
         bench_.drive_link(true, due.front().second);
         due.pop_front();
       }
-      if (!started_12 && starts() > kFirstStandalone) started_12 = bench_.cycle();
+      if (!started_18 && starts() > kFirstStandalone) started_18 = bench_.cycle();
       for (; records < dut_.link_records.size(); ++records) {
         if (records == held_index && !late) dut_.dram.config.write_latency = 800;
-        if (records == flagged_index) record_11 = bench_.cycle();
+        if (records == flagged_index) record_17 = bench_.cycle();
       }
     };
     check(dut_.commit(stripe_) == 0, "%s: stripe settings refused", what_);
@@ -916,17 +995,33 @@ class LeaveRestart {
     }, "start-up restart");
     bench_.run(32);
 
-    // LINK cleared while 10 is captured, so the instance announces 12 itself
-    for (unsigned number = 8; number <= 10; ++number) picture(number, -1);
+    // LINK cleared while 10 is captured with 9 decided, so the instance announces 18 itself
+    picture(8, -1);
+    picture(9, -1);
+    bench_.run_until([&] {
+      for (const memc::Decision& d : dut_.link_decisions)
+        if (is_decision(d) && d.pic == 9) return true;
+      return false;
+    }, "decision of 9");
+    picture(10, -1);
     bench_.run_until([&] { return starts() >= 4; }, "start of picture 10");
     check(dut_.commit(standalone_) == 0, "%s: standalone settings refused", what_);
     for (unsigned number = 11; number <= kLast; ++number) picture(number, -1);
-    bench_.run_until([&] { return starts() > kFirstStandalone; }, "start of picture 12");
+    bench_.run_until([&] { return starts() > kFirstStandalone; }, "start of picture 18");
     dut_.dram.config.write_latency = DramConfig().write_latency;
     bench_.run(delay_);
     released = true;
 
-    bench_.run_until([&] { return dut_.source.empty(); }, "pictures up to 19 accepted");
+    // A flagged record of 17 would be taken as a flush, which leaves 17 undecided
+    bench_.run_until([&] { return dut_.link_records.size() > flagged_index; }, "record of 17");
+    check(record_17 > started_18, "%s: the record of 17 left at cycle %llu, before picture 18 "
+          "started at %llu", what_, (unsigned long long)record_17,
+          (unsigned long long)started_18);
+    check(!record_restart(dut_.link_records[flagged_index]), "%s: the chain record of 17 left "
+          "with the restart bit %llu cycles after the start of 18, after the apply", what_,
+          (unsigned long long)(record_17 - started_18));
+
+    bench_.run_until([&] { return dut_.source.empty(); }, "pictures up to 25 accepted");
     bench_.run_until([&] {
       return dut_.link_records.size() >= dut_.model->captured() && due.empty();
     }, "records of every picture");
@@ -938,46 +1033,55 @@ class LeaveRestart {
     drain_and_check(dut_);
     dut_.on_cycle = nullptr;
 
-    // Chain records: 8 to 10 summed with the upstream records, 11 flagged, the standalone
-    // pictures their own statistics
+    // Chain records: 8 to 17 summed with the upstream records, the standalone pictures their
+    // own statistics. The record of 17 leaves after the apply, so its restart bit is clear.
     memc::Model& model = *dut_.model;
     for (unsigned pic = 1; pic < model.captured(); ++pic) {
-      if (pic == flagged_index) continue;
       memc::PicStats expected = model.stats(pic);
-      if (pic < flagged_index) expected = memc::add_stats(expected, model.stats(pic));
+      if (pic <= flagged_index) expected = memc::add_stats(expected, sent[pic]);
       expected.pic = model.number_of(pic);
       check(dut_.link_records[pic] == memc::pack_link_stats(expected, false), "%s: chain record "
-            "of picture %u differs from the %s", what_, expected.pic,
-            pic < flagged_index ? "sum of the own and the upstream statistics"
-                                : "own statistics");
+            "of picture %u differs from the %s (restart bit %d)", what_, expected.pic,
+            pic <= flagged_index ? "sum of the own and the upstream statistics"
+                                 : "own statistics",
+            record_restart(dut_.link_records[pic]));
     }
-    check(record_11 > started_12, "%s: the record of 11 left at cycle %llu, before picture 12 "
-          "started at %llu", what_, (unsigned long long)record_11,
-          (unsigned long long)started_12);
-    check(record_restart(dut_.link_records[flagged_index]), "%s: the chain record of 11 lacks "
-          "the restart bit of its upstream record", what_);
 
-    // At the ports: the apply for 12, the restart 19, no decision of 11 and none before 19
-    // once the restart has left
-    const uint16_t r = uint16_t(11 + kRestartGap);
-    bool apply = false, restart = false;
-    for (const memc::Decision& d : dut_.link_decisions) {
-      if (is_apply(d)) apply = apply || d.apply_pic == kApplyAt;
-      if (is_restart(d) && d.pic == r) restart = true;
+    // At the ports: the apply for d + 8, no restart after the start-up one, and the decisions
+    // of 16 and 17 but of no standalone picture
+    unsigned applies = 0, restarts = 0;
+    bool sixteen = false, seventeen = false;
+    for (size_t i = 0; i < dut_.link_decisions.size(); ++i) {
+      const memc::Decision& d = dut_.link_decisions[i];
+      if (is_apply(d)) {
+        const uint16_t unsent = first_unsent(dut_.link_decisions, i);
+        check(d.apply_pic == uint16_t(unsent + kApplyGap) && d.apply_pic == kApplyAt, "%s: apply "
+              "of %u with %u the first picture whose decision had not left, %u expected", what_,
+              d.apply_pic, unsent, kApplyAt);
+        ++applies;
+      }
+      if (is_restart(d)) {
+        check(restarts == 0, "%s: restart %u sent after the start-up one, the restart bit of 17 "
+              "reached the former leader after its apply", what_, d.pic);
+        ++restarts;
+      }
       if (!is_decision(d)) continue;
-      check(d.pic != 11, "%s: the decision of 11 left on link_decision_o, restart %u expected "
-            "in its place", what_, r);
-      check(!restart || !memc::pic_before(d.pic, r), "%s: decision of %u sent after restart %u",
-            what_, d.pic, r);
+      check(memc::pic_before(d.pic, kApplyAt), "%s: decision of %u on link_decision_o, a "
+            "picture captured standalone", what_, d.pic);
+      sixteen = sixteen || d.pic == kOwed;
+      seventeen = seventeen || d.pic == kOwed + 1;
     }
-    check(apply, "%s: no apply for %u on link_decision_o", what_, kApplyAt);
-    check(restart, "%s: no restart %u on link_decision_o", what_, r);
+    check(applies == 1, "%s: %u applies on link_decision_o", what_, applies);
+    check(sixteen && seventeen, "%s: the decision of %s never left on link_decision_o", what_,
+          sixteen ? "17" : "16");
   }
 
-  // Pictures 10 and 11 decided as video and output, 12 on without a new sequence
+  // Pictures 16 and 17 decided as video and output, 18 on with its predecessor unless the
+  // restart came before it. As follower the restart settles 16 and 17, and as former leader
+  // they take the decisions it sent.
   void check_owed() {
     memc::Model& model = *dut_.model;
-    for (unsigned pic = 3; pic < kFirstStandalone; ++pic) {
+    for (unsigned pic = index_of(kOwed); pic < kFirstStandalone; ++pic) {
       const bool video = model.decided(pic) && model.decision(pic).cadence == memc::CadVideo &&
                          !model.decision(pic).cut;
       check(model.settings_of(pic).stripe_mode && video, "%s: picture %u is %s, video without a "
@@ -986,30 +1090,31 @@ class LeaveRestart {
     }
     const unsigned first = kFirstStandalone;
     check(!model.settings_of(first).stripe_mode, "%s: the standalone set is not applied at the "
-          "sixth picture", what_);
+          "twelfth picture", what_);
     if (route_ == Route::BeforeApply) {
-      check(model.restarts() == 2 && model.settles() == 0 && model.number_of(first) == 18 &&
-                !model.has_predecessor(first),
-            "%s: the restart before the start of 12 must number it 18 without a predecessor "
-            "(model: %u restarts, %u settles, picture %u)", what_, model.restarts(),
-            model.settles(), model.number_of(first));
+      check(model.restarts() == 2 && model.settles() == 0 &&
+                model.number_of(first) == kOwed + kRestartGap && !model.has_predecessor(first),
+            "%s: the restart before the start of 18 must number it %u without a predecessor "
+            "(model: %u restarts, %u settles, picture %u)", what_, kOwed + kRestartGap,
+            model.restarts(), model.settles(), model.number_of(first));
     } else {
-      check(model.restarts() == 1 && model.settles() == 1 && model.number_of(first) == 12 &&
-                model.has_predecessor(first),
-            "%s: the restart while owing must leave 12 numbered with its predecessor (model: %u "
-            "restarts, %u settles, picture %u)", what_, model.restarts(), model.settles(),
+      const unsigned settles = leads() ? 0 : 1;
+      check(model.restarts() == 1 && model.settles() == settles &&
+                model.number_of(first) == kApplyAt && model.has_predecessor(first),
+            "%s: 18 must keep its number and predecessor after %u settles (model: %u restarts, "
+            "%u settles, picture %u)", what_, settles, model.restarts(), model.settles(),
             model.number_of(first));
     }
-    bool ten = false, eleven = false;
+    bool owed_first = false, owed_second = false;
     for (const memc::OutPicture& out : dut_.outputs) {
-      ten = ten || out.a == 3;
-      eleven = eleven || out.a == 4;
+      owed_first = owed_first || out.a == index_of(kOwed);
+      owed_second = owed_second || out.a == index_of(kOwed + 1);
     }
     const unsigned captured = model.captured();
-    check(ten && eleven && captured == kLast - 6 && !dut_.outputs.empty() &&
+    check(owed_first && owed_second && captured == kLast - 6 && !dut_.outputs.empty() &&
               dut_.outputs.back().a + 2 >= captured,
-          "%s: %u pictures captured, outputs of 10 %s, of 11 %s, last output from picture %u",
-          what_, captured, ten ? "made" : "missing", eleven ? "made" : "missing",
+          "%s: %u pictures captured, outputs of 16 %s, of 17 %s, last output from picture %u",
+          what_, captured, owed_first ? "made" : "missing", owed_second ? "made" : "missing",
           dut_.outputs.empty() ? 0 : dut_.outputs.back().a);
     note("%s: %u outputs against the model", what_, dut_.sink.pictures_seen());
   }
@@ -1040,7 +1145,7 @@ MEMC_TEST(link_leave_restart, 9106) {
                               Route::BeforeApply, Route::HeldFlag}, 3);
 }
 
-// The former leader gets the flagged upstream record of 11 only after its apply
+// The former leader gets the flagged upstream record of 17 only after its apply
 MEMC_TEST(link_leave_upstream_flag, 9107) {
   leave_restart_cases(bench, {Route::FormerLeader}, 3);
 }
