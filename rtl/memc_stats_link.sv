@@ -70,7 +70,8 @@ module memc_stats_link
   // UPSTREAM RECORDS
   // A record is kept when it is for one of the next Slots pictures to be
   // sent. Anything else matches no pending picture and is dropped. A
-  // flagged record is taken whatever its picture, and only its flag is kept.
+  // flagged record is taken whatever its picture, and outside that window
+  // only its flag is kept.
   logic       [ PicWidth-1:0] next_pic;
   logic       [ PicWidth-1:0] in_ahead;
   logic       [    Slots-1:0] slot_valid;
@@ -118,7 +119,7 @@ module memc_stats_link
   assign have_match = |slot_match;
   assign in_ahead   = link_stats_i.stats.pic - next_pic;
   assign in_pending = in_ahead < PicWidth'(Slots);
-  assign in_keep    = link_stats_valid_i && !in_flagged && in_pending && (slot_dup == '0)
+  assign in_keep    = link_stats_valid_i && in_pending && (slot_dup == '0)
                       && !(&slot_valid) && !restart_valid;
   assign send       = head_valid && !head_stale && !restart_valid
                       && (!head.chain || have_match || out_flag);
@@ -193,10 +194,13 @@ module memc_stats_link
     end
   end
 
+  // An upstream bit held over the apply that leaves stripe mode still lets
+  // the own record go without its upstream record, which it consumed, but
+  // the record leaves without the bit.
   always_ff @(posedge clk) begin
     if (send) begin
       link_stats_o.stats   <= total;
-      link_stats_o.restart <= out_flag;
+      link_stats_o.restart <= out_flag && stripe_mode;
     end
   end
 
