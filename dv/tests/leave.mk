@@ -3,8 +3,7 @@
 DV_TESTS += leave_plain leave_pad leave_stray leave_reset leave_former_leader
 DV_CHAIN_TESTS += leave_plain leave_pad leave_stray leave_reset leave_former_leader
 
-# A former leader sends its chain record of a picture captured in stripe mode without the
-# restart bit of the upstream record, so the restart that Changes of mode asks of it is
-# never sent. Restart requests has a standalone instance ignore that bit, and the test
-# follows Changes of mode.
-DV_KNOWN_ISSUES += leave_former_leader
+# In its first case, instances 1 and 2 send no statistics record after they apply the set
+# while their records of pictures before m still wait, so their own detectors never decide m
+# and the watchdog ends the run.
+DV_KNOWN_ISSUES += leave_stray

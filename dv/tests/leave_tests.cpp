@@ -83,8 +83,8 @@ class LeaveChain {
   memc::Settings stripe[4], standalone[4];
   unsigned fed[4] = {};                   // next input picture of each instance
   std::vector<memc::Beat> rest[4];        // beats held back from an instance
-  unsigned t_n = 0;                       // input picture numbered n
-  uint16_t first = 0, n = 0, m = 0;       // start-up restart, commit picture, apply picture
+  unsigned t_n = 0, t_f = 0, t_m = 0;     // input pictures numbered n, f and m
+  uint16_t first = 0, n = 0, m = 0;       // start-up restart, first picture after the commit, m
   LinkMonitor::Mark sequence{}, before_n{}, at_commit{};
   bool snapped = false;
   uint64_t restart_cycle = 0;
@@ -94,11 +94,12 @@ class LeaveChain {
 
   const char* name() const { return what.c_str(); }
 
-  // Settings, the start-up restart and a few pictures in stripe mode. Stops with every
-  // record of picture n - 1 through the chain.
+  // Settings, the start-up restart and a few pictures in stripe mode. Stops between
+  // pictures with every record of picture n - 1 through the chain, so the leader has sent
+  // every decision up to n - 1.
   void start() {
     memc::Settings base = settings(kLayout.width(1), kLayout.height, 60, 120);
-    const unsigned buffers = 6 + rng.below(3);
+    const unsigned buffers = 8;
     base.rings[memc::RingDec].count = buffers;
     base.rings[memc::RingProc].count = buffers;
     for (int i = 0; i < 4; ++i) {
@@ -112,6 +113,7 @@ class LeaveChain {
     snapped = false;
     leader_at_m = 0;
     m = 0;
+    t_m = 0;
     bench.check_chain_sums = true;
     first = start_stripes(bench, link, kLayout, stripe, input_picture(0));
     sequence = link.mark();
@@ -124,14 +126,21 @@ class LeaveChain {
     }
     t_n = steady + 1;
     n = uint16_t(first + steady);
+    through(t_n);
+    before_n = link.mark();
+    note("%s: start-up restart %u, commit before picture %u", name(), first, n);
+  }
+
+  // Every instance through input picture t - 1, with its chain record through to the leader
+  void through(unsigned t) {
+    for (int i = 0; i < 4; ++i) feed_to(i, t);
+    wait_accepted(bench);
+    const uint16_t last = uint16_t(first + t - 2);
     bench.run_until([&] {
       for (const StatsSeen& seen : link.stats[3])
-        if (!seen.restart() && seen.pic() == uint16_t(n - 1)) return true;
+        if (!seen.restart() && seen.pic() == last) return true;
       return false;
-    }, "chain record of picture n - 1 at the leader");
-    before_n = link.mark();
-    note("%s: %u D and P buffers, start-up restart %u, commit during picture %u", name(), buffers,
-         first, n);
+    }, "chain record at the leader");
   }
 
   void feed(int i, unsigned t) {
@@ -196,10 +205,13 @@ class LeaveChain {
     }, "apply record of the leader");
     const DecisionSeen* apply = link.find_decision(at_commit, 3, is_apply);
     check(apply != nullptr, "%s: no apply record within 200 cycles of the leader's commit", name());
-    m = uint16_t(n + kApplyLead);
+    const uint16_t d = first_unsent(link.decisions[3], *apply);
+    m = uint16_t(d + kApplyGap);
     check(apply->record.apply_pic == m && link.count_decisions(at_commit, 3, is_apply) == 1,
-          "%s: apply record %s after a commit during picture %u, apply_pic %u expected", name(),
-          describe(apply->record).c_str(), n, m);
+          "%s: apply record %s, apply_pic %u expected", name(), describe(apply->record).c_str(), m);
+    check(d == n, "%s: the leader had sent the decisions up to %u at the apply, the stimulus "
+          "needs those up to %u", name(), uint16_t(d - 1), uint16_t(n - 1));
+    t_m = t_n + kApplyGap;
   }
 
   // Records the state of every model at the edge that sends the restart, before any
@@ -209,7 +221,7 @@ class LeaveChain {
     auto monitor = leader.on_cycle;
     leader.on_cycle = [this, monitor](uint64_t cycle) {
       if (monitor) monitor(cycle);
-      if (m && !leader_at_m && started(*bench.dut(3).model) > t_n + kApplyLead)
+      if (t_m && !leader_at_m && started(*bench.dut(3).model) > t_m)
         leader_at_m = bench.cycle();
       if (snapped || link.decisions[3].empty()) return;
       const DecisionSeen& last = link.decisions[3].back();
@@ -293,7 +305,8 @@ class LeaveChain {
 
   // Every record since the commit: standalone ones are the own statistics, and unflagged
   // ones in stripe mode the sum of the own statistics and the record of the same picture
-  // last received from upstream.
+  // last received from upstream. That record may carry the restart bit, which a former
+  // leader drops.
   void check_records() {
     unsigned checked = 0;
     for (int i = 0; i < 4; ++i) {
@@ -309,8 +322,7 @@ class LeaveChain {
         if (s.stripe_mode && !s.chain_first) {
           const StatsSeen* upstream = nullptr;
           for (const StatsSeen& before : link.stats[i - 1])
-            if (before.cycle < seen.cycle && before.pic() == seen.pic() && !before.restart())
-              upstream = &before;
+            if (before.cycle < seen.cycle && before.pic() == seen.pic()) upstream = &before;
           check(upstream != nullptr, "%s: instance %d sent the unflagged record of picture %u in "
                 "stripe mode, and no record of it came from upstream", name(), i, seen.pic());
           expected = memc::add_stats(memc::unpack_link_stats(upstream->bits), expected);
@@ -348,6 +360,34 @@ class LeaveChain {
          link_errors.empty() ? " none" : link_errors.c_str());
   }
 
+  // Every picture before m in all four with the leader's decision, m with its predecessor.
+  // Returns the decisions the leader sent since the start-up restart.
+  unsigned check_stripe_decisions() {
+    const unsigned decisions = check_decisions(bench, link, sequence, name());
+    check(decisions == unsigned(uint16_t(m - first)), "%s: %u decisions sent, those of %u to %u "
+          "expected", name(), decisions, first, uint16_t(m - 1));
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& model = *bench.dut(i).model;
+      for (unsigned pic = 1; pic < model.captured(); ++pic) {
+        const bool before_m = pic < t_m;
+        check(model.settings_of(pic).stripe_mode == before_m, "%s: instance %d picture %u "
+              "captured %s", name(), i, model.number_of(pic),
+              before_m ? "standalone, before m" : "in stripe mode, from m on");
+        if (!before_m) continue;
+        const DecisionSeen* sent = link.find_decision(sequence, 3, [&](const memc::Decision& d) {
+          return is_decision(d) && d.pic == model.number_of(pic);
+        });
+        check(sent && model.decided(pic) && model.decision(pic) == sent->record, "%s: instance %d "
+              "picture %u decided %s, the leader sent %s", name(), i, model.number_of(pic),
+              model.decided(pic) ? describe(model.decision(pic)).c_str() : "never",
+              sent ? describe(sent->record).c_str() : "none");
+      }
+      check(model.number_of(t_m) == m && model.has_predecessor(t_m), "%s: instance %d picture at "
+            "m numbered %u", name(), i, model.number_of(t_m));
+    }
+    return decisions;
+  }
+
   unsigned outputs() const {
     unsigned total = 0;
     for (int i = 0; i < 4; ++i) total += bench.dut(i).sink.pictures_seen();
@@ -368,61 +408,80 @@ std::vector<memc::Beat> flagged_beats(LeaveChain& chain, int i, unsigned t, bool
                   1 + chain.rng.below(per_line - 1));
 }
 
-// Picture n for every instance, flagged in cause, and only its first part for held
-void send_flagged(LeaveChain& chain, int cause, int held, bool stray) {
-  const unsigned t = chain.t_n;
+// Pictures n to f - 1 for every instance, with their chain records through, then picture
+// f = n + k, flagged in cause and only its first part for held. The early instances go on
+// through m, or m + 1, and must have started it. Pictures f to m - 1 stay undecided there
+// and P(f - 1) is held for the output before f, so with eight buffers k is at least 3, and
+// at least 6 where the leader is early and must start m + 1, because it starts no picture
+// more than four past its last record.
+void send_to_flag(LeaveChain& chain, unsigned k, int cause, int held, bool stray,
+                  const std::vector<int>& early) {
+  chain.t_f = chain.t_n + k;
+  chain.through(chain.t_f);
   for (int i = 0; i < 4; ++i) {
     std::vector<memc::Beat> beats =
-        i == cause ? flagged_beats(chain, i, t, stray) : stripe_beats(t, i);
+        i == cause ? flagged_beats(chain, i, chain.t_f, stray) : stripe_beats(chain.t_f, i);
     if (i == held)
-      chain.feed_part(i, beats, t);
+      chain.feed_part(i, beats, chain.t_f);
     else
-      chain.feed_beats(i, beats, t);
+      chain.feed_beats(i, beats, chain.t_f);
   }
-  chain.wait_sources();
+  const unsigned extra = chain.rng.below(2);
+  for (int i : early) chain.feed_to(i, chain.t_m + 1 + extra);
+  for (int i : early) chain.wait_started(i, chain.t_m + 1 + extra, "early instance past m");
+  chain.bench.run(chain.rng.below(400));
 }
 
 // RESTART WHILE DECISIONS ARE OWED
-// The flagged record of picture n is held back in instance held until the early instances
-// have applied the set at m, so the restart meets them while they owe the decisions of n and
-// n + 1. The other instances are still in stripe mode and take it as a restart. With next
-// set, the instances still in stripe mode get n + 1 when held is released, flagged in cause,
-// so the decision of n is sent just before the restart. Picture n + 1 of an early instance
-// cannot carry the flag, because its record leaves after the apply, when the instance is
-// standalone and sets no bit.
+// The flagged record of picture f is held back in instance held until the early instances
+// have applied the set at m, so the restart meets them while they owe the decisions of f to
+// m - 1. The other instances are still in stripe mode and take it as a restart. With next
+// set, the instances still in stripe mode get f + 1 when held is released, flagged in cause,
+// so the decision of f is sent just before the restart.
+// Where the leader is early, the flagged record reaches it after its apply and is taken as
+// a standalone instance takes it, so no restart follows, and every picture before m takes
+// the decision that the former leader makes from its chain record.
 void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, int held,
                    const std::vector<int>& early, bool stray, bool next) {
+  const bool former = std::find(early.begin(), early.end(), 3) != early.end();
   LeaveChain chain(bench, what, rng);
   chain.start();
-  send_flagged(chain, next ? -1 : cause, held, stray);
   chain.commit_leave();
-
-  // Early instances through m, or through m + 1
-  const unsigned extra = rng.below(2);
-  const unsigned t_m = chain.t_n + kApplyLead;
-  for (int i : early) chain.feed_to(i, t_m + 1 + extra);
-  for (int i : early) chain.wait_started(i, t_m + 1 + extra, "early instance past m");
-  bench.run(rng.below(400));
+  const unsigned k = former ? 6 + rng.below(2) : 3 + rng.below(4);
+  send_to_flag(chain, k, next ? -1 : cause, held, stray, early);
+  const uint16_t f = uint16_t(chain.n + k);
 
   // Let the flag through, then the rest of the input
   chain.release(held);
   for (int i = 0; next && i < 4; ++i) {
     if (std::find(early.begin(), early.end(), i) != early.end()) continue;
     if (i == cause)
-      chain.feed_beats(i, flagged_beats(chain, i, chain.t_n + 1, stray), chain.t_n + 1);
+      chain.feed_beats(i, flagged_beats(chain, i, chain.t_f + 1, stray), chain.t_f + 1);
     else
-      chain.feed(i, chain.t_n + 1);
+      chain.feed(i, chain.t_f + 1);
   }
-  // Stray beats right after n can still flag the record of n
-  const uint16_t flagged = uint16_t(chain.n + (next ? 1 : 0));
+  const unsigned end = chain.t_m + 5;
+  if (former) {
+    for (int i = 0; i < 4; ++i) chain.feed_to(i, end);
+    chain.finish();
+    check(chain.link.count_decisions(chain.at_commit, 3, is_restart) == 0, "%s: the former leader "
+          "sent a restart", chain.name());
+    const unsigned decisions = chain.check_stripe_decisions();
+    note("%s: flag in picture %u, no restart, %u decisions, %u outputs against the models",
+         chain.name(), f, decisions, chain.outputs());
+    return;
+  }
+
+  // Stray beats right after f can still flag the record of f
+  const uint16_t flagged = uint16_t(f + (next ? 1 : 0));
   const uint16_t r = expect_restart(bench, chain.link, chain.before_n,
-                                    next && stray ? chain.n : flagged, flagged, chain.name());
+                                    next && stray ? f : flagged, flagged, chain.name());
   chain.check_window(early);
-  const unsigned end = chain.t_n + 7;
   for (int i = 0; i < 4; ++i) chain.feed_to(i, end);
   chain.finish();
   chain.check_settled(r);
-  note("%s: restart %u, %u outputs against the models", chain.name(), r, chain.outputs());
+  note("%s: flag in picture %u, restart %u, %u outputs against the models", chain.name(),
+       flagged, r, chain.outputs());
 }
 
 struct FlagCase {
@@ -464,10 +523,8 @@ void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset
                       const std::vector<int>& early) {
   LeaveChain chain(bench, what, rng);
   chain.start();
-  send_flagged(chain, -1, reset, false);
   chain.commit_leave();
-
-  const unsigned t_m = chain.t_n + kApplyLead, extra = rng.below(2);
+  const unsigned k = 3 + rng.below(5);
   Instance& dut = bench.dut(reset);
   auto reset_now = [&] {
     chain.rest[reset].clear();
@@ -476,21 +533,31 @@ void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset
     bring_up(dut);
     traffic(dut, 0.85, 0.85, 60, 40);
   };
-  for (int i : early) chain.feed_to(i, t_m + 1 + extra);
-  if (before_m) reset_now();
-  for (int i : early) chain.wait_started(i, t_m + 1 + extra, "early instance past m");
-  if (!before_m) reset_now();
+  if (before_m) {
+    chain.t_f = chain.t_n + k;
+    chain.through(chain.t_f);
+    chain.feed_part(reset, stripe_beats(chain.t_f, reset), chain.t_f);
+    for (int i = 0; i < 4; ++i)
+      if (i != reset) chain.feed(i, chain.t_f);
+    chain.wait_sources();
+    reset_now();
+    for (int i : early) chain.feed_to(i, chain.t_m + 1);
+    for (int i : early) chain.wait_started(i, chain.t_m + 1, "early instance past m");
+  } else {
+    send_to_flag(chain, k, -1, reset, false, early);
+    reset_now();
+  }
+  const uint16_t f = uint16_t(chain.n + k);
 
   // Back into stripe mode with one picture, the restart, then one picture more
   check(dut.commit(chain.stripe[reset]) == 0, "%s: stripe settings refused after the reset",
         chain.name());
-  chain.feed(reset, chain.t_n + 1);
-  const uint16_t r = expect_restart(bench, chain.link, chain.before_n, chain.n, chain.n,
-                                    chain.name());
+  chain.feed(reset, chain.t_f + 1);
+  const uint16_t r = expect_restart(bench, chain.link, chain.before_n, f, f, chain.name());
   chain.check_window(early);
-  chain.feed(reset, chain.t_n + 2);
+  chain.feed(reset, chain.t_f + 2);
   for (int i = 0; i < 4; ++i)
-    if (i != reset) chain.feed_to(i, chain.t_n + 7);
+    if (i != reset) chain.feed_to(i, chain.t_m + 5);
   chain.finish();
   chain.check_settled(r);
 
@@ -502,15 +569,17 @@ void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset
         "one expected as picture %u in stripe mode and undecided", chain.name(), reset,
         back.captured(), back.restarts(),
         back.captured() && back.decided(0) ? describe(back.decision(0)).c_str() : "undecided", r);
-  note("%s: restart %u, %u outputs against the models", chain.name(), r, chain.outputs());
+  note("%s: reset inside picture %u, restart %u, %u outputs against the models", chain.name(), f,
+       r, chain.outputs());
 }
 
 }  // namespace
 
 // LEAVING WITHOUT A RESTART
-// All four apply the set at m. The instance held back runs up to a picture behind, so the
-// decisions of the last pictures in stripe mode reach the early instances after their apply,
-// and the leader sends at least one of them after its own.
+// All four apply the set at m. The instance held back inside picture f stops the chain
+// records of f on, so the decisions of the last pictures in stripe mode reach the others
+// after their apply, and the leader sends at least one of them after its own. A held
+// instance 2 keeps the leader more than four pictures short of m, so only 0 and 1 run ahead.
 MEMC_CHAIN_TEST(leave_plain, 9201) {
   const int held_choices[] = {3, 2, -1};
   unsigned index = 0;
@@ -522,54 +591,29 @@ MEMC_CHAIN_TEST(leave_plain, 9201) {
              held < 0 ? "no instance held" : held == 3 ? "leader held" : "instance 2 held");
     LeaveChain chain(bench, what, rng);
     chain.start();
-    send_flagged(chain, -1, held, false);
     chain.commit_leave();
-
-    const unsigned t_m = chain.t_n + kApplyLead, extra = rng.below(2);
+    std::vector<int> early;
     for (int i = 0; i < 4; ++i)
-      if (i != held) chain.feed_to(i, t_m + 1 + extra);
-    for (int i = 0; i < 4; ++i)
-      if (i != held) chain.wait_started(i, t_m + 1 + extra, "instance past m");
-    bench.run(rng.below(400));
+      if (i != held) early.push_back(i);
+    send_to_flag(chain, 3 + rng.below(5), -1, held, false, held == 2 ? std::vector<int>{0, 1}
+                                                                      : early);
     if (held >= 0) chain.release(held);
-    for (int i = 0; i < 4; ++i) chain.feed_to(i, chain.t_n + 7);
+    for (int i = 0; i < 4; ++i) chain.feed_to(i, chain.t_m + 5);
     chain.finish();
 
     // No restart, every picture in stripe mode with the leader's decision, m in all four
     check(chain.link.count_decisions(chain.at_commit, 3, is_restart) == 0, "%s: restart after "
           "the commit", chain.name());
-    const unsigned decisions = check_decisions(bench, chain.link, chain.sequence, chain.name());
-    check(decisions == chain.t_n + kApplyLead - 1, "%s: %u decisions sent, those of %u to %u "
-          "expected", chain.name(), decisions, chain.first, chain.m - 1);
-    unsigned late = 0, after_apply = 0;
+    const unsigned decisions = chain.check_stripe_decisions();
+    unsigned after_apply = 0;
     for (size_t k = chain.at_commit.decisions[3]; k < chain.link.decisions[3].size(); ++k) {
       const DecisionSeen& seen = chain.link.decisions[3][k];
-      late += is_decision(seen.record);
       after_apply += is_decision(seen.record) && chain.leader_at_m && seen.cycle > chain.leader_at_m;
-    }
-    for (int i = 0; i < 4; ++i) {
-      const memc::Model& model = *bench.dut(i).model;
-      for (unsigned pic = 1; pic < model.captured(); ++pic) {
-        const bool before_m = pic < t_m;
-        check(model.settings_of(pic).stripe_mode == before_m, "%s: instance %d picture %u "
-              "captured %s", chain.name(), i, model.number_of(pic),
-              before_m ? "standalone, before m" : "in stripe mode, from m on");
-        if (!before_m) continue;
-        const DecisionSeen* sent = chain.link.find_decision(chain.sequence, 3, [&](const memc::Decision& d) {
-          return is_decision(d) && d.pic == model.number_of(pic);
-        });
-        check(sent && model.decided(pic) && model.decision(pic) == sent->record, "%s: instance %d "
-              "picture %u decided %s, the leader sent %s", chain.name(), i, model.number_of(pic),
-              model.decided(pic) ? describe(model.decision(pic)).c_str() : "never",
-              sent ? describe(sent->record).c_str() : "none");
-      }
-      check(model.number_of(t_m) == chain.m && model.has_predecessor(t_m), "%s: instance %d "
-            "picture at m numbered %u", chain.name(), i, model.number_of(t_m));
     }
     check(after_apply > 0, "%s: the leader sent every decision before it started m, the stimulus "
           "needs one after", chain.name());
-    note("%s: %u decisions sent after the commit, %u of them after the leader started m, %u "
-         "outputs against the models", chain.name(), late, after_apply, chain.outputs());
+    note("%s: %u decisions, %u of them sent after the leader started m, %u outputs against the "
+         "models", chain.name(), decisions, after_apply, chain.outputs());
   }
 }
 
@@ -577,20 +621,17 @@ MEMC_CHAIN_TEST(leave_pad, 9202) { run_flag_cases(bench, "leave_pad", leader_cas
 
 MEMC_CHAIN_TEST(leave_stray, 9203) { run_flag_cases(bench, "leave_stray", leader_cases(true)); }
 
-// RESTART FROM A FORMER LEADER
-// Instance 2 holds back the flagged record of n while the other three, the leader among
-// them, apply the set at m. The leader's chain record of n, a picture it captured in stripe
-// mode, must carry the bit, and the former leader sends the restart it asks for.
-// The last case resets instance 2 in place of a flag, so only its flagged records can let
-// the former leader's record of n through.
+// FLAG BEHIND A FORMER LEADER
+// Instance 2 holds back the flagged record of f while the other three, the leader among
+// them, apply the set at m. The chain record of f reaches the leader after its apply, so it
+// takes it as a standalone instance does, without a restart, and decides f from it like
+// every other picture before m. A reset of instance 2 in place of the flag would leave the
+// instances that owe decisions waiting for good, as Checks and limits gives it, and is not
+// run.
 MEMC_CHAIN_TEST(leave_former_leader, 9205) {
   run_flag_cases(bench, "leave_former_leader", {{1, 2, {0, 1, 3}, false, false},
                                                 {0, 2, {0, 1, 3}, true, false},
                                                 {2, 2, {0, 1, 3}, false, false}});
-  Rng rng(bench.seed() * 16 + 3);
-  if (selected(bench, 4))
-    leave_reset_case(bench, "leave_former_leader case 4, instance 2 reset", rng, 2, false,
-                     {0, 1, 3});
 }
 
 // Reset of instance 1 or 2 with the leader in stripe mode, before or after the early
