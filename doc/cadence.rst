@@ -153,7 +153,7 @@ Link endpoint
      - out
      - one cycle for every record that sets ``ERR_STATUS.LINK``
 
-The sender is one registered output stage behind a fixed priority, and the receiver is an input register, a compare of the picture number and a queue of eight decisions in flops. A decision that the detector hands over on edge *e* is offered by ``dec_valid`` in every instance from edge *e* + 2. ``make timing-unit UNIT=memc_dec_link`` synthesizes the unit to 3,634 cells with 923 registers. After load repair its slowest path at the slow corner, from the queue's read pointer to the ``dec`` port, keeps 201.3 ps of slack against the port budget.
+The sender is one registered output stage behind a fixed priority, and the receiver is an input register, a compare of the picture number and a queue of eight decisions in flops. A decision that the detector hands over on edge *e* is offered by ``dec_valid`` in every instance from edge *e* + 2. ``make timing-unit UNIT=memc_dec_link`` synthesizes the unit to 3,644 cells with 923 registers. After load repair its slowest path at the slow corner, from the queue's read pointer to the ``dec`` port, keeps 202.3 ps of slack against the port budget.
 
 When ``stripe_mode`` falls, the endpoint keeps the picture *m* of ``mode_pic`` and, if it was in step and its sequencer has not yet taken the decision of some picture before *m*, marks those decisions as owed. The endpoint counts the decisions the sequencer takes (``taken_pic``), so it knows the first picture not taken. While decisions are owed, decisions of pictures before *m* are sent on the link by the former leader and received from the link, and the endpoint's own records wait in a second queue of eight, which is emptied into the input register once the sequencer has taken the decision of *m* - 1. The detector is held while that queue holds seven records. It never needs to go further, because at most eight pictures are undecided and one of them is owed. A former follower drops its detector's decisions before *m* with the same filter that drops stale decisions after a restart. The filter of a restart drops no own decision of *m* or later, because *r* can lie after *m*.
 
