@@ -759,10 +759,17 @@ class Model {
   int cad_step_of(unsigned pic) const;  // index in cad_steps() of the picture's record, -1 if none
   unsigned link_errors() const { return link_errors_; }  // records that set ERR_STATUS.LINK
   unsigned restarts() const { return restarts_; }        // restarts taken
+  unsigned settles() const { return settles_; }          // restarts that settled owed pictures
+
+  // Standalone after stripe mode, with pictures captured in stripe mode still undecided. A
+  // restart on the link then decides them as video. A former leader sends a restart that
+  // waited at its apply, and ignores the restart bit of later chain records.
+  bool owes_decisions() const;
 
   // Leader: the records it must send, each kind in its own order. The sender puts a
   // waiting restart before a waiting apply before a decision, so only the order within
-  // a kind is fixed.
+  // a kind is fixed. The records must be popped in the order they leave, because an
+  // apply takes its apply_pic from the restarts and decisions popped before it.
   bool pop_sent_restart(Decision&);
   bool pop_sent_apply(Decision&);
   bool pop_sent_decision(Decision&);
@@ -863,6 +870,7 @@ class Model {
   void take_decision(const Decision&);
   void run_passes();
   void take_restart();
+  void settle_owed();
   void estimate(size_t pic);
   void post_process(size_t pic);
   void process(size_t pic, bool weave);
@@ -953,12 +961,15 @@ class Model {
   uint16_t expected_pic_ = 0;
   unsigned link_errors_ = 0;
   unsigned restarts_ = 0;
+  unsigned settles_ = 0;
   bool external_ = false;
   bool leader_dropping_ = false;  // left reset in stripe mode, no restart received yet
   std::optional<Decision> restart_out_, apply_out_;
   std::deque<Decision> decisions_out_;
   bool restart_sent_ = false;      // a restart was sent and no decision of r or later since
   uint16_t last_restart_ = 0;
+  uint16_t unsent_ = 0;            // d of an apply: first picture whose decision has not left
+  bool apply_in_flight_ = false;   // own apply sent and not yet received
   void send_decision(const Decision&);
   bool captured_as_leader(uint16_t number) const;  // newest picture of that number
   bool is_leader() const { return configured_ && current_.stripe_mode && current_.leader; }

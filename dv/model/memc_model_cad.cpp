@@ -512,11 +512,14 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
     }
 
   // Once the leader has left stripe mode its pictures in stripe mode still go to the
-  // detector by their chain records, and the records of later pictures are its own.
+  // detector by their chain records, and the records of later pictures are its own. Their
+  // restart bit is ignored as standalone, and only a restart asked for before the apply
+  // is still sent.
   if (!is_leader()) {
     if (!configured_ || current_.stripe_mode)
       throw std::logic_error("chain_record: not the leader in stripe mode");
     if (held == pictures_.size() || !captured_as_leader(sum.pic)) return CadStep{};
+    restart = false;
   }
 
   if (restart) {
@@ -561,13 +564,15 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
 }
 
 void Model::link_record(const Decision& d) {
-  // Standalone, the link serves only the decisions that pictures captured in stripe mode
-  // still owe, in order, and its applies and restarts are ignored
+  // Standalone, the link serves only the pictures captured in stripe mode that still owe
+  // their decisions. Applies are ignored, and a restart settles the owed pictures.
   if (!external_ && configured_ && !current_.stripe_mode) {
-    bool owed = false;
-    for (const Picture& picture : pictures_)
-      owed = owed || (picture.settings.stripe_mode && !picture.decided);
-    if (!owed || !expecting_ || (d.restart != d.apply)) return;
+    if (d.apply && !d.restart) apply_in_flight_ = false;
+    if (!owes_decisions() || (d.apply && !d.restart)) return;
+    if (d.restart && !d.apply) {
+      settle_owed();
+      return;
+    }
   }
 
   if (d.restart && d.apply) {
@@ -590,12 +595,9 @@ void Model::link_record(const Decision& d) {
     evict();
     return;
   }
+  if (d.apply) apply_in_flight_ = false;
   if (!expecting_) return;  // stripe mode from reset, nothing expected before a restart
   if (d.apply) {
-    if (apply_held_) {
-      ++link_errors_;
-      return;
-    }
     apply_held_ = true;
     apply_pic_ = d.apply_pic;
     return;
@@ -606,6 +608,28 @@ void Model::link_record(const Decision& d) {
   }
   ++expected_pic_;
   take_decision(d);
+  run_passes();
+  advance_outputs();
+  evict();
+}
+
+bool Model::owes_decisions() const {
+  if (external_ || !configured_ || current_.stripe_mode || !expecting_) return false;
+  for (const Picture& picture : pictures_)
+    if (picture.settings.stripe_mode && !picture.decided) return true;
+  return false;
+}
+
+// Every owed picture is decided as video without a cut, in picture order. The sequence and
+// the numbering go on, so the first standalone picture keeps its predecessor.
+void Model::settle_owed() {
+  ++settles_;
+  for (Picture& picture : pictures_) {
+    if (!picture.settings.stripe_mode || picture.decided) continue;
+    picture.decided = true;
+    picture.decision = Decision();
+    picture.decision.pic = picture.number;
+  }
   run_passes();
   advance_outputs();
   evict();
@@ -641,13 +665,17 @@ bool Model::pop_sent_restart(Decision& d) {
   if (!restart_out_) return false;
   d = *restart_out_;
   restart_out_.reset();
+  unsent_ = d.pic;
   return true;
 }
 
+// apply_pic counts from the first picture whose decision has not left when the apply leaves
 bool Model::pop_sent_apply(Decision& d) {
   if (!apply_out_) return false;
   d = *apply_out_;
+  d.apply_pic = static_cast<uint16_t>(unsent_ + 8);  // LinkApplyGap
   apply_out_.reset();
+  apply_in_flight_ = true;
   return true;
 }
 
@@ -655,6 +683,7 @@ bool Model::pop_sent_decision(Decision& d) {
   if (decisions_out_.empty()) return false;
   d = decisions_out_.front();
   decisions_out_.pop_front();
+  unsent_ = static_cast<uint16_t>(d.pic + 1);
   return true;
 }
 
