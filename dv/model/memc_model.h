@@ -755,7 +755,10 @@ class Model {
   // picture it holds and every restart, whatever the order, and ignores applies.
   void set_external_decisions(bool on) { external_ = on; }
   bool restart_flag() const { return restart_flag_; }  // own records carry the restart bit
-  bool record_restart(unsigned pic) const;               // restart bit of the own record of pic
+  // Restart bit of the own record of pic as its capture completes. A record that leaves
+  // after the set that clears STRIPE_MODE is applied carries no bit, which the model cannot
+  // tell, because it does not see when a record leaves.
+  bool record_restart(unsigned pic) const;
   int cad_step_of(unsigned pic) const;  // index in cad_steps() of the picture's record, -1 if none
   unsigned link_errors() const { return link_errors_; }  // records that set ERR_STATUS.LINK
   unsigned restarts() const { return restarts_; }        // restarts taken
