@@ -673,7 +673,7 @@ bool Model::pop_sent_restart(Decision& d) {
 bool Model::pop_sent_apply(Decision& d) {
   if (!apply_out_) return false;
   d = *apply_out_;
-  d.apply_pic = static_cast<uint16_t>(unsent_ + 8);  // LinkApplyGap
+  d.apply_pic = static_cast<uint16_t>(unsent_ + 8);  // LinkApplyLead
   apply_out_.reset();
   apply_in_flight_ = true;
   return true;
