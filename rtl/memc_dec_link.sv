@@ -16,7 +16,6 @@ module memc_dec_link
     output logic                cad_ready,
     input  dec_t                cad_dec,
     input  logic                apply_req,        // a commit of the leader is pending
-    input  logic [PicWidth-1:0] apply_req_pic,    // picture being captured
     input  logic                restart_req,      // chain record flagged for a restart
     input  logic [PicWidth-1:0] restart_req_pic,  // picture of that record
     // Link
@@ -57,20 +56,50 @@ module memc_dec_link
   // MODE CHANGES
   // Pictures captured in stripe mode take their decisions over the link even
   // after a commit has cleared STRIPE_MODE, so that all four instances decide
-  // them alike. While any of them is owed, the former leader sends them on the
-  // link, and the decisions of the own detector wait.
+  // them alike. Until the sequencer has taken all of them, the former leader
+  // sends them on the link, after a restart that was waiting at the apply,
+  // and the decisions of the own detector wait. A restart from the link
+  // settles them as video.
   logic                mode_q;
   logic                leader_q;
-  logic                owed;
+  logic                owed;          // pictures before owed_end wait for decisions
   logic [PicWidth-1:0] owed_end;      // first picture captured standalone
+  logic                owed_sender;   // the former leader
+  logic                left;          // standalone since stripe mode was left
+  logic                settled;       // a restart decided the owed pictures
+  logic [PicWidth-1:0] taken_pic;     // next decision the sequencer takes
+  logic [PicWidth-1:0] taken_next;
   logic                mode_left;
   logic                mode_entered;
-  logic                owed_pic;
+  logic                left_now;
+  logic                owe_start;
+  logic                owing;         // owed, also in the cycle of the mode change
+  logic [PicWidth-1:0] owing_end;
+  logic                owing_sender;
+  logic                owing_link;    // owed pictures still come over the link
+  logic                owed_pic;      // own decision of an owed picture
   logic [PicWidth-1:0] expect_pic;
+  logic                restart_offer;
+  logic                settle;
 
   assign mode_left    = mode_q && !stripe_mode;
   assign mode_entered = !mode_q && stripe_mode;
-  assign owed_pic     = owed && pic_before(cad_dec.pic, owed_end);
+  assign left_now     = mode_left || (left && !stripe_mode);
+
+  // The registers follow a mode change one cycle late, so its first cycle
+  // reads the new values from the inputs.
+  assign owe_start    = synced && pic_before(taken_pic, mode_pic);
+  assign owing        = mode_left ? owe_start : owed;
+  assign owing_end    = mode_left ? mode_pic : owed_end;
+  assign owing_sender = mode_left ? leader_q : owed_sender;
+  assign owing_link   = owing && (mode_left || !settled);
+  assign owed_pic     = owing && pic_before(cad_dec.pic, owing_end);
+
+  always_comb begin
+    taken_next = taken_pic;
+    if (restart_offer && restart_ready) taken_next = restart_pic;
+    else if (dec_valid && dec_ready) taken_next = taken_pic + 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,27 +111,46 @@ module memc_dec_link
       mode_q   <= stripe_mode;
       leader_q <= leader;
       if (mode_left) begin
-        owed     <= synced && pic_before(expect_pic, mode_pic);
+        owed     <= owe_start;
         owed_end <= mode_pic;
-      end else if (mode_entered || !pic_before(expect_pic, owed_end)) begin
+      end else if (mode_entered || !pic_before(taken_pic, owed_end)) begin
         owed <= 1'b0;
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_sender <= 1'b0;
+      left        <= 1'b0;
+      settled     <= 1'b0;
+      taken_pic   <= '0;
+    end else begin
+      if (mode_left) owed_sender <= leader_q;
+      left      <= left_now;
+      taken_pic <= taken_next;
+      if (mode_left || mode_entered) settled <= 1'b0;
+      if (settle) settled <= 1'b1;
+    end
+  end
+
   // HELD REQUESTS
   logic                restart_held;
+  logic                restart_link;   // the held restart goes on the link
   logic [PicWidth-1:0] restart_target;
   logic                apply_held;
-  logic [PicWidth-1:0] apply_target;
+  logic [PicWidth-1:0] unsent_pic;     // first picture whose decision is not sent
   logic                filter_on;      // decisions before filter_pic are stale
   logic [PicWidth-1:0] filter_pic;
+  logic                restart_ask;
   logic                restart_take;
   logic                send_restart;
   logic                send_apply;
   logic                send_decision;
   logic                cad_take;
   logic                cad_stale;
+  logic                cad_own;        // own standalone picture after stripe mode
+  logic                cad_drop;
   logic                wait_room;      // the own detector's decisions can wait
 
   logic live;  // low in reset and the first cycle after it
@@ -112,26 +160,42 @@ module memc_dec_link
     else live <= 1'b1;
   end
 
+  // After stripe mode the chain records follow the rules of a standalone
+  // instance. A request still on its way from the sequencer when the set
+  // applies came from a stripe record, so the former leader sends it.
+  always_comb begin
+    if (mode_left) restart_ask = leader_q && pic_before(restart_req_pic, mode_pic);
+    else restart_ask = !left_now;
+  end
+
   assign restart_take = sender && restart_req && !restart_held
-                        && !(filter_on && pic_before(restart_req_pic, filter_pic));
+                        && restart_ask && !(filter_on && pic_before(restart_req_pic, filter_pic));
   assign send_restart = restart_held;
   assign send_apply   = apply_held && !restart_held;
   assign cad_ready    = live && !restart_held && !apply_held && wait_room;
   assign cad_take     = cad_valid && cad_ready;
   assign cad_stale    = (stripe_mode && !synced) || (filter_on && pic_before(cad_dec.pic, filter_pic));
-  assign send_decision = cad_take && sender && !cad_stale;
+  assign cad_own      = left_now && !pic_before(cad_dec.pic, owing_end);
+
+  // After stripe mode a restart filter drops owed pictures only, because r
+  // can lie after owing_end. Owed pictures that this instance does not send
+  // on the link are dropped as well.
+  assign cad_drop = (cad_stale && !cad_own) || (!stripe_mode && owed_pic && !(owing_link && owing_sender));
+  assign send_decision = cad_take && sender && !cad_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_held   <= 1'b0;
+      restart_link   <= 1'b0;
       restart_target <= '0;
       apply_held     <= 1'b0;
-      apply_target   <= '0;
+      unsent_pic     <= '0;
       filter_on      <= 1'b0;
       filter_pic     <= '0;
     end else begin
       if (restart_take) begin
         restart_held   <= 1'b1;
+        restart_link   <= stripe_mode || mode_left;
         restart_target <= restart_req_pic + PicWidth'(LinkRestartGap);
       end else if (send_restart) begin
         restart_held <= 1'b0;
@@ -139,11 +203,14 @@ module memc_dec_link
 
       // A newer request replaces one not yet sent.
       if (sender && apply_req) begin
-        apply_held   <= 1'b1;
-        apply_target <= apply_req_pic + PicWidth'(LinkApplyLead);
+        apply_held <= 1'b1;
       end else if (send_apply) begin
         apply_held <= 1'b0;
       end
+
+      // Stale decisions before r are never sent, so r is the first unsent.
+      if (send_restart) unsent_pic <= restart_target;
+      else if (send_decision) unsent_pic <= cad_dec.pic + 1'b1;
 
       if (send_restart) begin
         filter_on  <= 1'b1;
@@ -174,7 +241,7 @@ module memc_dec_link
       record.restart = 1'b1;
     end else if (send_apply) begin
       record.apply     = 1'b1;
-      record.apply_pic = apply_target;
+      record.apply_pic = unsent_pic + PicWidth'(LinkApplyLead);
     end else begin
       record           = cad_dec;
       record.restart   = 1'b0;
@@ -184,7 +251,7 @@ module memc_dec_link
   end
 
   assign send      = send_restart || send_apply || send_decision;
-  assign send_link = stripe_mode || (send_decision && owed_pic);
+  assign send_link = stripe_mode || (send_restart ? restart_link : !send_apply && owed_pic);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,8 +279,7 @@ module memc_dec_link
   dec_t                  wait_rec;
   logic [CountWidth-1:0] wait_count;
 
-  assign link_take = link_decision_valid_i
-                     && (stripe_mode || (owed && !link_decision_i.apply && !link_decision_i.restart));
+  assign link_take = link_decision_valid_i && (stripe_mode || (owing_link && !link_decision_i.apply));
   assign wait_push = loop_valid && !stripe_mode && (owed || wait_valid);
   assign wait_pop  = wait_valid && (stripe_mode || !owed);
   assign loop_take = !stripe_mode && (wait_valid ? wait_pop : loop_valid && !owed);
@@ -239,13 +305,16 @@ module memc_dec_link
   // RECEIVE
   // The record is registered first, because the link runs across the chip.
   logic in_valid;
+  logic in_link;  // taken from link_decision_i
   dec_t in_rec;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
+      in_link  <= 1'b0;
     end else begin
       in_valid <= link_take || loop_take;
+      in_link  <= link_take;
     end
   end
 
@@ -262,17 +331,38 @@ module memc_dec_link
   logic                  push;
   logic                  pop;
   logic                  bad;
+  logic                  link_restart;  // standalone, from the link
+  logic                  link_ignored;  // standalone, not an owed picture
+  logic                  filling;       // settled pictures still to be queued
+  logic                  fill;
+  dec_t                  video;
 
-  assign is_restart  = in_valid && in_rec.restart && !in_rec.apply;
+  // Standalone, a restart from the link is never offered, because the
+  // sequencer neither ends its sequence nor renumbers for it.
+  assign is_restart  = in_valid && in_rec.restart && !in_rec.apply && (stripe_mode || !in_link);
   assign is_apply    = in_valid && in_rec.apply && !in_rec.restart;
   assign is_decision = in_valid && !in_rec.apply && !in_rec.restart;
   assign accepting   = synced || !stripe_mode;
   assign room        = (count != CountWidth'(Depth));
-  assign push        = is_decision && accepting && (in_rec.pic == expect_pic) && room;
+  assign push        = is_decision && accepting && !link_ignored && (in_rec.pic == expect_pic) && room;
   assign pop         = dec_valid && dec_ready && !is_restart;
   assign bad = (in_valid && in_rec.apply && in_rec.restart)
-               || (is_decision && accepting && !push)
-               || (is_apply && accepting && apply_valid && !apply_ready);
+               || (is_decision && accepting && !link_ignored && !push);
+
+  assign link_restart = in_valid && in_rec.restart && !in_rec.apply && in_link && !stripe_mode;
+  assign link_ignored = in_link && !stripe_mode && !(owing_link && pic_before(in_rec.pic, owing_end));
+  assign filling      = settled && owed && pic_before(expect_pic, owed_end);
+  assign fill         = filling && room;
+
+  // A restart settles the owed pictures when it comes after the mode change,
+  // or when the sequencer has not taken it by then. The queue is emptied and
+  // refilled with video decisions from the first picture not taken.
+  assign settle = (link_restart && owing_link) || (mode_left && restart_offer);
+
+  always_comb begin
+    video     = '0;
+    video.pic = expect_pic;
+  end
 
   // QUEUE
   dec_t                 slot [Depth];
@@ -295,33 +385,41 @@ module memc_dec_link
       count      <= '0;
       write_slot <= '0;
       read_slot  <= '0;
+    end else if (settle) begin
+      expect_pic <= taken_next;
+      count      <= '0;
+      write_slot <= '0;
+      read_slot  <= '0;
     end else begin
       if (mode_entered) synced <= 1'b0;
-      if (push) begin
+      if (push || fill) begin
         expect_pic <= expect_pic + 1'b1;
         write_slot <= (write_slot == LastSlot) ? '0 : write_slot + 1'b1;
       end
       if (pop) read_slot <= (read_slot == LastSlot) ? '0 : read_slot + 1'b1;
-      if (push != pop) count <= push ? count + 1'b1 : count - 1'b1;
+      if ((push || fill) != pop) count <= (push || fill) ? count + 1'b1 : count - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (push) slot[write_slot] <= in_rec;
+    if (fill) slot[write_slot] <= video;
   end
 
   // APPLY AND RESTART
+  assign restart_valid = restart_offer;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apply_valid   <= 1'b0;
       apply_pic     <= '0;
-      restart_valid <= 1'b0;
+      restart_offer <= 1'b0;
       restart_pic   <= '0;
       err_pulse     <= 1'b0;
     end else begin
       err_pulse <= bad;
 
-      if (is_apply && accepting && !(apply_valid && !apply_ready)) begin
+      if (is_apply && accepting) begin
         apply_valid <= 1'b1;
         apply_pic   <= in_rec.apply_pic;
       end else if (apply_ready) begin
@@ -329,10 +427,10 @@ module memc_dec_link
       end
 
       if (is_restart) begin
-        restart_valid <= 1'b1;
+        restart_offer <= 1'b1;
         restart_pic   <= in_rec.pic;
-      end else if (restart_ready) begin
-        restart_valid <= 1'b0;
+      end else if (restart_ready || settle) begin
+        restart_offer <= 1'b0;
       end
     end
   end
@@ -350,21 +448,28 @@ module memc_dec_link
       dec_valid |-> dec.pic + PicWidth'(count) == expect_pic);
   dec_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid && !dec_ready && !is_restart |=> dec_valid && $stable(dec));
+      dec_valid && !dec_ready && !is_restart && !settle |=> dec_valid && $stable(dec));
   apply_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       apply_valid && !apply_ready && !is_apply |=> apply_valid && $stable(apply_pic));
   restart_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restart_valid && !restart_ready && !is_restart |=> restart_valid && $stable(restart_pic));
+      restart_valid && !restart_ready && !is_restart && !settle |=> restart_valid && $stable(restart_pic));
   quiet_follower_a :
   assert property (@(posedge clk) disable iff (!rst_n) !sender |-> !send);
 
-  // No decision before the last restart sent, and none in stripe mode before
-  // the first restart has come back
+  // The sequencer takes decisions in picture order, and no restart in the
+  // cycle stripe mode is left.
+  taken_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && dec_ready |-> dec.pic == taken_pic);
+  restart_not_left_a :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_valid && restart_ready |-> !mode_left);
+
+  // No decision on the link before the last restart sent, and none in stripe
+  // mode before the first restart has come back
   no_stale_decision_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send_decision |-> !(filter_on && pic_before(cad_dec.pic, filter_pic)));
+      send_decision && send_link |-> !(filter_on && pic_before(cad_dec.pic, filter_pic)));
   synced_decision_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_decision && stripe_mode |-> synced);
@@ -375,9 +480,19 @@ module memc_dec_link
   owed_standalone_a :
   assert property (@(posedge clk) disable iff (!rst_n) owed |-> !mode_q);
   link_owed_only_a :
-  assert property (@(posedge clk) disable iff (!rst_n) send && send_link |-> stripe_mode || owed);
+  assert property (@(posedge clk) disable iff (!rst_n) send && send_link |-> stripe_mode || owing_sender);
+  link_owed_decision_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_decision && send_link && !stripe_mode |-> owing_link && owing_sender);
+  own_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cad_take && left_now && !pic_before(cad_dec.pic, owing_end) |-> send_decision && !send_link);
   owed_first_a :
   assert property (@(posedge clk) disable iff (!rst_n) owed && !stripe_mode |-> !loop_take);
+  link_loop_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_take && loop_take));
+  fill_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n) filling |-> !push);
   wait_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) wait_push |-> wait_count < CountWidth'(Depth));
   loop_quiet_a :

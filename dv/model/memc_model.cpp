@@ -441,11 +441,11 @@ uint32_t Model::commit(const Settings& s) {
     pending_ = register_view(s);
     has_pending_ = true;
 
-    // the leader announces the picture at which every instance applies the set
-    if (is_leader() && !pictures_.empty()) {
+    // The leader asks for an apply unless its own is sent and not yet taken. The picture is
+    // filled in when the apply is sent, see pop_sent_apply.
+    if (is_leader() && !apply_in_flight_ && !apply_held_) {
       Decision apply;
       apply.apply = true;
-      apply.apply_pic = static_cast<uint16_t>(pictures_.back().number + 2);  // LinkApplyLead
       apply_out_ = apply;
     }
   } else {
@@ -604,6 +604,7 @@ void Model::store_beat(const Beat& beat) {
     if (beat.eol) {
       // short line, the rest takes pixel 3 of this beat
       ++errors_.short_line;
+      if (pictures_[open_pic_].settings.stripe_mode) restart_flag_ = true;
       std::fill(frame.y.begin() + row + x + 4, frame.y.begin() + row + width,
                 static_cast<uint16_t>(last_y_ << 2));
       std::fill(frame.c.begin() + row + x + 4, frame.c.begin() + row + width,

@@ -7,7 +7,7 @@ module tb_memc_dec_link;
   localparam int Solo = Stripes;  // standalone instance
   localparam int Units = Stripes + 1;
   localparam int QueueDepth = 8;
-  localparam int ApplyLead = 2;
+  localparam int ApplyLead = 8;
   localparam int RestartGap = 8;
   localparam longint CycleLimit = 2_000_000;
 
@@ -25,7 +25,6 @@ module tb_memc_dec_link;
   logic           cad_ready     [Units];
   link_decision_t cad_dec       [Units];
   logic           apply_req     [Units];
-  pic_t           apply_req_pic [Units];
   logic           restart_req   [Units];
   pic_t           restart_req_pic[Units];
   logic           valid_o       [Units];
@@ -54,7 +53,6 @@ module tb_memc_dec_link;
         .cad_ready            (cad_ready[u]),
         .cad_dec              (cad_dec[u]),
         .apply_req            (apply_req[u]),
-        .apply_req_pic        (apply_req_pic[u]),
         .restart_req          (restart_req[u]),
         .restart_req_pic      (restart_req_pic[u]),
         .link_decision_valid_o(valid_o[u]),
@@ -118,6 +116,7 @@ module tb_memc_dec_link;
   bit needs_restart[2];  // a decision was lost to a full queue, per group
   link_decision_t sent_log[2][int];  // last decision sent per picture, per group
   bit restart_targets[2][int];  // restart pictures of accepted requests, per group
+  bit apply_targets[2][int];  // apply pictures sent, per group
 
   // REFERENCE
   // One model per instance, stepped on every rising edge with the inputs
@@ -128,7 +127,7 @@ module tb_memc_dec_link;
     bit             restart_wait;
     pic_t           restart_target;
     bit             apply_wait;
-    pic_t           apply_target;
+    pic_t           unsent;  // first picture whose decision is not sent
     bit             filter_on;
     pic_t           filter_pic;
     bit             out_valid;  // link_decision_valid_o
@@ -214,16 +213,18 @@ module tb_memc_dec_link;
       n.restart_wait = 1'b0;
       n.filter_on = 1'b1;
       n.filter_pic = m.restart_target;
+      n.unsent = m.restart_target;
     end else if (m.apply_wait) begin
       send = 1'b1;
       record.apply = 1'b1;
-      record.apply_pic = m.apply_target;
+      record.apply_pic = m.unsent + PicWidth'(ApplyLead);
       n.apply_wait = 1'b0;
     end else if (cad_valid[u] && m.live) begin
       if (sender && !(stripe_mode[u] && !m.synced) && !(m.filter_on && pic_before(cad_dec[u].pic, m.filter_pic))) begin
         send = 1'b1;
         record = decision_record(cad_dec[u]);
         n.filter_on = 1'b0;
+        n.unsent = cad_dec[u].pic + 1'b1;
       end else if (sender) begin
         stale_drops++;
       end
@@ -234,7 +235,6 @@ module tb_memc_dec_link;
     end
     if (sender && apply_req[u]) begin
       n.apply_wait = 1'b1;
-      n.apply_target = apply_req_pic[u] + PicWidth'(ApplyLead);
     end
     n.live = 1'b1;
     n.out_valid = send && stripe_mode[u];
@@ -246,6 +246,7 @@ module tb_memc_dec_link;
         needs_restart[u == Solo] = 1'b0;
       end else if (record.apply) begin
         sent_applies[u == Solo]++;
+        apply_targets[u == Solo][int'(record.apply_pic)] = 1'b1;
       end else begin
         sent_decisions[u == Solo]++;
         sent_log[u == Solo][int'(record.pic)] = record;
@@ -273,12 +274,9 @@ module tb_memc_dec_link;
       end else if (!accepting) begin
         strays[3]++;
       end else if (r.apply) begin
-        if (m.apply_held && !apply_ready[u]) begin
-          n.err = 1'b1;
-        end else begin
-          n.apply_held = 1'b1;
-          n.apply_held_pic = r.apply_pic;
-        end
+        // a new apply replaces one not yet taken
+        n.apply_held = 1'b1;
+        n.apply_held_pic = r.apply_pic;
       end else if (r.pic == m.expect_pic && queued_before[u] < QueueDepth) begin
         queue[u].push_back(r);
         n.expect_pic = r.pic + 1'b1;
@@ -307,8 +305,6 @@ module tb_memc_dec_link;
     pic_t capture_next;  // number of the next captured picture
     pic_t decide_next;   // next picture the detector decides
     bit   offering;
-    pic_t last_apply_req;
-    bit   apply_req_seen;
   } group_t;
 
   group_t group[2];  // 0 stripes, 1 standalone
@@ -402,12 +398,7 @@ module tb_memc_dec_link;
     end else begin
       restart_req_pic[l] = PicWidth'(next_random());
     end
-    if (!apply_outstanding(g) && per_mille(4)) begin
-      apply_req[l] = 1'b1;
-      apply_req_pic[l] = group[g].capture_next - 1'b1;
-    end else begin
-      apply_req_pic[l] = PicWidth'(next_random());
-    end
+    if (!apply_outstanding(g) && per_mille(4)) apply_req[l] = 1'b1;
   endtask
 
   // A stripe that is not the leader has no detector, so its inputs carry
@@ -418,7 +409,6 @@ module tb_memc_dec_link;
     restart_req[u] = per_mille(20);
     restart_req_pic[u] = PicWidth'(next_random());
     apply_req[u] = per_mille(20);
-    apply_req_pic[u] = PicWidth'(next_random());
   endtask
 
   task automatic drive_readies(int u);
@@ -465,9 +455,8 @@ module tb_memc_dec_link;
     end
     if (apply_valid[u] && apply_ready[u]) begin
       applies_taken[u]++;
-      if (group[g].apply_req_seen && apply_pic[u] !== group[g].last_apply_req + PicWidth'(ApplyLead) &&
-          !(g == 0 && stray_apply_live))
-        fail($sformatf("unit %0d apply at %0d, last request %0d", u, apply_pic[u], group[g].last_apply_req));
+      if (!apply_targets[g].exists(int'(apply_pic[u])) && !(g == 0 && stray_apply_live))
+        fail($sformatf("unit %0d apply at %0d, never sent", u, apply_pic[u]));
     end
   endfunction
 
@@ -548,11 +537,7 @@ module tb_memc_dec_link;
             restart_targets[g][int'(restart_req_pic[l] + PicWidth'(RestartGap))] = 1'b1;
           end
         end
-        if (rst_n[l] && apply_req[l]) begin
-          group[g].last_apply_req = apply_req_pic[l];
-          group[g].apply_req_seen = 1'b1;
-          if (g == 0) stray_apply_live = 1'b0;
-        end
+        if (rst_n[l] && apply_req[l] && g == 0) stray_apply_live = 1'b0;
       end
 
       for (int u = 0; u < Units; u++) begin
@@ -653,7 +638,6 @@ module tb_memc_dec_link;
       cad_valid[u] = 1'b0;
       cad_dec[u] = '0;
       apply_req[u] = 1'b0;
-      apply_req_pic[u] = '0;
       restart_req[u] = 1'b0;
       restart_req_pic[u] = '0;
       dec_ready[u] = 1'b0;
