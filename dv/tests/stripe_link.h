@@ -7,7 +7,7 @@
 
 namespace tb {
 
-constexpr unsigned kApplyLead = 2, kRestartGap = 8;  // apply_pic = n + 2, r = n + 8
+constexpr unsigned kRestartGap = 8;  // r = n + 8
 constexpr unsigned kApplyGap = 8;  // apply_pic = d + 8
 
 // STATISTICS RECORD FIELDS
