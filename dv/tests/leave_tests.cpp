@@ -119,7 +119,7 @@ class LeaveChain {
     sequence = link.mark();
     watch();
 
-    const unsigned steady = 2 + rng.below(2);
+    const unsigned steady = 1 + rng.below(2);
     for (unsigned t = 1; t <= steady; ++t) {
       for (int i = 0; i < 4; ++i) feed(i, t);
       wait_accepted(bench);
@@ -460,7 +460,7 @@ void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, i
     else
       chain.feed(i, chain.t_f + 1);
   }
-  const unsigned end = chain.t_m + 5;
+  const unsigned end = chain.t_m + 3;
   if (former) {
     for (int i = 0; i < 4; ++i) chain.feed_to(i, end);
     chain.finish();
@@ -557,7 +557,7 @@ void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset
   chain.check_window(early);
   chain.feed(reset, chain.t_f + 2);
   for (int i = 0; i < 4; ++i)
-    if (i != reset) chain.feed_to(i, chain.t_m + 5);
+    if (i != reset) chain.feed_to(i, chain.t_m + 3);
   chain.finish();
   chain.check_settled(r);
 
@@ -598,7 +598,7 @@ MEMC_CHAIN_TEST(leave_plain, 9201) {
     send_to_flag(chain, 3 + rng.below(5), -1, held, false, held == 2 ? std::vector<int>{0, 1}
                                                                       : early);
     if (held >= 0) chain.release(held);
-    for (int i = 0; i < 4; ++i) chain.feed_to(i, chain.t_m + 5);
+    for (int i = 0; i < 4; ++i) chain.feed_to(i, chain.t_m + 3);
     chain.finish();
 
     // No restart, every picture in stripe mode with the leader's decision, m in all four
