@@ -2205,7 +2205,7 @@ The sequencer and the registers follow these rules:
 Changes of mode
 ~~~~~~~~~~~~~~~
 
-Software clears ``STRIPE_MODE`` with the software rule of commits above, and only once every instance has taken a restart since it entered stripe mode. An instance outputs no picture captured in stripe mode before it has taken a restart, so software can tell from the outputs. After a reset of the leader, software therefore commits the leader into stripe mode again and waits for its restart before it leaves.
+Software clears ``STRIPE_MODE`` with the software rule of commits above, and only once every instance has taken a restart since it entered stripe mode. An instance outputs no picture captured in stripe mode before it has taken a restart, so software can tell from the outputs. After a reset of the leader, software therefore commits the leader into stripe mode again and waits for its restart before it leaves. An instance reset once the leader has sent the apply that leaves stripe mode is committed standalone, because no apply reaches it in stripe mode after the leader has left.
 
 Every picture takes its decision in the mode it was captured in. A commit that clears ``STRIPE_MODE`` takes effect with the picture *m* that applies it, while pictures before *m* may still wait for their decisions. An instance that had taken a restart since it entered stripe mode then owes the decisions of those pictures and goes on as follows until it owes none:
 
