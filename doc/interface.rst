@@ -2211,7 +2211,7 @@ Every picture takes its decision in the mode it was captured in. A commit that c
 
 - The former leader sends the decisions of pictures before *m* on ``link_decision_o`` as in Sending, with a restart first if a request was waiting when it applied the set. Chain records that reach it later follow the rules of a standalone instance, so their restart bit is ignored. It sends the decisions of *m* and later to its own receiver, and a restart it has sent drops only decisions of pictures before *m*.
 - Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies there.
-- A restart on ``link_decision_i`` settles the owed pictures as a restart does in stripe mode. The owed decisions queued are dropped, also one being offered, and every owed picture whose decision the sequencer has not taken is decided as video without a cut, in picture order. The instance then owes nothing. It neither ends its sequence nor renumbers its pictures, so *m* keeps *m* - 1 as its predecessor.
+- A restart on ``link_decision_i`` settles the owed pictures as a restart does in stripe mode. The owed decisions queued are dropped, also one being offered, and every owed picture whose decision the sequencer has not taken is decided as video without a cut, in picture order. The instance then owes nothing. It neither ends its sequence nor renumbers its pictures, so *m* keeps *m* - 1 as its predecessor. A restart that was offered in stripe mode and is not yet taken when the set applies settles the owed pictures in the same way. Decisions of *m* and later that arrive on ``link_decision_i`` are ignored without an error.
 - The decisions of its own detector for *m* and later wait, up to eight, and are queued after the last owed picture.
 
 A restart reaches every instance that owes decisions, because the restarts of a chain still in stripe mode pass the same link. An instance that owes decisions therefore decides the owed pictures as the instances still in stripe mode do, whichever pictures the four apply the commit at. A former follower drops the decisions of its own detector for pictures before *m* without an error. Pictures captured standalone and still undecided when an instance enters stripe mode are decided as video when it takes its first restart (see Receiving).
@@ -2222,7 +2222,7 @@ Restart requests
 The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode, which includes every instance after reset. Standalone the bit is never set, also in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``, and a set bit on ``link_stats_i`` is ignored. The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
-- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends.
+- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other.
 - When the instance takes a restart, it drops the upstream records it holds and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order. Upstream records of pictures before *r* that arrive later are dropped without an error until it sends a record of *r* or later.
 
 The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
