@@ -94,9 +94,9 @@ shares add up to one period.
        ``memc_seq`` to ``memc_dec_link``
      - 20 % ``memc_dec_link`` for the records, 45 % ``memc_seq``, 35 %
        ``memc_dec_link`` for the readies
-     - The endpoint flushes its decision queue at a restart and flags an
-       apply that arrives while one waits, so no buffer may hold records
-       between the two units.
+     - The endpoint flushes its decision queue at a restart and replaces a
+       held apply with a newer one, so no buffer may hold records between
+       the two units.
    * - ``link_restart_valid`` of ``memc_in_writer``, the AND of the
        endpoint's valid and the sequencer's ready
      - 65 % as above, 5 % for the gate, 30 % ``memc_in_writer``
@@ -188,7 +188,9 @@ Results
 
 Slacks are in ps and areas in um². DRC is the router's count of violations
 and Antenna the nets with an antenna fault. Wall time and peak memory are
-those of the flow alone, on two cores of a machine shared with other builds.
+those of the flow alone, on a machine shared with other builds, with three
+cores for ``memc_dec_link``, ``memc_seq`` and ``memc_in_writer`` and two for
+the other units.
 A slack marked (global route) was timed with global-route parasitics because
 extraction refused the layout. Every row was made with ``make pnr-unit
 UNIT=<unit>``, and the tables with ``make layout-report``. Rows of a reduced
@@ -211,11 +213,11 @@ size name it in the Size column and have a folder of their own:
    "``memc_axi_rd``", "full", "240", "36", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
    "``memc_axi_wr``", "full", "194", "53", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
    "``memc_cadence``", "full", "147", "39", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_dec_link``", "full", "118", "37", "557", "0", "45 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_dec_link``", "full", "118", "37", "585", "0", "44 %", "0", "0", "under 1 min", "0.4 GB"
    "``memc_gmf``", "full", "159", "42", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "207", "29", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
-   "``memc_in_writer``", "full", "96", "33", "13,331", "17,680", "42 %", "0", "0", "3 min", "2.0 GB"
-   "``memc_seq``", "full", "65", "22", "11,814", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_in_writer``", "full", "87", "17", "13,282", "17,680", "42 %", "0", "0", "3 min", "2.0 GB"
+   "``memc_seq``", "full", "97", "28", "11,788", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "139", "77", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "537", "64", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "322", "57", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -231,11 +233,11 @@ size name it in the Size column and have a folder of their own:
    "``memc_axi_rd``", "full", "427", "20", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
    "``memc_axi_wr``", "full", "398", "21", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
    "``memc_cadence``", "full", "384", "19", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_dec_link``", "full", "365", "21", "557", "0", "45 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_dec_link``", "full", "364", "19", "585", "0", "44 %", "0", "0", "under 1 min", "0.4 GB"
    "``memc_gmf``", "full", "384", "20", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "393", "18", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
-   "``memc_in_writer``", "full", "333", "13", "13,331", "17,680", "42 %", "0", "0", "3 min", "2.0 GB"
-   "``memc_seq``", "full", "328", "12", "11,814", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_in_writer``", "full", "340", "11", "13,282", "17,680", "42 %", "0", "0", "3 min", "2.0 GB"
+   "``memc_seq``", "full", "346", "15", "11,788", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "363", "36", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,067", "14", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "967", "14", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -289,11 +291,11 @@ default rule.
    "``memc_axi_rd``", "equivalent", "free", "7 s + 2 s", "0.4 GB, 0.1 GB"
    "``memc_axi_wr``", "equivalent", "free", "4 s + 1 s", "0.4 GB, 0.1 GB"
    "``memc_cadence``", "equivalent", "free", "17 s + 3 s", "0.5 GB, 0.1 GB"
-   "``memc_dec_link``", "equivalent", "free", "2 s + 1 s", "0.2 GB, 0.1 GB"
+   "``memc_dec_link``", "equivalent", "free", "1 s + under 1 s", "0.2 GB, 0.1 GB"
    "``memc_gmf``", "equivalent", "free", "8 s + 1 s", "0.6 GB, 0.2 GB"
    "``memc_vpost``", "equivalent", "free", "13 s + 2 s", "1.0 GB, 0.2 GB"
-   "``memc_in_writer``", "equivalent", "free", "13 s + 3 s", "2.1 GB, 0.3 GB"
-   "``memc_seq``", "equivalent", "free", "78 s + 6 s", "2.8 GB, 0.4 GB"
+   "``memc_in_writer``", "equivalent", "free", "18 s + 3 s", "2.0 GB, 0.3 GB"
+   "``memc_seq``", "equivalent", "free", "76 s + 5 s", "2.9 GB, 0.5 GB"
    "``memc_me``", "equivalent", "free", "30 s + 6 s", "2.8 GB, 0.5 GB"
    "``memc_tile_cache_small``", "equivalent", "free", "47 s + 10 s", "1.6 GB, 0.4 GB"
    "``memc_tile_cache_sets16``", "equivalent", "free", "25 s + 3 s", "1.8 GB, 0.3 GB"
@@ -370,8 +372,10 @@ Before layout
 WC against the unit's own SDC, as synthesis copied it beside the netlist,
 with an ideal clock and no wires, before and after load repair. On the
 netlists of the layouts above every unit met the clock after load repair,
-the least by 51 ps (``memc_seq``, from the read pointer of its job queue to
-``gmf_cmd``). The flat netlist of ``memc_top`` has not been timed against
+the least by 3.6 ps (``memc_seq``, from the read pointer of its job queue to
+``gmf_cmd``). That output is timed against the unit's own clock tree after
+the tree is built (Port latency, above), and it meets its budget in the
+routed unit. The flat netlist of ``memc_top`` has not been timed against
 ``syn/units/memc_top.sdc``.
 
 Gate-level simulation
