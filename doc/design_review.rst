@@ -107,3 +107,13 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - Every output from one unit to another leaves a register. The unit constraints give the driving side a fifth of the period and the receiving side four fifths, so both sides of a connection add to one period and a path through a unit to another has no time left. The read and write masters take commands into a buffer per client with a registered ready.
      - ``make timing-unit`` and ``make pnr-unit`` of every unit under these budgets (``doc/timing.rst``), the read master's proofs (``make formal``), ``throughput`` and ``upc_throughput`` (``make figures``) for the rate
+   * - 20
+     - An instance has left stripe mode and still owes decisions of pictures it captured in stripe mode when a padded picture, stray beats or a reset elsewhere in the chain makes the leader restart. The instance ignores restarts while it owes, the leader and the instances still in stripe mode decide those pictures as video and renumber, and no one sends the owed decisions, so their buffers stay held and the input stops. A former leader whose restart filter also drops its own later decisions stops the same way.
+     - high
+     - A restart on the link settles the owed pictures as video without a cut, without ending the sequence or renumbering. A former leader sends a restart that was waiting when it applied the set, ignores later flags, and drops only decisions of pictures before *m* (Interface specification, Changes of mode).
+     - ``link_leave_restart``, ``link_leave_upstream_flag``, ``leave_pad``, ``leave_stray``, ``leave_reset``, ``leave_former_leader``, ``unit-declink-switch``, ``make model-declink-rules``
+   * - 21
+     - The leader announces a commit at the picture after next of its own input, but a follower whose input runs two or more pictures ahead has already started it, so it applies the set one or more pictures later than the others. Settings then change at different pictures in different stripes, and a commit that leaves stripe mode leaves that follower owing pictures no one decides. A second apply from a reset leader was dropped while the old one was held, with the same result.
+     - high
+     - The leader announces ``apply_pic`` = *d* + 8, *d* the first picture whose decision it has not sent, which no instance can have started. A new apply replaces a held one.
+     - ``apply_ahead`` (stripes two to six pictures ahead of the leader), ``apply_restart``, ``apply_replace``, ``stripe_commit``, ``make model-declink-rules``
