@@ -92,7 +92,6 @@ module memc_seq
     output logic                restart_req,         // chain record flagged for a restart
     output logic [PicWidth-1:0] restart_req_pic,
     output logic                apply_req,           // a commit of the leader became pending
-    output logic [PicWidth-1:0] apply_req_pic,
     input  logic                dec_valid,
     output logic                dec_ready,
     input  link_decision_t      dec,
@@ -429,8 +428,20 @@ module memc_seq
   logic                        restart_take;
   logic                        decide_busy;
   logic                        cap_apply_req;
-  pic_t                        cap_apply_req_pic;
   logic                        cap_link_err_pulse;
+
+  // A restart still offered in the first cycle after a commit has left stripe
+  // mode is held back. The decision link withdraws it on that edge and settles
+  // the owed pictures instead.
+  logic stripe_mode_q;
+  logic restart_offered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stripe_mode_q <= 1'b0;
+    else stripe_mode_q <= link_stripe_mode;
+  end
+
+  assign restart_offered = link_restart_valid && !(stripe_mode_q && !link_stripe_mode);
 
   memc_seq_capture #(
       .GenWidth  (GenWidth),
@@ -516,11 +527,10 @@ module memc_seq
       .leader            (link_leader),
       .set_pic           (link_set_pic),
       .apply_req         (cap_apply_req),
-      .apply_req_pic     (cap_apply_req_pic),
       .link_apply_valid  (link_apply_valid),
       .link_apply_ready  (link_apply_ready),
       .link_apply_pic    (link_apply_pic),
-      .link_restart_valid(link_restart_valid),
+      .link_restart_valid(restart_offered),
       .link_restart_ready(link_restart_ready),
       .link_restart_pic  (link_restart_pic),
       .stats_restart     (stats_restart),
@@ -814,7 +824,6 @@ module memc_seq
   end
 
   always_ff @(posedge clk) begin
-    apply_req_pic   <= cap_apply_req_pic;
     restart_req_pic <= decide_restart_req_pic;
   end
 

@@ -1,0 +1,656 @@
+#include "common.h"
+#include "stripe_link.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+using namespace tb;
+
+namespace {
+
+// 64 columns shown by each stripe, 32-column guards, 16 lines
+const StripeLayout kLayout{64, 32, 16};
+
+Image input_picture(unsigned t) {
+  return texture_image(kLayout.whole_width(), kLayout.height, 3 * int(t), int(t % 2), 41);
+}
+
+std::vector<memc::Beat> stripe_beats(unsigned t, int i) {
+  return picture_beats(stripe_of(input_picture(t), kLayout, i));
+}
+
+// Line cut short after keep beats, so capture pads the rest of it (SHORT_LINE)
+std::vector<memc::Beat> cut_line(std::vector<memc::Beat> beats, unsigned width, unsigned line,
+                                 unsigned keep) {
+  const size_t per_line = width / 4, first = size_t(line) * per_line;
+  beats[first + keep - 1].eol = true;
+  beats.erase(beats.begin() + long(first + keep), beats.begin() + long(first + per_line));
+  return beats;
+}
+
+std::vector<memc::Beat> stray_beats(int i) {
+  std::vector<memc::Beat> stray = stripe_beats(0, i);
+  stray.resize(3);
+  stray[0].sop = false;
+  return stray;
+}
+
+// Pictures the model has started, the one in capture included
+unsigned started(const memc::Model& model) {
+  const unsigned captured = model.captured();
+  try {
+    model.settings_of(captured);
+    return captured + 1;
+  } catch (const std::out_of_range&) {
+    return captured;
+  }
+}
+
+// +case=N runs case N alone
+bool selected(Bench& bench, unsigned index) {
+  const std::string only = bench.option("case", "");
+  return only.empty() || std::stoul(only) == index;
+}
+
+bool video_without_cut(const memc::Decision& d) {
+  return d.cadence == memc::CadVideo && d.phase == 0 && !d.weave_prev && !d.repeat_pic &&
+         !d.cut && !d.restart && !d.apply;
+}
+
+// STATE AT THE RESTART
+struct InstanceState {
+  unsigned started = 0;
+  bool stripe = false;            // newest picture started in stripe mode
+  std::vector<unsigned> owed;     // pictures in stripe mode not yet decided
+};
+
+// CHAIN LEAVING STRIPE MODE
+// Four stripes whose inputs the test gives picture by picture to each instance, so that
+// some instances run ahead of others around the commit that clears LINK.
+class LeaveChain {
+ public:
+  LeaveChain(Bench& bench, const std::string& what, Rng& rng)
+      : bench(bench), what(what), rng(rng) {}
+
+  Bench& bench;
+  std::string what;
+  Rng& rng;
+  LinkMonitor link;
+  memc::Settings stripe[4], standalone[4];
+  unsigned fed[4] = {};                   // next input picture of each instance
+  std::vector<memc::Beat> rest[4];        // beats held back from an instance
+  unsigned t_n = 0, t_f = 0, t_m = 0;     // input pictures numbered n, f and m
+  uint16_t first = 0, n = 0, m = 0;       // start-up restart, first picture after the commit, m
+  LinkMonitor::Mark sequence{}, before_n{}, at_commit{};
+  bool snapped = false;
+  uint64_t restart_cycle = 0;
+  InstanceState state[4];
+  uint64_t reset_cycle[4] = {};           // own reset, records before it are not checked
+  uint64_t leader_at_m = 0;               // edge at which the leader's model started m
+
+  const char* name() const { return what.c_str(); }
+
+  // Settings, the start-up restart and a few pictures in stripe mode. Stops between
+  // pictures with every record of picture n - 1 through the chain, so the leader has sent
+  // every decision up to n - 1.
+  void start() {
+    memc::Settings base = settings(kLayout.width(1), kLayout.height, 60, 120);
+    const unsigned buffers = 8;
+    base.rings[memc::RingDec].count = buffers;
+    base.rings[memc::RingProc].count = buffers;
+    for (int i = 0; i < 4; ++i) {
+      stripe[i] = stripe_settings(base, kLayout, i);
+      standalone[i] = stripe[i];
+      standalone[i].stripe_mode = standalone[i].chain_first = standalone[i].leader = false;
+      fed[i] = 1;
+      rest[i].clear();
+      reset_cycle[i] = 0;
+    }
+    snapped = false;
+    leader_at_m = 0;
+    m = 0;
+    t_m = 0;
+    bench.check_chain_sums = true;
+    first = start_stripes(bench, link, kLayout, stripe, input_picture(0));
+    sequence = link.mark();
+    watch();
+
+    const unsigned steady = 2 + rng.below(2);
+    for (unsigned t = 1; t <= steady; ++t) {
+      for (int i = 0; i < 4; ++i) feed(i, t);
+      wait_accepted(bench);
+    }
+    t_n = steady + 1;
+    n = uint16_t(first + steady);
+    through(t_n);
+    before_n = link.mark();
+    note("%s: start-up restart %u, commit before picture %u", name(), first, n);
+  }
+
+  // Every instance through input picture t - 1, with its chain record through to the leader
+  void through(unsigned t) {
+    for (int i = 0; i < 4; ++i) feed_to(i, t);
+    wait_accepted(bench);
+    const uint16_t last = uint16_t(first + t - 2);
+    bench.run_until([&] {
+      for (const StatsSeen& seen : link.stats[3])
+        if (!seen.restart() && seen.pic() == last) return true;
+      return false;
+    }, "chain record at the leader");
+  }
+
+  void feed(int i, unsigned t) {
+    bench.dut(i).send_beats(stripe_beats(t, i));
+    fed[i] = t + 1;
+  }
+
+  void feed_beats(int i, const std::vector<memc::Beat>& beats, unsigned t) {
+    bench.dut(i).send_beats(beats);
+    fed[i] = t + 1;
+  }
+
+  void feed_to(int i, unsigned end) {
+    while (fed[i] < end) feed(i, fed[i]);
+  }
+
+  // First part of a picture now, the rest on release
+  void feed_part(int i, std::vector<memc::Beat> beats, unsigned t) {
+    const size_t part = beats.size() * (30 + rng.below(51)) / 100;
+    rest[i].assign(beats.begin() + long(part), beats.end());
+    beats.resize(part);
+    feed_beats(i, beats, t);
+  }
+
+  void release(int i) {
+    bench.dut(i).send_beats(rest[i]);
+    rest[i].clear();
+  }
+
+  void wait_sources() {
+    bench.run_until([&] {
+      for (int i = 0; i < 4; ++i)
+        if (!bench.dut(i).source.empty()) return false;
+      return true;
+    }, "inputs given so far accepted");
+  }
+
+  void wait_started(int i, unsigned count, const char* step) {
+    const uint64_t give_up = bench.cycle() + 40000;
+    bench.run_until([&] { return started(*bench.dut(i).model) >= count || bench.cycle() > give_up; },
+                    step);
+    check(started(*bench.dut(i).model) >= count, "%s: instance %d started %u pictures in 40,000 "
+          "cycles, %u expected (%s)", name(), i, started(*bench.dut(i).model), count, step);
+  }
+
+  // The three others first and the leader last. Standalone records of instances after the
+  // first are their own statistics, which the bench's chain sums do not allow for, so the
+  // records from here on are checked by check_records.
+  void commit_leave() {
+    bench.check_chain_sums = false;
+    at_commit = link.mark();
+    for (int i = 0; i < 4; ++i) {
+      const uint32_t cause = bench.dut(i).commit(standalone[i]);
+      check(cause == 0, "%s: instance %d standalone settings refused, cause 0x%x", name(), i, cause);
+      if (i < 3)
+        check(link.count_decisions(at_commit, 3, is_apply) == 0, "%s: the leader sent an apply "
+              "before its own commit", name());
+    }
+    const uint64_t give_up = bench.cycle() + 200;
+    bench.run_until([&] {
+      return link.find_decision(at_commit, 3, is_apply) != nullptr || bench.cycle() > give_up;
+    }, "apply record of the leader");
+    const DecisionSeen* apply = link.find_decision(at_commit, 3, is_apply);
+    check(apply != nullptr, "%s: no apply record within 200 cycles of the leader's commit", name());
+    const uint16_t d = first_unsent(link.decisions[3], *apply);
+    m = uint16_t(d + kApplyGap);
+    check(apply->record.apply_pic == m && link.count_decisions(at_commit, 3, is_apply) == 1,
+          "%s: apply record %s, apply_pic %u expected", name(), describe(apply->record).c_str(), m);
+    check(d == n, "%s: the leader had sent the decisions up to %u at the apply, the stimulus "
+          "needs those up to %u", name(), uint16_t(d - 1), uint16_t(n - 1));
+    t_m = t_n + kApplyGap;
+  }
+
+  // Records the state of every model at the edge that sends the restart, before any
+  // instance has taken it
+  void watch() {
+    Instance& leader = bench.dut(3);
+    auto monitor = leader.on_cycle;
+    leader.on_cycle = [this, monitor](uint64_t cycle) {
+      if (monitor) monitor(cycle);
+      if (t_m && !leader_at_m && started(*bench.dut(3).model) > t_m)
+        leader_at_m = bench.cycle();
+      if (snapped || link.decisions[3].empty()) return;
+      const DecisionSeen& last = link.decisions[3].back();
+      if (last.cycle != bench.cycle() || !is_restart(last.record) ||
+          link.decisions[3].size() <= at_commit.decisions[3] || at_commit.decisions[3] == 0)
+        return;
+      snapped = true;
+      restart_cycle = last.cycle;
+      for (int i = 0; i < 4; ++i) {
+        const memc::Model& model = *bench.dut(i).model;
+        InstanceState& s = state[i];
+        s = InstanceState();
+        s.started = started(model);
+        s.stripe = s.started > 0 && model.settings_of(s.started - 1).stripe_mode;
+        for (unsigned pic = 0; pic < s.started; ++pic)
+          if (model.settings_of(pic).stripe_mode && !model.decided(pic)) s.owed.push_back(pic);
+      }
+    };
+  }
+
+  std::string describe_state() const {
+    std::string text;
+    for (int i = 0; i < 4; ++i) {
+      char part[96];
+      snprintf(part, sizeof part, "; instance %d: %u pictures started, %s, %zu owed", i,
+               state[i].started, state[i].stripe ? "stripe mode" : "standalone",
+               state[i].owed.size());
+      text += part;
+    }
+    return text;
+  }
+
+  // Instances listed as early had applied the set and owed decisions when the restart was
+  // sent, and the others were still in stripe mode
+  void check_window(const std::vector<int>& early) {
+    check(snapped, "%s: no restart after the commit", name());
+    for (int i = 0; i < 4; ++i) {
+      const bool ahead = std::find(early.begin(), early.end(), i) != early.end();
+      const bool met = ahead ? !state[i].stripe && !state[i].owed.empty() : state[i].stripe;
+      check(met, "%s: the stimulus needs instance %d %s at the restart%s", name(), i,
+            ahead ? "standalone and owing decisions" : "in stripe mode", describe_state().c_str());
+    }
+    note("%s: restart sent at edge %" PRIu64 "%s", name(), restart_cycle, describe_state().c_str());
+  }
+
+  // The pictures owed at the restart are decided as video without a cut, and an instance
+  // that had applied the set keeps the predecessor of m. An instance in stripe mode starts
+  // picture r standalone and without a predecessor.
+  void check_settled(uint16_t r) {
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& model = *bench.dut(i).model;
+      if (reset_cycle[i]) continue;
+      for (unsigned pic : state[i].owed) {
+        check(model.decided(pic) && video_without_cut(model.decision(pic)) &&
+                  model.decision(pic).pic == model.number_of(pic),
+              "%s: instance %d picture %u, owed at the restart, decided %s", name(), i,
+              model.number_of(pic),
+              model.decided(pic) ? describe(model.decision(pic)).c_str() : "never");
+      }
+      const unsigned next = state[i].started;
+      check(model.captured() > next, "%s: instance %d captured nothing after the restart", name(),
+            i);
+      if (state[i].stripe) {
+        check(model.number_of(next) == r && !model.has_predecessor(next) &&
+                  !model.settings_of(next).stripe_mode,
+              "%s: instance %d, in stripe mode at restart %u, numbered its next picture %u (%s, "
+              "%s)", name(), i, r, model.number_of(next),
+              model.has_predecessor(next) ? "with a predecessor" : "without a predecessor",
+              model.settings_of(next).stripe_mode ? "stripe mode" : "standalone");
+      } else {
+        int at_m = -1;
+        for (unsigned pic = 0; pic < model.captured() && at_m < 0; ++pic)
+          if (!model.settings_of(pic).stripe_mode) at_m = int(pic);
+        check(at_m > 0 && model.number_of(unsigned(at_m)) == m &&
+                  model.has_predecessor(unsigned(at_m)),
+              "%s: instance %d applied the set at picture %u, expected m = %u with its "
+              "predecessor", name(), i, at_m > 0 ? model.number_of(unsigned(at_m)) : 0u, m);
+      }
+    }
+  }
+
+  // Every record since the commit: standalone ones are the own statistics, and unflagged
+  // ones in stripe mode the sum of the own statistics and the record of the same picture
+  // last received from upstream. That record may carry the restart bit, which a former
+  // leader drops.
+  void check_records() {
+    unsigned checked = 0;
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& model = *bench.dut(i).model;
+      for (size_t k = at_commit.stats[i]; k < link.stats[i].size(); ++k) {
+        const StatsSeen& seen = link.stats[i][k];
+        if (seen.cycle <= reset_cycle[i] || seen.restart()) continue;
+        const int pic = model.find_picture(uint16_t(seen.pic()));
+        check(pic >= 0, "%s: instance %d sent the record of picture %u, which its model never "
+              "captured", name(), i, seen.pic());
+        const memc::Settings& s = model.settings_of(unsigned(pic));
+        memc::PicStats expected = model.stats(unsigned(pic));
+        if (s.stripe_mode && !s.chain_first) {
+          const StatsSeen* upstream = nullptr;
+          for (const StatsSeen& before : link.stats[i - 1])
+            if (before.cycle < seen.cycle && before.pic() == seen.pic()) upstream = &before;
+          check(upstream != nullptr, "%s: instance %d sent the unflagged record of picture %u in "
+                "stripe mode, and no record of it came from upstream", name(), i, seen.pic());
+          expected = memc::add_stats(memc::unpack_link_stats(upstream->bits), expected);
+          expected.pic = uint16_t(seen.pic());
+        }
+        check(memc::pack_link_stats(expected, false) == seen.bits, "%s: instance %d record of "
+              "picture %u (%s) at edge %" PRIu64 " differs from the %s", name(), i, seen.pic(),
+              s.stripe_mode ? "stripe mode" : "standalone", seen.cycle,
+              s.stripe_mode && !s.chain_first ? "sum with the upstream record" : "own statistics");
+        ++checked;
+      }
+    }
+    note("%s: %u statistics records since the commit checked", name(), checked);
+  }
+
+  // The stats link of instances that have left stripe mode drops records of pictures
+  // outside the next eight and sets ERR_STATUS.LINK, which the model does not count, so
+  // LINK is left out.
+  void finish() {
+    for (int i = 0; i < 4; ++i) bench.dut(i).finish_input();
+    for (int i = 0; i < 4; ++i) bench.dut(i).wait_outputs();
+    bench.check_link_sent();
+    std::string link_errors;
+    for (int i = 0; i < 4; ++i) {
+      Instance& dut = bench.dut(i);
+      if (read_err(dut) & reg::kErrLink) link_errors += " " + std::to_string(i);
+      dut.check_counters(reg::kErrLink);
+      dut.check_irq_steady();
+      const uint32_t status = dut.read(reg::kStatus);
+      check(!(status & reg::kStatusPending), "%s: instance %d STATUS 0x%x at the end", name(), i,
+            status);
+    }
+    check_records();
+    note("%s: ERR_STATUS.LINK set in instances%s", name(),
+         link_errors.empty() ? " none" : link_errors.c_str());
+  }
+
+  // Every picture before m in all four with the leader's decision, m with its predecessor.
+  // Returns the decisions the leader sent since the start-up restart.
+  unsigned check_stripe_decisions() {
+    const unsigned decisions = check_decisions(bench, link, sequence, name());
+    check(decisions == unsigned(uint16_t(m - first)), "%s: %u decisions sent, those of %u to %u "
+          "expected", name(), decisions, first, uint16_t(m - 1));
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& model = *bench.dut(i).model;
+      for (unsigned pic = 1; pic < model.captured(); ++pic) {
+        const bool before_m = pic < t_m;
+        check(model.settings_of(pic).stripe_mode == before_m, "%s: instance %d picture %u "
+              "captured %s", name(), i, model.number_of(pic),
+              before_m ? "standalone, before m" : "in stripe mode, from m on");
+        if (!before_m) continue;
+        const DecisionSeen* sent = link.find_decision(sequence, 3, [&](const memc::Decision& d) {
+          return is_decision(d) && d.pic == model.number_of(pic);
+        });
+        check(sent && model.decided(pic) && model.decision(pic) == sent->record, "%s: instance %d "
+              "picture %u decided %s, the leader sent %s", name(), i, model.number_of(pic),
+              model.decided(pic) ? describe(model.decision(pic)).c_str() : "never",
+              sent ? describe(sent->record).c_str() : "none");
+      }
+      check(model.number_of(t_m) == m && model.has_predecessor(t_m), "%s: instance %d picture at "
+            "m numbered %u", name(), i, model.number_of(t_m));
+    }
+    return decisions;
+  }
+
+  unsigned outputs() const {
+    unsigned total = 0;
+    for (int i = 0; i < 4; ++i) total += bench.dut(i).sink.pictures_seen();
+    return total;
+  }
+};
+
+// Picture t of instance i, padded or after stray beats
+std::vector<memc::Beat> flagged_beats(LeaveChain& chain, int i, unsigned t, bool stray) {
+  std::vector<memc::Beat> beats = stripe_beats(t, i);
+  if (stray) {
+    std::vector<memc::Beat> before = stray_beats(i);
+    before.insert(before.end(), beats.begin(), beats.end());
+    return before;
+  }
+  const unsigned per_line = kLayout.width(i) / 4;
+  return cut_line(beats, kLayout.width(i), 1 + chain.rng.below(kLayout.height - 2),
+                  1 + chain.rng.below(per_line - 1));
+}
+
+// Pictures n to f - 1 for every instance, with their chain records through, then picture
+// f = n + k, flagged in cause and only its first part for held. The early instances go on
+// through m, or m + 1, and must have started it. Pictures f to m - 1 stay undecided there
+// and P(f - 1) is held for the output before f, so with eight buffers k is at least 3, and
+// at least 6 where the leader is early and must start m + 1, because it starts no picture
+// more than four past its last record.
+void send_to_flag(LeaveChain& chain, unsigned k, int cause, int held, bool stray,
+                  const std::vector<int>& early) {
+  chain.t_f = chain.t_n + k;
+  chain.through(chain.t_f);
+  for (int i = 0; i < 4; ++i) {
+    std::vector<memc::Beat> beats =
+        i == cause ? flagged_beats(chain, i, chain.t_f, stray) : stripe_beats(chain.t_f, i);
+    if (i == held)
+      chain.feed_part(i, beats, chain.t_f);
+    else
+      chain.feed_beats(i, beats, chain.t_f);
+  }
+  const unsigned extra = chain.rng.below(2);
+  for (int i : early) chain.feed_to(i, chain.t_m + 1 + extra);
+  for (int i : early) chain.wait_started(i, chain.t_m + 1 + extra, "early instance past m");
+  chain.bench.run(chain.rng.below(400));
+}
+
+// RESTART WHILE DECISIONS ARE OWED
+// The flagged record of picture f is held back in instance held until the early instances
+// have applied the set at m, so the restart meets them while they owe the decisions of f to
+// m - 1. The other instances are still in stripe mode and take it as a restart. With next
+// set, the instances still in stripe mode get f + 1 when held is released, flagged in cause,
+// so the decision of f is sent just before the restart.
+// Where the leader is early, the flagged record reaches it after its apply and is taken as
+// a standalone instance takes it, so no restart follows, and every picture before m takes
+// the decision that the former leader makes from its chain record.
+void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, int held,
+                   const std::vector<int>& early, bool stray, bool next) {
+  const bool former = std::find(early.begin(), early.end(), 3) != early.end();
+  LeaveChain chain(bench, what, rng);
+  chain.start();
+  chain.commit_leave();
+  const unsigned k = former ? 6 + rng.below(2) : 3 + rng.below(4);
+  send_to_flag(chain, k, next ? -1 : cause, held, stray, early);
+  const uint16_t f = uint16_t(chain.n + k);
+
+  // Let the flag through, then the rest of the input
+  chain.release(held);
+  for (int i = 0; next && i < 4; ++i) {
+    if (std::find(early.begin(), early.end(), i) != early.end()) continue;
+    if (i == cause)
+      chain.feed_beats(i, flagged_beats(chain, i, chain.t_f + 1, stray), chain.t_f + 1);
+    else
+      chain.feed(i, chain.t_f + 1);
+  }
+  const unsigned end = chain.t_m + 5;
+  if (former) {
+    for (int i = 0; i < 4; ++i) chain.feed_to(i, end);
+    chain.finish();
+    check(chain.link.count_decisions(chain.at_commit, 3, is_restart) == 0, "%s: the former leader "
+          "sent a restart", chain.name());
+    const unsigned decisions = chain.check_stripe_decisions();
+    note("%s: flag in picture %u, no restart, %u decisions, %u outputs against the models",
+         chain.name(), f, decisions, chain.outputs());
+    return;
+  }
+
+  // Stray beats right after f can still flag the record of f
+  const uint16_t flagged = uint16_t(f + (next ? 1 : 0));
+  const uint16_t r = expect_restart(bench, chain.link, chain.before_n,
+                                    next && stray ? f : flagged, flagged, chain.name());
+  chain.check_window(early);
+  for (int i = 0; i < 4; ++i) chain.feed_to(i, end);
+  chain.finish();
+  chain.check_settled(r);
+  note("%s: flag in picture %u, restart %u, %u outputs against the models", chain.name(),
+       flagged, r, chain.outputs());
+}
+
+struct FlagCase {
+  int cause, held;
+  std::vector<int> early;
+  bool stray, next;
+};
+
+void run_flag_cases(Bench& bench, const char* test, const std::vector<FlagCase>& cases) {
+  unsigned index = 0;
+  for (const FlagCase& c : cases) {
+    Rng rng(bench.seed() * 16 + index++);
+    if (!selected(bench, index)) continue;
+    char what[112];
+    snprintf(what, sizeof what, "%s case %u, %s %s in instance %d, instance %d held", test,
+             index, c.stray ? "stray beats before picture" : "padded picture",
+             c.next ? "n + 1" : "n", c.cause, c.held);
+    leave_flagged(bench, what, rng, c.cause, c.held, c.early, c.stray, c.next);
+  }
+}
+
+// First, middle and last instance as the cause, with the leader in stripe mode at the restart
+std::vector<FlagCase> leader_cases(bool stray) {
+  return {{0, 3, {0, 1, 2}, stray, false}, {2, 2, {0, 1}, stray, false},
+          {3, 3, {0, 1, 2}, stray, false}, {0, 1, {0}, stray, false},
+          {3, 3, {0, 1, 2}, stray, true},  {2, 2, {0, 1}, stray, true}};
+}
+
+// RESET OF A FOLLOWER WHILE LEAVING
+// Instance f is reset inside picture n, after the commit, and brought back into stripe mode
+// with its stripe settings, so its first record after the reset is flagged. The early
+// instances have applied the set or are about to, and the others are still in stripe mode
+// with their records of n waiting for f. The restart settles the early instances and
+// renumbers the others, f included.
+// Only an apply takes a follower out of stripe mode, and the leader sends none once it has
+// applied the set, so f stays in stripe mode. It gets one picture after the restart, which
+// it must hold undecided, and no more, because further pictures would only fill its rings.
+void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset, bool before_m,
+                      const std::vector<int>& early) {
+  LeaveChain chain(bench, what, rng);
+  chain.start();
+  chain.commit_leave();
+  const unsigned k = 3 + rng.below(5);
+  Instance& dut = bench.dut(reset);
+  auto reset_now = [&] {
+    chain.rest[reset].clear();
+    bench.reset_instance(reset, 8);
+    chain.reset_cycle[reset] = bench.cycle();
+    bring_up(dut);
+    traffic(dut, 0.85, 0.85, 60, 40);
+  };
+  if (before_m) {
+    chain.t_f = chain.t_n + k;
+    chain.through(chain.t_f);
+    chain.feed_part(reset, stripe_beats(chain.t_f, reset), chain.t_f);
+    for (int i = 0; i < 4; ++i)
+      if (i != reset) chain.feed(i, chain.t_f);
+    chain.wait_sources();
+    reset_now();
+    for (int i : early) chain.feed_to(i, chain.t_m + 1);
+    for (int i : early) chain.wait_started(i, chain.t_m + 1, "early instance past m");
+  } else {
+    send_to_flag(chain, k, -1, reset, false, early);
+    reset_now();
+  }
+  const uint16_t f = uint16_t(chain.n + k);
+
+  // Back into stripe mode with one picture, the restart, then one picture more
+  check(dut.commit(chain.stripe[reset]) == 0, "%s: stripe settings refused after the reset",
+        chain.name());
+  chain.feed(reset, chain.t_f + 1);
+  const uint16_t r = expect_restart(bench, chain.link, chain.before_n, f, f, chain.name());
+  chain.check_window(early);
+  chain.feed(reset, chain.t_f + 2);
+  for (int i = 0; i < 4; ++i)
+    if (i != reset) chain.feed_to(i, chain.t_m + 5);
+  chain.finish();
+  chain.check_settled(r);
+
+  const memc::Model& back = *dut.model;
+  check(back.captured() == 2 && back.restarts() == 1 && back.decided(0) &&
+            video_without_cut(back.decision(0)) && back.number_of(1) == r &&
+            back.settings_of(1).stripe_mode && !back.decided(1),
+        "%s: instance %d after its reset: %u pictures, %u restarts, picture 0 %s, the next "
+        "one expected as picture %u in stripe mode and undecided", chain.name(), reset,
+        back.captured(), back.restarts(),
+        back.captured() && back.decided(0) ? describe(back.decision(0)).c_str() : "undecided", r);
+  note("%s: reset inside picture %u, restart %u, %u outputs against the models", chain.name(), f,
+       r, chain.outputs());
+}
+
+}  // namespace
+
+// LEAVING WITHOUT A RESTART
+// All four apply the set at m. The instance held back inside picture f stops the chain
+// records of f on, so the decisions of the last pictures in stripe mode reach the others
+// after their apply, and the leader sends at least one of them after its own. A held
+// instance 2 keeps the leader more than four pictures short of m, so only 0 and 1 run ahead.
+MEMC_CHAIN_TEST(leave_plain, 9201) {
+  const int held_choices[] = {3, 2, -1};
+  unsigned index = 0;
+  for (int held : held_choices) {
+    Rng rng(bench.seed() * 16 + index++);
+    if (!selected(bench, index)) continue;
+    char what[64];
+    snprintf(what, sizeof what, "leave_plain case %u, %s", index,
+             held < 0 ? "no instance held" : held == 3 ? "leader held" : "instance 2 held");
+    LeaveChain chain(bench, what, rng);
+    chain.start();
+    chain.commit_leave();
+    std::vector<int> early;
+    for (int i = 0; i < 4; ++i)
+      if (i != held) early.push_back(i);
+    send_to_flag(chain, 3 + rng.below(5), -1, held, false, held == 2 ? std::vector<int>{0, 1}
+                                                                      : early);
+    if (held >= 0) chain.release(held);
+    for (int i = 0; i < 4; ++i) chain.feed_to(i, chain.t_m + 5);
+    chain.finish();
+
+    // No restart, every picture in stripe mode with the leader's decision, m in all four
+    check(chain.link.count_decisions(chain.at_commit, 3, is_restart) == 0, "%s: restart after "
+          "the commit", chain.name());
+    const unsigned decisions = chain.check_stripe_decisions();
+    unsigned after_apply = 0;
+    for (size_t k = chain.at_commit.decisions[3]; k < chain.link.decisions[3].size(); ++k) {
+      const DecisionSeen& seen = chain.link.decisions[3][k];
+      after_apply += is_decision(seen.record) && chain.leader_at_m && seen.cycle > chain.leader_at_m;
+    }
+    check(after_apply > 0, "%s: the leader sent every decision before it started m, the stimulus "
+          "needs one after", chain.name());
+    note("%s: %u decisions, %u of them sent after the leader started m, %u outputs against the "
+         "models", chain.name(), decisions, after_apply, chain.outputs());
+  }
+}
+
+MEMC_CHAIN_TEST(leave_pad, 9202) { run_flag_cases(bench, "leave_pad", leader_cases(false)); }
+
+MEMC_CHAIN_TEST(leave_stray, 9203) { run_flag_cases(bench, "leave_stray", leader_cases(true)); }
+
+// FLAG BEHIND A FORMER LEADER
+// Instance 2 holds back the flagged record of f while the other three, the leader among
+// them, apply the set at m. The chain record of f reaches the leader after its apply, so it
+// takes it as a standalone instance does, without a restart, and decides f from it like
+// every other picture before m. A reset of instance 2 in place of the flag would leave the
+// instances that owe decisions waiting for good, as Checks and limits gives it, and is not
+// run.
+MEMC_CHAIN_TEST(leave_former_leader, 9205) {
+  run_flag_cases(bench, "leave_former_leader", {{1, 2, {0, 1, 3}, false, false},
+                                                {0, 2, {0, 1, 3}, true, false},
+                                                {2, 2, {0, 1, 3}, false, false}});
+}
+
+// Reset of instance 1 or 2 with the leader in stripe mode, before or after the early
+// instances start m
+MEMC_CHAIN_TEST(leave_reset, 9204) {
+  struct ResetCase {
+    int reset;
+    bool before_m;  // reset before the early instances start m
+  };
+  const ResetCase cases[] = {{2, false}, {1, true}, {2, true}, {1, false}};
+  unsigned index = 0;
+  for (const ResetCase& c : cases) {
+    Rng rng(bench.seed() * 16 + index++);
+    if (!selected(bench, index)) continue;
+    char what[96];
+    snprintf(what, sizeof what, "leave_reset case %u, instance %d reset %s m", index, c.reset,
+             c.before_m ? "before the early instances reach" : "after the early instances start");
+    std::vector<int> early;
+    for (int i = 0; i < c.reset; ++i) early.push_back(i);
+    leave_reset_case(bench, what, rng, c.reset, c.before_m, early);
+  }
+}
