@@ -18,19 +18,8 @@ Image input_picture(unsigned t) {
   return texture_image(kLayout.whole_width(), kLayout.height, 3 * int(t), int(t % 2), 53);
 }
 
-// Pictures the model has started, the one in capture included
-unsigned started(const memc::Model& model) {
-  const unsigned captured = model.captured();
-  try {
-    model.settings_of(captured);
-    return captured + 1;
-  } catch (const std::out_of_range&) {
-    return captured;
-  }
-}
-
 uint16_t newest_number(const memc::Model& model) {
-  const unsigned count = started(model);
+  const unsigned count = pictures_started(model);
   check(count > 0, "no picture started");
   return model.number_of(count - 1);
 }
@@ -73,7 +62,7 @@ class ApplyChain {
     bench.run_until([&] {
       for (int i = 0; i < 4; ++i)
         if ((set >> i & 1) &&
-            (!bench.dut(i).source.empty() || started(*bench.dut(i).model) < fed[i]))
+            (!bench.dut(i).source.empty() || pictures_started(*bench.dut(i).model) < fed[i]))
           return false;
       return true;
     }, "pictures given so far started");

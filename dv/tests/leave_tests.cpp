@@ -39,17 +39,6 @@ std::vector<memc::Beat> stray_beats(int i) {
   return stray;
 }
 
-// Pictures the model has started, the one in capture included
-unsigned started(const memc::Model& model) {
-  const unsigned captured = model.captured();
-  try {
-    model.settings_of(captured);
-    return captured + 1;
-  } catch (const std::out_of_range&) {
-    return captured;
-  }
-}
-
 // +case=N runs case N alone
 bool selected(Bench& bench, unsigned index) {
   const std::string only = bench.option("case", "");
@@ -180,10 +169,10 @@ class LeaveChain {
 
   void wait_started(int i, unsigned count, const char* step) {
     const uint64_t give_up = bench.cycle() + 40000;
-    bench.run_until([&] { return started(*bench.dut(i).model) >= count || bench.cycle() > give_up; },
-                    step);
-    check(started(*bench.dut(i).model) >= count, "%s: instance %d started %u pictures in 40,000 "
-          "cycles, %u expected (%s)", name(), i, started(*bench.dut(i).model), count, step);
+    auto count_started = [&] { return pictures_started(*bench.dut(i).model); };
+    bench.run_until([&] { return count_started() >= count || bench.cycle() > give_up; }, step);
+    check(count_started() >= count, "%s: instance %d started %u pictures in 40,000 cycles, %u "
+          "expected (%s)", name(), i, count_started(), count, step);
   }
 
   // The three others first and the leader last. Standalone records of instances after the
@@ -221,7 +210,7 @@ class LeaveChain {
     auto monitor = leader.on_cycle;
     leader.on_cycle = [this, monitor](uint64_t cycle) {
       if (monitor) monitor(cycle);
-      if (t_m && !leader_at_m && started(*bench.dut(3).model) > t_m)
+      if (t_m && !leader_at_m && pictures_started(*bench.dut(3).model) > t_m)
         leader_at_m = bench.cycle();
       if (snapped || link.decisions[3].empty()) return;
       const DecisionSeen& last = link.decisions[3].back();
@@ -234,7 +223,7 @@ class LeaveChain {
         const memc::Model& model = *bench.dut(i).model;
         InstanceState& s = state[i];
         s = InstanceState();
-        s.started = started(model);
+        s.started = pictures_started(model);
         s.stripe = s.started > 0 && model.settings_of(s.started - 1).stripe_mode;
         for (unsigned pic = 0; pic < s.started; ++pic)
           if (model.settings_of(pic).stripe_mode && !model.decided(pic)) s.owed.push_back(pic);

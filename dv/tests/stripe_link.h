@@ -4,11 +4,23 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <stdexcept>
 
 namespace tb {
 
 constexpr unsigned kRestartGap = 8;  // r = n + 8
 constexpr unsigned kApplyGap = 8;  // apply_pic = d + 8
+
+// Pictures the model has started, the one in capture included
+inline unsigned pictures_started(const memc::Model& model) {
+  const unsigned captured = model.captured();
+  try {
+    model.settings_of(captured);
+    return captured + 1;
+  } catch (const std::out_of_range&) {
+    return captured;
+  }
+}
 
 // STATISTICS RECORD FIELDS
 // link_stats_t: restart in bit 466 above pic_stats_t, whose prev_valid is bit 449
