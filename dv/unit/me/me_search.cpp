@@ -117,6 +117,14 @@ Count count(const VecField& field, unsigned width, unsigned height, int vx, int 
   return result;
 }
 
+void start(Model& model, const Settings& s, bool feedback = true) {
+  if (const uint32_t cause = model.commit(s))
+    throw std::runtime_error("settings refused, cause " + std::to_string(cause));
+  model.set_retain(3);
+  model.set_gmf_feedback(feedback);
+  model.set_enable(true);
+}
+
 // ONE SEQUENCE
 struct Run {
   bool forward_met = false, backward_met = false;
@@ -125,11 +133,7 @@ struct Run {
 
 Run run(unsigned width, unsigned height, int vx, int vy, bool feedback, unsigned pictures) {
   Model model;
-  if (const uint32_t cause = model.commit(settings(width, height)))
-    throw std::runtime_error("settings refused, cause " + std::to_string(cause));
-  model.set_retain(3);
-  model.set_gmf_feedback(feedback);
-  model.set_enable(true);
+  start(model, settings(width, height), feedback);
   Run result;
   for (unsigned t = 0; t < pictures; ++t) {
     send_picture(model, width, height, vx, vy, t);
@@ -150,10 +154,7 @@ Run run(unsigned width, unsigned height, int vx, int vy, bool feedback, unsigned
 // against the true vector
 void trace(unsigned width, unsigned height, int vx, int vy) {
   Model model;
-  if (const uint32_t cause = model.commit(settings(width, height)))
-    throw std::runtime_error("settings refused, cause " + std::to_string(cause));
-  model.set_retain(3);
-  model.set_enable(true);
+  start(model, settings(width, height));
   PassGeometry geometry;
   geometry.width = width;
   geometry.height = height;
@@ -191,10 +192,7 @@ void output_psnr(unsigned width, unsigned height, int vx, int vy, bool constant)
   s.vec_x = vx;
   s.vec_y = vy;
   Model model;
-  if (const uint32_t cause = model.commit(s))
-    throw std::runtime_error("settings refused, cause " + std::to_string(cause));
-  model.set_retain(3);
-  model.set_enable(true);
+  start(model, s);
   for (unsigned t = 0; t <= Measured; ++t) send_picture(model, width, height, vx, vy, t);
   model.end_of_input();
   memc::OutPicture out;
@@ -230,10 +228,7 @@ void output_psnr(unsigned width, unsigned height, int vx, int vy, bool constant)
 // SAD of one block of F(Measured) around the true vector
 void basin(unsigned width, unsigned height, int vx, int vy, unsigned bx, unsigned by) {
   Model model;
-  if (const uint32_t cause = model.commit(settings(width, height)))
-    throw std::runtime_error("settings refused, cause " + std::to_string(cause));
-  model.set_retain(3);
-  model.set_enable(true);
+  start(model, settings(width, height));
   for (unsigned t = 0; t <= Measured; ++t) send_picture(model, width, height, vx, vy, t);
   PassGeometry geometry;
   geometry.width = width;
