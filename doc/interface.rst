@@ -212,7 +212,7 @@ Eight records are enough, because the upstream instance can run at most eight pi
 
 Own records wait for their upstream records in a queue of two. Let *n* be the next picture an instance has to send. While the records of *n* and *n* + 1 wait, the capture of *n* + 2 does not complete (``IRQ_STATUS.IN_DONE`` waits with it), and because an instance has at most two pictures in capture, the start of picture of *n* + 4 is held until the record of *n* has been sent, whatever buffers are free. An instance in the chain therefore runs at most four pictures ahead of the records it has received. The chain cannot deadlock on this, because the first instance sends its records without waiting.
 
-The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions. A standalone instance holds ``link_decision_valid_o`` low and ignores ``link_decision_i``, except for the decisions and restarts it takes while it owes decisions to pictures it captured in stripe mode (see Changes of mode).
+The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions. A standalone instance sends nothing on ``link_decision_o`` but the reset record it sends after every reset, and ignores ``link_decision_i`` except while it owes decisions to pictures it captured in stripe mode (see Changes of mode).
 
 Reset
 -----
@@ -237,7 +237,7 @@ Reset returns every register to its reset value, clears every pass, every buffer
      - as specified
      - accepted as specified
 
-The stripe link has no ready. A record presented on it in cycle 4 is taken at the edge of the first step, and records in earlier cycles leave no trace.
+The stripe link has no ready. A record presented on it in cycle 4 is taken at the edge of the first step, and records in earlier cycles leave no trace. The first step sends the reset record of Stripe decisions, so ``link_decision_valid_o`` is high in cycle 5 and low in cycle 6.
 
 While the outputs are quiet, ``s_vid_tready``, ``m_vid_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_bready``, ``apb_pready``, ``irq``, ``link_stats_valid_o`` and ``link_decision_valid_o`` are low. From cycle 5 on ``apb_pready`` is high in every access phase and ``m_axi_rready`` and ``m_axi_bready`` are high. An APB access or a stream beat may be presented in any cycle of the release and is accepted in cycle 5 at the earliest. An APB access whose setup phase is in cycle 4 therefore completes in cycle 5.
 
@@ -2126,7 +2126,7 @@ Where two events meet
 Stripe decisions
 ----------------
 
-In stripe mode the four instances must take the same decision for every picture and change settings at the same picture. The leader runs the detector on the chain sums and sends every decision, every announcement of a commit and every restart on ``link_decision_o``, which the SoC wires to ``link_decision_i`` of all four, the leader included. A standalone instance is its own leader. It passes its records to its own receiver inside, holds ``link_decision_valid_o`` low and does not read ``link_decision_i``, apart from the changes of mode below. The endpoint that sends and receives the records is ``memc_dec_link``.
+In stripe mode the four instances must take the same decision for every picture and change settings at the same picture. The leader runs the detector on the chain sums and sends every decision, every announcement of a commit and every restart on ``link_decision_o``, which the SoC wires to ``link_decision_i`` of all four, the leader included. A standalone instance is its own leader. It passes its records to its own receiver inside, sends nothing on ``link_decision_o`` but its reset record and does not read ``link_decision_i``, apart from the changes of mode below. The endpoint that sends and receives the records is ``memc_dec_link``.
 
 Records
 ~~~~~~~
@@ -2152,13 +2152,19 @@ A record is one ``link_decision_t``, and its kind is given by ``restart`` and ``
      - 1
      - 0
      - ``pic``, the first picture *r* of the new sequence
+   * - reset
+     - 1
+     - 1
+     - none
 
-A record with both bits set is never sent. Picture numbers are compared in serial order: *a* is before *b* when (*a* - *b*) mod 2^16 is 2^15 or more.
+Picture numbers are compared in serial order: *a* is before *b* when (*a* - *b*) mod 2^16 is 2^15 or more.
 
 Sending
 ~~~~~~~
 
-The leader sends at most one record per cycle. Each record is a one-cycle pulse of ``link_decision_valid_o``, and records may follow on consecutive cycles. The link has no ready, so every instance must take every record in the cycle it arrives. An instance that is not the leader sends nothing and ignores its detector and its requests.
+The leader sends at most one record per cycle. Each record is a one-cycle pulse of ``link_decision_valid_o``, and records may follow on consecutive cycles. The link has no ready, so every instance must take every record in the cycle it arrives. An instance that is not the leader sends nothing but its reset record and ignores its detector and its requests.
+
+- Every instance sends one reset record at its first step after reset (see Reset), whatever it is committed to later, and no reset record at any other time. Only the leader's reaches the other instances.
 
 - A waiting restart is sent first, then a waiting apply, then a decision. While a restart or an apply waits, the leader takes no decision from the detector.
 - A decision taken from the detector on edge *e* is sent on edge *e*, so ``link_decision_valid_o`` is high in the cycle after *e*. A request taken on edge *e* waits and is sent on edge *e* + 1 at the earliest.
@@ -2189,8 +2195,8 @@ The instance expects the decisions in picture order. It queues up to eight of th
      - dropped, ``ERR_STATUS.LINK``
    * - apply
      - offered with its ``apply_pic``, replacing a held one not yet taken
-   * - both ``restart`` and ``apply`` set
-     - dropped, ``ERR_STATUS.LINK``
+   * - reset
+     - settles the pictures owed after leaving stripe mode, as Reset of one instance gives, and is otherwise ignored without an error
 
 An instance that has entered stripe mode, after reset or later, expects no picture. It drops decisions and applies without an error until it receives a restart. Standalone, an instance expects the decision of picture 0 after reset.
 
@@ -2209,28 +2215,37 @@ Software clears ``STRIPE_MODE`` with the software rule of commits above, and onl
 
 Every picture takes its decision in the mode it was captured in. A commit that clears ``STRIPE_MODE`` takes effect with the picture *m* that applies it, while pictures before *m* may still wait for their decisions. An instance that had taken a restart since it entered stripe mode then owes the decisions of those pictures and goes on as follows until it owes none:
 
-- The former leader sends the decisions of pictures before *m* on ``link_decision_o`` as in Sending, with a restart first if a request was waiting when it applied the set. Chain records that reach it later follow the rules of a standalone instance, so their restart bit is ignored. It sends the decisions of *m* and later to its own receiver, and a restart it has sent drops only decisions of pictures before *m*.
+- The former leader sends the decisions of pictures before *m* on ``link_decision_o`` as in Sending, and sends a restart as in Sending for each chain record of those pictures whose restart bit asks for one, also for a request that was waiting when it applied the set. It sends the decisions of *m* and later to its own receiver, and a restart it has sent drops only decisions of pictures before *m*.
 - Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies there.
 - A restart on ``link_decision_i`` settles the owed pictures as a restart does in stripe mode. The owed decisions queued are dropped, also one being offered, and every owed picture whose decision the sequencer has not taken is decided as video without a cut, in picture order. The instance then owes nothing. It neither ends its sequence nor renumbers its pictures, so *m* keeps *m* - 1 as its predecessor. A restart that was offered in stripe mode and is not yet taken when the set applies settles the owed pictures in the same way. Decisions of *m* and later that arrive on ``link_decision_i`` are ignored without an error.
+- A reset record on ``link_decision_i`` settles the owed pictures as Reset of one instance gives.
+- Once the owed pictures are settled, the statistics records of those pictures that the instance has not sent are dropped without an error, together with the upstream records it holds, because no one decides those pictures from them any more.
 - The decisions of its own detector for *m* and later wait, up to eight, and are queued after the last owed picture.
 
-A restart reaches every instance that owes decisions, because the restarts of a chain still in stripe mode pass the same link. An instance that owes decisions therefore decides the owed pictures as the instances still in stripe mode do, whichever pictures the four apply the commit at. A former follower drops the decisions of its own detector for pictures before *m* without an error. Pictures captured standalone and still undecided when an instance enters stripe mode are decided as video when it takes its first restart (see Receiving).
+A restart reaches every instance that owes decisions, because the restarts of a chain still in stripe mode pass the same link. An instance that owes decisions therefore decides the owed pictures as the instances still in stripe mode do, whichever pictures the four apply the commit at. A reset of any instance while pictures are owed ends in a restart or a reset record that reaches every instance that owes them (Reset of one instance). A former follower drops the decisions of its own detector for pictures before *m* without an error. Pictures captured standalone and still undecided when an instance enters stripe mode are decided as video when it takes its first restart (see Receiving).
 
 Restart requests
 ~~~~~~~~~~~~~~~~
 
-The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode, which includes every instance after reset. Standalone the bit is never set, also in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``, and a set bit on ``link_stats_i`` is ignored. The chain ORs the bit, and the rules of Stripe link change as follows:
+The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. From reset until it takes its first restart an instance sets the bit in its own records in either mode, so that the instances downstream see the reset whatever it is committed to. Standalone the bit is set for no other cause, also not in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
 - An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other.
 - When the instance takes a restart, it drops the upstream records it holds and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order. Upstream records of pictures before *r* that arrive later are dropped without an error until it sends a record of *r* or later.
 
-The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
+The leader passes a chain record of a picture captured in stripe mode with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike. The bit of a record of a picture captured standalone leaves its detector unchanged.
 
 Reset of one instance
 ~~~~~~~~~~~~~~~~~~~~~
 
-An instance that is reset and brought back into stripe mode drops the decisions and applies it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record until the leader's first flagged chain record has arrived and its restart has been sent.
+An instance that is reset and brought back into stripe mode drops the decisions and applies it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record but its reset record, which they ignore, until the leader's first flagged chain record has arrived and its restart has been sent.
+
+A reset can also meet the chain while it leaves stripe mode, once the leader has sent the apply of the set that clears ``STRIPE_MODE`` and before every instance has taken the decisions of the pictures it captured in stripe mode. The reset instance is then committed standalone (Changes of mode), and the others settle those pictures without it:
+
+- When any instance but the leader is reset, its own records carry the restart bit (Restart requests), and each instance downstream passes the bit on in its next record of a picture captured in stripe mode, without waiting for the upstream record of that picture. The leader, in stripe mode or after its apply, sends a restart for it, which settles the owed pictures in every instance (Changes of mode). Its chain record is at least *d*, so *r* is at least ``apply_pic``, and the instances still in stripe mode take the restart and apply the set at *r*.
+- When the leader is reset, its reset record reaches the other instances. An instance that owes decisions keeps the owed decisions it has queued and decides every owed picture after the last one queued as video without a cut, in picture order. It then owes nothing, and neither ends its sequence nor renumbers its pictures. The leader sent each of its decisions to all four, so every instance that owes decisions settles the same pictures alike.
+- An instance still in stripe mode that holds an apply when the reset record arrives takes the apply at its next start of picture, whatever ``apply_pic`` it carries. When that set clears ``STRIPE_MODE``, the pictures the instance then owes are settled at once in the same way.
+- Every other instance ignores the reset record.
 
 Until it takes its first restart, a reset instance applies the rules of Stripe link to the records on ``link_stats_i`` as they stand, with picture 0 as the next picture it has to send. This holds before its first commit as well, while it is standalone, and then the restart bit of a record is ignored. Its upstream neighbour goes on numbering its own pictures, so a record from it is dropped and sets ``ERR_STATUS.LINK`` unless the record is for one of the next eight pictures the reset instance has to send or, once the reset instance is in stripe mode, carries the restart bit. A record that is kept adds to a flagged own record, which the leader takes as a flush. Software therefore clears ``ERR_STATUS`` of a reset instance after all four instances have taken the restart, and reads ``ERR_STATUS.LINK`` of that instance only from then on.
 
@@ -2241,6 +2256,5 @@ The message model of the link (``dv/unit/declink/declink.m``, run by ``make mode
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.
-- An instance that owes decisions after leaving stripe mode waits for them until the former leader has sent them or a restart has arrived. The former leader decides the pictures before *m* from their chain records. An instance that is reset after the leader has applied the set loses its records of those pictures, and a leader that is reset while another instance owes decisions sends nothing more, so the instances that owe decisions then wait until they are reset too.
 - After a reset of the leader, *r* is counted from the leader's new numbering, so the other instances may still be reading pictures of that number. The sequencer keeps the pictures of the old and the new sequence apart.
 
