@@ -237,7 +237,7 @@ Reset returns every register to its reset value, clears every pass, every buffer
      - as specified
      - accepted as specified
 
-The stripe link has no ready. A record presented on it in cycle 4 is taken at the edge of the first step, and records in earlier cycles leave no trace. The first step sends the reset record of Stripe decisions, so ``link_decision_valid_o`` is high in cycle 5 and low in cycle 6.
+The stripe link has no ready. A record presented on it in cycle 4 is taken at the edge of the first step, and records in earlier cycles leave no trace. The first step sends the reset records of Stripe decisions and of Restart requests, so ``link_decision_valid_o`` and ``link_stats_valid_o`` are high in cycle 5 and low in cycle 6.
 
 While the outputs are quiet, ``s_vid_tready``, ``m_vid_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_bready``, ``apb_pready``, ``irq``, ``link_stats_valid_o`` and ``link_decision_valid_o`` are low. From cycle 5 on ``apb_pready`` is high in every access phase and ``m_axi_rready`` and ``m_axi_bready`` are high. An APB access or a stream beat may be presented in any cycle of the release and is accepted in cycle 5 at the earliest. An APB access whose setup phase is in cycle 4 therefore completes in cycle 5.
 
@@ -2227,13 +2227,13 @@ A restart reaches every instance that owes decisions, because the restarts of a 
 Restart requests
 ~~~~~~~~~~~~~~~~
 
-The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. From reset until it takes its first restart an instance sets the bit in its own records in either mode, so that the instances downstream see the reset whatever it is committed to. Standalone the bit is set for no other cause, also not in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. The chain ORs the bit, and the rules of Stripe link change as follows:
+The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. Standalone the bit is never set in an own record, also not in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``. At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
-- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other.
+- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. A reset record is never summed, and its bit is still held after a restart that the instance takes before the bit has gone out in a record.
 - When the instance takes a restart, it drops the upstream records it holds and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order. Upstream records of pictures before *r* that arrive later are dropped without an error until it sends a record of *r* or later.
 
-The leader passes a chain record of a picture captured in stripe mode with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike. The bit of a record of a picture captured standalone leaves its detector unchanged.
+The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
 
 Reset of one instance
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2242,9 +2242,9 @@ An instance that is reset and brought back into stripe mode drops the decisions 
 
 A reset can also meet the chain while it leaves stripe mode, once the leader has sent the apply of the set that clears ``STRIPE_MODE`` and before every instance has taken the decisions of the pictures it captured in stripe mode. The reset instance is then committed standalone (Changes of mode), and the others settle those pictures without it:
 
-- When any instance but the leader is reset, its own records carry the restart bit (Restart requests), and each instance downstream passes the bit on in its next record of a picture captured in stripe mode, without waiting for the upstream record of that picture. The leader, in stripe mode or after its apply, sends a restart for it, which settles the owed pictures in every instance (Changes of mode). Its chain record is at least *d*, so *r* is at least ``apply_pic``, and the instances still in stripe mode take the restart and apply the set at *r*.
+- When any instance but the leader is reset, its reset record on ``link_stats_o`` (Restart requests) reaches the instance downstream, which passes the bit on in its next record of a picture captured in stripe mode, without waiting for the upstream record of that picture, and so on to the leader. The leader, in stripe mode or after its apply, sends a restart for it, which settles the owed pictures in every instance (Changes of mode). Its chain record is at least *d*, so *r* is at least ``apply_pic``, and the instances still in stripe mode take the restart and apply the set at *r*.
 - When the leader is reset, its reset record reaches the other instances. An instance that owes decisions keeps the owed decisions it has queued and decides every owed picture after the last one queued as video without a cut, in picture order. It then owes nothing, and neither ends its sequence nor renumbers its pictures. The leader sent each of its decisions to all four, so every instance that owes decisions settles the same pictures alike.
-- An instance still in stripe mode that holds an apply when the reset record arrives takes the apply at its next start of picture, whatever ``apply_pic`` it carries. When that set clears ``STRIPE_MODE``, the pictures the instance then owes are settled at once in the same way.
+- An instance still in stripe mode that holds an apply when the reset record arrives settles the pictures it has started at once in the same way: it keeps the decisions it has queued and decides every started picture after the last one queued as video without a cut, in picture order, so their buffers are freed as usual. A restart it holds is taken first. It takes the apply at its next start of picture, whatever ``apply_pic`` it carries, and owes nothing when that set clears ``STRIPE_MODE``.
 - Every other instance ignores the reset record.
 
 Until it takes its first restart, a reset instance applies the rules of Stripe link to the records on ``link_stats_i`` as they stand, with picture 0 as the next picture it has to send. This holds before its first commit as well, while it is standalone, and then the restart bit of a record is ignored. Its upstream neighbour goes on numbering its own pictures, so a record from it is dropped and sets ``ERR_STATUS.LINK`` unless the record is for one of the next eight pictures the reset instance has to send or, once the reset instance is in stripe mode, carries the restart bit. A record that is kept adds to a flagged own record, which the leader takes as a flush. Software therefore clears ``ERR_STATUS`` of a reset instance after all four instances have taken the restart, and reads ``ERR_STATUS.LINK`` of that instance only from then on.
