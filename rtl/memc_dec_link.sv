@@ -11,6 +11,8 @@ module memc_dec_link
     input  logic                stripe_mode,
     input  logic                leader,           // LEADER, set only in stripe mode
     input  logic [PicWidth-1:0] mode_pic,         // first picture of the applied set
+    input  logic                apply_open,       // an apply taken, its set not yet applied
+    input  logic [PicWidth-1:0] open_pic,         // next picture to start
     // Detector decisions and requests, used when this instance sends
     input  logic                cad_valid,
     output logic                cad_ready,
@@ -30,10 +32,14 @@ module memc_dec_link
     output logic                apply_valid,
     input  logic                apply_ready,
     output logic [PicWidth-1:0] apply_pic,
+    output logic                apply_now,        // take the apply whatever apply_pic says
     output logic                restart_valid,
     input  logic                restart_ready,
     output logic [PicWidth-1:0] restart_pic,
-    output logic                err_pulse
+    output logic                err_pulse,
+    // Statistics link
+    output logic                settled_valid,    // owed pictures settled
+    output logic [PicWidth-1:0] settled_pic       // first picture not owed
 );
 
   localparam int unsigned SlotWidth = (Depth > 1) ? $clog2(Depth) : 1;
@@ -57,16 +63,17 @@ module memc_dec_link
   // Pictures captured in stripe mode take their decisions over the link even
   // after a commit has cleared STRIPE_MODE, so that all four instances decide
   // them alike. Until the sequencer has taken all of them, the former leader
-  // sends them on the link, after a restart that was waiting at the apply,
+  // sends them on the link, with a restart for each flagged record of them,
   // and the decisions of the own detector wait. A restart from the link
-  // settles them as video.
+  // settles them as video. A reset record from a reset leader settles them
+  // too, but keeps the owed decisions already queued.
   logic                mode_q;
   logic                leader_q;
   logic                owed;          // pictures before owed_end wait for decisions
-  logic [PicWidth-1:0] owed_end;      // first picture captured standalone
+  logic [PicWidth-1:0] owed_end;      // first picture not owed
   logic                owed_sender;   // the former leader
   logic                left;          // standalone since stripe mode was left
-  logic                settled;       // a restart decided the owed pictures
+  logic                settled;       // a restart or a reset record decided the owed pictures
   logic [PicWidth-1:0] taken_pic;     // next decision the sequencer takes
   logic [PicWidth-1:0] taken_next;
   logic                mode_left;
@@ -80,7 +87,12 @@ module memc_dec_link
   logic                owed_pic;      // own decision of an owed picture
   logic [PicWidth-1:0] expect_pic;
   logic                restart_offer;
-  logic                settle;
+  logic                settle;        // queue emptied and refilled as video
+  logic                settle_keep;   // queued decisions kept, the rest filled as video
+  logic                settle_early;  // in stripe mode, the pictures started so far
+  logic                reset_owed;
+  logic                is_restart;    // restart received
+  logic                is_reset;      // reset record received
 
   assign mode_left    = mode_q && !stripe_mode;
   assign mode_entered = !mode_q && stripe_mode;
@@ -92,7 +104,7 @@ module memc_dec_link
   assign owing        = mode_left ? owe_start : owed;
   assign owing_end    = mode_left ? mode_pic : owed_end;
   assign owing_sender = mode_left ? leader_q : owed_sender;
-  assign owing_link   = owing && (mode_left || !settled);
+  assign owing_link   = owing && !settled;
   assign owed_pic     = owing && pic_before(cad_dec.pic, owing_end);
 
   always_comb begin
@@ -113,7 +125,10 @@ module memc_dec_link
       if (mode_left) begin
         owed     <= owe_start;
         owed_end <= mode_pic;
-      end else if (mode_entered || !pic_before(taken_pic, owed_end)) begin
+      end else if (settle_early) begin
+        owed     <= synced && pic_before(taken_pic, open_pic);
+        owed_end <= open_pic;
+      end else if (mode_entered || (is_restart && stripe_mode) || !pic_before(taken_pic, owed_end)) begin
         owed <= 1'b0;
       end
     end
@@ -129,10 +144,18 @@ module memc_dec_link
       if (mode_left) owed_sender <= leader_q;
       left      <= left_now;
       taken_pic <= taken_next;
-      if (mode_left || mode_entered) settled <= 1'b0;
-      if (settle) settled <= 1'b1;
+      if (mode_entered || (is_restart && stripe_mode)) settled <= 1'b0;
+      if (settle || settle_keep) settled <= 1'b1;
     end
   end
+
+  // A reset leader sends nothing more, so an instance in stripe mode that
+  // holds its apply settles every picture it has started, because their
+  // buffers may be all the next start of picture waits for. An apply taken
+  // by the sequencer and not yet applied counts as held. A restart offered
+  // is taken first and decides those pictures itself.
+  assign settle_early = is_reset && stripe_mode && synced && (apply_valid || apply_open)
+                        && !restart_offer && !settled;
 
   // HELD REQUESTS
   logic                restart_held;
@@ -160,12 +183,13 @@ module memc_dec_link
     else live <= 1'b1;
   end
 
-  // After stripe mode the chain records follow the rules of a standalone
-  // instance. A request still on its way from the sequencer when the set
-  // applies came from a stripe record, so the former leader sends it.
+  // After stripe mode the former leader still restarts for a flagged record
+  // of an owed picture. A request on its way from the sequencer when the set
+  // applies came from a stripe record, so it is sent as well.
   always_comb begin
     if (mode_left) restart_ask = leader_q && pic_before(restart_req_pic, mode_pic);
-    else restart_ask = !left_now;
+    else if (left_now) restart_ask = owing_sender && owing_link && pic_before(restart_req_pic, owing_end);
+    else restart_ask = 1'b1;
   end
 
   assign restart_take = sender && restart_req && !restart_held
@@ -195,7 +219,7 @@ module memc_dec_link
     end else begin
       if (restart_take) begin
         restart_held   <= 1'b1;
-        restart_link   <= stripe_mode || mode_left;
+        restart_link   <= stripe_mode || left_now;
         restart_target <= restart_req_pic + PicWidth'(LinkRestartGap);
       end else if (send_restart) begin
         restart_held <= 1'b0;
@@ -229,10 +253,23 @@ module memc_dec_link
   end
 
   // SEND
+  // The first step after reset sends the reset record in any mode. Nothing
+  // else can be sent on that edge, because live holds cad_ready low and the
+  // requests are only taken on it.
   dec_t record;
+  dec_t reset_record;
   logic send;
   logic send_link;
+  logic send_reset;
   logic loop_valid;
+
+  always_comb begin
+    reset_record         = '0;
+    reset_record.restart = 1'b1;
+    reset_record.apply   = 1'b1;
+  end
+
+  assign send_reset = !live;
 
   always_comb begin
     record = '0;
@@ -258,13 +295,14 @@ module memc_dec_link
       link_decision_valid_o <= 1'b0;
       loop_valid            <= 1'b0;
     end else begin
-      link_decision_valid_o <= send && send_link;
+      link_decision_valid_o <= send_reset || (send && send_link);
       loop_valid            <= send && !send_link;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (send) link_decision_o <= record;
+    if (send_reset) link_decision_o <= reset_record;
+    else if (send) link_decision_o <= record;
   end
 
   // WAITING OWN RECORDS
@@ -279,7 +317,8 @@ module memc_dec_link
   dec_t                  wait_rec;
   logic [CountWidth-1:0] wait_count;
 
-  assign link_take = link_decision_valid_i && (stripe_mode || (owing_link && !link_decision_i.apply));
+  assign link_take = link_decision_valid_i
+                     && (stripe_mode || (owing_link && (!link_decision_i.apply || link_decision_i.restart)));
   assign wait_push = loop_valid && !stripe_mode && (owed || wait_valid);
   assign wait_pop  = wait_valid && (stripe_mode || !owed);
   assign loop_take = !stripe_mode && (wait_valid ? wait_pop : loop_valid && !owed);
@@ -322,7 +361,6 @@ module memc_dec_link
     in_rec <= link_take ? link_decision_i : wait_valid ? wait_rec : link_decision_o;
   end
 
-  logic                  is_restart;
   logic                  is_apply;
   logic                  is_decision;
   logic                  accepting;
@@ -332,7 +370,7 @@ module memc_dec_link
   logic                  pop;
   logic                  bad;
   logic                  link_restart;  // standalone, from the link
-  logic                  link_ignored;  // standalone, not an owed picture
+  logic                  link_ignored;  // not an owed picture, or settled in stripe mode
   logic                  filling;       // settled pictures still to be queued
   logic                  fill;
   dec_t                  video;
@@ -340,24 +378,27 @@ module memc_dec_link
   // Standalone, a restart from the link is never offered, because the
   // sequencer neither ends its sequence nor renumbers for it.
   assign is_restart  = in_valid && in_rec.restart && !in_rec.apply && (stripe_mode || !in_link);
+  assign is_reset    = in_valid && in_rec.restart && in_rec.apply;
   assign is_apply    = in_valid && in_rec.apply && !in_rec.restart;
   assign is_decision = in_valid && !in_rec.apply && !in_rec.restart;
   assign accepting   = synced || !stripe_mode;
   assign room        = (count != CountWidth'(Depth));
   assign push        = is_decision && accepting && !link_ignored && (in_rec.pic == expect_pic) && room;
   assign pop         = dec_valid && dec_ready && !is_restart;
-  assign bad = (in_valid && in_rec.apply && in_rec.restart)
-               || (is_decision && accepting && !link_ignored && !push);
+  assign bad         = is_decision && accepting && !link_ignored && !push;
 
   assign link_restart = in_valid && in_rec.restart && !in_rec.apply && in_link && !stripe_mode;
-  assign link_ignored = in_link && !stripe_mode && !(owing_link && pic_before(in_rec.pic, owing_end));
+  assign link_ignored = in_link && (stripe_mode ? settled : !(owing_link && pic_before(in_rec.pic, owing_end)));
   assign filling      = settled && owed && pic_before(expect_pic, owed_end);
   assign fill         = filling && room;
 
   // A restart settles the owed pictures when it comes after the mode change,
   // or when the sequencer has not taken it by then. The queue is emptied and
-  // refilled with video decisions from the first picture not taken.
-  assign settle = (link_restart && owing_link) || (mode_left && restart_offer);
+  // refilled with video decisions from the first picture not taken. A reset
+  // record keeps the queue and fills from the first picture not queued.
+  assign settle      = (link_restart && owing_link) || (mode_left && restart_offer);
+  assign reset_owed  = is_reset && in_link && !stripe_mode && owing_link;
+  assign settle_keep = reset_owed || settle_early;
 
   always_comb begin
     video     = '0;
@@ -416,15 +457,25 @@ module memc_dec_link
       restart_offer <= 1'b0;
       restart_pic   <= '0;
       err_pulse     <= 1'b0;
+      apply_now     <= 1'b0;
+      settled_valid <= 1'b0;
+      settled_pic   <= '0;
     end else begin
       err_pulse <= bad;
 
       if (is_apply && accepting) begin
         apply_valid <= 1'b1;
         apply_pic   <= in_rec.apply_pic;
+        apply_now   <= 1'b0;
       end else if (apply_ready) begin
         apply_valid <= 1'b0;
+        apply_now   <= 1'b0;
+      end else if (is_reset && stripe_mode && apply_valid) begin
+        apply_now <= 1'b1;
       end
+
+      settled_valid <= (settle && owing) || settle_keep;
+      settled_pic   <= settle_early ? open_pic : owing_end;
 
       if (is_restart) begin
         restart_offer <= 1'b1;
@@ -441,6 +492,14 @@ module memc_dec_link
   one_kind_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       send |-> !(record.restart && record.apply));
+  reset_record_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_decision_valid_o && link_decision_o.restart && link_decision_o.apply |-> $past(send_reset));
+  reset_record_sent_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(send_reset) && live |-> link_decision_valid_o && link_decision_o == reset_record);
+  reset_record_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n) send_reset |-> !send);
   queue_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CountWidth'(Depth));
   queue_in_order_a :
@@ -478,7 +537,9 @@ module memc_dec_link
 
   // Decisions owed after leaving stripe mode
   owed_standalone_a :
-  assert property (@(posedge clk) disable iff (!rst_n) owed |-> !mode_q);
+  assert property (@(posedge clk) disable iff (!rst_n) owed |-> !mode_q || settled);
+  settle_kinds_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(settle && settle_keep));
   link_owed_only_a :
   assert property (@(posedge clk) disable iff (!rst_n) send && send_link |-> stripe_mode || owing_sender);
   link_owed_decision_a :

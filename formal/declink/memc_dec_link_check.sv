@@ -9,6 +9,8 @@ module memc_dec_link_check
     input logic                stripe_mode,
     input logic                leader,
     input logic                restart_req,
+    input logic                port_valid,      // link_decision_valid_o
+    input logic                port_reset,      // with the reset record
     input logic                link_valid,      // record sent, looped back to the input
     input logic [PicWidth-1:0] link_pic,
     input logic                link_restart,
@@ -20,12 +22,15 @@ module memc_dec_link_check
     input logic                restart_ready,
     input logic [PicWidth-1:0] restart_pic,
     // State of the endpoint, for the invariants
+    input logic                live,
     input logic                synced,
     input logic                filter_on,
     input logic [PicWidth-1:0] filter_pic,
     input logic                restart_held,
+    input logic                apply_held,
     input logic                rtl_mode_q,
     input logic                owed,
+    input logic                settled,
     input logic                left,
     input logic                wait_valid,
     input logic                rtl_in_valid,
@@ -45,7 +50,7 @@ module memc_dec_link_check
     return ahead[PicWidth-1];
   endfunction
 
-  // RESET
+  // MODE
   // The mode is set before reset ends and held.
   logic init_q = 1'b1;
   logic mode_q;
@@ -62,6 +67,20 @@ module memc_dec_link_check
     else assume (rst_n && stripe_mode == mode_q && leader == leader_q);
     if (!stripe_mode) assume (!leader);
   end
+
+  // RESET RECORD
+  // Sent in the cycle after the first step, alone, and never again.
+  logic [1:0] step_q;  // edges since the release, up to 3
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) step_q <= '0;
+    else if (step_q != 2'd3) step_q <= step_q + 1'b1;
+  end
+
+  reset_record_p :
+  assert property (@(posedge clk) !rst_n || (port_reset == (step_q == 2'd1)));
+  reset_record_alone_p :
+  assert property (@(posedge clk) !rst_n || step_q != 2'd1 || (port_valid && !link_valid));
 
   // SENT RECORDS
   // Only a leader sends, and a standalone endpoint only loops back inside, so
@@ -96,7 +115,8 @@ module memc_dec_link_check
   end
 
   // OFFERED DECISIONS
-  // The receiver side, registered like the endpoint's input register
+  // The receiver side, registered like the endpoint's input register. In
+  // stripe mode the reset record comes back as well and changes nothing.
   logic                in_valid_q;
   logic                in_restart_q;
   logic                in_apply_q;
@@ -113,7 +133,7 @@ module memc_dec_link_check
       expect_on_q <= !stripe_mode;
       expect_q    <= '0;
     end else begin
-      in_valid_q <= link_valid;
+      in_valid_q <= link_valid || (stripe_mode && port_reset);
       if (restart_in) begin
         expect_on_q <= 1'b1;
         expect_q    <= in_pic_q;
@@ -174,6 +194,14 @@ module memc_dec_link_check
       end
     end
 
+    live_p :
+    assert property (@(posedge clk) !rst_n || live == (step_q != 2'd0));
+    reset_record_back_p :
+    assert property (@(posedge clk) !rst_n || !(in_valid_q && in_restart_q && in_apply_q) || step_q == 2'd2);
+    unsynced_at_start_p :
+    assert property (@(posedge clk) !rst_n || step_q == 2'd3 || !synced);
+    quiet_before_live_p :
+    assert property (@(posedge clk) !rst_n || live || (!restart_held && !apply_held && !port_valid && !link_valid));
     input_register_p :
     assert property (@(posedge clk) !rst_n || (in_valid_q == rtl_in_valid
         && in_restart_q == rtl_in_restart && in_apply_q == rtl_in_apply && in_pic_q == rtl_in_pic));
@@ -194,17 +222,17 @@ module memc_dec_link_check
     synced_received_p :
     assert property (@(posedge clk) !rst_n || !synced || received_q);
     restart_in_received_p :
-    assert property (@(posedge clk) !rst_n || !(rtl_in_valid && rtl_in_restart) || received_q);
+    assert property (@(posedge clk) !rst_n || !(rtl_in_valid && rtl_in_restart && !rtl_in_apply) || received_q);
     restart_valid_synced_p :
     assert property (@(posedge clk) !rst_n || !restart_valid || synced || !stripe_mode);
     filter_p :
     assert property (@(posedge clk) !rst_n
         || (filter_on == stale_on_next && (!filter_on || filter_pic == stale_pic_next)));
-    // The mode is held, so nothing is owed, stripe mode was never left and
-    // no own record waits. The endpoint sees the mode change once after
-    // reset, when it is not synced.
+    // The mode is held, so nothing is owed or settled, stripe mode was never
+    // left and no own record waits. The endpoint sees the mode change once
+    // after reset, when it is not synced.
     mode_held_p :
-    assert property (@(posedge clk) !rst_n || (!owed && !left && !wait_valid
+    assert property (@(posedge clk) !rst_n || (!owed && !settled && !left && !wait_valid
         && (rtl_mode_q == stripe_mode || (!synced && !filter_on))));
     held_asked_p :
     assert property (@(posedge clk) !rst_n || !restart_held || (asked_q && !is_restart));

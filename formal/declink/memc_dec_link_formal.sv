@@ -35,9 +35,12 @@ module memc_dec_link_formal
   dec_t                dec;
   logic                apply_valid;
   logic [PicWidth-1:0] apply_pic;
+  logic                apply_now;
   logic                restart_valid;
   logic [PicWidth-1:0] restart_pic;
   logic                err_pulse;
+  logic                settled_valid;
+  logic [PicWidth-1:0] settled_pic;
 
   always_comb begin
     cad_dec     = '0;
@@ -54,6 +57,8 @@ module memc_dec_link_formal
       .stripe_mode          (stripe_mode),
       .leader               (leader),
       .mode_pic             (mode_pic),
+      .apply_open           (1'b0),
+      .open_pic             ('0),
       .cad_valid            (cad_valid),
       .cad_ready            (cad_ready),
       .cad_dec              (cad_dec),
@@ -70,17 +75,23 @@ module memc_dec_link_formal
       .apply_valid          (apply_valid),
       .apply_ready          (apply_ready),
       .apply_pic            (apply_pic),
+      .apply_now            (apply_now),
       .restart_valid        (restart_valid),
       .restart_ready        (restart_ready),
       .restart_pic          (restart_pic),
-      .err_pulse            (err_pulse)
+      .err_pulse            (err_pulse),
+      .settled_valid        (settled_valid),
+      .settled_pic          (settled_pic)
   );
 
-  // Standalone the record loops back inside, and the port stays low.
+  // Standalone the record loops back inside, and the port carries only the
+  // reset record. The rules below are those of the other records.
   logic                sent_valid;
+  logic                reset_sent;
   dec_t                sent;
 
-  assign sent_valid = stripe_mode ? link_valid : dut.loop_valid;
+  assign reset_sent = link_valid && link_dec.restart && link_dec.apply;
+  assign sent_valid = stripe_mode ? link_valid && !reset_sent : dut.loop_valid;
   assign sent       = link_dec;
 
   memc_dec_link_check checks (
@@ -89,6 +100,8 @@ module memc_dec_link_formal
       .stripe_mode   (stripe_mode),
       .leader        (leader),
       .restart_req   (restart_req),
+      .port_valid    (link_valid),
+      .port_reset    (reset_sent),
       .link_valid    (sent_valid),
       .link_pic      (sent.pic),
       .link_restart  (sent.restart),
@@ -99,12 +112,15 @@ module memc_dec_link_formal
       .restart_valid (restart_valid),
       .restart_ready (restart_ready),
       .restart_pic   (restart_pic),
+      .live          (dut.live),
       .synced        (dut.synced),
       .filter_on     (dut.filter_on),
       .filter_pic    (dut.filter_pic),
       .restart_held  (dut.restart_held),
+      .apply_held    (dut.apply_held),
       .rtl_mode_q    (dut.mode_q),
       .owed          (dut.owed),
+      .settled       (dut.settled),
       .left          (dut.left),
       .wait_valid    (dut.wait_valid),
       .rtl_in_valid  (dut.in_valid),

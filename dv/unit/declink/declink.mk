@@ -8,7 +8,7 @@ unit_declink_SUMMARY := records sent|decisions taken|strays|link errors|resets
 unit_declink_switch_RTL := $(unit_declink_RTL)
 unit_declink_switch_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/declink/tb_memc_dec_link_switch.sv
 unit_declink_switch_DUT := memc_dec_link
-unit_declink_switch_SUMMARY := switches
+unit_declink_switch_SUMMARY := switches|reset records
 
 # TESTS
 unit-declink_SPEC := declink tb_memc_dec_link 1 2 3 4

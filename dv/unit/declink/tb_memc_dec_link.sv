@@ -37,10 +37,13 @@ module tb_memc_dec_link;
   logic           apply_valid   [Units];
   logic           apply_ready   [Units];
   pic_t           apply_pic     [Units];
+  logic           apply_now     [Units];
   logic           restart_valid [Units];
   logic           restart_ready [Units];
   pic_t           restart_pic   [Units];
   logic           err_pulse     [Units];
+  logic           settled_valid [Units];
+  pic_t           settled_pic   [Units];
 
   for (genvar u = 0; u < Units; u++) begin : g_unit
     memc_dec_link dut (
@@ -49,6 +52,8 @@ module tb_memc_dec_link;
         .stripe_mode          (stripe_mode[u]),
         .leader               (leader[u]),
         .mode_pic             (mode_pic[u]),
+        .apply_open           (1'b0),
+        .open_pic             (model[u].expect_pic),
         .cad_valid            (cad_valid[u]),
         .cad_ready            (cad_ready[u]),
         .cad_dec              (cad_dec[u]),
@@ -65,10 +70,13 @@ module tb_memc_dec_link;
         .apply_valid          (apply_valid[u]),
         .apply_ready          (apply_ready[u]),
         .apply_pic            (apply_pic[u]),
+        .apply_now            (apply_now[u]),
         .restart_valid        (restart_valid[u]),
         .restart_ready        (restart_ready[u]),
         .restart_pic          (restart_pic[u]),
-        .err_pulse            (err_pulse[u])
+        .err_pulse            (err_pulse[u]),
+        .settled_valid        (settled_valid[u]),
+        .settled_pic          (settled_pic[u])
     );
   end
 
@@ -140,6 +148,10 @@ module tb_memc_dec_link;
     pic_t           expect_pic;
     bit             apply_held;
     pic_t           apply_held_pic;
+    bit             apply_at_once;  // a reset record came while the apply was held
+    bit             settled;        // the started pictures settled in stripe mode
+    bit             settled_pulse;
+    pic_t           settled_pic;
     bit             restart_held;
     pic_t           restart_held_pic;
     bit             err;
@@ -161,7 +173,10 @@ module tb_memc_dec_link;
   int stale_drops = 0;
   int taken[Units];
   int link_errors[Units];
-  int strays[4];  // both bits, wrong picture, apply while held, dropped unsynced
+  int strays[4];  // reset records, wrong picture, apply while held, dropped unsynced
+  int applies_at_once = 0;  // reset records that met a held apply
+  int early_settles = 0;    // of those, synced and with no restart held
+  int settled_drops = 0;    // decisions dropped by a settled stripe
   int overflows = 0;
   int resets[3];  // other stripe, leader, standalone
   int restarts_taken[Units];
@@ -200,6 +215,11 @@ module tb_memc_dec_link;
     if (apply_valid[u] !== m.apply_held || (m.apply_held && apply_pic[u] !== m.apply_held_pic))
       fail($sformatf("unit %0d apply %b pic %0d, want %b pic %0d", u, apply_valid[u], apply_pic[u], m.apply_held,
                      m.apply_held_pic));
+    if (m.apply_held && apply_now[u] !== m.apply_at_once)
+      fail($sformatf("unit %0d apply at once %b, want %b", u, apply_now[u], m.apply_at_once));
+    if (settled_valid[u] !== m.settled_pulse || (m.settled_pulse && settled_pic[u] !== m.settled_pic))
+      fail($sformatf("unit %0d settled %b at %0d, want %b at %0d", u, settled_valid[u], settled_pic[u],
+                     m.settled_pulse, m.settled_pic));
     if (restart_valid[u] !== m.restart_held || (m.restart_held && restart_pic[u] !== m.restart_held_pic))
       fail($sformatf("unit %0d restart %b pic %0d, want %b pic %0d", u, restart_valid[u], restart_pic[u],
                      m.restart_held, m.restart_held_pic));
@@ -240,6 +260,13 @@ module tb_memc_dec_link;
     n.out_valid = send && stripe_mode[u];
     n.loop_valid = send && !stripe_mode[u];
     if (send) n.out_rec = record;
+    // The first step sends the reset record, in either mode.
+    if (!m.live) begin
+      n.out_valid = 1'b1;
+      n.out_rec = '0;
+      n.out_rec.restart = 1'b1;
+      n.out_rec.apply = 1'b1;
+    end
     if (send && sender) begin
       if (record.restart) begin
         sent_restarts[u == Solo]++;
@@ -256,16 +283,34 @@ module tb_memc_dec_link;
 
     // receive the record sampled on the edge before
     n.err = 1'b0;
+    n.settled_pulse = 1'b0;
     accepting = m.synced || !stripe_mode[u];
     if (dec_valid[u] && dec_ready[u] && !(m.sample_valid && m.sample_rec.restart && !m.sample_rec.apply))
       void'(queue[u].pop_front());
-    if (apply_ready[u]) n.apply_held = 1'b0;
+    if (apply_ready[u]) begin
+      n.apply_held = 1'b0;
+      n.apply_at_once = 1'b0;
+    end
     if (restart_ready[u]) n.restart_held = 1'b0;
     if (m.sample_valid) begin
       link_decision_t r = m.sample_rec;
       if (r.restart && r.apply) begin
-        n.err = 1'b1;
+        // No error. A held apply is to be taken at once, and the pictures
+        // started so far are settled. The stand-in sequencer starts no picture
+        // past the last decision queued, so nothing is filled, and decisions
+        // are dropped until the next restart.
+        if (stripe_mode[u] && m.apply_held && !apply_ready[u]) begin
+          n.apply_at_once = 1'b1;
+          applies_at_once++;
+        end
+        if (stripe_mode[u] && m.synced && m.apply_held && !m.restart_held && !m.settled) begin
+          n.settled = 1'b1;
+          n.settled_pulse = 1'b1;
+          n.settled_pic = m.expect_pic;
+          early_settles++;
+        end
       end else if (r.restart) begin
+        n.settled = 1'b0;
         queue[u].delete();
         n.synced = 1'b1;
         n.expect_pic = r.pic;
@@ -273,10 +318,13 @@ module tb_memc_dec_link;
         n.restart_held_pic = r.pic;
       end else if (!accepting) begin
         strays[3]++;
+      end else if (m.settled && !r.apply) begin
+        settled_drops++;
       end else if (r.apply) begin
         // a new apply replaces one not yet taken
         n.apply_held = 1'b1;
         n.apply_held_pic = r.apply_pic;
+        n.apply_at_once = 1'b0;
       end else if (r.pic == m.expect_pic && queued_before[u] < QueueDepth) begin
         queue[u].push_back(r);
         n.expect_pic = r.pic + 1'b1;
@@ -333,7 +381,7 @@ module tb_memc_dec_link;
 
   function automatic bit any_unsynced(int g);
     for (int u = 0; u < Units; u++)
-      if (in_group(u, g) && stripe_mode[u] && rst_n[u] && !model[u].synced) return 1'b1;
+      if (in_group(u, g) && stripe_mode[u] && rst_n[u] && (!model[u].synced || model[u].settled)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -467,7 +515,7 @@ module tb_memc_dec_link;
     for (int u = 0; u < Stripes; u++) held |= model[u].apply_held && !apply_ready[u];
     if (valid_o[Lead] !== 1'b0 || !(per_mille(4) || (held && per_mille(100)))) return;
     inject_rec = link_decision_t'({next_random(), next_random()});
-    case (held ? 2 : below(2))
+    case (held ? 2 * below(2) : below(2))
       0: begin
         inject_rec.restart = 1'b1;
         inject_rec.apply = 1'b1;
@@ -593,14 +641,16 @@ module tb_memc_dec_link;
     $display("METRIC: restarts taken %0d %0d %0d %0d, applies taken %0d %0d %0d %0d, standalone %0d and %0d",
              restarts_taken[0], restarts_taken[1], restarts_taken[2], restarts_taken[3], applies_taken[0],
              applies_taken[1], applies_taken[2], applies_taken[3], restarts_taken[Solo], applies_taken[Solo]);
-    $display("METRIC: strays both bits %0d wrong picture %0d apply while held %0d, dropped before sync %0d",
+    $display("METRIC: strays reset records %0d wrong picture %0d apply while held %0d, dropped before sync %0d",
              strays[0], strays[1], strays[2], strays[3]);
+    $display("METRIC: reset records that met a held apply %0d, settled %0d, decisions dropped after %0d",
+             applies_at_once, early_settles, settled_drops);
     $display("METRIC: link errors %0d %0d %0d %0d standalone %0d, queue overflows %0d", link_errors[0],
              link_errors[1], link_errors[2], link_errors[3], link_errors[Solo], overflows);
     $display("METRIC: resets other stripe %0d leader %0d standalone %0d", resets[0], resets[1], resets[2]);
     if (sent_restarts[0] == 0 || sent_applies[0] == 0 || sent_restarts[1] == 0 || stale_drops == 0 || strays[0] == 0 || strays[1] == 0 ||
         strays[2] == 0 || strays[3] == 0 || overflows == 0 || resets[0] == 0 || resets[1] == 0 || resets[2] == 0 ||
-        loop_records == 0 || restarts_taken[Solo] == 0 || applies_taken[Solo] == 0)
+        loop_records == 0 || restarts_taken[Solo] == 0 || applies_taken[Solo] == 0 || applies_at_once == 0 || early_settles == 0)
       fail("a case never happened");
     for (int u = 0; u < Units; u++) if (taken[u] < 100) fail($sformatf("unit %0d took %0d decisions", u, taken[u]));
     if (errors == 0) begin

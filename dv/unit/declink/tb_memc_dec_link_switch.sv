@@ -13,7 +13,7 @@ module tb_memc_dec_link_switch;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic           rst_n = 1'b0;
+  logic           rst_n         [Units];
   logic           stripe_mode   [Units];
   logic           leader        [Units];
   pic_t           mode_pic      [Units];
@@ -36,6 +36,13 @@ module tb_memc_dec_link_switch;
   logic           mode_was      [Units];
   logic           dec_ready     [Units];
   logic           restart_ready [Units];
+  logic           apply_req     [Units];
+  logic           apply_ready   [Units];  // the sequencer takes the apply
+  logic           apply_now     [Units];
+  logic           apply_open    [Units];  // taken, not yet applied
+  pic_t           open_pic      [Units];
+  logic           settled_valid [Units];
+  pic_t           settled_pic   [Units];
 
   // As in the sequencer, nothing is taken while a restart waits, and no
   // restart in the first cycle after stripe mode was left.
@@ -47,21 +54,23 @@ module tb_memc_dec_link_switch;
   end
 
   always @(posedge clk) begin
-    for (int u = 0; u < Units; u++) mode_was[u] <= rst_n && stripe_mode[u];
+    for (int u = 0; u < Units; u++) mode_was[u] <= rst_n[u] && stripe_mode[u];
   end
 
   // The leader's output reaches both instances, the leader included.
   for (genvar u = 0; u < Units; u++) begin : g_unit
     memc_dec_link dut (
         .clk                  (clk),
-        .rst_n                (rst_n),
+        .rst_n                (rst_n[u]),
         .stripe_mode          (stripe_mode[u]),
         .leader               (leader[u]),
         .mode_pic             (mode_pic[u]),
+        .apply_open           (apply_open[u]),
+        .open_pic             (open_pic[u]),
         .cad_valid            (cad_valid[u]),
         .cad_ready            (cad_ready[u]),
         .cad_dec              (cad_dec[u]),
-        .apply_req            (1'b0),
+        .apply_req            (apply_req[u]),
         .restart_req          (restart_req[u]),
         .restart_req_pic      (restart_req_pic[u]),
         .link_decision_valid_o(valid_o[u]),
@@ -72,22 +81,26 @@ module tb_memc_dec_link_switch;
         .dec_ready            (dec_ready[u]),
         .dec                  (dec[u]),
         .apply_valid          (apply_valid[u]),
-        .apply_ready          (1'b1),
+        .apply_ready          (apply_ready[u]),
         .apply_pic            (apply_pic[u]),
+        .apply_now            (apply_now[u]),
         .restart_valid        (restart_valid[u]),
         .restart_ready        (restart_ready[u]),
         .restart_pic          (restart_pic[u]),
-        .err_pulse            (err_pulse[u])
+        .err_pulse            (err_pulse[u]),
+        .settled_valid        (settled_valid[u]),
+        .settled_pic          (settled_pic[u])
     );
   end
 
   // ERRORS
   int errors = 0;
+  int error_limit = 40;
   longint cycle = 0;
 
   function automatic void fail(string msg);
     errors++;
-    if (errors <= 40) $display("ERROR: cycle %0d: %s", cycle, msg);
+    if (errors <= error_limit) $display("ERROR: cycle %0d: %s", cycle, msg);
   endfunction
 
   // SEQUENCER STAND-IN
@@ -97,18 +110,47 @@ module tb_memc_dec_link_switch;
   pic_t           link_restarts[$];
   int             link_errors[Units];
   pic_t           restarts[Units][$];
+  pic_t           applies[Units][$];   // apply pictures taken
+  pic_t           settles[Units][$];   // first pictures not owed, per settle
+  int             since_reset[Units];  // edges since the release
+  int             reset_records[Units];
+
+  // Every instance sends the reset record, both kind bits and nothing else,
+  // in the cycle after its first step, and nothing else there. The follower
+  // sends nothing at any other time.
+  function automatic void check_reset_record(int u);
+    link_decision_t want = '0;
+    want.restart = 1'b1;
+    want.apply = 1'b1;
+    if (since_reset[u] == 1) begin
+      if (valid_o[u] !== 1'b1 || rec_o[u] !== want)
+        fail($sformatf("unit %0d sent no reset record after its first step", u));
+      else reset_records[u]++;
+    end else if (valid_o[u] === 1'b1 && rec_o[u].restart && rec_o[u].apply) begin
+      fail($sformatf("unit %0d sent a reset record %0d edges after its release", u, since_reset[u]));
+    end else if (u == Follow && valid_o[u] !== 1'b0) begin
+      fail("the follower sent a record");
+    end
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n) begin
-      for (int u = 0; u < Units; u++) begin
-        if (dec_valid[u] && dec_ready[u]) taken[u].push_back(dec[u]);
-        if (restart_valid[u] && restart_ready[u]) restarts[u].push_back(restart_pic[u]);
-        if (err_pulse[u]) link_errors[u]++;
+    for (int u = 0; u < Units; u++) begin
+      if (!rst_n[u]) begin
+        since_reset[u] = 0;
+        continue;
       end
+      check_reset_record(u);
+      since_reset[u]++;
+      if (dec_valid[u] && dec_ready[u]) taken[u].push_back(dec[u]);
+      if (restart_valid[u] && restart_ready[u]) restarts[u].push_back(restart_pic[u]);
+      if (apply_valid[u] && apply_ready[u]) applies[u].push_back(apply_pic[u]);
+      if (settled_valid[u]) settles[u].push_back(settled_pic[u]);
+      if (err_pulse[u]) link_errors[u]++;
+    end
+    if (rst_n[Lead] && since_reset[Lead] > 2) begin
       if (valid_o[Lead] && !rec_o[Lead].restart && !rec_o[Lead].apply) link_sent.push_back(int'(rec_o[Lead].pic));
-      if (valid_o[Lead] && rec_o[Lead].restart) link_restarts.push_back(rec_o[Lead].pic);
-      if (valid_o[Follow]) fail("the follower sent a record");
+      if (valid_o[Lead] && rec_o[Lead].restart && !rec_o[Lead].apply) link_restarts.push_back(rec_o[Lead].pic);
     end
   end
 
@@ -158,13 +200,23 @@ module tb_memc_dec_link_switch;
     wait_cycles(10);
   endtask
 
+  function automatic void clear_unit(int u);
+    cad_valid[u] = 1'b0;
+    cad_dec[u] = '0;
+    restart_req[u] = 1'b0;
+    restart_req_pic[u] = '0;
+    apply_req[u] = 1'b0;
+    apply_ready[u] = 1'b1;
+    apply_open[u] = 1'b0;
+    open_pic[u] = '0;
+  endfunction
+
   task automatic reset_all();
-    rst_n = 1'b0;
     for (int u = 0; u < Units; u++) begin
-      cad_valid[u] = 1'b0;
-      cad_dec[u] = '0;
-      restart_req[u] = 1'b0;
-      restart_req_pic[u] = '0;
+      rst_n[u] = 1'b0;
+      clear_unit(u);
+      applies[u].delete();
+      settles[u].delete();
       seq_ready[u] = 1'b1;
       seq_restart[u] = 1'b1;
       taken[u].delete();
@@ -174,7 +226,7 @@ module tb_memc_dec_link_switch;
     link_sent.delete();
     link_restarts.delete();
     wait_cycles(3);
-    rst_n = 1'b1;
+    for (int u = 0; u < Units; u++) rst_n[u] = 1'b1;
     wait_cycles(3);
   endtask
 
@@ -275,15 +327,15 @@ module tb_memc_dec_link_switch;
 
   // The leader sends 8 and 9, and both instances leave stripe mode at 12. A
   // restart request for the flagged record of 9 is taken in the last stripe
-  // cycle (when 1) or reaches the endpoint in the first standalone cycle,
-  // still from a stripe record (when 2). The former leader sends it on the
-  // link as 17, both instances settle 10 and 11, and its own decisions of 12
-  // to 16, before 17, are kept. A request after the apply (when 0) follows
-  // the rules of a standalone instance and is ignored, so the former leader
-  // sends its decisions of 10 and 11 on the link.
+  // cycle (when 1), reaches the endpoint in the first standalone cycle (when
+  // 2) or comes three cycles after the apply (when 0). The former leader
+  // sends it on the link as 17, both instances settle 10 and 11, and its own
+  // decisions of 12 to 16, before 17, are kept. A request for 13 after the
+  // apply (when 3) is for no owed picture and is ignored, so the former
+  // leader sends its decisions of 10 and 11 on the link.
   task automatic restart_leader_owes(int when);
     link_decision_t want[2][$];
-    bit restart = when != 0;
+    bit restart = when != 3;
     string what = $sformatf("leader owes, request %0d", when);
     start_synced();
     link_restarts.delete();
@@ -308,9 +360,9 @@ module tb_memc_dec_link_switch;
       @(negedge clk);
       restart_req[Lead] = 1'b0;
     end
-    if (when == 0) begin
+    if (when == 0 || when == 3) begin
       wait_cycles(3);
-      ask_restart(9);
+      ask_restart(when == 0 ? 9 : 13);
     end
     wait_cycles(10);
     for (int pic = 10; pic <= 16; pic++) begin
@@ -383,6 +435,172 @@ module tb_memc_dec_link_switch;
     expect_list(what, Follow, want);
     if (restarts[Follow].size() != 1) fail($sformatf("%s: the follower took the restart", what));
     expect_quiet(what);
+  endtask
+
+  // RESET OF THE LEADER
+  // The leader alone is reset and committed as given, and its reset record
+  // reaches the follower.
+  task automatic reset_leader(bit stripe);
+    @(negedge clk);
+    rst_n[Lead] = 1'b0;
+    clear_unit(Lead);
+    stripe_mode[Lead] = stripe;
+    leader[Lead] = stripe;
+    wait_cycles(3);
+    rst_n[Lead] = 1'b1;
+  endtask
+
+  task automatic expect_settles(string what, pic_t want[$]);
+    if (settles[Follow] != want)
+      fail($sformatf("%s: the follower settled %p, expected %p", what, settles[Follow], want));
+  endtask
+
+  // The follower has left stripe mode at 13 and owes 8 to 12 when the
+  // leader is reset, after it sent 8 to 10. The follower keeps 8 to 10, held
+  // in its queue (when held) or already taken, decides 11 and 12 as video and
+  // goes on with its own decisions of 13 to 15.
+  task automatic reset_record_owing(bit held);
+    link_decision_t want[$];
+    string what = $sformatf("reset record while owing, %s", held ? "queue held" : "queue taken");
+    start_synced();
+    seq_ready[Follow] = !held;
+    for (int pic = 8; pic <= 10; pic++) offer(Lead, pic_t'(pic));
+    wait_cycles(3);
+    set_unit_mode(Follow, 1'b0, 13);
+    for (int pic = 13; pic <= 15; pic++) offer(Follow, pic_t'(pic));
+    wait_cycles(10);
+    if (taken[Follow].size() != (held ? 0 : 3))
+      fail($sformatf("%s: the follower took %0d decisions before the reset", what, taken[Follow].size()));
+    reset_leader(1'b0);
+    wait_cycles(10);
+    seq_ready[Follow] = 1'b1;
+    wait_cycles(30);
+    for (int pic = 8; pic <= 10; pic++) want.push_back(decision(Lead, pic_t'(pic)));
+    for (int pic = 11; pic <= 12; pic++) want.push_back(video(pic_t'(pic)));
+    for (int pic = 13; pic <= 15; pic++) want.push_back(decision(Follow, pic_t'(pic)));
+    expect_list(what, Follow, want);
+    if (restarts[Follow].size() != 1) fail($sformatf("%s: the follower took a restart", what));
+    expect_settles(what, '{13});
+    expect_quiet(what);
+  endtask
+
+  // The follower is in stripe mode and holds the apply for 18 that the
+  // leader sent after deciding 8 and 9, and has started pictures up to 11,
+  // when the leader is reset.
+  //  kind 0: the apply is held, and its set clears STRIPE_MODE
+  //  kind 1: the sequencer took the apply before the reset and its start of
+  //          picture waits for buffers
+  //  kind 2: the apply is held, its set keeps STRIPE_MODE, and the leader is
+  //          committed into stripe mode again and restarts at 11
+  //  kind 3: as kind 0, with restart 19 held and not yet taken
+  // The follower keeps 8 and 9, decides 10 and 11 as video at once and takes
+  // the apply at its next start of picture, 12, whatever apply_pic says. In
+  // kind 3 the restart is taken first and decides them itself, and the next
+  // picture, which applies the set, is 19.
+  task automatic reset_record_apply(int kind);
+    link_decision_t want[$];
+    bit leaves = kind != 2;
+    int first;
+    string what = $sformatf("reset record with an apply, kind %0d", kind);
+    start_synced();
+    apply_ready[Follow] = 1'b0;
+    offer(Lead, 8);
+    offer(Lead, 9);
+    @(negedge clk);
+    apply_req[Lead] = 1'b1;
+    @(negedge clk);
+    apply_req[Lead] = 1'b0;
+    wait_cycles(5);
+    if (!apply_valid[Follow] || apply_pic[Follow] != 18 || apply_now[Follow])
+      fail($sformatf("%s: the follower holds no apply for 18", what));
+    open_pic[Follow] = 12;
+    if (kind == 1) begin
+      @(negedge clk);
+      apply_ready[Follow] = 1'b1;
+      @(negedge clk);
+      apply_ready[Follow] = 1'b0;
+      apply_open[Follow] = 1'b1;
+    end
+    if (kind == 3) begin
+      seq_restart[Follow] = 1'b0;
+      ask_restart(11);
+      wait_cycles(5);
+    end
+    reset_leader(kind == 2);
+    wait_cycles(8);
+    if (kind != 1) begin
+      if (!apply_valid[Follow] || !apply_now[Follow])
+        fail($sformatf("%s: the held apply is not marked to be taken at once", what));
+      seq_restart[Follow] = 1'b1;
+      wait_cycles(3);
+      @(negedge clk);
+      apply_ready[Follow] = 1'b1;
+      @(negedge clk);
+      apply_ready[Follow] = 1'b0;
+      apply_open[Follow] = 1'b1;
+    end
+    wait_cycles(5);
+    apply_open[Follow] = 1'b0;
+    if (leaves) begin
+      first = kind == 3 ? 19 : 12;
+      set_unit_mode(Follow, 1'b0, first);
+      for (int pic = first; pic <= first + 1; pic++) offer(Follow, pic_t'(pic));
+    end else begin
+      restart(3);
+      for (int pic = 11; pic <= 12; pic++) offer(Lead, pic_t'(pic));
+    end
+    wait_cycles(30);
+    for (int pic = 8; pic <= 9; pic++) want.push_back(decision(Lead, pic_t'(pic)));
+    if (kind != 3) for (int pic = 10; pic <= 11; pic++) want.push_back(video(pic_t'(pic)));
+    if (leaves) for (int pic = first; pic <= first + 1; pic++) want.push_back(decision(Follow, pic_t'(pic)));
+    else for (int pic = 11; pic <= 12; pic++) want.push_back(decision(Lead, pic_t'(pic)));
+    expect_list(what, Follow, want);
+    expect_settles(what, kind == 3 ? '{} : '{12});
+    if (applies[Follow].size() != 1 || applies[Follow][0] != 18)
+      fail($sformatf("%s: the follower took %0d applies", what, applies[Follow].size()));
+    if (restarts[Follow].size() != ((kind == 0 || kind == 1) ? 1 : 2))
+      fail($sformatf("%s: the follower took %0d restarts", what, restarts[Follow].size()));
+    expect_quiet(what);
+  endtask
+
+  // Reset records that settle nothing: the follower in stripe mode without an
+  // apply keeps its queue and takes the restart of the leader, committed into
+  // stripe mode again, and a standalone follower that owes nothing goes on
+  // with its own decisions. Neither reports an error.
+  task automatic reset_record_ignored();
+    link_decision_t want[$];
+    start_synced();
+    seq_ready[Follow] = 1'b0;
+    offer(Lead, 8);
+    offer(Lead, 9);
+    reset_leader(1'b1);
+    wait_cycles(10);
+    if (!dec_valid[Follow] || dec[Follow] !== decision(Lead, 8) || apply_valid[Follow])
+      fail("ignored in stripe mode: the follower lost its queue or holds an apply");
+    seq_ready[Follow] = 1'b1;
+    wait_cycles(5);
+    restart(3);
+    for (int pic = 0; pic <= 1; pic++) offer(Lead, pic_t'(11 + pic));
+    wait_cycles(10);
+    for (int pic = 8; pic <= 9; pic++) want.push_back(decision(Lead, pic_t'(pic)));
+    for (int pic = 11; pic <= 12; pic++) want.push_back(decision(Lead, pic_t'(pic)));
+    expect_list("ignored in stripe mode", Follow, want);
+    if (restarts[Follow].size() != 2 || restarts[Follow][1] != 11)
+      fail("ignored in stripe mode: the follower took no restart at 11");
+    expect_settles("ignored in stripe mode", '{});
+    expect_quiet("ignored in stripe mode");
+
+    reset_all();
+    set_mode(1'b0, '0);
+    want.delete();
+    for (int pic = 0; pic <= 1; pic++) offer(Follow, pic_t'(pic));
+    reset_leader(1'b0);
+    for (int pic = 2; pic <= 3; pic++) offer(Follow, pic_t'(pic));
+    wait_cycles(10);
+    for (int pic = 0; pic <= 3; pic++) want.push_back(decision(Follow, pic_t'(pic)));
+    expect_list("ignored standalone", Follow, want);
+    expect_settles("ignored standalone", '{});
+    expect_quiet("ignored standalone");
   endtask
 
   // LEAVING STRIPE MODE
@@ -477,21 +695,30 @@ module tb_memc_dec_link_switch;
   initial begin
     static int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("error_limit=%d", error_limit));
     seed_random(seed);
     for (int u = 0; u < Units; u++) begin
+      rst_n[u] = 1'b0;
       stripe_mode[u] = 1'b0;
       leader[u] = 1'b0;
       mode_pic[u] = '0;
+      reset_records[u] = 0;
     end
 
     leave_stripe_mode();
     reenter_stripe_mode();
     enter_stripe_mode();
     restart_follower_owes();
-    for (int when = 0; when <= 2; when++) restart_leader_owes(when);
+    for (int when = 0; when <= 3; when++) restart_leader_owes(when);
     restart_untaken();
     for (int offset = 0; offset <= 4; offset++) restart_at_apply(offset);
-    $display("METRIC: switches leave, enter again, enter and 10 restarts while owed, %0d cycles", cycle);
+    for (int held = 0; held <= 1; held++) reset_record_owing(held);
+    for (int kind = 0; kind <= 3; kind++) reset_record_apply(kind);
+    reset_record_ignored();
+    if (reset_records[Lead] == 0 || reset_records[Follow] == 0) fail("no reset record was checked");
+    $display("METRIC: switches leave, enter again, enter, 11 restarts and 8 reset records while owed, %0d cycles",
+             cycle);
+    $display("METRIC: reset records sent leader %0d follower %0d", reset_records[Lead], reset_records[Follow]);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
