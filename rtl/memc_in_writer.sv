@@ -47,10 +47,13 @@ module memc_in_writer
     input  logic                           link_restart_flag,   // restart bit of own records
     input  logic                           link_restart_valid,  // restart taken
     input  logic        [    PicWidth-1:0] link_restart_pic,
+    input  logic                           link_settle_valid,   // owed pictures settled
+    input  logic        [    PicWidth-1:0] link_settle_pic,
     input  logic                           link_stats_valid_i,
     input  link_stats_t                    link_stats_i,
     output logic                           link_stats_valid_o,
     output link_stats_t                    link_stats_o,
+    output logic                           link_record_valid,   // a picture record on link_stats_o
     output logic                           link_err_pulse,
     output logic                           busy
 );
@@ -420,10 +423,13 @@ module memc_in_writer
       .restart_flag      (link_restart_flag),
       .restart_valid     (link_restart_valid),
       .restart_pic       (link_restart_pic),
+      .settle_valid      (link_settle_valid),
+      .settle_pic        (link_settle_pic),
       .link_stats_valid_i(link_stats_valid_i),
       .link_stats_i      (link_stats_i),
       .link_stats_valid_o(link_stats_valid_o),
       .link_stats_o      (link_stats_o),
+      .record_valid      (link_record_valid),
       .link_err_pulse    (link_err_pulse)
   );
 

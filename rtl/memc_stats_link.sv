@@ -14,11 +14,14 @@ module memc_stats_link
     input  logic                restart_flag,   // flag the own records
     input  logic                restart_valid,  // restart taken, next picture restart_pic
     input  logic [PicWidth-1:0] restart_pic,
+    input  logic                settle_valid,   // owed pictures settled, drop their records
+    input  logic [PicWidth-1:0] settle_pic,     // first picture not owed
     // Link
     input  logic                link_stats_valid_i,
     input  link_stats_t         link_stats_i,
     output logic                link_stats_valid_o,
     output link_stats_t         link_stats_o,
+    output logic                record_valid,   // link_stats_o is a picture record
     output logic                link_err_pulse
 );
 
@@ -100,30 +103,43 @@ module memc_stats_link
     end
   end
 
-  // RESTART
+  // RESTART AND SETTLE
   // After a restart the own records of the old numbering are dropped, and
   // the upstream records held belong to it as well. Own records are dropped
   // up to that of r, because after a reset of the leader r can lie before them.
+  // Once the owed pictures are settled, own records are dropped by serial
+  // order instead, because a dropped picture m leaves no record to wait for.
+  // Standalone, the upstream bit neither spares a picture record its error
+  // nor flags a record of a picture captured standalone. The bit of a reset
+  // record is never summed and is kept over a restart, because a reset
+  // instance may never send another record.
   logic                in_flagged;
+  logic                in_reset;      // reset record of the upstream instance
+  logic                in_spared;     // kept or dropped without an error
   logic                in_stale;
   logic                upstream_flag;
+  logic                reset_flag;    // bit of a reset record, not yet sent on
   logic                filter_on;
+  logic                filter_exact;  // drop every record but that of filter_pic
   logic [PicWidth-1:0] filter_pic;
   logic                out_flag;
 
   assign in_flagged = link_stats_valid_i && link_stats_i.restart;
+  assign in_reset   = in_flagged && link_stats_i.stats.hist == '0;
+  assign in_spared  = in_flagged && (stripe_mode || in_reset);
   assign in_stale   = filter_on && pic_before(link_stats_i.stats.pic, filter_pic);
-  assign head_stale = filter_on && head.stats.pic != filter_pic;
-  assign out_flag   = restart_flag || upstream_flag;
+  assign head_stale = filter_on && (filter_exact ? head.stats.pic != filter_pic
+                                    : pic_before(head.stats.pic, filter_pic));
+  assign out_flag   = restart_flag || ((upstream_flag || reset_flag) && (stripe_mode || head.chain));
 
   assign have_match = |slot_match;
   assign in_ahead   = link_stats_i.stats.pic - next_pic;
   assign in_pending = in_ahead < PicWidth'(Slots);
-  assign in_keep    = link_stats_valid_i && in_pending && (slot_dup == '0)
-                      && !(&slot_valid) && !restart_valid;
-  assign send       = head_valid && !head_stale && !restart_valid
+  assign in_keep    = link_stats_valid_i && !in_reset && in_pending && (slot_dup == '0)
+                      && !(&slot_valid) && !restart_valid && !settle_valid;
+  assign send       = head_valid && !head_stale && !restart_valid && !settle_valid
                       && (!head.chain || have_match || out_flag);
-  assign head_pop   = send || (head_valid && head_stale && !restart_valid);
+  assign head_pop   = send || (head_valid && head_stale && !restart_valid && !settle_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,23 +148,34 @@ module memc_stats_link
       link_err_pulse <= 1'b0;
       upstream_flag  <= 1'b0;
       filter_on      <= 1'b0;
+      filter_exact   <= 1'b0;
       filter_pic     <= '0;
     end else if (restart_valid) begin
       next_pic       <= restart_pic;
       slot_valid     <= '0;
-      link_err_pulse <= link_stats_valid_i && !in_flagged
+      link_err_pulse <= link_stats_valid_i && !in_spared
                         && !pic_before(link_stats_i.stats.pic, restart_pic);
       upstream_flag  <= 1'b0;
       filter_on      <= 1'b1;
+      filter_exact   <= 1'b1;
       filter_pic     <= restart_pic;
+    end else if (settle_valid) begin
+      if (pic_before(next_pic, settle_pic)) next_pic <= settle_pic;
+      slot_valid     <= '0;
+      link_err_pulse <= link_stats_valid_i && !in_spared
+                        && !pic_before(link_stats_i.stats.pic, settle_pic);
+      upstream_flag  <= 1'b0;
+      filter_on      <= 1'b1;
+      filter_exact   <= 1'b0;
+      filter_pic     <= settle_pic;
     end else begin
-      link_err_pulse <= link_stats_valid_i && !in_flagged && !in_stale && !in_keep;
+      link_err_pulse <= link_stats_valid_i && !in_spared && !in_stale && !in_keep;
       if (send) next_pic <= head.stats.pic + 1'b1;
       for (int s = 0; s < Slots; s++) begin
         if (send && slot_match[s]) slot_valid[s] <= 1'b0;
       end
       if (in_keep) slot_valid[in_slot] <= 1'b1;
-      if (in_flagged) upstream_flag <= 1'b1;
+      if (in_flagged && !in_reset) upstream_flag <= 1'b1;
       else if (send) upstream_flag <= 1'b0;
       if (send) filter_on <= 1'b0;
     end
@@ -156,6 +183,14 @@ module memc_stats_link
 
   always_ff @(posedge clk) begin
     if (in_keep) slot[in_slot] <= link_stats_i.stats;
+  end
+
+  // A standalone instance drops the bit with a record of a picture captured
+  // standalone, as the records of stripe pictures go first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_flag <= 1'b0;
+    else if (in_reset && !settle_valid) reset_flag <= 1'b1;
+    else if (send || settle_valid) reset_flag <= 1'b0;
   end
 
   // SUM
@@ -186,21 +221,33 @@ module memc_stats_link
     end
   end
 
+  // SEND
+  // The first step after reset sends the reset record, restart bit set and
+  // every other field zero. No own record can be there yet.
+  logic live;
+  logic send_reset;
+
+  assign send_reset = !live;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      live               <= 1'b0;
       link_stats_valid_o <= 1'b0;
+      record_valid       <= 1'b0;
     end else begin
-      link_stats_valid_o <= send;
+      live               <= 1'b1;
+      link_stats_valid_o <= send_reset || send;
+      record_valid       <= send;
     end
   end
 
-  // An upstream bit held over the apply that leaves stripe mode still lets
-  // the own record go without its upstream record, which it consumed, but
-  // the record leaves without the bit.
   always_ff @(posedge clk) begin
-    if (send) begin
+    if (send_reset) begin
+      link_stats_o         <= '0;
+      link_stats_o.restart <= 1'b1;
+    end else if (send) begin
       link_stats_o.stats   <= total;
-      link_stats_o.restart <= out_flag && stripe_mode;
+      link_stats_o.restart <= out_flag;
     end
   end
 
@@ -223,6 +270,12 @@ module memc_stats_link
 
   first_cycle_quiet_a :
   assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !link_stats_valid_o);
+  reset_record_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n) send_reset |-> !send);
+  reset_record_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_stats_valid_o && !record_valid |-> $past(send_reset) && link_stats_o.restart
+                                              && link_stats_o.stats == '0);
   one_match_a :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> $onehot0(slot_match));
   keep_free_slot_a :
@@ -237,7 +290,10 @@ module memc_stats_link
   assert property (@(posedge clk) disable iff (!rst_n) own_valid |-> own_ready);
   first_after_restart_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send && filter_on |-> head.stats.pic == filter_pic);
+      send && filter_on && filter_exact |-> head.stats.pic == filter_pic);
+  none_owed_after_settle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send && filter_on && !filter_exact |-> !pic_before(head.stats.pic, filter_pic));
   upstream_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_stats_valid_i && stripe_mode && in_step && head_valid && head.chain && !in_flagged

@@ -54,7 +54,8 @@ module tb_memc_in_writer;
   logic link_stats_valid_i = 1'b0;
   pic_stats_t link_stats_i = '0;
   logic link_stats_valid_o;
-  pic_stats_t link_stats_o;
+  link_stats_t link_stats_o;
+  logic link_record_valid;
   logic link_err_pulse;
   logic busy;
 
@@ -96,10 +97,13 @@ module tb_memc_in_writer;
       .link_restart_flag (link_restart_flag),
       .link_restart_valid(link_restart_valid),
       .link_restart_pic  (link_restart_pic),
+      .link_settle_valid (1'b0),
+      .link_settle_pic   ('0),
       .link_stats_valid_i(link_stats_valid_i),
       .link_stats_i      (link_stats_i),
       .link_stats_valid_o(link_stats_valid_o),
       .link_stats_o      (link_stats_o),
+      .link_record_valid (link_record_valid),
       .link_err_pulse    (link_err_pulse),
       .busy              (busy)
   );
@@ -864,7 +868,7 @@ module tb_memc_in_writer;
   endfunction
 
   function automatic void on_link_out();
-    int p = int'(link_stats_o.pic);
+    int p = int'(link_stats_o.stats.pic);
     pic_stats_t want;
     if (!link_own_ready.exists(p)) begin
       fail($sformatf("link record for pic %0d, which was not captured", p));
@@ -876,10 +880,10 @@ module tb_memc_in_writer;
     end
     want = link_needs_in[p] ? link_sum(link_own[p], link_in[p]) : link_own[p];
     if (link_loose[p]) begin
-      want.sad_prev = link_stats_o.sad_prev;
-      want.sad_same = link_stats_o.sad_same;
+      want.sad_prev = link_stats_o.stats.sad_prev;
+      want.sad_same = link_stats_o.stats.sad_same;
     end
-    if (link_stats_o !== want)
+    if (link_stats_o.stats !== want || link_stats_o.restart !== 1'b0)
       fail($sformatf("link record pic %0d: %h, expected %h", p, link_stats_o, want));
     link_own_ready.delete(p);
     link_open--;
@@ -891,6 +895,10 @@ module tb_memc_in_writer;
       if (s_vid_tready !== 1'b0) fail("s_vid_tready high in reset or the cycle after");
       if (link_stats_valid_o !== 1'b0) fail("link_stats_valid_o high in reset or the cycle after");
     end
+    // The first step sends the reset record: the restart bit and nothing else.
+    if (rst_n && since_reset == 1 && (link_stats_valid_o !== 1'b1 || link_record_valid !== 1'b0
+                                      || link_stats_o !== link_stats_t'({1'b1, 466'b0})))
+      fail("no reset record on link_stats_o after the first step");
 
     if (!rst_n) begin
       prev_done_valid = 1'b0;
@@ -1035,7 +1043,8 @@ module tb_memc_in_writer;
         on_done();
         last_progress = cycle;
       end
-      if (link_stats_valid_o) on_link_out();
+      if (link_stats_valid_o && link_record_valid) on_link_out();
+      else if (link_stats_valid_o && since_reset != 2) fail("link record that is no picture record");
       if (link_err_pulse && ++seen_link_err > exp_link_err)
         fail("link error pulse with no unmatched record sent");
       if (err_pulse.short_line) seen_short++;

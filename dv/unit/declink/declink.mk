@@ -10,11 +10,19 @@ unit_declink_switch_TB := dv/unit/common/memc_tb_pkg.sv dv/unit/declink/tb_memc_
 unit_declink_switch_DUT := memc_dec_link
 unit_declink_switch_SUMMARY := switches|reset records
 
+# Directed runs of the statistics link's restart bit and of the drop of owed
+# records
+unit_statslink_RTL := $(UNIT_COMMON_RTL) rtl/memc_stats_link.sv
+unit_statslink_TB := dv/unit/declink/tb_memc_stats_link.sv
+unit_statslink_DUT := memc_stats_link
+unit_statslink_SUMMARY := stats link
+
 # TESTS
 unit-declink_SPEC := declink tb_memc_dec_link 1 2 3 4
 unit-declink-switch_SPEC := declink_switch tb_memc_dec_link_switch 1 2
+unit-stats-link_SPEC := statslink tb_memc_stats_link 1 2
 
-UNIT_DECLINK_TESTS := unit-declink unit-declink-switch
+UNIT_DECLINK_TESTS := unit-declink unit-declink-switch unit-stats-link
 UNIT_DECLINK_ALL := $(UNIT_DECLINK_TESTS) $(addsuffix -vl,$(UNIT_DECLINK_TESTS))
 
 # unit_tests and unit_binary are the templates of dv/unit/unit.mk, which
@@ -22,6 +30,7 @@ UNIT_DECLINK_ALL := $(UNIT_DECLINK_TESTS) $(addsuffix -vl,$(UNIT_DECLINK_TESTS))
 $(foreach test,$(UNIT_DECLINK_TESTS),$(eval $(call unit_tests,$(test))))
 $(eval $(call unit_binary,tb_memc_dec_link,unit_declink))
 $(eval $(call unit_binary,tb_memc_dec_link_switch,unit_declink_switch))
+$(eval $(call unit_binary,tb_memc_stats_link,unit_statslink))
 
 UNIT_SIM_TESTS += $(UNIT_DECLINK_TESTS)
 UNIT_TESTS += $(UNIT_DECLINK_ALL)
