@@ -98,6 +98,9 @@ module memc_seq
     input  logic                link_apply_valid,
     output logic                link_apply_ready,
     input  logic [PicWidth-1:0] link_apply_pic,
+    input  logic                link_apply_now,      // take the apply whatever its picture
+    output logic                link_apply_open,     // apply taken, set not yet applied
+    output logic [PicWidth-1:0] link_open_pic,       // picture that applies it
     input  logic                link_restart_valid,
     output logic                link_restart_ready,
     input  logic [PicWidth-1:0] link_restart_pic,
@@ -530,6 +533,9 @@ module memc_seq
       .link_apply_valid  (link_apply_valid),
       .link_apply_ready  (link_apply_ready),
       .link_apply_pic    (link_apply_pic),
+      .link_apply_now    (link_apply_now),
+      .apply_open        (link_apply_open),
+      .open_pic          (link_open_pic),
       .link_restart_valid(restart_offered),
       .link_restart_ready(link_restart_ready),
       .link_restart_pic  (link_restart_pic),

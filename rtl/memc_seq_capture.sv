@@ -108,6 +108,9 @@ module memc_seq_capture
     input  logic                link_apply_valid,
     output logic                link_apply_ready,
     input  logic [PicWidth-1:0] link_apply_pic,
+    input  logic                link_apply_now,    // take the apply whatever its picture
+    output logic                apply_open,        // apply taken, set not yet applied
+    output logic [PicWidth-1:0] open_pic,          // picture that applies it
     input  logic                link_restart_valid,
     output logic                link_restart_ready,
     input  logic [PicWidth-1:0] link_restart_pic,
@@ -471,7 +474,7 @@ module memc_seq_capture
   logic take_pend;
 
   assign in_stripe = applied_any_q && cur_set_q.stripe_mode;
-  assign apply_due = link_apply_valid && !pic_before(next_pic_q, link_apply_pic);
+  assign apply_due = link_apply_valid && (link_apply_now || !pic_before(next_pic_q, link_apply_pic));
   assign take_pend = pend_valid && (!in_stripe || apply_taken_q || apply_due);
 
   assign link_apply_ready = state_q == CapSopEval && in_stripe && apply_due;
@@ -481,6 +484,8 @@ module memc_seq_capture
   assign stripe_mode      = in_stripe;
   assign leader           = in_stripe && cur_set_q.leader;
   assign feed             = !in_stripe || cur_set_q.leader;
+  assign apply_open       = apply_taken_q;
+  assign open_pic         = next_pic_q;
 
   // FIRST PICTURE OF THE APPLIED SET
   pic_t set_pic_q;
