@@ -231,6 +231,7 @@ module memc_top
   link_stats_t                     link_stats_out;
 
   logic                            chain_valid;
+  logic                            link_stats_valid;
   logic                            cad_valid;
   logic                            cad_ready;
   cad_in_t                         cad_rec;
@@ -250,6 +251,11 @@ module memc_top
   logic                            link_apply_valid;
   logic                            link_apply_ready;
   logic        [     PicWidth-1:0] link_apply_pic;
+  logic                            link_apply_now;
+  logic                            link_apply_open;
+  logic        [     PicWidth-1:0] link_open_pic;
+  logic                            link_settled_valid;
+  logic        [     PicWidth-1:0] link_settled_pic;
   logic                            link_restart_valid;
   logic                            link_restart_ready;
   logic        [     PicWidth-1:0] link_restart_pic;
@@ -399,6 +405,9 @@ module memc_top
       .link_apply_valid  (link_apply_valid),
       .link_apply_ready  (link_apply_ready),
       .link_apply_pic    (link_apply_pic),
+      .link_apply_now    (link_apply_now),
+      .link_apply_open   (link_apply_open),
+      .link_open_pic     (link_open_pic),
       .link_restart_valid(link_restart_valid),
       .link_restart_ready(link_restart_ready),
       .link_restart_pic  (link_restart_pic),
@@ -425,14 +434,10 @@ module memc_top
   );
 
   // CAPTURE
-  // A standalone instance asks for no restart, whatever its input says.
-  always_comb begin
-    link_stats_in         = link_stats_t'(link_stats_i);
-    link_stats_in.restart = link_stats_in.restart && link_stripe_mode;
-  end
+  assign link_stats_in = link_stats_t'(link_stats_i);
 
   assign link_stats_o       = link_stats_out;
-  assign link_stats_valid_o = chain_valid;
+  assign link_stats_valid_o = link_stats_valid;
 
   memc_in_writer #(
       .Cfg(Cfg)
@@ -472,10 +477,13 @@ module memc_top
       .link_restart_flag (stats_restart),
       .link_restart_valid(link_restart_valid && link_restart_ready),
       .link_restart_pic  (link_restart_pic),
+      .link_settle_valid (link_settled_valid),
+      .link_settle_pic   (link_settled_pic),
       .link_stats_valid_i(link_stats_valid_i),
       .link_stats_i      (link_stats_in),
-      .link_stats_valid_o(chain_valid),
+      .link_stats_valid_o(link_stats_valid),
       .link_stats_o      (link_stats_out),
+      .link_record_valid (chain_valid),
       .link_err_pulse    (stats_err_pulse),
       .busy              (capture_busy)
   );
@@ -719,6 +727,8 @@ module memc_top
       .stripe_mode          (link_stripe_mode),
       .leader               (link_leader),
       .mode_pic             (link_set_pic),
+      .apply_open           (link_apply_open),
+      .open_pic             (link_open_pic),
       .cad_valid            (cad_out_valid),
       .cad_ready            (cad_out_ready),
       .cad_dec              (cad_dec),
@@ -735,10 +745,13 @@ module memc_top
       .apply_valid          (link_apply_valid),
       .apply_ready          (link_apply_ready),
       .apply_pic            (link_apply_pic),
+      .apply_now            (link_apply_now),
       .restart_valid        (link_restart_valid),
       .restart_ready        (link_restart_ready),
       .restart_pic          (link_restart_pic),
-      .err_pulse            (dec_link_err_pulse)
+      .err_pulse            (dec_link_err_pulse),
+      .settled_valid        (link_settled_valid),
+      .settled_pic          (link_settled_pic)
   );
 
   // The error flags of the passes repeat what the AXI master reports per
