@@ -31,6 +31,13 @@ uint64_t pack_decision(const Decision& d) {
   return bits;
 }
 
+Decision reset_record() {
+  Decision d;
+  d.restart = true;
+  d.apply = true;
+  return d;
+}
+
 Decision unpack_decision(uint64_t bits) {
   Decision d;
   d.pic = static_cast<uint16_t>(bits >> 26);
@@ -512,15 +519,15 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
     }
 
   // Once the leader has left stripe mode its pictures in stripe mode still go to the
-  // detector by their chain records, and the records of later pictures are its own. Their
-  // restart bit is ignored as standalone, and only a restart asked for before the apply
-  // is still sent.
+  // detector by their chain records, and the records of later pictures are its own. A
+  // flagged record of a picture it still owes asks for a restart as in stripe mode.
   if (!is_leader()) {
     if (!configured_ || current_.stripe_mode)
       throw std::logic_error("chain_record: not the leader in stripe mode");
     if (held == pictures_.size() || !captured_as_leader(sum.pic)) return CadStep{};
-    restart = false;
+    if (pictures_[held].decided || !owes_decisions()) restart = false;
   }
+  if (held < pictures_.size() && !pictures_[held].settings.stripe_mode) return CadStep{};
 
   if (restart) {
     const bool stale = restart_sent_ && pic_before(sum.pic, last_restart_);
@@ -564,6 +571,11 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
 }
 
 void Model::link_record(const Decision& d) {
+  if (is_reset_record(d)) {
+    take_reset_record();
+    return;
+  }
+
   // Standalone, the link serves only the pictures captured in stripe mode that still owe
   // their decisions. Applies are ignored, and a restart settles the owed pictures.
   if (!external_ && configured_ && !current_.stripe_mode) {
@@ -575,10 +587,6 @@ void Model::link_record(const Decision& d) {
     }
   }
 
-  if (d.restart && d.apply) {
-    ++link_errors_;
-    return;
-  }
   if (d.restart) {
     restart_held_ = true;
     restart_pic_ = d.pic;
@@ -599,6 +607,7 @@ void Model::link_record(const Decision& d) {
   if (!expecting_) return;  // stripe mode from reset, nothing expected before a restart
   if (d.apply) {
     apply_held_ = true;
+    apply_now_ = false;
     apply_pic_ = d.apply_pic;
     return;
   }
@@ -613,6 +622,17 @@ void Model::link_record(const Decision& d) {
   evict();
 }
 
+// The leader's reset record settles what an instance owes. In stripe mode a held apply is
+// taken at the next start of picture, and nothing else changes.
+void Model::take_reset_record() {
+  if (external_) return;
+  if (owes_decisions()) {
+    settle_owed();
+    return;
+  }
+  if (configured_ && current_.stripe_mode && apply_held_) apply_now_ = true;
+}
+
 bool Model::owes_decisions() const {
   if (external_ || !configured_ || current_.stripe_mode || !expecting_) return false;
   for (const Picture& picture : pictures_)
@@ -620,13 +640,29 @@ bool Model::owes_decisions() const {
   return false;
 }
 
-// Every owed picture is decided as video without a cut, in picture order. The sequence and
-// the numbering go on, so the first standalone picture keeps its predecessor.
+std::vector<unsigned> Model::owed() const {
+  std::vector<unsigned> list;
+  if (!owes_decisions()) return list;
+  for (size_t i = 0; i < pictures_.size(); ++i)
+    if (pictures_[i].settings.stripe_mode && !pictures_[i].decided)
+      list.push_back(static_cast<unsigned>(i));
+  return list;
+}
+
+bool Model::settled(unsigned pic) const {
+  if (!settings_known(pic)) throw std::out_of_range("settled: picture not started");
+  return pictures_[pic].settled;
+}
+
+// Every owed picture is decided as video without a cut, in picture order. The decisions
+// taken so far stay, and the sequence and the numbering go on, so the first standalone
+// picture keeps its predecessor.
 void Model::settle_owed() {
   ++settles_;
   for (Picture& picture : pictures_) {
     if (!picture.settings.stripe_mode || picture.decided) continue;
     picture.decided = true;
+    picture.settled = true;
     picture.decision = Decision();
     picture.decision.pic = picture.number;
   }
@@ -646,6 +682,7 @@ bool Model::captured_as_leader(uint16_t number) const {
 // captured picture is r without a predecessor
 void Model::take_restart() {
   restart_held_ = false;
+  reset_flag_ = false;
   ++restarts_;
   for (Picture& picture : pictures_) {
     if (picture.decided) continue;

@@ -4801,14 +4801,19 @@ static void test_cadence_leave_stripe() {
             !leader.decided(10) && leader.decided(9),
         "picture 17 owes its decision after the set applies at 18");
 
-  // A flagged chain record after the apply is taken as standalone
+  // A flagged chain record of an owed picture after the apply asks for a restart
   const size_t before = sent.size();
+  check(leader.owed() == std::vector<unsigned>{10}, "picture 17 is the one owed");
   chain(10, true);
-  bool restart_sent = false;
-  for (size_t i = before; i < sent.size(); ++i) restart_sent |= sent[i].restart;
-  check(!restart_sent && sent.size() == before + 1 && sent.back().pic == 17 &&
-            leader.decided(10) && !leader.owes_decisions() && leader.settles() == 0,
-        "the flagged chain record of 17 after the apply sends its decision and no restart");
+  bool decision_of_17 = false;
+  for (size_t i = before; i < sent.size(); ++i) decision_of_17 |= !sent[i].restart && !sent[i].apply;
+  check(sent.size() == before + 1 && sent[before].restart && !sent[before].apply &&
+            sent[before].pic == 25 && !decision_of_17,
+        "the flagged chain record of 17 after the apply sends restart 25 and no decision");
+  check(video(leader, 10) && leader.settled(10) && !leader.settled(9) &&
+            !leader.owes_decisions() && leader.settles() == 1 && leader.restarts() == 1 &&
+            leader.link_errors() == 0,
+        "restart 25 settles 17 as video in the former leader");
 
   // A restart asked for before the apply leaves after it and settles the owed picture
   Model second;
@@ -4855,6 +4860,257 @@ static void test_cadence_leave_stripe() {
   check(!second.owes_decisions() && second.settles() == 1 && video(second, 10) &&
             second.has_predecessor(11) && second.number_of(12) == 19 && second.decided(11),
         "the former leader takes its restart, decides 17 as video and keeps its own decisions");
+}
+
+// Resets while the chain leaves stripe mode: the leader's reset record, the restart bit of a
+// reset instance in either mode, and the restarts of a former leader for the flagged chain
+// records of pictures it owes
+static void test_cadence_reset_leave() {
+  std::mt19937 rng(103);
+  const unsigned width = 64, height = 16;
+  auto picture = [&](Model& m) { feed(m, beats_of(random_source(width, height, rng))); };
+  auto video = [](const Model& m, unsigned pic) {
+    return m.decided(pic) && m.decision(pic).cadence == CadVideo && !m.decision(pic).cut &&
+           m.decision(pic).pic == m.number_of(pic);
+  };
+  auto restart_record = [](uint16_t r) {
+    Decision d;
+    d.restart = true;
+    d.pic = r;
+    return d;
+  };
+  auto decision_of = [](uint16_t pic) {
+    Decision d;
+    d.pic = pic;
+    return d;
+  };
+  auto apply_of = [](uint16_t pic) {
+    Decision d;
+    d.apply = true;
+    d.apply_pic = pic;
+    return d;
+  };
+  const Decision reset = reset_record();
+
+  // RECORD
+  check(pack_decision(reset) == ((uint64_t{1} << 17) | 1) &&
+            is_reset_record(unpack_decision(pack_decision(reset))) &&
+            !is_reset_record(restart_record(8)) && !is_reset_record(apply_of(8)),
+        "the reset record has restart and apply set and every other field zero");
+
+  // RESTART BIT OF A STANDALONE INSTANCE
+  Settings alone = small_settings(width, height);
+  Model standalone;
+  check(standalone.restart_flag() && standalone.reset_flag(), "a model leaves reset flagged");
+  check(standalone.commit(alone) == 0, "standalone settings accepted");
+  standalone.set_enable(true);
+  for (unsigned n = 0; n < 3; ++n) picture(standalone);
+  check(standalone.record_restart(0) && standalone.record_restart(2) && standalone.restart_flag(),
+        "standalone records carry the restart bit from reset on");
+  standalone.link_record(reset);
+  check(standalone.link_errors() == 0 && standalone.settles() == 0 && standalone.restarts() == 0 &&
+            !standalone.apply_at_once(),
+        "a standalone instance that owes nothing ignores the reset record without an error");
+  picture(standalone);
+  check(standalone.number_of(3) == 3 && standalone.has_predecessor(3) &&
+            standalone.record_restart(3),
+        "the reset record leaves the sequence and the bit of a standalone instance alone");
+  standalone.reset();
+  check(standalone.reset_flag() && standalone.captured() == 0, "reset flags the model again");
+
+  // RESET RECORD IN A FOLLOWER THAT OWES
+  // Decisions of 8 to 14 are queued, the set that clears STRIPE_MODE applies at 16 and 15 is
+  // owed when the leader is reset
+  Settings stripe = small_settings(width, height);
+  stripe.rings[RingDec].count = 8;
+  stripe.rings[RingProc].count = 8;
+  stripe.stripe_mode = stripe.chain_first = true;
+  Settings plain = stripe;
+  plain.stripe_mode = plain.chain_first = false;
+  Model follower;
+  check(follower.commit(stripe) == 0, "stripe settings accepted");
+  follower.set_enable(true);
+  picture(follower);
+  check(follower.record_restart(0), "picture 0 in stripe mode is flagged");
+  follower.link_record(reset);
+  check(follower.link_errors() == 0 && follower.settles() == 0,
+        "in stripe mode before its first restart the reset record is ignored");
+  follower.link_record(restart_record(8));
+  for (unsigned n = 0; n < 8; ++n) picture(follower);
+  check(follower.number_of(1) == 8 && !follower.record_restart(1) && !follower.reset_flag(),
+        "after the first restart the own records carry no bit");
+  for (uint16_t pic = 8; pic < 15; ++pic) {
+    Decision d = decision_of(pic);
+    d.cut = pic == 14;
+    follower.link_record(d);
+  }
+  check(follower.commit(plain) == 0, "standalone settings accepted");
+  follower.link_record(apply_of(16));
+  picture(follower);
+  picture(follower);
+  check(follower.number_of(9) == 16 && !follower.settings_of(9).stripe_mode &&
+            follower.settings_of(8).stripe_mode && follower.owed() == std::vector<unsigned>{8},
+        "the set applies at 16 and 15 is owed");
+  const unsigned outputs_before = follower.outputs_made();
+  follower.link_record(reset);
+  bool kept = true;
+  for (unsigned pic = 1; pic < 8; ++pic)
+    kept &= follower.decided(pic) && follower.decision(pic).pic == pic + 7 &&
+            follower.decision(pic).cut == (pic == 7) && !follower.settled(pic);
+  check(kept, "the reset record keeps the decisions of 8 to 14, the cut of 14 with them");
+  check(video(follower, 8) && follower.settled(8) && !follower.owes_decisions() &&
+            follower.owed().empty() && follower.settles() == 1 && follower.restarts() == 1 &&
+            follower.link_errors() == 0,
+        "the reset record decides 15 as video without an error");
+  check(follower.has_predecessor(9) && follower.number_of(10) == 17 &&
+            follower.outputs_made() > outputs_before,
+        "the sequence and the numbering go on and the outputs of 15 follow");
+  check(!follower.record_restart(9) && !follower.record_restart(10),
+        "standalone records after leaving carry no bit");
+  follower.link_record(decision_of(15));
+  follower.link_record(reset);
+  check(video(follower, 8) && follower.link_errors() == 0 && follower.settles() == 1,
+        "records after the settle are ignored without an error");
+
+  // APPLY HELD IN STRIPE MODE
+  // The apply of 20 is held when the reset record comes. It is taken at the next start of
+  // picture, 13, and the set that clears STRIPE_MODE settles 10 to 12 at once.
+  Model held;
+  check(held.commit(stripe) == 0, "stripe settings accepted");
+  held.set_enable(true);
+  picture(held);
+  held.link_record(restart_record(8));
+  for (unsigned n = 0; n < 4; ++n) picture(held);
+  held.link_record(decision_of(8));
+  held.link_record(decision_of(9));
+  check(held.commit(plain) == 0, "standalone settings accepted");
+  held.link_record(apply_of(20));
+  picture(held);
+  check(held.settings_of(5).stripe_mode && held.number_of(5) == 12 && !held.apply_at_once(),
+        "the apply of 20 is held at 12");
+  held.link_record(reset);
+  check(held.apply_at_once() && held.settles() == 0 && held.link_errors() == 0,
+        "a reset record frees the held apply");
+  picture(held);
+  check(!held.settings_of(6).stripe_mode && held.number_of(6) == 13 && !held.apply_at_once() &&
+            !held.pending(),
+        "the apply is taken at 13, before its apply_pic");
+  check(held.decided(1) && !held.settled(1) && held.decided(2) && !held.settled(2) &&
+            video(held, 3) && video(held, 4) && video(held, 5) && held.settled(5) &&
+            !held.owes_decisions() && held.settles() == 1 && held.link_errors() == 0,
+        "the set clears STRIPE_MODE and settles 10 to 12 at once");
+  check(held.has_predecessor(6) && held.restarts() == 1, "13 keeps its predecessor");
+
+  // A set that keeps stripe mode applies early and settles nothing
+  Model keeps;
+  check(keeps.commit(stripe) == 0, "stripe settings accepted");
+  keeps.set_enable(true);
+  picture(keeps);
+  keeps.link_record(restart_record(8));
+  for (unsigned n = 0; n < 3; ++n) picture(keeps);
+  keeps.link_record(reset);
+  keeps.link_record(decision_of(8));
+  check(keeps.decided(1) && keeps.link_errors() == 0 && !keeps.apply_at_once(),
+        "in stripe mode without an apply the reset record is ignored");
+  Settings faster = stripe;
+  faster.rate_out = 180;
+  check(keeps.commit(faster) == 0, "new rate accepted");
+  keeps.link_record(apply_of(19));
+  keeps.link_record(reset);
+  picture(keeps);
+  check(keeps.settings_of(4).stripe_mode && keeps.settings_of(4).rate_out == 180 &&
+            keeps.settings_of(3).rate_out == 120 && !keeps.owes_decisions() &&
+            keeps.settles() == 0 && keeps.link_errors() == 0,
+        "a held apply of a stripe set is taken at 11 and nothing is settled");
+
+  // FORMER LEADER AND A RESET NEIGHBOUR
+  // The leader is not first in the chain. The set that clears STRIPE_MODE applies at 18 with
+  // 17 owed. The upstream neighbour is then reset and committed standalone, so its records
+  // are flagged, and the leader's record of 17 carries its bit.
+  Settings leading = stripe;
+  leading.chain_first = false;
+  leading.leader = true;
+  Model leader;
+  std::vector<Decision> sent;
+  auto deliver = [&]() {
+    Decision d;
+    while (leader.pop_sent_restart(d) || leader.pop_sent_apply(d) || leader.pop_sent_decision(d)) {
+      sent.push_back(d);
+      leader.link_record(d);
+    }
+  };
+  check(leader.commit(leading) == 0, "leader settings accepted");
+  leader.set_enable(true);
+  picture(leader);
+  leader.chain_record(leader.stats(0), leader.record_restart(0));
+  deliver();
+  check(sent.size() == 1 && sent[0].restart && sent[0].pic == 8, "start-up restart 8");
+  for (unsigned pic = 1; pic < 3; ++pic) {
+    picture(leader);
+    leader.chain_record(leader.stats(pic), false);
+    deliver();
+  }
+  picture(leader);
+  check(leader.commit(plain) == 0, "standalone settings accepted");
+  deliver();
+  check(sent.back().apply && sent.back().apply_pic == 18, "the leader announces 18");
+  for (unsigned pic = 4; pic < 11; ++pic) picture(leader);
+  for (unsigned pic = 3; pic < 10; ++pic) {
+    leader.chain_record(leader.stats(pic), false);
+    deliver();
+  }
+  picture(leader);
+  check(leader.number_of(11) == 18 && !leader.settings_of(11).stripe_mode &&
+            leader.owed() == std::vector<unsigned>{10},
+        "the set applies at 18 with 17 owed");
+
+  Model neighbour;
+  check(neighbour.commit(alone) == 0, "neighbour settings accepted");
+  neighbour.set_enable(true);
+  picture(neighbour);
+  const bool upstream = neighbour.record_restart(0);
+  check(upstream, "the reset neighbour flags its standalone record");
+
+  // Two flagged records before the restart leaves ask for one restart
+  const size_t steps = leader.cad_steps().size();
+  leader.chain_record(leader.stats(10), leader.record_restart(10) || upstream);
+  leader.chain_record(leader.stats(10), true);
+  check(leader.cad_steps().size() == steps + 1 && leader.cad_steps().back().flush,
+        "the flagged record of an owed picture flushes the detector");
+  const size_t before = sent.size();
+  deliver();
+  bool decision_sent = false;
+  for (size_t i = before; i < sent.size(); ++i) decision_sent |= !sent[i].restart;
+  check(sent.size() == before + 1 && sent[before].restart && sent[before].pic == 25 &&
+            !decision_sent,
+        "the former leader sends restart 25 for the flagged record of 17, once");
+  check(video(leader, 10) && leader.settled(10) && !leader.owes_decisions() &&
+            leader.settles() == 1 && leader.link_errors() == 0,
+        "restart 25 settles 17 as video");
+
+  // The bit of a standalone picture's record leaves the detector and the link alone
+  picture(leader);
+  const size_t later = leader.cad_steps().size();
+  leader.chain_record(leader.stats(11), true);
+  check(leader.cad_steps().size() == later && !leader.sends_pending(),
+        "a flagged record of a standalone picture asks for nothing");
+
+  // LEADER IN STRIPE MODE, PICTURE CAPTURED STANDALONE
+  Model entered;
+  check(entered.commit(alone) == 0, "standalone settings accepted");
+  entered.set_enable(true);
+  picture(entered);
+  picture(entered);
+  check(entered.commit(leading) == 0, "leader settings accepted");
+  picture(entered);
+  const size_t fed = entered.cad_steps().size();
+  entered.chain_record(entered.stats(1), true);
+  check(entered.cad_steps().size() == fed && !entered.sends_pending(),
+        "a flagged chain record of a picture captured standalone leaves the leader unchanged");
+  entered.chain_record(entered.stats(2), entered.record_restart(2));
+  Decision first;
+  check(entered.pop_sent_restart(first) && first.pic == 10,
+        "the flagged record of picture 2, in stripe mode, asks for restart 10");
 }
 
 // 3:2 fields of a panning texture: the lock holds fields back, and ENABLE low flushes them
@@ -5084,6 +5340,7 @@ int main() {
   group("cadence: stripe link", test_cadence_stripes);
   group("cadence: applies in stripe mode", test_cadence_apply);
   group("cadence: leaving stripe mode", test_cadence_leave_stripe);
+  group("cadence: resets while leaving stripe mode", test_cadence_reset_leave);
   group("film in the passes", test_film_passes);
   group("buffers seen", test_buffers_seen);
   group("run time", test_speed);
