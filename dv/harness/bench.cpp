@@ -636,15 +636,34 @@ void Instance::check_counters(uint32_t err_mask) {
     check(buffers > 0, "no R or P buffer of a processed picture left to compare with the model");
   }
 
-  // Standalone statistics on the link, record i of captured picture i
+  // Standalone statistics on the link, one record per captured picture in capture order.
+  // Once owed pictures are settled, the records of those not yet sent are dropped.
   if (!bench_.chain() && own_records) {
-    check(link_records.size() == captured, "%zu link statistics records, %u pictures captured",
-          link_records.size(), captured);
-    for (unsigned pic = 0; pic < link_records.size(); ++pic) {
-      const std::vector<uint8_t>& record = link_records[pic];
-      std::vector<uint8_t> expected_record = memc::pack_link_stats(model->stats(pic), model->record_restart(pic));
-      check(expected_record == record, "link statistics of picture %u differ from the model", pic);
+    unsigned pic = 0, dropped = 0;
+    auto pass_settled = [&](unsigned number, bool any) {
+      while (pic < captured && model->settled(pic) && (any || model->number_of(pic) != number)) {
+        ++pic;
+        ++dropped;
+      }
+    };
+    for (size_t n = 0; n < link_records.size(); ++n) {
+      const std::vector<uint8_t>& record = link_records[n];
+      pass_settled(record_pic(record), false);
+      check(pic < captured, "link statistics record %zu of picture %u, the model has %u "
+            "pictures captured, %u settled records passed over", n, record_pic(record), captured,
+            dropped);
+      const std::vector<uint8_t> expected_record =
+          memc::pack_link_stats(model->stats(pic), model->record_restart(pic));
+      bool restart = false;
+      memc::unpack_link_stats(record, &restart);
+      check(expected_record == record, "link statistics record %zu differs from the model's of "
+            "picture %u (number %u, restart bit %d, model %d)", n, pic, model->number_of(pic),
+            restart, model->record_restart(pic));
+      ++pic;
     }
+    pass_settled(0, true);
+    check(pic == captured, "%zu link statistics records, %u pictures captured, of which %u were "
+          "settled without a record", link_records.size(), captured, dropped);
   }
 }
 
@@ -1253,16 +1272,7 @@ void Instance::sample(uint64_t cycle, bool out_of_reset) {
           cycle, *p.s_vid_tready, *p.m_vid_tvalid, *p.awvalid, *p.wvalid, *p.arvalid, *p.rready,
           *p.bready, *p.pready, *p.irq, *p.stats_valid_o, *p.decision_valid_o);
   }
-  if (out_of_reset && *p.decision_valid_o) {
-    check(bench_.chain() || bench_.link_loopback, "link_decision_valid_o high in a standalone "
-          "instance");
-    link_decisions.push_back(memc::unpack_decision(*p.decision_o));
-    if (bench_.link_models) {
-      check(index == bench_.leader_index(), "instance %d sends a link record %s", index,
-            describe_decision(link_decisions.back()).c_str());
-      bench_.leader_record(link_decisions.back(), cycle);
-    }
-  }
+  if (out_of_reset) sample_decision(cycle);
   if (p.fbm_rst_n) sample_fbm(cycle);
   source.sample(p);
   sink.sample(p, cycle, out_of_reset);
@@ -1273,6 +1283,39 @@ void Instance::sample(uint64_t cycle, bool out_of_reset) {
     link_records.push_back(wide_bytes(*p.stats_o, memc::LinkStatsBits));
     if (cad_tracking && !bench_.chain()) cad_reads_due_.push_back({cycle + kCadSettle, link_records.size() - 1});
     if (bench_.link_models) bench_.chain_stats(index, link_records.back());
+  }
+}
+
+// One reset record in cycle 5 of the release and none after it. Any other record leaves
+// the leader of a chain, or a single instance whose output loops back.
+void Instance::sample_decision(uint64_t cycle) {
+  const bool valid = *p.decision_valid_o;
+  const memc::Decision record = memc::unpack_decision(*p.decision_o);
+  const bool leader_link = bench_.link_models && index == bench_.leader_index() &&
+                           (bench_.chain() || bench_.link_loopback);
+  if (cycle == reset_record_cycle_) {
+    check(valid, "instance %d: link_decision_valid_o low in cycle 5 of the release of reset, "
+          "where the reset record is sent", index);
+    check(*p.decision_o == memc::pack_decision(memc::reset_record()), "instance %d: the reset "
+          "record in cycle 5 of the release is %s, expected restart and apply set and every "
+          "other field zero", index, describe_decision(record).c_str());
+    link_decisions.push_back(record);
+    if (leader_link) bench_.link_due_.push_back({cycle + 1, record});
+    return;
+  }
+  if (!valid) return;
+  const uint64_t after = cycle - (reset_record_cycle_ - Bench::kResetRelease);
+  check(!memc::is_reset_record(record), "instance %d sends the reset record %s in cycle %" PRIu64
+        " of the release of reset, expected in cycle 5 alone", index,
+        describe_decision(record).c_str(), after + 1);
+  check(bench_.chain() || bench_.link_loopback, "link_decision_valid_o high in a standalone "
+        "instance, record %s in cycle %" PRIu64 " of the release of reset",
+        describe_decision(record).c_str(), after + 1);
+  link_decisions.push_back(record);
+  if (bench_.link_models) {
+    check(index == bench_.leader_index(), "instance %d sends a link record %s", index,
+          describe_decision(record).c_str());
+    bench_.leader_record(record, cycle);
   }
 }
 
@@ -1480,6 +1523,7 @@ void Bench::reset_instance(int i, unsigned cycles) {
   run(cycles);
   own_rst_n_[i] = true;
   own_release_[i] = cycle_;
+  instances_[i]->reset_record_cycle_ = cycle_ + kResetRelease;
   run(kResetRelease - 1);
   idle_ = 0;
 }
@@ -1512,7 +1556,7 @@ void Bench::leader_record(const memc::Decision& record, uint64_t cycle) {
   memc::Model& leader = *instances_[leader_index()]->model;
   memc::Decision want;
   bool have = false;
-  const char* kind = "record with restart and apply";
+  const char* kind = "reset record";
   if (record.restart && !record.apply) {
     kind = "restart";
     have = leader.pop_sent_restart(want);
@@ -1683,6 +1727,7 @@ void Bench::reset(unsigned cycles, bool mid_traffic) {
   run(cycles);
   rst_n_ = true;
   reset_release_ = cycle_;
+  for (auto& instance : instances_) instance->reset_record_cycle_ = cycle_ + kResetRelease;
   run(kResetRelease - 1);
   idle_ = 0;
 }

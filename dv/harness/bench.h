@@ -415,7 +415,10 @@ class Instance {
   std::vector<memc::Beat> accepted_beats;
   uint64_t first_input_cycle = 0;
   std::vector<std::vector<uint8_t>> link_records;  // link_stats_o at each valid
-  std::vector<memc::Decision> link_decisions;       // link_decision_o at each valid
+  std::vector<memc::Decision> link_decisions;       // link_decision_o at each valid, reset records too
+
+  // Cycle 5 of the last release of reset, in which link_decision_o must carry the reset record
+  uint64_t reset_record_cycle() const { return reset_record_cycle_; }
 
   // Stripe models: a chain record for the leader's model and a link record for every model,
   // in input order
@@ -458,6 +461,9 @@ class Instance {
 
   Bench& bench_;
   std::vector<Event> events_;  // model calls in input order
+  uint64_t reset_record_cycle_ = 0;  // set by Bench at each release
+  void sample_decision(uint64_t cycle);
+  friend class Bench;
   bool picture_open_ = false;
   uint32_t drop_count_ = 0;
   bool drop_query_ = false, commit_hold_ = false;
@@ -574,7 +580,13 @@ class Bench {
   // With link_loopback, link_decision_o of a single instance drives its own link_decision_i,
   // so it leads a chain of one and, with link_models set, its model takes the leader's part.
   // Otherwise send_decision puts a record on link_decision_i for one cycle, the next one
-  // free, and the model takes it at the edge from which memc_dec_link offers it.
+  // free, and the model takes it at the edge from which memc_dec_link offers it. A test plays
+  // the reset record of a leader with send_decision(memc::reset_record()).
+  //
+  // Every instance sends one reset record, in cycle 5 of each release of its reset, and no
+  // other record while it is standalone. With link_models set, the reset record of the
+  // leader (or of a single instance with link_loopback) reaches the models like its other
+  // records.
   bool link_loopback = false;
   void send_decision(const memc::Decision& record) { decisions_in_.push_back(record); }
   bool decisions_waiting() const { return !decisions_in_.empty(); }
