@@ -521,7 +521,6 @@ void Model::start_picture(const Beat& beat) {
     new_sequence = true;
   }
   bool apply = has_pending_ && (!configured_ || !current_.stripe_mode);
-  const bool at_once = apply_now_;
   if (configured_ && current_.stripe_mode && apply_held_ &&
       (apply_now_ || !pic_before(next_number_, apply_pic_))) {
     apply_held_ = apply_now_ = false;
@@ -541,9 +540,6 @@ void Model::start_picture(const Beat& beat) {
       expecting_ = false;
       leader_dropping_ = current_.leader;
     }
-
-    // the apply freed by a reset record settles what the set leaves owed
-    if (at_once && owes_decisions()) settle_owed();
   }
   if (new_sequence) {
     flush_detector();
@@ -653,7 +649,7 @@ void Model::finish_picture() {
   picture.stats = picture_stats(dec, prev_valid ? &decs_.at(pic - 1) : nullptr,
                                 same_valid ? &decs_.at(pic - 2) : nullptr);
   picture.stats.pic = picture.number;
-  picture.restart_bit = reset_flag_ || (picture.settings.stripe_mode && restart_flag_);
+  picture.restart_bit = picture.settings.stripe_mode && restart_flag_;
   decs_[pic] = std::move(dec);
   picture.complete = true;
   const Ring* rings = picture.settings.rings;

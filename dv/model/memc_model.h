@@ -125,6 +125,11 @@ PicStats unpack_stats_words(const std::vector<uint32_t>&);
 std::vector<uint8_t> pack_link_stats(const PicStats&, bool restart);  // 59 bytes
 PicStats unpack_link_stats(const std::vector<uint8_t>&, bool* restart = nullptr);
 
+// Reset record of the statistics link: the restart bit alone. A picture counts every sample
+// in one bin, so a flagged record with an empty histogram is a reset record.
+std::vector<uint8_t> reset_stats_record();
+bool is_reset_stats(const std::vector<uint8_t>&);
+
 struct ErrFlags {
   unsigned short_line = 0, long_line = 0, early_sop = 0, stray = 0;
 };
@@ -495,7 +500,7 @@ constexpr unsigned DecisionBits = 42;
 uint64_t pack_decision(const Decision&);
 Decision unpack_decision(uint64_t bits);
 
-// Reset record: restart and apply set, every other field zero
+// Reset record of the decision link: restart and apply set, every other field zero
 Decision reset_record();
 inline bool is_reset_record(const Decision& d) { return d.restart && d.apply; }
 
@@ -750,9 +755,8 @@ class Model {
 
   // Stripe mode. chain_record feeds the leader's detector with the chain sum of one picture
   // (a flush when restart is set) and returns the decisions it releases, which the harness
-  // passes to link_record of every instance, the leader's own included. The chain record of
-  // a picture captured standalone is ignored, because the detector took that picture at its
-  // capture. link_record also takes the leader's reset record.
+  // passes to link_record of every instance, the leader's own included. link_record also
+  // takes the leader's reset record.
   CadStep chain_record(const PicStats& sum, bool restart);
   void link_record(const Decision&);
 
@@ -760,32 +764,28 @@ class Model {
   // seam check: its own detector gets nothing, and link_record takes every decision of a
   // picture it holds and every restart, whatever the order, and ignores applies.
   void set_external_decisions(bool on) { external_ = on; }
-
-  // Own records carry the restart bit from reset until the first restart is taken, in
-  // either mode, and in stripe mode also after a drop, a pad or stray beats
-  bool restart_flag() const {
-    return reset_flag_ || (configured_ && current_.stripe_mode && restart_flag_);
-  }
-  bool reset_flag() const { return reset_flag_; }  // no restart taken since reset
-
+  bool restart_flag() const { return restart_flag_; }  // own records carry the restart bit
   // Restart bit of the own record of pic as its capture completes. A record that leaves
-  // after the set that clears STRIPE_MODE is applied carries no bit from stripe mode, and a
-  // standalone instance ORs a flagged upstream record into its next record of a picture
-  // captured in stripe mode. The model cannot tell either, because it does not see when a
-  // record leaves nor the records on link_stats_i.
+  // after the set that clears STRIPE_MODE is applied carries no bit of its own, and a
+  // flagged upstream record (a reset record among them) is ORed into the next record of a
+  // picture captured in stripe mode. The model cannot tell either, because it does not see
+  // when a record leaves nor the records on link_stats_i.
   bool record_restart(unsigned pic) const;
   int cad_step_of(unsigned pic) const;  // index in cad_steps() of the picture's record, -1 if none
   unsigned link_errors() const { return link_errors_; }  // records that set ERR_STATUS.LINK
   unsigned restarts() const { return restarts_; }        // restarts taken
-  unsigned settles() const { return settles_; }          // settles of owed pictures
+  unsigned settles() const { return settles_; }          // settles of either kind
 
   // Standalone after stripe mode, with pictures captured in stripe mode still undecided. A
-  // restart or a reset record on the link then decides them as video (a settle). A former
-  // leader sends a restart that waited at its apply, and one for every flagged chain record
-  // of a picture it owes.
+  // restart or a reset record on the link then decides them as video (a settle), and their
+  // records not yet sent are dropped. A former leader sends a restart that waited at its
+  // apply, and one for every flagged chain record of a picture it owes. In stripe mode a
+  // reset record that finds an apply held settles every started picture and frees the
+  // apply for the next start of picture.
   bool owes_decisions() const;
   std::vector<unsigned> owed() const;  // capture indices of the owed pictures, in order
-  bool settled(unsigned pic) const;    // decided by a settle, so its record may be dropped
+  bool settled(unsigned pic) const;       // decided as video by a settle of either kind
+  bool owed_settled(unsigned pic) const;  // settled while owed, so its record may be dropped
   bool apply_at_once() const { return apply_now_; }  // held apply taken at the next start
 
   // Leader: the records it must send, each kind in its own order. The sender puts a
@@ -840,6 +840,7 @@ class Model {
     Decision decision;
     bool restart_bit = false;  // own record flagged for a restart
     bool settled = false;      // decided as video by a settle
+    bool owed_settled = false;
     int cad_step = -1;
     bool chain_fed = false;    // leader: its chain record reached the detector
     int ero_index = -1;
@@ -894,7 +895,7 @@ class Model {
   void run_passes();
   void take_restart();
   void take_reset_record();
-  void settle_owed();
+  void settle(bool owed);
   void estimate(size_t pic);
   void post_process(size_t pic);
   void process(size_t pic, bool weave);
@@ -976,7 +977,6 @@ class Model {
   size_t span_sequence_ = 0;  // run_start of the pair that spanned it
 
   // STRIPE LINK
-  bool reset_flag_ = true;
   bool restart_flag_ = false;
   bool restart_held_ = false;
   uint16_t restart_pic_ = 0;

@@ -486,6 +486,17 @@ std::vector<uint8_t> pack_link_stats(const PicStats& stats, bool restart) {
   return bytes;
 }
 
+std::vector<uint8_t> reset_stats_record() { return pack_link_stats(PicStats(), true); }
+
+bool is_reset_stats(const std::vector<uint8_t>& bytes) {
+  bool restart = false;
+  const PicStats stats = unpack_link_stats(bytes, &restart);
+  if (!restart) return false;
+  for (uint32_t bin : stats.hist)
+    if (bin) return false;
+  return true;
+}
+
 PicStats unpack_link_stats(const std::vector<uint8_t>& bytes, bool* restart) {
   if (restart) *restart = bytes.size() > StatsBits / 8 && ((bytes[StatsBits / 8] >> (StatsBits % 8)) & 1);
   std::vector<uint8_t> plain(bytes.begin(), bytes.begin() + std::min(bytes.size(), size_t{StatsBytes}));
@@ -527,7 +538,6 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
     if (held == pictures_.size() || !captured_as_leader(sum.pic)) return CadStep{};
     if (pictures_[held].decided || !owes_decisions()) restart = false;
   }
-  if (held < pictures_.size() && !pictures_[held].settings.stripe_mode) return CadStep{};
 
   if (restart) {
     const bool stale = restart_sent_ && pic_before(sum.pic, last_restart_);
@@ -582,7 +592,7 @@ void Model::link_record(const Decision& d) {
     if (d.apply && !d.restart) apply_in_flight_ = false;
     if (!owes_decisions() || (d.apply && !d.restart)) return;
     if (d.restart && !d.apply) {
-      settle_owed();
+      settle(true);
       return;
     }
   }
@@ -622,15 +632,20 @@ void Model::link_record(const Decision& d) {
   evict();
 }
 
-// The leader's reset record settles what an instance owes. In stripe mode a held apply is
-// taken at the next start of picture, and nothing else changes.
+// The leader's reset record settles what an instance owes. In stripe mode with an apply
+// held it settles every started picture, and the apply is taken at the next start of
+// picture. A held restart is still taken there first, which changes no decision, because
+// every picture it would decide is decided as video here already.
 void Model::take_reset_record() {
   if (external_) return;
   if (owes_decisions()) {
-    settle_owed();
+    settle(true);
     return;
   }
-  if (configured_ && current_.stripe_mode && apply_held_) apply_now_ = true;
+  if (configured_ && current_.stripe_mode && apply_held_) {
+    apply_now_ = true;
+    settle(false);
+  }
 }
 
 bool Model::owes_decisions() const {
@@ -654,15 +669,21 @@ bool Model::settled(unsigned pic) const {
   return pictures_[pic].settled;
 }
 
-// Every owed picture is decided as video without a cut, in picture order. The decisions
-// taken so far stay, and the sequence and the numbering go on, so the first standalone
-// picture keeps its predecessor.
-void Model::settle_owed() {
+bool Model::owed_settled(unsigned pic) const {
+  if (!settings_known(pic)) throw std::out_of_range("owed_settled: picture not started");
+  return pictures_[pic].owed_settled;
+}
+
+// Every owed picture, or in stripe mode every started one, is decided as video without a
+// cut, in picture order. The decisions taken so far stay, and the sequence and the
+// numbering go on, so the next picture keeps its predecessor.
+void Model::settle(bool owed) {
   ++settles_;
   for (Picture& picture : pictures_) {
-    if (!picture.settings.stripe_mode || picture.decided) continue;
+    if (picture.decided || (owed && !picture.settings.stripe_mode)) continue;
     picture.decided = true;
     picture.settled = true;
+    picture.owed_settled = owed;
     picture.decision = Decision();
     picture.decision.pic = picture.number;
   }
@@ -682,7 +703,6 @@ bool Model::captured_as_leader(uint16_t number) const {
 // captured picture is r without a predecessor
 void Model::take_restart() {
   restart_held_ = false;
-  reset_flag_ = false;
   ++restarts_;
   for (Picture& picture : pictures_) {
     if (picture.decided) continue;

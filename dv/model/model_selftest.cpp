@@ -4810,7 +4810,7 @@ static void test_cadence_leave_stripe() {
   check(sent.size() == before + 1 && sent[before].restart && !sent[before].apply &&
             sent[before].pic == 25 && !decision_of_17,
         "the flagged chain record of 17 after the apply sends restart 25 and no decision");
-  check(video(leader, 10) && leader.settled(10) && !leader.settled(9) &&
+  check(video(leader, 10) && leader.owed_settled(10) && !leader.settled(9) &&
             !leader.owes_decisions() && leader.settles() == 1 && leader.restarts() == 1 &&
             leader.link_errors() == 0,
         "restart 25 settles 17 as video in the former leader");
@@ -4862,9 +4862,8 @@ static void test_cadence_leave_stripe() {
         "the former leader takes its restart, decides 17 as video and keeps its own decisions");
 }
 
-// Resets while the chain leaves stripe mode: the leader's reset record, the restart bit of a
-// reset instance in either mode, and the restarts of a former leader for the flagged chain
-// records of pictures it owes
+// Resets while the chain leaves stripe mode: the reset records of both links, and the
+// restarts of a former leader for the flagged chain records of pictures it owes
 static void test_cadence_reset_leave() {
   std::mt19937 rng(103);
   const unsigned width = 64, height = 16;
@@ -4892,31 +4891,40 @@ static void test_cadence_reset_leave() {
   };
   const Decision reset = reset_record();
 
-  // RECORD
+  // RECORDS
   check(pack_decision(reset) == ((uint64_t{1} << 17) | 1) &&
             is_reset_record(unpack_decision(pack_decision(reset))) &&
             !is_reset_record(restart_record(8)) && !is_reset_record(apply_of(8)),
         "the reset record has restart and apply set and every other field zero");
+  const std::vector<uint8_t> reset_stats = reset_stats_record();
+  std::vector<uint8_t> expected_stats((LinkStatsBits + 7) / 8, 0);
+  expected_stats[LinkStatsBits / 8] = 1u << ((LinkStatsBits - 1) % 8);
+  check(reset_stats == expected_stats && is_reset_stats(reset_stats),
+        "the reset record of the statistics link is bit 466 alone");
+  PicStats one_sample;
+  one_sample.hist[15] = 1;
+  bool flag = false;
+  unpack_link_stats(reset_stats, &flag);
+  check(flag && !is_reset_stats(pack_link_stats(one_sample, true)) &&
+            !is_reset_stats(pack_link_stats(PicStats(), false)),
+        "a flagged record with a sample, or an unflagged empty one, is no reset record");
 
-  // RESTART BIT OF A STANDALONE INSTANCE
+  // STANDALONE INSTANCE
   Settings alone = small_settings(width, height);
   Model standalone;
-  check(standalone.restart_flag() && standalone.reset_flag(), "a model leaves reset flagged");
   check(standalone.commit(alone) == 0, "standalone settings accepted");
   standalone.set_enable(true);
   for (unsigned n = 0; n < 3; ++n) picture(standalone);
-  check(standalone.record_restart(0) && standalone.record_restart(2) && standalone.restart_flag(),
-        "standalone records carry the restart bit from reset on");
+  check(!standalone.record_restart(0) && !standalone.record_restart(2) &&
+            !standalone.restart_flag(),
+        "standalone own records carry no restart bit after reset");
   standalone.link_record(reset);
   check(standalone.link_errors() == 0 && standalone.settles() == 0 && standalone.restarts() == 0 &&
             !standalone.apply_at_once(),
         "a standalone instance that owes nothing ignores the reset record without an error");
   picture(standalone);
-  check(standalone.number_of(3) == 3 && standalone.has_predecessor(3) &&
-            standalone.record_restart(3),
-        "the reset record leaves the sequence and the bit of a standalone instance alone");
-  standalone.reset();
-  check(standalone.reset_flag() && standalone.captured() == 0, "reset flags the model again");
+  check(standalone.number_of(3) == 3 && standalone.has_predecessor(3),
+        "the reset record leaves the sequence of a standalone instance alone");
 
   // RESET RECORD IN A FOLLOWER THAT OWES
   // Decisions of 8 to 14 are queued, the set that clears STRIPE_MODE applies at 16 and 15 is
@@ -4937,7 +4945,7 @@ static void test_cadence_reset_leave() {
         "in stripe mode before its first restart the reset record is ignored");
   follower.link_record(restart_record(8));
   for (unsigned n = 0; n < 8; ++n) picture(follower);
-  check(follower.number_of(1) == 8 && !follower.record_restart(1) && !follower.reset_flag(),
+  check(follower.number_of(1) == 8 && !follower.record_restart(1),
         "after the first restart the own records carry no bit");
   for (uint16_t pic = 8; pic < 15; ++pic) {
     Decision d = decision_of(pic);
@@ -4958,7 +4966,7 @@ static void test_cadence_reset_leave() {
     kept &= follower.decided(pic) && follower.decision(pic).pic == pic + 7 &&
             follower.decision(pic).cut == (pic == 7) && !follower.settled(pic);
   check(kept, "the reset record keeps the decisions of 8 to 14, the cut of 14 with them");
-  check(video(follower, 8) && follower.settled(8) && !follower.owes_decisions() &&
+  check(video(follower, 8) && follower.owed_settled(8) && !follower.owes_decisions() &&
             follower.owed().empty() && follower.settles() == 1 && follower.restarts() == 1 &&
             follower.link_errors() == 0,
         "the reset record decides 15 as video without an error");
@@ -4973,8 +4981,9 @@ static void test_cadence_reset_leave() {
         "records after the settle are ignored without an error");
 
   // APPLY HELD IN STRIPE MODE
-  // The apply of 20 is held when the reset record comes. It is taken at the next start of
-  // picture, 13, and the set that clears STRIPE_MODE settles 10 to 12 at once.
+  // The apply of 20 is held when the reset record comes during the capture of 12. The
+  // pictures started, 10 to 12, are settled at once, and the apply is taken at the next
+  // start of picture, 13.
   Model held;
   check(held.commit(stripe) == 0, "stripe settings accepted");
   held.set_enable(true);
@@ -4985,21 +4994,48 @@ static void test_cadence_reset_leave() {
   held.link_record(decision_of(9));
   check(held.commit(plain) == 0, "standalone settings accepted");
   held.link_record(apply_of(20));
-  picture(held);
-  check(held.settings_of(5).stripe_mode && held.number_of(5) == 12 && !held.apply_at_once(),
-        "the apply of 20 is held at 12");
+  std::vector<Beat> twelve = beats_of(random_source(width, height, rng));
+  feed(held, std::vector<Beat>(twelve.begin(), twelve.begin() + 40));
+  check(held.settings_of(5).stripe_mode && held.number_of(5) == 12 && !held.apply_at_once() &&
+            held.captured() == 5,
+        "the apply of 20 is held while 12 is captured");
+  const unsigned outputs_held = held.outputs_made();
   held.link_record(reset);
-  check(held.apply_at_once() && held.settles() == 0 && held.link_errors() == 0,
+  check(held.apply_at_once() && held.settles() == 1 && held.link_errors() == 0,
         "a reset record frees the held apply");
+  check(held.decided(1) && !held.settled(1) && held.decided(2) && !held.settled(2) &&
+            video(held, 3) && video(held, 4) && held.settled(3) && !held.owed_settled(3) &&
+            held.decided(5) && held.settled(5),
+        "the reset record keeps 8 and 9 and settles 10 to 12 at once, 12 during its capture");
+  check(held.outputs_made() > outputs_held, "the outputs of 10 and 11 follow the settle");
+  feed(held, std::vector<Beat>(twelve.begin() + 40, twelve.end()));
+  check(video(held, 5) && held.settings_of(5).stripe_mode, "12 completes with its decision");
   picture(held);
   check(!held.settings_of(6).stripe_mode && held.number_of(6) == 13 && !held.apply_at_once() &&
-            !held.pending(),
-        "the apply is taken at 13, before its apply_pic");
-  check(held.decided(1) && !held.settled(1) && held.decided(2) && !held.settled(2) &&
-            video(held, 3) && video(held, 4) && video(held, 5) && held.settled(5) &&
-            !held.owes_decisions() && held.settles() == 1 && held.link_errors() == 0,
-        "the set clears STRIPE_MODE and settles 10 to 12 at once");
+            !held.pending() && !held.owes_decisions() && held.settles() == 1 &&
+            held.link_errors() == 0,
+        "the apply is taken at 13, before its apply_pic, and nothing is owed");
   check(held.has_predecessor(6) && held.restarts() == 1, "13 keeps its predecessor");
+
+  // A restart held with the apply is taken first
+  Model both;
+  check(both.commit(stripe) == 0, "stripe settings accepted");
+  both.set_enable(true);
+  picture(both);
+  both.link_record(restart_record(8));
+  for (unsigned n = 0; n < 3; ++n) picture(both);
+  both.link_record(decision_of(8));
+  check(both.commit(plain) == 0, "standalone settings accepted");
+  both.link_record(apply_of(19));
+  both.link_record(restart_record(30));
+  both.link_record(reset);
+  check(both.decided(1) && !both.settled(1) && video(both, 2) && video(both, 3) &&
+            both.settles() == 1,
+        "with a restart held the reset record keeps 8 and settles 9 and 10");
+  picture(both);
+  check(both.restarts() == 2 && both.number_of(4) == 30 && !both.has_predecessor(4) &&
+            !both.settings_of(4).stripe_mode && both.link_errors() == 0,
+        "the next picture takes the restart to 30, then the apply");
 
   // A set that keeps stripe mode applies early and settles nothing
   Model keeps;
@@ -5019,14 +5055,15 @@ static void test_cadence_reset_leave() {
   keeps.link_record(reset);
   picture(keeps);
   check(keeps.settings_of(4).stripe_mode && keeps.settings_of(4).rate_out == 180 &&
-            keeps.settings_of(3).rate_out == 120 && !keeps.owes_decisions() &&
-            keeps.settles() == 0 && keeps.link_errors() == 0,
-        "a held apply of a stripe set is taken at 11 and nothing is settled");
+            keeps.settings_of(3).rate_out == 120 && video(keeps, 2) && video(keeps, 3) &&
+            keeps.decided(1) && !keeps.settled(1) && keeps.settles() == 1 &&
+            keeps.link_errors() == 0,
+        "a held apply of a stripe set settles 9 and 10 and is taken at 11");
 
   // FORMER LEADER AND A RESET NEIGHBOUR
   // The leader is not first in the chain. The set that clears STRIPE_MODE applies at 18 with
-  // 17 owed. The upstream neighbour is then reset and committed standalone, so its records
-  // are flagged, and the leader's record of 17 carries its bit.
+  // 17 owed. The upstream neighbour is then reset, and the bit of its reset record goes out
+  // in the leader's record of 17.
   Settings leading = stripe;
   leading.chain_first = false;
   leading.leader = true;
@@ -5064,12 +5101,8 @@ static void test_cadence_reset_leave() {
             leader.owed() == std::vector<unsigned>{10},
         "the set applies at 18 with 17 owed");
 
-  Model neighbour;
-  check(neighbour.commit(alone) == 0, "neighbour settings accepted");
-  neighbour.set_enable(true);
-  picture(neighbour);
-  const bool upstream = neighbour.record_restart(0);
-  check(upstream, "the reset neighbour flags its standalone record");
+  bool upstream = false;
+  unpack_link_stats(reset_stats_record(), &upstream);
 
   // Two flagged records before the restart leaves ask for one restart
   const size_t steps = leader.cad_steps().size();
@@ -5087,30 +5120,6 @@ static void test_cadence_reset_leave() {
   check(video(leader, 10) && leader.settled(10) && !leader.owes_decisions() &&
             leader.settles() == 1 && leader.link_errors() == 0,
         "restart 25 settles 17 as video");
-
-  // The bit of a standalone picture's record leaves the detector and the link alone
-  picture(leader);
-  const size_t later = leader.cad_steps().size();
-  leader.chain_record(leader.stats(11), true);
-  check(leader.cad_steps().size() == later && !leader.sends_pending(),
-        "a flagged record of a standalone picture asks for nothing");
-
-  // LEADER IN STRIPE MODE, PICTURE CAPTURED STANDALONE
-  Model entered;
-  check(entered.commit(alone) == 0, "standalone settings accepted");
-  entered.set_enable(true);
-  picture(entered);
-  picture(entered);
-  check(entered.commit(leading) == 0, "leader settings accepted");
-  picture(entered);
-  const size_t fed = entered.cad_steps().size();
-  entered.chain_record(entered.stats(1), true);
-  check(entered.cad_steps().size() == fed && !entered.sends_pending(),
-        "a flagged chain record of a picture captured standalone leaves the leader unchanged");
-  entered.chain_record(entered.stats(2), entered.record_restart(2));
-  Decision first;
-  check(entered.pop_sent_restart(first) && first.pic == 10,
-        "the flagged record of picture 2, in stripe mode, asks for restart 10");
 }
 
 // 3:2 fields of a panning texture: the lock holds fields back, and ENABLE low flushes them
