@@ -641,7 +641,8 @@ void Instance::check_counters(uint32_t err_mask) {
   if (!bench_.chain() && own_records) {
     unsigned pic = 0, dropped = 0;
     auto pass_settled = [&](unsigned number, bool any) {
-      while (pic < captured && model->settled(pic) && (any || model->number_of(pic) != number)) {
+      while (pic < captured && model->owed_settled(pic) &&
+             (any || model->number_of(pic) != number)) {
         ++pic;
         ++dropped;
       }
@@ -1279,11 +1280,29 @@ void Instance::sample(uint64_t cycle, bool out_of_reset) {
   dram.sample(p, cycle, out_of_reset);
   apb.sample(p, out_of_reset);
   irq_now_ = *p.irq;
-  if (out_of_reset && *p.stats_valid_o) {
-    link_records.push_back(wide_bytes(*p.stats_o, memc::LinkStatsBits));
-    if (cad_tracking && !bench_.chain()) cad_reads_due_.push_back({cycle + kCadSettle, link_records.size() - 1});
-    if (bench_.link_models) bench_.chain_stats(index, link_records.back());
+  if (out_of_reset) sample_stats(cycle);
+}
+
+// The reset record of the statistics link goes with that of the decision link. It is kept
+// out of link_records and away from the models, which hold records of pictures only.
+void Instance::sample_stats(uint64_t cycle) {
+  const bool valid = *p.stats_valid_o;
+  if (cycle == reset_record_cycle_) {
+    check(valid, "instance %d: link_stats_valid_o low in cycle 5 of the release of reset, "
+          "where the reset record is sent", index);
+    check(wide_bytes(*p.stats_o, memc::LinkStatsBits) == memc::reset_stats_record(),
+          "instance %d: the statistics record in cycle 5 of the release of reset is not the "
+          "reset record (restart bit set, every other field zero)", index);
+    return;
   }
+  if (!valid) return;
+  link_records.push_back(wide_bytes(*p.stats_o, memc::LinkStatsBits));
+  const uint64_t after = cycle - (reset_record_cycle_ - Bench::kResetRelease);
+  check(!memc::is_reset_stats(link_records.back()), "instance %d sends a reset record on "
+        "link_stats_o in cycle %" PRIu64 " of the release of reset, expected in cycle 5 alone",
+        index, after + 1);
+  if (cad_tracking && !bench_.chain()) cad_reads_due_.push_back({cycle + kCadSettle, link_records.size() - 1});
+  if (bench_.link_models) bench_.chain_stats(index, link_records.back());
 }
 
 // One reset record in cycle 5 of the release and none after it. Any other record leaves

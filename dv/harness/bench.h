@@ -417,7 +417,7 @@ class Instance {
   std::vector<std::vector<uint8_t>> link_records;  // link_stats_o at each valid
   std::vector<memc::Decision> link_decisions;       // link_decision_o at each valid, reset records too
 
-  // Cycle 5 of the last release of reset, in which link_decision_o must carry the reset record
+  // Cycle 5 of the last release of reset, in which both link outputs carry a reset record
   uint64_t reset_record_cycle() const { return reset_record_cycle_; }
 
   // Stripe models: a chain record for the leader's model and a link record for every model,
@@ -463,6 +463,7 @@ class Instance {
   std::vector<Event> events_;  // model calls in input order
   uint64_t reset_record_cycle_ = 0;  // set by Bench at each release
   void sample_decision(uint64_t cycle);
+  void sample_stats(uint64_t cycle);
   friend class Bench;
   bool picture_open_ = false;
   uint32_t drop_count_ = 0;
@@ -583,10 +584,12 @@ class Bench {
   // free, and the model takes it at the edge from which memc_dec_link offers it. A test plays
   // the reset record of a leader with send_decision(memc::reset_record()).
   //
-  // Every instance sends one reset record, in cycle 5 of each release of its reset, and no
-  // other record while it is standalone. With link_models set, the reset record of the
-  // leader (or of a single instance with link_loopback) reaches the models like its other
-  // records.
+  // Every instance sends one reset record on each link, in cycle 5 of each release of its
+  // reset, and no other decision record while it is standalone. With link_models set, the
+  // decision link's reset record of the leader (or of a single instance with link_loopback)
+  // reaches the models like its other records. The statistics link's reset record is left
+  // out of link_records, and a test plays one from upstream with
+  // drive_link(true, memc::reset_stats_record()).
   bool link_loopback = false;
   void send_decision(const memc::Decision& record) { decisions_in_.push_back(record); }
   bool decisions_waiting() const { return !decisions_in_.empty(); }
