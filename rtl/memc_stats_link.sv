@@ -186,11 +186,26 @@ module memc_stats_link
   end
 
   // A standalone instance drops the bit with a record of a picture captured
-  // standalone, as the records of stripe pictures go first.
+  // standalone, as the records of stripe pictures go first. The first restart
+  // since stripe mode was entered drops it too, because that restart already
+  // answers every reset before it. Kept over it, the bit of a reset record
+  // from the common start-up would force a second restart.
+  logic in_step;  // a restart taken since stripe mode was entered
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_step <= 1'b0;
+    end else if (!stripe_mode) begin
+      in_step <= 1'b0;
+    end else if (restart_valid) begin
+      in_step <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) reset_flag <= 1'b0;
-    else if (in_reset && !settle_valid) reset_flag <= 1'b1;
-    else if (send || settle_valid) reset_flag <= 1'b0;
+    else if (in_reset && !settle_valid && !(restart_valid && !in_step)) reset_flag <= 1'b1;
+    else if (send || settle_valid || (restart_valid && !in_step)) reset_flag <= 1'b0;
   end
 
   // SUM
@@ -256,18 +271,6 @@ module memc_stats_link
   // in stripe mode after a restart, and only while an own chained record waits.
   // Upstream holds that picture until its decision, which needs this record.
   // Standalone, or once upstream has left stripe mode, it can run further ahead.
-  logic in_step;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_step <= 1'b0;
-    end else if (!stripe_mode) begin
-      in_step <= 1'b0;
-    end else if (restart_valid) begin
-      in_step <= 1'b1;
-    end
-  end
-
   first_cycle_quiet_a :
   assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !link_stats_valid_o);
   reset_record_alone_a :

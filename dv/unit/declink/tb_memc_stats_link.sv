@@ -223,23 +223,25 @@ module tb_memc_stats_link;
   // In stripe mode the bit of a reset record is still held after a restart
   // taken before it went out, and lets the record of r go alone. The bit of a
   // flagged picture record is dropped by the restart, so the record of r
-  // then waits for its upstream record.
-  task automatic reset_record_over_restart(bit reset_record);
-    string what = $sformatf("over a restart, %s", reset_record ? "reset record" : "picture record");
+  // then waits for its upstream record. So is the bit of a reset record
+  // before the first restart since stripe mode was entered (when first).
+  task automatic reset_record_over_restart(bit reset_record, bit first = 1'b0);
+    string what = $sformatf("over a restart, %s%s", reset_record ? "reset record" : "picture record",
+                            first ? " before the first restart" : "");
     reset_dut();
     stripe_mode = 1'b1;
-    restart(30);
+    if (!first) restart(30);
     if (reset_record) upstream_reset();
     else upstream(20000, 1'b1);
     restart(40);
     own(40, 1'b1);
     wait_cycles(6);
-    if (!reset_record) begin
+    if (!reset_record || first) begin
       if (sent.size() != 0) fail($sformatf("%s: the record of 40 did not wait", what));
       upstream(40, 1'b0);
       wait_cycles(4);
     end
-    expect_sent(what, reset_record ? '{alone(40, 1)} : '{summed(40, 0)});
+    expect_sent(what, reset_record && !first ? '{alone(40, 1)} : '{summed(40, 0)});
     expect_errors(what, 0);
   endtask
 
@@ -332,12 +334,13 @@ module tb_memc_stats_link;
     standalone_reset_record();
     reset_record_over_restart(1'b1);
     reset_record_over_restart(1'b0);
+    reset_record_over_restart(1'b1, 1'b1);
     reset_record_unsummed();
     standalone_upstream_flag();
     stripe_upstream_flag();
     settle_drop();
-    if (reset_records != 7) fail($sformatf("%0d reset records sent after 7 resets", reset_records));
-    $display("METRIC: stats link cases 7, %0d cycles, reset records sent %0d", cycle, reset_records);
+    if (reset_records != 8) fail($sformatf("%0d reset records sent after 8 resets", reset_records));
+    $display("METRIC: stats link cases 8, %0d cycles, reset records sent %0d", cycle, reset_records);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
