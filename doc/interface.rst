@@ -2157,7 +2157,7 @@ A record is one ``link_decision_t``, and its kind is given by ``restart`` and ``
      - 1
      - none
 
-Picture numbers are compared in serial order: *a* is before *b* when (*a* - *b*) mod 2^16 is 2^15 or more.
+A record with both bits set is a reset record, whatever its other fields. Picture numbers are compared in serial order: *a* is before *b* when (*a* - *b*) mod 2^16 is 2^15 or more.
 
 Sending
 ~~~~~~~
@@ -2219,7 +2219,7 @@ Every picture takes its decision in the mode it was captured in. A commit that c
 - Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies there.
 - A restart on ``link_decision_i`` settles the owed pictures as a restart does in stripe mode. The owed decisions queued are dropped, also one being offered, and every owed picture whose decision the sequencer has not taken is decided as video without a cut, in picture order. The instance then owes nothing. It neither ends its sequence nor renumbers its pictures, so *m* keeps *m* - 1 as its predecessor. A restart that was offered in stripe mode and is not yet taken when the set applies settles the owed pictures in the same way. Decisions of *m* and later that arrive on ``link_decision_i`` are ignored without an error.
 - A reset record on ``link_decision_i`` settles the owed pictures as Reset of one instance gives.
-- Once the owed pictures are settled, the statistics records of those pictures that the instance has not sent are dropped without an error, together with the upstream records it holds, because no one decides those pictures from them any more.
+- Once the owed pictures are settled, the statistics records of those pictures that the instance has not sent are dropped without an error, together with the upstream records it holds, because no one decides those pictures from them any more. Upstream records of pictures before *m* that arrive later are dropped without an error until it sends a record of *m* or later.
 - The decisions of its own detector for *m* and later wait, up to eight, and are queued after the last owed picture.
 
 A restart reaches every instance that owes decisions, because the restarts of a chain still in stripe mode pass the same link. An instance that owes decisions therefore decides the owed pictures as the instances still in stripe mode do, whichever pictures the four apply the commit at. A reset of any instance while pictures are owed ends in a restart or a reset record that reaches every instance that owes them (Reset of one instance). A former follower drops the decisions of its own detector for pictures before *m* without an error. Pictures captured standalone and still undecided when an instance enters stripe mode are decided as video when it takes its first restart (see Receiving).
@@ -2227,7 +2227,7 @@ A restart reaches every instance that owes decisions, because the restarts of a 
 Restart requests
 ~~~~~~~~~~~~~~~~
 
-The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. Standalone the bit is never set in an own record, also not in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``. At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. The chain ORs the bit, and the rules of Stripe link change as follows:
+The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. Standalone the bit is never set in an own record, also not in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``. At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. A reset record is dropped without an error in either mode. The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
 - An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. A reset record is never summed, and its bit is still held after a restart that the instance takes before the bit has gone out in a record.
@@ -2244,7 +2244,7 @@ A reset can also meet the chain while it leaves stripe mode, once the leader has
 
 - When any instance but the leader is reset, its reset record on ``link_stats_o`` (Restart requests) reaches the instance downstream, which passes the bit on in its next record of a picture captured in stripe mode, without waiting for the upstream record of that picture, and so on to the leader. The leader, in stripe mode or after its apply, sends a restart for it, which settles the owed pictures in every instance (Changes of mode). Its chain record is at least *d*, so *r* is at least ``apply_pic``, and the instances still in stripe mode take the restart and apply the set at *r*.
 - When the leader is reset, its reset record reaches the other instances. An instance that owes decisions keeps the owed decisions it has queued and decides every owed picture after the last one queued as video without a cut, in picture order. It then owes nothing, and neither ends its sequence nor renumbers its pictures. The leader sent each of its decisions to all four, so every instance that owes decisions settles the same pictures alike.
-- An instance still in stripe mode that holds an apply when the reset record arrives settles the pictures it has started at once in the same way: it keeps the decisions it has queued and decides every started picture after the last one queued as video without a cut, in picture order, so their buffers are freed as usual. A restart it holds is taken first. It takes the apply at its next start of picture, whatever ``apply_pic`` it carries, and owes nothing when that set clears ``STRIPE_MODE``.
+- An instance still in stripe mode that holds an apply when the reset record arrives settles the pictures it has started at once in the same way: it keeps the decisions it has queued and decides every started picture after the last one queued as video without a cut, in picture order, so their buffers are freed as usual. A restart it holds is taken first. It takes the apply at its next start of picture, whatever ``apply_pic`` it carries, and owes nothing when that set clears ``STRIPE_MODE``. An apply that the sequencer has taken at a start of picture not yet given its buffers is still held. Until it receives a restart, the instance drops decisions without an error.
 - Every other instance ignores the reset record.
 
 Until it takes its first restart, a reset instance applies the rules of Stripe link to the records on ``link_stats_i`` as they stand, with picture 0 as the next picture it has to send. This holds before its first commit as well, while it is standalone, and then the restart bit of a record is ignored. Its upstream neighbour goes on numbering its own pictures, so a record from it is dropped and sets ``ERR_STATUS.LINK`` unless the record is for one of the next eight pictures the reset instance has to send or, once the reset instance is in stripe mode, carries the restart bit. A record that is kept adds to a flagged own record, which the leader takes as a flush. Software therefore clears ``ERR_STATUS`` of a reset instance after all four instances have taken the restart, and reads ``ERR_STATUS.LINK`` of that instance only from then on.
