@@ -271,6 +271,8 @@ module memc_stats_link
   // in stripe mode after a restart, and only while an own chained record waits.
   // Upstream holds that picture until its decision, which needs this record.
   // Standalone, or once upstream has left stripe mode, it can run further ahead.
+  // The bound is ahead only, because a flagged own record leaves without its
+  // upstream record, which can then come after it.
   first_cycle_quiet_a :
   assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !link_stats_valid_o);
   reset_record_alone_a :
@@ -300,7 +302,8 @@ module memc_stats_link
   upstream_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_stats_valid_i && stripe_mode && in_step && head_valid && head.chain && !in_flagged
-      && !out_flag && !filter_on && !restart_valid |-> in_pending);
+      && !out_flag && !filter_on && !restart_valid
+      |-> in_pending || pic_before(link_stats_i.stats.pic, next_pic));
   window_room_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_stats_valid_i && !in_flagged && in_pending && slot_dup == '0 && !restart_valid

@@ -300,6 +300,26 @@ module tb_memc_stats_link;
     expect_errors("stripe flag", 1);
   endtask
 
+  // A flagged own record of 8 goes without its upstream record. The upstream
+  // record of 8 that comes later, while the record of 9 waits, is for no
+  // picture still to be sent, so it is dropped with an error.
+  task automatic late_upstream();
+    reset_dut();
+    stripe_mode = 1'b1;
+    restart(8);
+    restart_flag = 1'b1;
+    own(8, 1'b1);
+    wait_cycles(3);
+    restart_flag = 1'b0;
+    own(9, 1'b1);
+    wait_cycles(3);
+    upstream(8, 1'b0);
+    upstream(9, 1'b0);
+    wait_cycles(4);
+    expect_sent("late upstream", '{alone(8, 1), summed(9, 0)});
+    expect_errors("late upstream", 1);
+  endtask
+
   // After a restart at 14 the records of 14 pass summed. The instance leaves
   // stripe mode at 17, with 15 and 16 owed and waiting, and the upstream
   // record of 16 held. The owed pictures are settled. Their records are
@@ -339,8 +359,9 @@ module tb_memc_stats_link;
     standalone_upstream_flag();
     stripe_upstream_flag();
     settle_drop();
-    if (reset_records != 8) fail($sformatf("%0d reset records sent after 8 resets", reset_records));
-    $display("METRIC: stats link cases 8, %0d cycles, reset records sent %0d", cycle, reset_records);
+    late_upstream();
+    if (reset_records != 9) fail($sformatf("%0d reset records sent after 9 resets", reset_records));
+    $display("METRIC: stats link cases 9, %0d cycles, reset records sent %0d", cycle, reset_records);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
