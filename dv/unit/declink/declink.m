@@ -1,11 +1,11 @@
 -- Decision link messages, cut down to the leader and one other instance.
 
 const
-  Pics: 16;   -- picture numbers wrap at this count
-  Half: 8;    -- window of "before" in serial arithmetic
-  Gap: 3;     -- restart picture after the flagged one, Ring + 1
-  Depth: 2;   -- decision queue of an instance
-  Ring: 2;    -- captured pictures an instance holds undecided
+  Pics: 32;   -- picture numbers wrap at this count
+  Half: 16;   -- window of "before" in serial arithmetic
+  Gap: 5;     -- restart picture after the flagged one, Ring + 1
+  Depth: 4;   -- decision queue of an instance
+  Ring: 4;    -- captured pictures an instance holds undecided
   Insts: 2;   -- instance 0 is the leader
 
   -- RULE SWITCHES
@@ -18,13 +18,18 @@ const
   FilterBeforeLeave: true; -- false: the former leader's filter also drops its own decisions
   ApplyAhead: true;       -- false: apply_pic is the capturing picture plus 2
   LeaveWhenSynced: true;  -- false: software may clear LINK before a follower's first restart
-  ApplyReplaces: true;    -- false: an apply while one is held is dropped
+  ResetRecord: true;      -- false: a reset leader sends no reset record
+  FlagAfterLeave: true;   -- false: the former leader ignores the restart bit after its apply
+  DropAfterSettle: true;  -- false: records of settled pictures still wait for their upstream records
+  SettleHeldAtReset: true; -- false: an instance holding an apply settles only at its next start of picture
+  StatsResetRecord: true; -- false: a reset instance sends no reset record on the statistics link
+  ResetBitKept: true;     -- false: a restart drops the bit of a reset record not yet passed on
 
 type
   pic_t: 0..Pics-1;
   inst_t: 0..Insts-1;
   count_t: 0..Depth;
-  kind_t: enum { Decision, Apply, Restart };
+  kind_t: enum { Decision, Apply, Restart, Reset };
 
   -- Owing: standalone, decisions of stripe pictures still owed
   -- Done: standalone, every owed decision taken from the link
@@ -46,6 +51,8 @@ type
     first_open: pic_t;     -- oldest captured picture not yet decided
     left_at: pic_t;        -- first standalone picture m
     stale: boolean;        -- owes across a restart it ignored
+    settled: boolean;      -- owes nothing more from the link, the rest are video
+    apply_now: boolean;    -- takes its apply at the next start of picture
   end;
 
 var
@@ -57,6 +64,13 @@ var
   restart_req_pic: pic_t;
   apply_pend: boolean;
   leave_set: boolean;      -- software has committed the set that clears LINK
+  apply_sent: boolean;     -- the leader has sent the apply of that set
+  up_cut: boolean;         -- no more upstream records of the leader's numbering
+  up_end: pic_t;           -- first picture without an upstream record
+  up_flag: boolean;        -- the leader holds a flagged upstream record
+  up_due: boolean;         -- the reset record of the follower is on the way
+  up_keep: boolean;        -- the flag held is that of a reset record
+  reset_bit: boolean;      -- the leader holds the reset record of a follower in stripe mode
   calm: boolean;           -- no more pads, resets or restarts they cause
 
 function before(a: pic_t; b: pic_t): boolean;
@@ -84,12 +98,43 @@ end;
 function in_epoch(i: inst_t): boolean;
 begin
   return (rx[i].mode = Stripe & rx[i].synced)
-         | ((rx[i].mode = Owing | rx[i].mode = Done) & !rx[i].stale);
+         | ((rx[i].mode = Owing | rx[i].mode = Done) & !rx[i].stale & !rx[i].settled);
 end;
 
 function unsynced_on_link(): boolean;
 begin
   return exists i: inst_t do rx[i].mode = Stripe & !rx[i].synced endexists;
+end;
+
+-- STATISTICS CHAIN
+-- The follower is first in the chain and sends the record of a picture when
+-- it captures it, so the leader has the upstream record of every picture the
+-- follower has captured in the same numbering.
+function up_has(p: pic_t): boolean;
+begin
+  if up_cut then
+    return before(p, up_end);
+  elsif rx[1].mode = Stripe & rx[1].synced then
+    return before(p, rx[1].next_capture);
+  else
+    return true;
+  endif;
+end;
+
+-- End of the leader's stripe pictures
+function stripe_end(): pic_t;
+begin
+  if rx[0].mode = Stripe then
+    return rx[0].next_capture;
+  else
+    return rx[0].left_at;
+  endif;
+end;
+
+-- Own records of the leader that wait for upstream records no one sends
+function records_stuck(): boolean;
+begin
+  return rx[0].mode = Owing & up_cut & before(up_end, rx[0].left_at);
 end;
 
 -- RESET AND RELEASE
@@ -114,6 +159,8 @@ begin
   undefine rx[i].first_open;
   undefine rx[i].left_at;
   rx[i].stale := false;
+  rx[i].settled := false;
+  rx[i].apply_now := false;
 end;
 
 procedure reset_inst(i: inst_t);
@@ -132,6 +179,12 @@ begin
   restart_pend := false;
   undefine restart_req_pic;
   apply_pend := false;
+  up_cut := false;
+  undefine up_end;
+  up_flag := false;
+  up_due := false;
+  up_keep := false;
+  reset_bit := false;
 end;
 
 procedure reset_leader();
@@ -175,10 +228,16 @@ begin
   endfor;
 end;
 
--- Drop what no longer bears on the link, to keep the states few. The rest of
--- a leader alone in stripe mode is the model without changes of mode.
+-- Drop what no longer bears on the link, to keep the states few. A leader
+-- left alone in stripe mode before its apply is the model without changes of
+-- mode.
 procedure tidy();
 begin
+  for i: inst_t do
+    if rx[i].mode = Owing & rx[i].settled & rx[i].count = 0 & !(i = 0 & records_stuck()) then
+      free_inst(i);
+    endif;
+  endfor;
   if rx[0].mode = Done then
     free_inst(0);
   endif;
@@ -187,11 +246,32 @@ begin
       free_inst(1);
     endif;
   endif;
-  if rx[0].mode = Stripe & rx[1].mode = Free then
+  if rx[0].mode = Stripe & rx[1].mode = Free & !apply_sent then
     free_inst(0);
   endif;
   if rx[0].mode = Free then
     free_leader();
+  endif;
+end;
+
+-- LEAVING STRIPE MODE
+-- The set that clears LINK is applied with the next picture to start, and
+-- the pictures before it without a decision are owed.
+procedure leave(i: inst_t; settle: boolean);
+var m: pic_t;
+begin
+  assert rx[i].pending "apply without a pending set";
+  m := rx[i].next_capture;
+  rx[i].apply_held := false;
+  undefine rx[i].apply_pic;
+  rx[i].apply_now := false;
+  rx[i].pending := false;
+  rx[i].left_at := m;
+  if rx[i].first_open = m then
+    rx[i].mode := Done;
+  else
+    rx[i].mode := Owing;
+    rx[i].settled := settle;
   endif;
 end;
 
@@ -217,7 +297,17 @@ begin
   for i: inst_t do
     switch rx[i].mode
     case Stripe:
-      if kind = Restart then
+      if kind = Reset then
+        cover "reset record meets a held apply" rx[i].apply_held;
+        cover "reset record meets a held apply and restart" rx[i].apply_held & rx[i].restart_held;
+        if rx[i].apply_held & SettleHeldAtReset & !rx[i].restart_held then
+          leave(i, true);
+        elsif rx[i].apply_held then
+          rx[i].apply_now := true;
+        endif;
+      elsif kind = Restart then
+        assert rx[0].mode = Stripe | !rx[i].apply_held | !before(pic, rx[i].apply_pic)
+          "restart of a former leader before the apply picture";
         rx[i].synced := true;
         rx[i].expect := pic;
         clear_queue(i);
@@ -225,7 +315,6 @@ begin
         rx[i].restart_pic := pic;
       elsif rx[i].synced then
         if kind = Apply then
-          assert ApplyReplaces | !rx[i].apply_held "apply while one is held";
           rx[i].apply_held := true;
           rx[i].apply_pic := pic;
         else
@@ -234,11 +323,24 @@ begin
       endif;
 
     case Owing:
-      if kind = Restart then
-        if SettleAtRestart then
-          free_inst(i);
-        else
+      if rx[i].settled then
+      elsif kind = Reset then
+        cover "reset record settles an owing instance" true;
+        cover "reset record keeps queued decisions" rx[i].count > 0;
+        rx[i].settled := true;
+      elsif kind = Restart then
+        if !SettleAtRestart then
           rx[i].stale := true;
+        elsif i = 0 & !DropAfterSettle & (up_cut | (rx[1].mode = Stripe & rx[1].synced)) then
+          if !up_cut then
+            up_cut := true;
+            up_end := rx[1].next_capture;
+          endif;
+          rx[0].settled := true;
+          clear_queue(0);
+        else
+          cover "settle drops records of owed pictures" i = 0 & records_stuck();
+          free_inst(i);
         endif;
       elsif kind = Decision & before(pic, rx[i].left_at) then
         -- Past an ignored restart the numbers are the leader's new ones, and
@@ -292,19 +394,21 @@ begin
     n := plus(cad_next, Ring);
   endif;
   apply_pend := false;
+  apply_sent := true;
   receive(Apply, n);
   tidy();
 end;
 
 -- The chain record of a picture has passed every instance before the
 -- detector decides it, and a flagged one has made its request by then. A
--- former leader sends only pictures before m.
+-- former leader sends only pictures before m. Decisions that the leader
+-- drops need no record, which stands for its detector skipping them.
 rule "send decision"
   on_link(0) & !restart_pend & !apply_pend & before(cad_next, rx[0].next_capture)
   & (unsynced_on_link() -> (filter_on & before(cad_next, filter_pic)))
   & (rx[0].mode = Owing -> before(cad_next, rx[0].left_at))
-  & (rx[0].synced -> (rx[1].mode = Stripe & rx[1].synced
-                       -> (!rx[1].restart_held & before(cad_next, rx[1].next_capture))))
+  & (rx[0].synced -> (rx[1].mode = Stripe & rx[1].synced -> !rx[1].restart_held))
+  & ((rx[0].synced & !(filter_on & before(cad_next, filter_pic))) -> up_has(cad_next))
 ==>
 var p: pic_t;
 begin
@@ -319,21 +423,64 @@ begin
 end;
 
 -- LEADER REQUESTS
--- A flagged chain record reaches the leader before its decision. Once calm,
--- only an instance that has not taken its first restart flags its records.
+procedure request(n: pic_t);
+begin
+  if !restart_pend & !(filter_on & before(n, filter_pic)) then
+    restart_pend := true;
+    restart_req_pic := n;
+  endif;
+end;
+
+-- A flagged chain record reaches the leader before its decision, and only
+-- once the upstream record of its picture has arrived. Once calm, only an
+-- instance that has not taken its first restart flags its records, and the
+-- reset record of a follower may still be held, also across a restart.
 ruleset n: pic_t do
   rule "restart request"
     on_link(0) & !restart_pend & !before(n, cad_next) & before(n, rx[0].next_capture)
-    & (rx[0].mode = Owing -> before(n, rx[0].left_at))
-    & (!calm | unsynced_on_link())
+    & (rx[0].synced -> up_has(n))
+    & (rx[0].mode = Owing -> (FlagAfterLeave & !rx[0].settled & before(n, rx[0].left_at)))
+    & (!calm | unsynced_on_link() | reset_bit)
   ==>
   begin
-    if !(filter_on & before(n, filter_pic)) then
-      restart_pend := true;
-      restart_req_pic := n;
-    endif;
+    reset_bit := false;
+    request(n);
   end;
 endruleset;
+
+-- A follower reset once the apply has been sent is standalone, numbers its
+-- pictures afresh and never flags them, so its reset record is the last
+-- flagged record the leader gets from it. Records of its new numbering are
+-- taken as never matching a picture the leader waits for. Before calm, pads
+-- of a follower that has renumbered at a restart flag its records.
+rule "upstream flag"
+  up_cut & !up_flag & (up_due | (!calm & rx[1].mode = Stripe))
+==>
+begin
+  up_flag := true;
+  up_keep := up_due & ResetBitKept;
+  up_due := false;
+end;
+
+-- The held bit lets the next own record of a stripe picture go without its
+-- upstream record, and the chain record asks for a restart.
+rule "flagged record"
+  up_cut & up_flag & on_link(0) & before(up_end, stripe_end())
+  & (rx[0].mode = Stripe | FlagAfterLeave)
+==>
+var n: pic_t;
+begin
+  n := up_end;
+  up_end := plus(up_end, 1);
+  up_flag := false;
+  up_keep := false;
+  if rx[0].mode = Stripe | !rx[0].settled then
+    cover "flagged record from a reset follower, leader in stripe mode" rx[0].mode = Stripe & !restart_pend;
+    cover "flagged record from a reset follower, leader owes" rx[0].mode = Owing & !restart_pend;
+    request(n);
+  endif;
+  tidy();
+end;
 
 -- Software commits the set that clears LINK in the follower, then in the
 -- leader, and again in a leader brought back into stripe mode after a reset.
@@ -356,27 +503,16 @@ ruleset i: inst_t do
 
   -- A picture starts with a held apply that has come due, and a held restart
   -- is taken first. The leader also stays within a ring of its detector and
-  -- of the m of a follower that owes, so that the 16 numbers do not wrap.
+  -- of the m of a follower that owes, so that the picture numbers do not wrap.
   rule "capture"
     rx[i].mode = Stripe & !rx[i].restart_held & held(i) < Ring
     & (i = 0 -> plus(rx[0].next_capture, Pics - cad_next) < Ring + 1)
     & (i = 0 & rx[0].synced & rx[1].mode = Owing
        -> before(rx[0].next_capture, plus(rx[1].left_at, Ring + 1)))
   ==>
-  var m: pic_t;
   begin
-    if rx[i].apply_held & !before(rx[i].next_capture, rx[i].apply_pic) then
-      assert rx[i].pending "apply without a pending set";
-      m := rx[i].next_capture;
-      rx[i].apply_held := false;
-      undefine rx[i].apply_pic;
-      rx[i].pending := false;
-      rx[i].left_at := m;
-      if rx[i].first_open = m then
-        rx[i].mode := Done;
-      else
-        rx[i].mode := Owing;
-      endif;
+    if rx[i].apply_held & (rx[i].apply_now | !before(rx[i].next_capture, rx[i].apply_pic)) then
+      leave(i, rx[i].apply_now);
     endif;
     rx[i].next_capture := plus(rx[i].next_capture, 1);
     tidy();
@@ -406,6 +542,13 @@ ruleset i: inst_t do
     rx[i].mode = Stripe & rx[i].restart_held
   ==>
   begin
+    cover "reset record kept across a restart" i = 0 & up_cut & up_keep & up_flag;
+    if i = 0 & up_cut & !up_keep then
+      up_flag := false;
+      if before(up_end, rx[0].restart_pic) then
+        up_end := rx[0].restart_pic;
+      endif;
+    endif;
     rx[i].restart_held := false;
     rx[i].next_capture := rx[i].restart_pic;
     rx[i].first_open := rx[i].restart_pic;
@@ -413,23 +556,40 @@ ruleset i: inst_t do
   end;
 
   -- Software brings a reset instance back into the set in use. A leader that
-  -- is reset while the other instance still needs the link is committed into
-  -- stripe mode again.
+  -- is reset before its leaving apply is committed into stripe mode again,
+  -- and after it standalone. A follower reset once LINK is being cleared is
+  -- committed standalone.
   rule "reset"
     !calm & rx[i].mode != Free
   ==>
   begin
     if i = 0 then
-      if rx[1].mode = Free then
+      if apply_sent | rx[1].mode = Free then
         free_inst(0);
       else
         reset_inst(0);
         reset_leader();
       endif;
+      if ResetRecord then
+        receive(Reset, 0);
+      endif;
     elsif leave_set then
+      cover "follower reset after its apply" rx[1].mode = Owing & on_link(0);
+      if apply_sent & rx[1].mode = Stripe & rx[1].synced & on_link(0) then
+        cover "follower reset while the leader holds the apply" rx[0].mode = Stripe;
+        cover "follower reset while the leader owes" rx[0].mode = Owing;
+        up_cut := true;
+        if rx[1].restart_held then
+          up_end := rx[1].restart_pic;
+        else
+          up_end := rx[1].next_capture;
+        endif;
+        up_due := StatsResetRecord;
+      endif;
       free_inst(1);
     else
       reset_inst(1);
+      reset_bit := StatsResetRecord;
     endif;
     tidy();
   end;
@@ -449,6 +609,7 @@ begin
   endfor;
   reset_leader();
   leave_set := false;
+  apply_sent := false;
   calm := false;
 end;
 
@@ -464,6 +625,15 @@ invariant "an instance holds at most a ring of pictures"
   forall i: inst_t do on_link(i) -> held(i) <= Ring endforall;
 
 -- Without pads and resets every instance leaves stripe mode and settles every
--- picture it owes.
-liveness "every instance leaves and owes nothing"
-  !calm | forall i: inst_t do rx[i].mode = Free endforall;
+-- picture it owes. The properties are split to tell the hangs apart.
+liveness "records of settled pictures are sent or dropped"
+  !calm | !(rx[0].mode = Owing & rx[0].settled & records_stuck());
+
+liveness "the former leader settles what it owes"
+  !calm | rx[0].mode != Owing;
+
+liveness "the leader leaves and owes nothing"
+  !calm | rx[0].mode = Free;
+
+liveness "the follower leaves and owes nothing"
+  !calm | rx[1].mode = Free;

@@ -31,20 +31,26 @@ UNIT_TESTS += $(UNIT_DECLINK_ALL)
 unit-build: $(addprefix build-,$(UNIT_DECLINK_ALL))
 
 # MESSAGE MODEL
-# Not in CI. model-declink runs the model of the decision link, about ten
-# seconds on two threads, and fails past five minutes. model-declink-rules
-# runs it once per rule switch set false and passes only if each of those
-# runs fails with the error listed beside its switch.
+# Not in CI. model-declink runs the model of the decision link, about a
+# minute on two threads, and fails past five minutes or when a cover of the
+# model is not hit. model-declink-rules runs it once per rule switch set
+# false, with the covers taken out, and passes only if each of those runs
+# fails with the error listed beside its switch.
 DECLINK_MODEL_BUILD := $(BUILD)/declink-model
 DECLINK_MODEL_THREADS ?= 2
 DECLINK_MODEL_RUMUR = rumur --threads $(DECLINK_MODEL_THREADS) --deadlock-detection off
 DECLINK_MODEL_SWITCHES := \
-  SettleAtRestart:liveness.property.*violated \
+  SettleAtRestart:follower.leaves.and.owes.nothing.*violated \
   KeepReceived:decided.unlike \
   FilterBeforeLeave:drops.its.own.decisions \
-  ApplyAhead:liveness.property.*violated \
-  LeaveWhenSynced:liveness.property.*violated \
-  ApplyReplaces:apply.while.one.is.held
+  ApplyAhead:follower.leaves.and.owes.nothing.*violated \
+  LeaveWhenSynced:follower.leaves.and.owes.nothing.*violated \
+  ResetRecord:follower.leaves.and.owes.nothing.*violated \
+  FlagAfterLeave:former.leader.settles.what.it.owes.*violated \
+  DropAfterSettle:settled.pictures.are.sent.or.dropped.*violated \
+  SettleHeldAtReset:follower.leaves.and.owes.nothing.*violated \
+  StatsResetRecord:leader.leaves.and.owes.nothing.*violated \
+  ResetBitKept:leader.leaves.and.owes.nothing.*violated
 
 .PHONY: model model-declink model-declink-rules
 
@@ -63,12 +69,14 @@ model-declink:
 	fi
 
 # The runs keep going after one of them misses, so that every switch is listed.
+# A cover that is not hit would stop a run before its liveness check, which is
+# why the switch runs go without them.
 model-declink-rules:
 	@fail=0; \
 	for entry in $(DECLINK_MODEL_SWITCHES); do \
 	  name=$${entry%%:*}; want=$${entry#*:}; dir=$(DECLINK_MODEL_BUILD)/$$name; \
 	  mkdir -p $$dir; \
-	  sed "s/^  $$name: true;/  $$name: false;/" dv/unit/declink/declink.m > $$dir/declink.m; \
+	  sed -e "s/^  $$name: true;/  $$name: false;/" -e '/^ *cover "/d' dv/unit/declink/declink.m > $$dir/declink.m; \
 	  if ! grep -q "^  $$name: false;" $$dir/declink.m; then \
 	    echo "FAIL: $$name not found in the model"; fail=1; continue; \
 	  fi; \
