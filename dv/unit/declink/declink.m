@@ -71,6 +71,7 @@ var
   up_due: boolean;         -- the reset record of the follower is on the way
   up_keep: boolean;        -- the flag held is that of a reset record
   reset_bit: boolean;      -- the leader holds the reset record of a follower in stripe mode
+  leader_restarted: boolean; -- the leader has taken a restart since it entered stripe mode
   calm: boolean;           -- no more pads, resets or restarts they cause
 
 function before(a: pic_t; b: pic_t): boolean;
@@ -185,6 +186,7 @@ begin
   up_due := false;
   up_keep := false;
   reset_bit := false;
+  leader_restarted := false;
 end;
 
 procedure reset_leader();
@@ -486,7 +488,8 @@ end;
 -- leader, and again in a leader brought back into stripe mode after a reset.
 rule "leave commit"
   rx[0].mode = Stripe & rx[0].synced & !rx[0].pending & !apply_pend
-  & (LeaveWhenSynced -> forall i: inst_t do rx[i].mode = Stripe -> rx[i].synced endforall)
+  & (LeaveWhenSynced
+     -> forall i: inst_t do rx[i].mode = Stripe -> (rx[i].synced & !rx[i].restart_held) endforall)
 ==>
 begin
   for i: inst_t do
@@ -542,12 +545,21 @@ ruleset i: inst_t do
     rx[i].mode = Stripe & rx[i].restart_held
   ==>
   begin
-    cover "reset record kept across a restart" i = 0 & up_cut & up_keep & up_flag;
-    if i = 0 & up_cut & !up_keep then
+    -- The first restart since stripe mode was entered also drops the bit of
+    -- a reset record, which the leader's own flagged records asked for.
+    cover "reset record kept across a restart" i = 0 & up_cut & up_keep & up_flag & leader_restarted;
+    if i = 0 & up_cut & !(up_keep & leader_restarted) then
       up_flag := false;
+      up_keep := false;
       if before(up_end, rx[0].restart_pic) then
         up_end := rx[0].restart_pic;
       endif;
+    endif;
+    if i = 0 then
+      if !leader_restarted then
+        reset_bit := false;
+      endif;
+      leader_restarted := true;
     endif;
     rx[i].restart_held := false;
     rx[i].next_capture := rx[i].restart_pic;
