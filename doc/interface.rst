@@ -2252,7 +2252,7 @@ Until it takes its first restart, a reset instance applies the rules of Stripe l
 Checks and limits
 ~~~~~~~~~~~~~~~~~
 
-The message model of the link (``dv/unit/declink/declink.m``, run by ``make model-declink``) has the leader and one other instance, which is first in the statistics chain, with 32 picture numbers, a gap of 5, a queue of 4 and rings of 4 buffers. It scales ``apply_pic`` to *d* plus its ring of 4. Pads request restarts at any time, either instance can be reset, and software clears ``STRIPE_MODE`` by the rule of Changes of mode, so either instance can apply that set first, before or after a restart. A leader reset before it has sent the leaving apply is committed into stripe mode again, and an instance reset after it is committed standalone. Such a reset can come at any point of the leaving window, before or after each instance applies the set and with owed decisions queued or not, and a reset follower may capture nothing afterwards. The model follows the follower's records to the leader, the reset records on both links and the restarts of a former leader. It checks that decisions are received and taken in order and only for captured pictures, that two instances of one numbering decide every picture alike across a restart, that a former leader sends no restart before the ``apply_pic`` of an instance still in stripe mode, and that once pads and resets stop, every instance leaves stripe mode, owes nothing and holds no record of a settled picture. Covers in the model fail the run when a reset case of the leaving window is not reached. ``make model-declink`` explores about 1.2 million states in about a minute on two threads. It found that a restart must be taken before the next picture starts and that the leader must drop stale decisions by serial order. It also found the rules of this section on leaving stripe mode, each of which ``make model-declink-rules`` shows failing when it is set back. An instance that ignores restarts while it owes decisions waits for good once the chain restarts. A former leader whose restart drops its own decisions of *m* and later stops. A follower that has already started ``apply_pic`` = *n* + 2 applies the set after the leader and owes decisions that no one sends. A follower that leaves before its first restart stays in stripe mode without a leader. Without the leader's reset record, an instance that owes decisions waits for good once the leader is reset. A former leader that ignores flagged records never decides a picture whose upstream record was lost with a reset. Without the reset record on ``link_stats_o``, or when a restart drops its bit, a reset follower that captures nothing leaves the leader waiting. A settled instance that keeps its unsent records of owed pictures holds them for good. An instance in stripe mode that holds an apply and settles only at its next start of picture waits for good when its ring is full. One rule of the model differs from Receiving: a restart keeps the decisions queued, and the pictures without one are decided as video. With the rule as specified, where a restart drops them, the model finds a picture decided with its detector's decision in an instance whose sequencer took it a cycle before the restart and as video in one that still held it queued. That split is a known limit of this build. The model takes the detector and the buffer bound as given, takes the records of a reset follower's new numbering as never matching a picture the leader waits for, starts no standalone picture after *m* and has no commit that keeps stripe mode. With one follower it has no instance in the middle of the chain to pass a bit on, and no second instance to compare with when a follower settles on a reset record. A follower reset between the leaving commit and the apply is taken as committed standalone, and the leader is then not followed further. The model sends no apply while one is held, so it does not check that an apply replaces a held one, and it does not check that all instances apply a set at the same picture.
+The message model of the link (``dv/unit/declink/declink.m``, run by ``make model-declink``) has the leader and one other instance, which is first in the statistics chain, with 32 picture numbers, a gap of 5, a queue of 4 and rings of 4 buffers. It scales ``apply_pic`` to *d* plus its ring of 4. Pads request restarts at any time, either instance can be reset, and software clears ``STRIPE_MODE`` by the rule of Changes of mode, so either instance can apply that set first, before or after a restart. A leader reset before it has sent the leaving apply is committed into stripe mode again, and an instance reset after it is committed standalone. Such a reset can come at any point of the leaving window, before or after each instance applies the set and with owed decisions queued or not, and a reset follower may capture nothing afterwards. The model follows the follower's records to the leader, the reset records on both links and the restarts of a former leader. It checks that decisions are received and taken in order and only for captured pictures, that two instances of one numbering decide every picture alike across a restart, that a former leader sends no restart before the ``apply_pic`` of an instance still in stripe mode, and that once pads and resets stop, every instance leaves stripe mode, owes nothing and holds no record of a settled picture. Covers in the model fail the run when a reset case of the leaving window is not reached. ``make model-declink`` explores about a million states in under a minute on two threads. It found that a restart must be taken before the next picture starts and that the leader must drop stale decisions by serial order. It also found the rules of this section on leaving stripe mode, each of which ``make model-declink-rules`` shows failing when it is set back. An instance that ignores restarts while it owes decisions waits for good once the chain restarts. A former leader whose restart drops its own decisions of *m* and later stops. A follower that has already started ``apply_pic`` = *n* + 2 applies the set after the leader and owes decisions that no one sends. A follower that leaves before its first restart stays in stripe mode without a leader. Without the leader's reset record, an instance that owes decisions waits for good once the leader is reset. A former leader that ignores flagged records never decides a picture whose upstream record was lost with a reset. Without the reset record on ``link_stats_o``, or when a restart drops its bit, a reset follower that captures nothing leaves the leader waiting. A settled instance that keeps its unsent records of owed pictures holds them for good. An instance in stripe mode that holds an apply and settles only at its next start of picture waits for good when its ring is full. One rule of the model differs from Receiving: a restart keeps the decisions queued, and the pictures without one are decided as video. With the rule as specified, where a restart drops them, the model finds a picture decided with its detector's decision in an instance whose sequencer took it a cycle before the restart and as video in one that still held it queued. That split is a known limit of this build. The model takes the detector and the buffer bound as given, takes the records of a reset follower's new numbering as never matching a picture the leader waits for, starts no standalone picture after *m* and has no commit that keeps stripe mode. With one follower it has no instance in the middle of the chain to pass a bit on, and no second instance to compare with when a follower settles on a reset record. A follower reset between the leaving commit and the apply is taken as committed standalone, and the leader is then not followed further. The model sends no apply while one is held, so it does not check that an apply replaces a held one, and it does not check that all instances apply a set at the same picture.
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.
