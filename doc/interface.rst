@@ -2256,5 +2256,6 @@ The message model of the link (``dv/unit/declink/declink.m``, run by ``make mode
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.
+- The software rule of Changes of mode needs to know whether the leader has sent the apply that leaves stripe mode. The leader sends it within a few cycles of its commit, later only while a restart waits to be sent, and no register shows it. A leader reset in that gap and committed standalone leaves the other instances in stripe mode without a leader, and one committed into stripe mode again waits for records that instances already standalone no longer send. The message model does not follow the leader there.
 - After a reset of the leader, *r* is counted from the leader's new numbering, so the other instances may still be reading pictures of that number. The sequencer keeps the pictures of the old and the new sequence apart.
 
