@@ -2230,7 +2230,7 @@ Restart requests
 The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. Standalone the bit is never set in an own record, also not in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``. At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. A reset record is dropped without an error in either mode. The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
-- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. A reset record is never summed, and its bit is still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway.
+- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. A reset record is never summed. Its bit is kept only by an instance that owes decisions or in which a set that clears ``STRIPE_MODE`` is pending, and is then still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway. Any other instance drops a reset record without an error, so a reset of one instance in a chain that stays in stripe mode costs one restart, asked for by the reset instance's own flagged records.
 - When the instance takes a restart, it drops the upstream records it holds and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order. Upstream records of pictures before *r* that arrive later are dropped without an error until it sends a record of *r* or later.
 
 The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
@@ -2256,6 +2256,6 @@ The message model of the link (``dv/unit/declink/declink.m``, run by ``make mode
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.
-- The software rule of Changes of mode needs to know whether the leader has sent the apply that leaves stripe mode. The leader sends it within a few cycles of its commit, later only while a restart waits to be sent, and no register shows it. A leader reset in that gap and committed standalone leaves the other instances in stripe mode without a leader, and one committed into stripe mode again waits for records that instances already standalone no longer send. The message model does not follow the leader there.
+- The software rule of Changes of mode needs to know whether the leader has sent the apply that leaves stripe mode. The leader sends it within a few cycles of its commit, later only while a restart waits to be sent, and no register shows it. A leader reset in that gap and committed standalone leaves the other instances in stripe mode without a leader, and one committed into stripe mode again waits for records that instances already standalone no longer send. A follower reset in that gap and committed into stripe mode again misses the apply. The message model does not follow the leader there.
 - After a reset of the leader, *r* is counted from the leader's new numbering, so the other instances may still be reading pictures of that number. The sequencer keeps the pictures of the old and the new sequence apart.
 
