@@ -2230,7 +2230,7 @@ Restart requests
 The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. Standalone the bit is never set in an own record, also not in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``. At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. A reset record is dropped without an error in either mode. The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
-- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. A reset record is never summed, and its bit is still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway.
+- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. A reset record is never summed. Its bit is kept only by an instance that owes decisions or in which a set that clears ``STRIPE_MODE`` is pending, and is then still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway. Any other instance drops a reset record without an error, so a reset of one instance in a chain that stays in stripe mode costs one restart, asked for by the reset instance's own flagged records.
 - When the instance takes a restart, it drops the upstream records it holds and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order. Upstream records of pictures before *r* that arrive later are dropped without an error until it sends a record of *r* or later.
 
 The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
@@ -2252,9 +2252,10 @@ Until it takes its first restart, a reset instance applies the rules of Stripe l
 Checks and limits
 ~~~~~~~~~~~~~~~~~
 
-The message model of the link (``dv/unit/declink/declink.m``, run by ``make model``) has the leader and one other instance, 16 picture numbers, a gap of 3, a queue of 2 and rings of 2 buffers. Pads request restarts at any time, either instance can be reset, and software clears ``STRIPE_MODE`` by the rule of Changes of mode, so either instance can apply that set first, before or after a restart, and a reset leader is committed into stripe mode again. The model checks that decisions are received and taken in order and only for captured pictures, that two instances of one numbering decide every picture alike across a restart, and that once pads and resets stop, every instance leaves stripe mode and owes nothing. It found that a restart must be taken before the next picture starts and that the leader must drop stale decisions by serial order. It also found the rules of this section on leaving stripe mode, each of which ``make model-declink-rules`` shows failing when it is set back: an instance that ignores restarts while it owes decisions waits for good once the chain restarts, a former leader whose restart drops its own decisions of *m* and later stops, a follower that has already started ``apply_pic`` = *n* + 2 applies the set after the leader and owes decisions that no one sends, a follower that leaves before its first restart stays in stripe mode without a leader, and an apply from a reset leader is dropped while the one from before the reset is held. The model scales ``apply_pic`` to *d* plus its ring of 2. One rule of the model differs from Receiving: a restart keeps the decisions queued, and the pictures without one are decided as video. With the rule as specified, where a restart drops them, the model finds a picture decided with its detector's decision in an instance whose sequencer took it a cycle before the restart and as video in one that still held it queued. That split is a known limit of this build. The model takes the statistics chain, the detector and the buffer bound as given, starts no standalone picture after *m* and has no commit that keeps stripe mode. It does not check that all instances apply a set at the same picture.
+The message model of the link (``dv/unit/declink/declink.m``, run by ``make model-declink``) has the leader and one other instance, which is first in the statistics chain, with 32 picture numbers, a gap of 5, a queue of 4 and rings of 4 buffers. It scales ``apply_pic`` to *d* plus its ring of 4. Pads request restarts at any time, either instance can be reset, and software clears ``STRIPE_MODE`` by the rule of Changes of mode, so either instance can apply that set first, before or after a restart. A leader reset before it has sent the leaving apply is committed into stripe mode again, and an instance reset after it is committed standalone. Such a reset can come at any point of the leaving window, before or after each instance applies the set and with owed decisions queued or not, and a reset follower may capture nothing afterwards. The model follows the follower's records to the leader, the reset records on both links and the restarts of a former leader. It checks that decisions are received and taken in order and only for captured pictures, that two instances of one numbering decide every picture alike across a restart, that a former leader sends no restart before the ``apply_pic`` of an instance still in stripe mode, and that once pads and resets stop, every instance leaves stripe mode, owes nothing and holds no record of a settled picture. Covers in the model fail the run when a reset case of the leaving window is not reached. ``make model-declink`` explores about a million states in under a minute on two threads. It found that a restart must be taken before the next picture starts and that the leader must drop stale decisions by serial order. It also found the rules of this section on leaving stripe mode, each of which ``make model-declink-rules`` shows failing when it is set back. An instance that ignores restarts while it owes decisions waits for good once the chain restarts. A former leader whose restart drops its own decisions of *m* and later stops. A follower that has already started ``apply_pic`` = *n* + 2 applies the set after the leader and owes decisions that no one sends. A follower that leaves before its first restart stays in stripe mode without a leader. Without the leader's reset record, an instance that owes decisions waits for good once the leader is reset. A former leader that ignores flagged records never decides a picture whose upstream record was lost with a reset. Without the reset record on ``link_stats_o``, or when a restart drops its bit, a reset follower that captures nothing leaves the leader waiting. A settled instance that keeps its unsent records of owed pictures holds them for good. An instance in stripe mode that holds an apply and settles only at its next start of picture waits for good when its ring is full. One rule of the model differs from Receiving: a restart keeps the decisions queued, and the pictures without one are decided as video. With the rule as specified, where a restart drops them, the model finds a picture decided with its detector's decision in an instance whose sequencer took it a cycle before the restart and as video in one that still held it queued. That split is a known limit of this build. The model takes the detector and the buffer bound as given, takes the records of a reset follower's new numbering as never matching a picture the leader waits for, starts no standalone picture after *m* and has no commit that keeps stripe mode. With one follower it has no instance in the middle of the chain to pass a bit on, and no second instance to compare with when a follower settles on a reset record. A follower reset between the leaving commit and the apply is taken as committed standalone, and the leader is then not followed further. The model sends no apply while one is held, so it does not check that an apply replaces a held one, and it does not check that all instances apply a set at the same picture.
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.
+- The software rule of Changes of mode needs to know whether the leader has sent the apply that leaves stripe mode. The leader sends it within a few cycles of its commit, later only while a restart waits to be sent, and no register shows it. A leader reset in that gap and committed standalone leaves the other instances in stripe mode without a leader, and one committed into stripe mode again waits for records that instances already standalone no longer send. A follower reset in that gap and committed into stripe mode again misses the apply. The message model does not follow the leader there.
 - After a reset of the leader, *r* is counted from the leader's new numbering, so the other instances may still be reading pictures of that number. The sequencer keeps the pictures of the old and the new sequence apart.
 
