@@ -39,7 +39,8 @@ module memc_dec_link
     output logic                err_pulse,
     // Statistics link
     output logic                settled_valid,    // owed pictures settled
-    output logic [PicWidth-1:0] settled_pic       // first picture not owed
+    output logic [PicWidth-1:0] settled_pic,      // first picture not owed
+    output logic                owes              // decisions owed after stripe mode
 );
 
   localparam int unsigned SlotWidth = (Depth > 1) ? $clog2(Depth) : 1;
@@ -460,6 +461,7 @@ module memc_dec_link
       apply_now     <= 1'b0;
       settled_valid <= 1'b0;
       settled_pic   <= '0;
+      owes          <= 1'b0;
     end else begin
       err_pulse <= bad;
 
@@ -476,6 +478,7 @@ module memc_dec_link
 
       settled_valid <= (settle && owing) || settle_keep;
       settled_pic   <= settle_early ? open_pic : owing_end;
+      owes          <= owing_link && !stripe_mode;
 
       if (is_restart) begin
         restart_offer <= 1'b1;

@@ -41,6 +41,7 @@ module memc_dec_link_formal
   logic                err_pulse;
   logic                settled_valid;
   logic [PicWidth-1:0] settled_pic;
+  logic                owes;
 
   always_comb begin
     cad_dec     = '0;
@@ -81,7 +82,8 @@ module memc_dec_link_formal
       .restart_pic          (restart_pic),
       .err_pulse            (err_pulse),
       .settled_valid        (settled_valid),
-      .settled_pic          (settled_pic)
+      .settled_pic          (settled_pic),
+      .owes                 (owes)
   );
 
   // Standalone the record loops back inside, and the port carries only the

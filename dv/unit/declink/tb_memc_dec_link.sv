@@ -44,6 +44,7 @@ module tb_memc_dec_link;
   logic           err_pulse     [Units];
   logic           settled_valid [Units];
   pic_t           settled_pic   [Units];
+  logic           owes          [Units];
 
   for (genvar u = 0; u < Units; u++) begin : g_unit
     memc_dec_link dut (
@@ -76,7 +77,8 @@ module tb_memc_dec_link;
         .restart_pic          (restart_pic[u]),
         .err_pulse            (err_pulse[u]),
         .settled_valid        (settled_valid[u]),
-        .settled_pic          (settled_pic[u])
+        .settled_pic          (settled_pic[u]),
+        .owes                 (owes[u])
     );
   end
 
@@ -217,6 +219,7 @@ module tb_memc_dec_link;
                      m.apply_held_pic));
     if (m.apply_held && apply_now[u] !== m.apply_at_once)
       fail($sformatf("unit %0d apply at once %b, want %b", u, apply_now[u], m.apply_at_once));
+    if (owes[u] !== 1'b0) fail($sformatf("unit %0d owes decisions, and no mode was left", u));
     if (settled_valid[u] !== m.settled_pulse || (m.settled_pulse && settled_pic[u] !== m.settled_pic))
       fail($sformatf("unit %0d settled %b at %0d, want %b at %0d", u, settled_valid[u], settled_pic[u],
                      m.settled_pulse, m.settled_pic));

@@ -43,6 +43,7 @@ module tb_memc_dec_link_switch;
   pic_t           open_pic      [Units];
   logic           settled_valid [Units];
   pic_t           settled_pic   [Units];
+  logic           owes          [Units];
 
   // As in the sequencer, nothing is taken while a restart waits, and no
   // restart in the first cycle after stripe mode was left.
@@ -89,7 +90,8 @@ module tb_memc_dec_link_switch;
         .restart_pic          (restart_pic[u]),
         .err_pulse            (err_pulse[u]),
         .settled_valid        (settled_valid[u]),
-        .settled_pic          (settled_pic[u])
+        .settled_pic          (settled_pic[u]),
+        .owes                 (owes[u])
     );
   end
 
@@ -471,8 +473,10 @@ module tb_memc_dec_link_switch;
     wait_cycles(10);
     if (taken[Follow].size() != (held ? 0 : 3))
       fail($sformatf("%s: the follower took %0d decisions before the reset", what, taken[Follow].size()));
+    if (owes[Follow] !== 1'b1) fail($sformatf("%s: the follower does not show that it owes", what));
     reset_leader(1'b0);
     wait_cycles(10);
+    if (owes[Follow] !== 1'b0) fail($sformatf("%s: the follower still owes after the settle", what));
     seq_ready[Follow] = 1'b1;
     wait_cycles(30);
     for (int pic = 8; pic <= 10; pic++) want.push_back(decision(Lead, pic_t'(pic)));
