@@ -100,6 +100,7 @@ module memc_seq
     input  logic [PicWidth-1:0] link_apply_pic,
     input  logic                link_apply_now,      // take the apply whatever its picture
     output logic                link_apply_open,     // apply taken, set not yet applied
+    output logic                link_leave_pending,  // a set that clears STRIPE_MODE waits
     output logic [PicWidth-1:0] link_open_pic,       // picture that applies it
     input  logic                link_restart_valid,
     output logic                link_restart_ready,
@@ -535,6 +536,7 @@ module memc_seq
       .link_apply_pic    (link_apply_pic),
       .link_apply_now    (link_apply_now),
       .apply_open        (link_apply_open),
+      .leave_pending     (link_leave_pending),
       .open_pic          (link_open_pic),
       .link_restart_valid(restart_offered),
       .link_restart_ready(link_restart_ready),

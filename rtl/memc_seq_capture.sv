@@ -110,6 +110,7 @@ module memc_seq_capture
     input  logic [PicWidth-1:0] link_apply_pic,
     input  logic                link_apply_now,    // take the apply whatever its picture
     output logic                apply_open,        // apply taken, set not yet applied
+    output logic                leave_pending,     // a set that clears STRIPE_MODE waits
     output logic [PicWidth-1:0] open_pic,          // picture that applies it
     input  logic                link_restart_valid,
     output logic                link_restart_ready,
@@ -268,6 +269,7 @@ module memc_seq_capture
   logic                        captured_q;     // a picture started since reset or restart
   logic                        apply_taken_q;  // link apply taken, pending set not yet applied
   logic                        apply_wait_q;   // apply requested, not yet taken
+  logic                        leave_pending_q;
   logic                        synced_q;       // a restart taken since stripe mode began
   logic                        flagged_q;      // own records ask for a restart
   logic                        back_q;         // start of picture given back for a restart
@@ -485,6 +487,7 @@ module memc_seq_capture
   assign leader           = in_stripe && cur_set_q.leader;
   assign feed             = !in_stripe || cur_set_q.leader;
   assign apply_open       = apply_taken_q;
+  assign leave_pending    = leave_pending_q;
   assign open_pic         = next_pic_q;
 
   // FIRST PICTURE OF THE APPLIED SET
@@ -705,6 +708,7 @@ module memc_seq_capture
       captured_q      <= 1'b0;
       apply_taken_q   <= 1'b0;
       apply_wait_q    <= 1'b0;
+      leave_pending_q <= 1'b0;
       synced_q        <= 1'b0;
       flagged_q       <= 1'b0;
       back_q          <= 1'b0;
@@ -735,6 +739,7 @@ module memc_seq_capture
       if (link_apply_ready || !in_stripe) apply_wait_q <= 1'b0;
       if (link_apply_ready && pend_valid) apply_taken_q <= 1'b1;
       if (apply_valid) apply_taken_q <= 1'b0;
+      leave_pending_q <= in_stripe && pend_valid && !pend_set.stripe_mode;
       if (in_stripe && (drop_valid || stray_pulse
                         || (cap_done_valid && cap_done_ready && !cap_done_dropped
                             && cap_done_padded))) begin
