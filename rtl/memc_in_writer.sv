@@ -49,6 +49,8 @@ module memc_in_writer
     input  logic        [    PicWidth-1:0] link_restart_pic,
     input  logic                           link_settle_valid,   // owed pictures settled
     input  logic        [    PicWidth-1:0] link_settle_pic,
+    input  logic                           link_owes,           // decisions owed after stripe mode
+    input  logic                           link_leave_pending,  // a set that leaves stripe mode waits
     input  logic                           link_stats_valid_i,
     input  link_stats_t                    link_stats_i,
     output logic                           link_stats_valid_o,
@@ -425,6 +427,8 @@ module memc_in_writer
       .restart_pic       (link_restart_pic),
       .settle_valid      (link_settle_valid),
       .settle_pic        (link_settle_pic),
+      .owes              (link_owes),
+      .leave_pending     (link_leave_pending),
       .link_stats_valid_i(link_stats_valid_i),
       .link_stats_i      (link_stats_i),
       .link_stats_valid_o(link_stats_valid_o),

@@ -16,6 +16,8 @@ module memc_stats_link
     input  logic [PicWidth-1:0] restart_pic,
     input  logic                settle_valid,   // owed pictures settled, drop their records
     input  logic [PicWidth-1:0] settle_pic,     // first picture not owed
+    input  logic                owes,           // decisions owed after stripe mode
+    input  logic                leave_pending,  // a set that clears STRIPE_MODE waits
     // Link
     input  logic                link_stats_valid_i,
     input  link_stats_t         link_stats_i,
@@ -111,8 +113,9 @@ module memc_stats_link
   // order instead, because a dropped picture m leaves no record to wait for.
   // Standalone, the upstream bit neither spares a picture record its error
   // nor flags a record of a picture captured standalone. The bit of a reset
-  // record is never summed and is kept over a restart, because a reset
-  // instance may never send another record.
+  // record is never summed. It is kept only while decisions are owed or a
+  // set that leaves stripe mode waits, and then over a restart, because a
+  // reset instance may never send another record.
   logic                in_flagged;
   logic                in_reset;      // reset record of the upstream instance
   logic                in_spared;     // kept or dropped without an error
@@ -202,10 +205,16 @@ module memc_stats_link
     end
   end
 
+  logic reset_keep;
+  logic reset_drop;
+
+  assign reset_keep = owes || leave_pending;
+  assign reset_drop = send || settle_valid || (restart_valid && !in_step) || !reset_keep;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) reset_flag <= 1'b0;
-    else if (in_reset && !settle_valid && !(restart_valid && !in_step)) reset_flag <= 1'b1;
-    else if (send || settle_valid || (restart_valid && !in_step)) reset_flag <= 1'b0;
+    else if (in_reset && reset_keep && !settle_valid && !(restart_valid && !in_step)) reset_flag <= 1'b1;
+    else if (reset_drop) reset_flag <= 1'b0;
   end
 
   // SUM

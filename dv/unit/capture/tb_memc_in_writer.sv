@@ -99,6 +99,8 @@ module tb_memc_in_writer;
       .link_restart_pic  (link_restart_pic),
       .link_settle_valid (1'b0),
       .link_settle_pic   ('0),
+      .link_owes         (1'b0),
+      .link_leave_pending(1'b0),
       .link_stats_valid_i(link_stats_valid_i),
       .link_stats_i      (link_stats_i),
       .link_stats_valid_o(link_stats_valid_o),

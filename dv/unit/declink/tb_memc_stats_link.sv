@@ -18,6 +18,8 @@ module tb_memc_stats_link;
   pic_t        restart_pic = '0;
   logic        settle_valid = 1'b0;
   pic_t        settle_pic = '0;
+  logic        owes = 1'b0;
+  logic        leave_pending = 1'b0;
   logic        link_stats_valid_i = 1'b0;
   link_stats_t link_stats_i = '0;
   logic        link_stats_valid_o;
@@ -38,6 +40,8 @@ module tb_memc_stats_link;
       .restart_pic       (restart_pic),
       .settle_valid      (settle_valid),
       .settle_pic        (settle_pic),
+      .owes              (owes),
+      .leave_pending     (leave_pending),
       .link_stats_valid_i(link_stats_valid_i),
       .link_stats_i      (link_stats_i),
       .link_stats_valid_o(link_stats_valid_o),
@@ -162,6 +166,8 @@ module tb_memc_stats_link;
     rst_n = 1'b0;
     stripe_mode = 1'b0;
     restart_flag = 1'b0;
+    owes = 1'b0;
+    leave_pending = 1'b0;
     sent.delete();
     link_errors = 0;
     wait_cycles(3);
@@ -210,6 +216,7 @@ module tb_memc_stats_link;
     wait_cycles(3);
     @(negedge clk);
     stripe_mode = 1'b0;
+    owes = 1'b1;
     own(17, 1'b1);
     own(18, 1'b0);
     wait_cycles(6);
@@ -230,6 +237,7 @@ module tb_memc_stats_link;
                             first ? " before the first restart" : "");
     reset_dut();
     stripe_mode = 1'b1;
+    leave_pending = 1'b1;
     if (!first) restart(30);
     if (reset_record) upstream_reset();
     else upstream(20000, 1'b1);
@@ -250,6 +258,7 @@ module tb_memc_stats_link;
   task automatic reset_record_unsummed();
     reset_dut();
     stripe_mode = 1'b1;
+    leave_pending = 1'b1;
     upstream_reset();
     upstream(0, 1'b0);
     own(0, 1'b1);
@@ -298,6 +307,29 @@ module tb_memc_stats_link;
     wait_cycles(4);
     expect_sent("stripe flag", '{alone(16, 1)});
     expect_errors("stripe flag", 1);
+  endtask
+
+  // In a chain that stays in stripe mode, with no decision owed, a reset
+  // record is dropped without an error (when never) or its bit is dropped
+  // once the leaving set is applied and nothing is owed (when late), so the
+  // record of 20 waits for its upstream record and leaves without the bit.
+  task automatic reset_record_not_kept(bit late);
+    string what = late ? "reset record, keep ends" : "reset record, not kept";
+    reset_dut();
+    stripe_mode = 1'b1;
+    restart(20);
+    leave_pending = late;
+    upstream_reset();
+    wait_cycles(2);
+    leave_pending = 1'b0;
+    wait_cycles(2);
+    own(20, 1'b1);
+    wait_cycles(6);
+    if (sent.size() != 0) fail($sformatf("%s: the record of 20 did not wait", what));
+    upstream(20, 1'b0);
+    wait_cycles(4);
+    expect_sent(what, '{summed(20, 0)});
+    expect_errors(what, 0);
   endtask
 
   // A flagged own record of 8 goes without its upstream record. The upstream
@@ -360,8 +392,10 @@ module tb_memc_stats_link;
     stripe_upstream_flag();
     settle_drop();
     late_upstream();
-    if (reset_records != 9) fail($sformatf("%0d reset records sent after 9 resets", reset_records));
-    $display("METRIC: stats link cases 9, %0d cycles, reset records sent %0d", cycle, reset_records);
+    reset_record_not_kept(1'b0);
+    reset_record_not_kept(1'b1);
+    if (reset_records != 11) fail($sformatf("%0d reset records sent after 11 resets", reset_records));
+    $display("METRIC: stats link cases 11, %0d cycles, reset records sent %0d", cycle, reset_records);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
