@@ -253,6 +253,8 @@ module memc_top
   logic        [     PicWidth-1:0] link_apply_pic;
   logic                            link_apply_now;
   logic                            link_apply_open;
+  logic                            link_leave_pending;
+  logic                            link_owes;
   logic        [     PicWidth-1:0] link_open_pic;
   logic                            link_settled_valid;
   logic        [     PicWidth-1:0] link_settled_pic;
@@ -407,6 +409,7 @@ module memc_top
       .link_apply_pic    (link_apply_pic),
       .link_apply_now    (link_apply_now),
       .link_apply_open   (link_apply_open),
+      .link_leave_pending(link_leave_pending),
       .link_open_pic     (link_open_pic),
       .link_restart_valid(link_restart_valid),
       .link_restart_ready(link_restart_ready),
@@ -479,6 +482,8 @@ module memc_top
       .link_restart_pic  (link_restart_pic),
       .link_settle_valid (link_settled_valid),
       .link_settle_pic   (link_settled_pic),
+      .link_owes         (link_owes),
+      .link_leave_pending(link_leave_pending),
       .link_stats_valid_i(link_stats_valid_i),
       .link_stats_i      (link_stats_in),
       .link_stats_valid_o(link_stats_valid),
@@ -751,7 +756,8 @@ module memc_top
       .restart_pic          (link_restart_pic),
       .err_pulse            (dec_link_err_pulse),
       .settled_valid        (link_settled_valid),
-      .settled_pic          (link_settled_pic)
+      .settled_pic          (link_settled_pic),
+      .owes                 (link_owes)
   );
 
   // The error flags of the passes repeat what the AXI master reports per
