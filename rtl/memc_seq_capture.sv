@@ -272,8 +272,9 @@ module memc_seq_capture
   logic                        leave_pending_q;
   logic                        synced_q;       // a restart taken since stripe mode began
   logic                        flagged_q;      // own records ask for a restart
-  logic                        back_q;         // start of picture given back for a restart
+  logic                        back_q;         // start of picture given back for a restart or an apply
   pic_t                        next_pic_q;
+  pic_t                        open_pic_q;     // next picture not given its D buffer
   pic_t                        next_index_q;
   logic                        got_p_q;
   idx_t                        p_idx_q;
@@ -479,6 +480,13 @@ module memc_seq_capture
   assign apply_due = link_apply_valid && (link_apply_now || !pic_before(next_pic_q, link_apply_pic));
   assign take_pend = pend_valid && (!in_stripe || apply_taken_q || apply_due);
 
+  // An apply marked to be taken at once after the start of picture was
+  // evaluated gives the buffers back before the D buffer is given, so that
+  // the picture is evaluated again and applies the set.
+  logic apply_late;
+
+  assign apply_late = link_apply_valid && link_apply_now && !use_apply_q;
+
   assign link_apply_ready = state_q == CapSopEval && in_stripe && apply_due;
   assign link_err_pulse   = link_apply_ready && !pend_valid;
   assign apply_req        = pend_gen != seen_gen_q && pend_valid && in_stripe && cur_set_q.leader
@@ -488,7 +496,7 @@ module memc_seq_capture
   assign feed             = !in_stripe || cur_set_q.leader;
   assign apply_open       = apply_taken_q;
   assign leave_pending    = leave_pending_q;
-  assign open_pic         = next_pic_q;
+  assign open_pic         = open_pic_q;
 
   // FIRST PICTURE OF THE APPLIED SET
   pic_t set_pic_q;
@@ -713,6 +721,7 @@ module memc_seq_capture
       flagged_q       <= 1'b0;
       back_q          <= 1'b0;
       next_pic_q      <= '0;
+      open_pic_q      <= '0;
       next_index_q    <= '0;
       got_p_q         <= 1'b0;
       p_idx_q         <= '0;
@@ -752,6 +761,7 @@ module memc_seq_capture
         captured_q   <= 1'b0;
         chain_live_q <= 1'b0;
         next_pic_q   <= link_restart_pic;
+        open_pic_q   <= link_restart_pic;
       end
 
       unique case (state_q)
@@ -882,9 +892,10 @@ module memc_seq_capture
           if (op_exit) begin
             d_idx_q  <= fbm_rsp.idx;
             d_addr_q <= fbm_rsp.addr;
-            back_q   <= link_restart_valid;
+            back_q   <= link_restart_valid || apply_late;
             state_q  <= !fbm_rsp.ok ? CapSopAbort
-                        : ctrl_enable && !link_restart_valid ? CapSopSame : CapSopDiscardP;
+                        : ctrl_enable && !link_restart_valid && !apply_late ? CapSopSame : CapSopDiscardP;
+            if (fbm_rsp.ok && ctrl_enable && !link_restart_valid && !apply_late) open_pic_q <= next_pic_q + 1'b1;
           end
         end
         CapSopAbort: begin
@@ -913,8 +924,8 @@ module memc_seq_capture
         end
         // ENABLE fell while the start of picture was held. The picture gives
         // its buffers back and is taken in and thrown away without a number.
-        // A restart that came meanwhile is taken first, and the start of
-        // picture is made again.
+        // A restart, or an apply to be taken at once, that came meanwhile is
+        // taken first, and the start of picture is made again.
         CapSopDiscardP: if (op_exit) state_q <= CapSopDiscardD;
         CapSopDiscardD: if (op_exit) state_q <= back_q ? CapIdle : CapSopDiscard;
         CapSopDiscard: begin
@@ -1069,8 +1080,12 @@ module memc_seq_capture
   // given, and the beat is accepted later, after the writer takes the command.
   enable_at_d_grant_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == CapSopAcqD && op_exit && fbm_rsp.ok && !link_restart_valid
+      state_q == CapSopAcqD && op_exit && fbm_rsp.ok && !link_restart_valid && !apply_late
       |=> state_q == ($past(ctrl_enable) ? CapSopSame : CapSopDiscardP));
+
+  // Between starts of picture every picture numbered so far has its D buffer.
+  open_pic_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == CapIdle |-> open_pic_q == next_pic_q);
 
   // A start of picture is discarded only once its buffers were given or refused.
   discard_after_grant_a :
