@@ -190,7 +190,7 @@ Stripe link
    * - ``link_decision_valid_i``
      - 1
      - in
-     - decision from the leader
+     - record from the leader
    * - ``link_decision_i``
      - 42
      - in
@@ -198,13 +198,13 @@ Stripe link
    * - ``link_decision_valid_o``
      - 1
      - out
-     - decision of this instance when leader
+     - record sent by this instance
    * - ``link_decision_o``
      - 42
      - out
      - ``link_decision_t``
 
-The link has no ready. A valid is a one-cycle pulse that carries one picture's record. ``link_decision_t`` runs from most to least significant bit: ``pic`` 16, ``cadence`` 2 (0 video, 1 3:2, 2 2:2), ``phase`` 3, ``weave_prev``, ``repeat_pic``, ``cut``, ``restart``, ``apply_pic`` 16 and ``apply`` (bit 0). ``link_stats_t`` is the ``restart`` bit (bit 466) above ``pic_stats_t``, which runs from most to least significant bit: picture number 16, ``prev_valid``, ``same_valid``, ``sad_prev`` 32, ``sad_same`` 32, then the 16 histogram bins of 24 bits, bin 15 first.
+The link has no ready. A valid is a one-cycle pulse that carries one record. ``link_decision_t`` runs from most to least significant bit: ``pic`` 16, ``cadence`` 2 (0 video, 1 3:2, 2 2:2), ``phase`` 3, ``weave_prev``, ``repeat_pic``, ``cut``, ``restart``, ``apply_pic`` 16 and ``apply`` (bit 0). ``link_stats_t`` is the ``restart`` bit (bit 466) above ``pic_stats_t``, which runs from most to least significant bit: picture number 16, ``prev_valid``, ``same_valid``, ``sad_prev`` 32, ``sad_same`` 32, then the 16 histogram bins of 24 bits, bin 15 first.
 
 For each captured picture *n* an instance sends on ``link_stats_o`` the sum of its own statistics of *n* and, in stripe mode when it is not first in the chain, of the record for *n* received on ``link_stats_i``. Sums saturate at the field width. The valid flags are ANDed. The record is sent one or more cycles after the capture of *n* has completed and the input record for *n* has arrived. Records arrive in picture order. An instance holds up to eight input records, one for each of the next eight pictures it has still to send. A record for any other picture is dropped and sets ``ERR_STATUS.LINK``. Standalone, and first in the chain, an instance sends its own statistics.
 
@@ -2126,7 +2126,7 @@ Where two events meet
 Stripe decisions
 ----------------
 
-In stripe mode the four instances must take the same decision for every picture and change settings at the same picture. The leader runs the detector on the chain sums and sends every decision, every announcement of a commit and every restart on ``link_decision_o``, which the SoC wires to ``link_decision_i`` of all four, the leader included. A standalone instance is its own leader. It passes its records to its own receiver inside, sends nothing on ``link_decision_o`` but its reset record and does not read ``link_decision_i``, apart from the changes of mode below. The endpoint that sends and receives the records is ``memc_dec_link``.
+In stripe mode the four instances must take the same decision for every picture and change settings at the same picture. The leader runs the detector on the chain sums and sends every decision, every announcement of a commit and every restart on ``link_decision_o``, which the SoC wires to ``link_decision_i`` of all four, the leader included. A standalone instance is its own leader. It passes its records to its own receiver inside. Apart from its reset record and the changes of mode below, it sends nothing on ``link_decision_o`` and does not read ``link_decision_i``. The endpoint that sends and receives the records is ``memc_dec_link``.
 
 Records
 ~~~~~~~
@@ -2196,7 +2196,7 @@ The instance expects the decisions in picture order. It queues up to eight of th
    * - apply
      - offered with its ``apply_pic``, replacing a held one not yet taken
    * - reset
-     - settles the pictures owed after leaving stripe mode, as Reset of one instance gives, and is otherwise ignored without an error
+     - settles the pictures owed after leaving stripe mode, and the started pictures of an instance in stripe mode that holds an apply, as Reset of one instance gives, and is otherwise ignored without an error
 
 An instance that has entered stripe mode, after reset or later, expects no picture. It drops decisions and applies without an error until it receives a restart. Standalone, an instance expects the decision of picture 0 after reset.
 
@@ -2213,7 +2213,7 @@ Changes of mode
 
 Software clears ``STRIPE_MODE`` with the software rule of commits above, and only once every instance has taken a restart since it entered stripe mode. An instance outputs no picture captured in stripe mode before it has taken a restart, so software can tell from the outputs. After a reset of the leader, software therefore commits the leader into stripe mode again and waits for its restart before it leaves. An instance reset once the leader has sent the apply that leaves stripe mode is committed standalone, because no apply reaches it in stripe mode after the leader has left.
 
-Every picture takes its decision in the mode it was captured in. A commit that clears ``STRIPE_MODE`` takes effect with the picture *m* that applies it, while pictures before *m* may still wait for their decisions. An instance that had taken a restart since it entered stripe mode then owes the decisions of those pictures and goes on as follows until it owes none:
+A picture captured in stripe mode is decided as in stripe mode, also after the instance has left it. A commit that clears ``STRIPE_MODE`` takes effect with the picture *m* that applies it, while pictures before *m* may still wait for their decisions. An instance that had taken a restart since it entered stripe mode then owes the decisions of those pictures and goes on as follows until it owes none:
 
 - The former leader sends the decisions of pictures before *m* on ``link_decision_o`` as in Sending, and sends a restart as in Sending for each chain record of those pictures whose restart bit asks for one, also for a request that was waiting when it applied the set. It sends the decisions of *m* and later to its own receiver, and a restart it has sent drops only decisions of pictures before *m*.
 - Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies there.
@@ -2227,10 +2227,10 @@ A restart reaches every instance that owes decisions, because the restarts of a 
 Restart requests
 ~~~~~~~~~~~~~~~~
 
-The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. Standalone the bit is never set in an own record, also not in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``. At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. A reset record is dropped without an error in either mode. The chain ORs the bit, and the rules of Stripe link change as follows:
+The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. Standalone an instance sets the bit in a picture record for no cause of its own, also not in the records of pictures captured in stripe mode that it sends after it has applied a set that clears ``STRIPE_MODE``. At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. In either mode a reset record sets no error and is never summed, and only its bit is used. The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
-- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. A reset record is never summed, and its bit is still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway.
+- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. The bit of a reset record is still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway.
 - When the instance takes a restart, it drops the upstream records it holds and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order. Upstream records of pictures before *r* that arrive later are dropped without an error until it sends a record of *r* or later.
 
 The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
@@ -2238,7 +2238,7 @@ The leader passes a chain record with the bit set to the detector as a flush, be
 Reset of one instance
 ~~~~~~~~~~~~~~~~~~~~~
 
-An instance that is reset and brought back into stripe mode drops the decisions and applies it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record but its reset record, which they ignore, until the leader's first flagged chain record has arrived and its restart has been sent.
+An instance that is reset and brought back into stripe mode drops the decisions and applies it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record but its reset record until the leader's first flagged chain record has arrived and its restart has been sent. The reset record acts only in the cases below.
 
 A reset can also meet the chain while it leaves stripe mode, once the leader has sent the apply of the set that clears ``STRIPE_MODE`` and before every instance has taken the decisions of the pictures it captured in stripe mode. The reset instance is then committed standalone (Changes of mode), and the others settle those pictures without it:
 
@@ -2247,7 +2247,7 @@ A reset can also meet the chain while it leaves stripe mode, once the leader has
 - An instance still in stripe mode that holds an apply when the reset record arrives settles the pictures it has started at once in the same way: it keeps the decisions it has queued and decides every started picture after the last one queued as video without a cut, in picture order, so their buffers are freed as usual. A restart it holds is taken first. It takes the apply at its next start of picture, whatever ``apply_pic`` it carries, and owes nothing when that set clears ``STRIPE_MODE``. An apply that the sequencer has taken at a start of picture not yet given its buffers is still held. Until it receives a restart, the instance drops decisions without an error.
 - Every other instance ignores the reset record.
 
-Until it takes its first restart, a reset instance applies the rules of Stripe link to the records on ``link_stats_i`` as they stand, with picture 0 as the next picture it has to send. This holds before its first commit as well, while it is standalone, and then the restart bit of a record is ignored. Its upstream neighbour goes on numbering its own pictures, so a record from it is dropped and sets ``ERR_STATUS.LINK`` unless the record is for one of the next eight pictures the reset instance has to send or, once the reset instance is in stripe mode, carries the restart bit. A record that is kept adds to a flagged own record, which the leader takes as a flush. Software therefore clears ``ERR_STATUS`` of a reset instance after all four instances have taken the restart, and reads ``ERR_STATUS.LINK`` of that instance only from then on.
+Until it takes its first restart, a reset instance applies the rules of Stripe link to the records on ``link_stats_i`` as they stand, with picture 0 as the next picture it has to send. This holds before its first commit as well, while it is standalone, and then the restart bit of a record is ignored, except that a reset record sets no error and is not kept. Its upstream neighbour goes on numbering its own pictures, so a record from it is dropped and sets ``ERR_STATUS.LINK`` unless the record is for one of the next eight pictures the reset instance has to send or, once the reset instance is in stripe mode, carries the restart bit. A record that is kept adds to a flagged own record, which the leader takes as a flush. Software therefore clears ``ERR_STATUS`` of a reset instance after all four instances have taken the restart, and reads ``ERR_STATUS.LINK`` of that instance only from then on.
 
 Checks and limits
 ~~~~~~~~~~~~~~~~~
