@@ -212,7 +212,7 @@ Eight records are enough, because the upstream instance can run at most eight pi
 
 Own records wait for their upstream records in a queue of two. Let *n* be the next picture an instance has to send. While the records of *n* and *n* + 1 wait, the capture of *n* + 2 does not complete (``IRQ_STATUS.IN_DONE`` waits with it), and because an instance has at most two pictures in capture, the start of picture of *n* + 4 is held until the record of *n* has been sent, whatever buffers are free. An instance in the chain therefore runs at most four pictures ahead of the records it has received. The chain cannot deadlock on this, because the first instance sends its records without waiting.
 
-The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions. A standalone instance sends nothing on ``link_decision_o`` but the reset record it sends after every reset, and ignores ``link_decision_i`` except while it owes decisions to pictures it captured in stripe mode (see Changes of mode).
+The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions.
 
 Reset
 -----
@@ -237,7 +237,7 @@ Reset returns every register to its reset value, clears every pass, every buffer
      - as specified
      - accepted as specified
 
-The stripe link has no ready. A record presented on it in cycle 4 is taken at the edge of the first step, and records in earlier cycles leave no trace. The first step sends the reset records of Stripe decisions and of Restart requests, so ``link_decision_valid_o`` and ``link_stats_valid_o`` are high in cycle 5 and low in cycle 6.
+A record presented on the stripe link in cycle 4 is taken at the edge of the first step, and records in earlier cycles leave no trace. The first step sends the reset records of Stripe decisions and of Restart requests, so ``link_decision_valid_o`` and ``link_stats_valid_o`` are high in cycle 5 and low in cycle 6.
 
 While the outputs are quiet, ``s_vid_tready``, ``m_vid_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_bready``, ``apb_pready``, ``irq``, ``link_stats_valid_o`` and ``link_decision_valid_o`` are low. From cycle 5 on ``apb_pready`` is high in every access phase and ``m_axi_rready`` and ``m_axi_bready`` are high. An APB access or a stream beat may be presented in any cycle of the release and is accepted in cycle 5 at the earliest. An APB access whose setup phase is in cycle 4 therefore completes in cycle 5.
 
@@ -2162,14 +2162,14 @@ A record with both bits set is a reset record, whatever its other fields. Pictur
 Sending
 ~~~~~~~
 
-The leader sends at most one record per cycle. Each record is a one-cycle pulse of ``link_decision_valid_o``, and records may follow on consecutive cycles. The link has no ready, so every instance must take every record in the cycle it arrives. An instance that is not the leader sends nothing but its reset record and ignores its detector and its requests.
+The leader sends at most one record per cycle. Each record is a one-cycle pulse of ``link_decision_valid_o``, and records may follow on consecutive cycles. Every instance must take every record in the cycle it arrives. An instance that is not the leader sends nothing but its reset record and ignores its detector and its requests.
 
 - Every instance sends one reset record at its first step after reset (see Reset), whatever it is committed to later, and no reset record at any other time. Only the leader's reaches the other instances.
 
 - A waiting restart is sent first, then a waiting apply, then a decision. While a restart or an apply waits, the leader takes no decision from the detector.
 - A decision taken from the detector on edge *e* is sent on edge *e*, so ``link_decision_valid_o`` is high in the cycle after *e*. A request taken on edge *e* waits and is sent on edge *e* + 1 at the earliest.
 - Decisions are sent in picture order, one per picture with consecutive numbers, except across a restart.
-- When a commit of the leader becomes pending in stripe mode, the leader sends an apply with ``apply_pic`` = *d* + 8, where *d* is the first picture whose decision it has not sent when the apply is sent. After it has sent a restart *r*, *d* is *r* until it sends a decision of *r* or later. A second request before the apply is sent replaces it.
+- When a commit of the leader becomes pending in stripe mode while no apply of its own is waiting to be taken, the leader sends an apply with ``apply_pic`` = *d* + 8, where *d* is the first picture whose decision it has not sent when the apply is sent. After it has sent a restart *r*, *d* is *r* until it sends a decision of *r* or later. A second request before the apply is sent replaces it.
 - When the chain record of picture *n* reaches the leader with its restart bit set, the leader sends a restart with *r* = *n* + 8. It ignores such a request while a restart waits, and ignores requests for pictures before the last *r* it sent until it has sent a decision of *r* or later.
 - After it has sent a restart *r*, the leader drops every decision of a picture before *r* without sending it, until it sends a decision of *r* or later. A leader that has entered stripe mode, after reset or later, drops every decision until it has received a restart since.
 
@@ -2205,7 +2205,7 @@ The sequencer and the registers follow these rules:
 - The decision of picture *n* is taken before any pass of *n* is scheduled, and output *k* starts only when the decisions of all pictures it uses have been taken. The decision of *n* has arrived when the queue offers a decision with ``pic`` = *n*.
 - A held restart is taken between the sequencer's tasks without waiting for a picture, before the next picture starts and before any decision queued after it. The rules for pictures and records before *r* apply from then on. A start of picture that waits for its buffers has not started until its D buffer is given, so a restart offered before then is taken first, the buffers given so far are handed back, and the picture is numbered *r*. The instance then ends its sequence and decides every picture whose decision it has not taken as video without a cut, so those pictures are processed and output as at the end of a sequence. It sends a flush to the detector when it is the leader, and numbers its next captured picture *r*, without a predecessor. Decisions of pictures before *r* that arrive later are dropped with ``ERR_STATUS.LINK``.
 - A held apply is taken at the start of the first picture that is not before ``apply_pic``, and the pending set is applied with that picture. An instance that has no pending set then sets ``ERR_STATUS.LINK``. A picture that is discarded because ``ENABLE`` is low does not take the apply.
-- The leader asks for an apply (``apply_pic`` = *d* + 8, see Sending) when a commit becomes pending while no apply of its own is waiting to be taken. The first commit after reset, which puts an instance into stripe mode, is applied at the next start of picture as standalone.
+- The first commit after reset, which puts an instance into stripe mode, is applied at the next start of picture as standalone.
 - A commit in an instance that is not the leader stays pending until an apply announces its picture. Software commits the three other instances first and the leader last, and commits a new set only after every instance has applied the one before, with ``STATUS.PENDING`` clear in all four. A commit that replaces the pending set of the leader after its apply was sent is applied at the announced picture without another apply.
 
 Changes of mode
@@ -2227,7 +2227,7 @@ A restart reaches every instance that owes decisions, because the restarts of a 
 Restart requests
 ~~~~~~~~~~~~~~~~
 
-The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. Standalone an instance sets the bit in a picture record for no cause of its own, also not in the records of pictures captured in stripe mode that it sends after it has applied a set that clears ``STRIPE_MODE``. At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. In either mode a reset record sets no error and is never summed, and only its bit is used. The chain ORs the bit, and the rules of Stripe link change as follows:
+An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the ``restart`` bit of ``link_stats_t`` in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. Standalone an instance sets the bit in a picture record for no cause of its own, also not in the records of pictures captured in stripe mode that it sends after it has applied a set that clears ``STRIPE_MODE``. At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. In either mode a reset record sets no error and is never summed, and only its bit is used. The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
 - An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. The bit of a reset record is still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway.
