@@ -2165,7 +2165,6 @@ Sending
 The leader sends at most one record per cycle. Each record is a one-cycle pulse of ``link_decision_valid_o``, and records may follow on consecutive cycles. Every instance must take every record in the cycle it arrives. An instance that is not the leader sends nothing but its reset record and ignores its detector and its requests.
 
 - Every instance sends one reset record at its first step after reset (see Reset), whatever it is committed to later, and no reset record at any other time. Only the leader's reaches the other instances.
-
 - A waiting restart is sent first, then a waiting apply, then a decision. While a restart or an apply waits, the leader takes no decision from the detector.
 - A decision taken from the detector on edge *e* is sent on edge *e*, so ``link_decision_valid_o`` is high in the cycle after *e*. A request taken on edge *e* waits and is sent on edge *e* + 1 at the earliest.
 - Decisions are sent in picture order, one per picture with consecutive numbers, except across a restart.
@@ -2227,7 +2226,11 @@ A restart reaches every instance that owes decisions, because the restarts of a 
 Restart requests
 ~~~~~~~~~~~~~~~~
 
-An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the ``restart`` bit of ``link_stats_t`` in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. Standalone an instance sets the bit in a picture record for no cause of its own, also not in the records of pictures captured in stripe mode that it sends after it has applied a set that clears ``STRIPE_MODE``. At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. In either mode a reset record sets no error and is never summed, and only its bit is used. The chain ORs the bit, and the rules of Stripe link change as follows:
+An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the ``restart`` bit of ``link_stats_t`` in its own record of every picture from then on until it takes a restart. An instance that has not taken a restart since it entered stripe mode does the same. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. Standalone an instance sets the bit in a picture record for no cause of its own, also not in the records of pictures captured in stripe mode that it sends after it has applied a set that clears ``STRIPE_MODE``.
+
+At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. In either mode a reset record sets no error and is never summed, and only its bit is used.
+
+The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
 - An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. The bit of a reset record is still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway.
@@ -2252,7 +2255,25 @@ Until it takes its first restart, a reset instance applies the rules of Stripe l
 Checks and limits
 ~~~~~~~~~~~~~~~~~
 
-The message model of the link (``dv/unit/declink/declink.m``, run by ``make model-declink``) has the leader and one other instance, which is first in the statistics chain, with 32 picture numbers, a gap of 5, a queue of 4 and rings of 4 buffers. It scales ``apply_pic`` to *d* plus its ring of 4. Pads request restarts at any time, either instance can be reset, and software clears ``STRIPE_MODE`` by the rule of Changes of mode, so either instance can apply that set first, before or after a restart. A leader reset before it has sent the leaving apply is committed into stripe mode again, and an instance reset after it is committed standalone. Such a reset can come at any point of the leaving window, before or after each instance applies the set and with owed decisions queued or not, and a reset follower may capture nothing afterwards. The model follows the follower's records to the leader, the reset records on both links and the restarts of a former leader. It checks that decisions are received and taken in order and only for captured pictures, that two instances of one numbering decide every picture alike across a restart, that a former leader sends no restart before the ``apply_pic`` of an instance still in stripe mode, and that once pads and resets stop, every instance leaves stripe mode, owes nothing and holds no record of a settled picture. Covers in the model fail the run when a reset case of the leaving window is not reached. ``make model-declink`` explores about a million states in under a minute on two threads. It found that a restart must be taken before the next picture starts and that the leader must drop stale decisions by serial order. It also found the rules of this section on leaving stripe mode, each of which ``make model-declink-rules`` shows failing when it is set back. An instance that ignores restarts while it owes decisions waits for good once the chain restarts. A former leader whose restart drops its own decisions of *m* and later stops. A follower that has already started ``apply_pic`` = *n* + 2 applies the set after the leader and owes decisions that no one sends. A follower that leaves before its first restart stays in stripe mode without a leader. Without the leader's reset record, an instance that owes decisions waits for good once the leader is reset. A former leader that ignores flagged records never decides a picture whose upstream record was lost with a reset. Without the reset record on ``link_stats_o``, or when a restart drops its bit, a reset follower that captures nothing leaves the leader waiting. A settled instance that keeps its unsent records of owed pictures holds them for good. An instance in stripe mode that holds an apply and settles only at its next start of picture waits for good when its ring is full. One rule of the model differs from Receiving: a restart keeps the decisions queued, and the pictures without one are decided as video. With the rule as specified, where a restart drops them, the model finds a picture decided with its detector's decision in an instance whose sequencer took it a cycle before the restart and as video in one that still held it queued. That split is a known limit of this build. The model takes the detector and the buffer bound as given, takes the records of a reset follower's new numbering as never matching a picture the leader waits for, starts no standalone picture after *m* and has no commit that keeps stripe mode. With one follower it has no instance in the middle of the chain to pass a bit on, and no second instance to compare with when a follower settles on a reset record. A follower reset between the leaving commit and the apply is taken as committed standalone, and the leader is then not followed further. The model sends no apply while one is held, so it does not check that an apply replaces a held one, and it does not check that all instances apply a set at the same picture.
+The message model of the link (``dv/unit/declink/declink.m``, run by ``make model-declink``) has the leader and one other instance, which is first in the statistics chain, with 32 picture numbers, a gap of 5, a queue of 4 and rings of 4 buffers. It scales ``apply_pic`` to *d* plus its ring of 4. Pads request restarts at any time, either instance can be reset, and software clears ``STRIPE_MODE`` by the rule of Changes of mode, so either instance can apply that set first, before or after a restart. A leader reset before it has sent the leaving apply is committed into stripe mode again, and an instance reset after it is committed standalone. Such a reset can come at any point of the leaving window, before or after each instance applies the set and with owed decisions queued or not, and a reset follower may capture nothing afterwards. The model follows the follower's records to the leader, the reset records on both links and the restarts of a former leader.
+
+It checks that decisions are received and taken in order and only for captured pictures, that two instances of one numbering decide every picture alike across a restart, that a former leader sends no restart before the ``apply_pic`` of an instance still in stripe mode, and that once pads and resets stop, every instance leaves stripe mode, owes nothing and holds no record of a settled picture. Covers in the model fail the run when a reset case of the leaving window is not reached. ``make model-declink`` explores about a million states in under a minute on two threads. The model shows that a restart must be taken before the next picture starts and that the leader must drop stale decisions by serial order. ``make model-declink-rules`` runs it with each rule of this section on leaving stripe mode left out in turn, and every run fails:
+
+- An instance that ignores restarts while it owes decisions waits for good once the chain restarts.
+- A former leader whose restart drops its own decisions of *m* and later stops.
+- A follower that has already started ``apply_pic`` = *n* + 2 applies the set after the leader and owes decisions that no one sends.
+- A follower that leaves before its first restart stays in stripe mode without a leader.
+- Without the leader's reset record, an instance that owes decisions waits for good once the leader is reset.
+- A former leader that ignores flagged records never decides a picture whose upstream record was lost with a reset.
+- Without the reset record on ``link_stats_o``, or when a restart drops its bit, a reset follower that captures nothing leaves the leader waiting.
+- A settled instance that keeps its unsent records of owed pictures holds them for good.
+- An instance in stripe mode that holds an apply and settles only at its next start of picture waits for good when its ring is full.
+
+One rule of the model differs from Receiving: a restart keeps the decisions queued, and the pictures without one are decided as video. With the rule as specified, where a restart drops them, the model finds a picture decided with its detector's decision in an instance whose sequencer took it a cycle before the restart and as video in one that still held it queued. That split is a known limit of this build.
+
+The model takes the detector and the buffer bound as given, takes the records of a reset follower's new numbering as never matching a picture the leader waits for, starts no standalone picture after *m* and has no commit that keeps stripe mode. With one follower it has no instance in the middle of the chain to pass a bit on, and no second instance to compare with when a follower settles on a reset record. A follower reset between the leaving commit and the apply is taken as committed standalone, and the leader is then not followed further. The model sends no apply while one is held, so it does not check that an apply replaces a held one, and it does not check that all instances apply a set at the same picture.
+
+The link has these limits:
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.
