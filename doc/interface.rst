@@ -2228,7 +2228,7 @@ Restart requests
 
 An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the ``restart`` bit of ``link_stats_t`` in its own record of every picture from then on until it takes a restart. An instance that has not taken a restart since it entered stripe mode does the same. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. Standalone an instance sets the bit in a picture record for no cause of its own, also not in the records of pictures captured in stripe mode that it sends after it has applied a set that clears ``STRIPE_MODE``.
 
-At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. In either mode a reset record sets no error and is never summed, and only its bit is used.
+At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into the next record it sends of a picture captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. In either mode a reset record sets no error and is never summed, and only its bit is used.
 
 The chain ORs the bit, and the rules of Stripe link change as follows:
 
