@@ -2215,8 +2215,8 @@ Software clears ``STRIPE_MODE`` with the software rule of commits above, and onl
 A picture captured in stripe mode is decided as in stripe mode, also after the instance has left it. A commit that clears ``STRIPE_MODE`` takes effect with the picture *m* that applies it, while pictures before *m* may still wait for their decisions. An instance that had taken a restart since it entered stripe mode then owes the decisions of those pictures and goes on as follows until it owes none:
 
 - The former leader sends the decisions of pictures before *m* on ``link_decision_o`` as in Sending, and sends a restart as in Sending for each chain record of those pictures whose restart bit asks for one, also for a request that was waiting when it applied the set. It sends the decisions of *m* and later to its own receiver, and a restart it has sent drops only decisions of pictures before *m*.
-- Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies there.
-- A restart on ``link_decision_i`` settles the owed pictures as a restart does in stripe mode. The owed decisions queued are dropped, also one being offered, and every owed picture whose decision the sequencer has not taken is decided as video without a cut, in picture order. The instance then owes nothing. It neither ends its sequence nor renumbers its pictures, so *m* keeps *m* - 1 as its predecessor. A restart that was offered in stripe mode and is not yet taken when the set applies settles the owed pictures in the same way. Decisions of *m* and later that arrive on ``link_decision_i`` are ignored without an error.
+- Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies and the decisions of *m* and later there without an error.
+- A restart on ``link_decision_i`` settles the owed pictures as a restart does in stripe mode. The owed decisions queued are dropped, also one being offered, and every owed picture whose decision the sequencer has not taken is decided as video without a cut, in picture order. The instance then owes nothing. It neither ends its sequence nor renumbers its pictures, so *m* keeps *m* - 1 as its predecessor. A restart that was offered in stripe mode and is not yet taken when the set applies settles the owed pictures in the same way.
 - A reset record on ``link_decision_i`` settles the owed pictures as Reset of one instance gives.
 - Once the owed pictures are settled, the statistics records of those pictures that the instance has not sent are dropped without an error, together with the upstream records it holds, because no one decides those pictures from them any more. Upstream records of pictures before *m* that arrive later are dropped without an error until it sends a record of *m* or later.
 - The decisions of its own detector for *m* and later wait, up to eight, and are queued after the last owed picture.
