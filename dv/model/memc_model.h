@@ -982,6 +982,7 @@ class Model {
   uint16_t restart_pic_ = 0;
   bool apply_held_ = false;
   bool apply_now_ = false;  // a reset record came while the apply was held
+  bool settled_dropping_ = false;  // settled in stripe mode, no restart received since
   uint16_t apply_pic_ = 0;
   bool expecting_ = false;  // the next decision expected is known
   uint16_t expected_pic_ = 0;

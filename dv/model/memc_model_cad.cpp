@@ -598,6 +598,7 @@ void Model::link_record(const Decision& d) {
   }
 
   if (d.restart) {
+    settled_dropping_ = false;
     restart_held_ = true;
     restart_pic_ = d.pic;
     expecting_ = true;
@@ -621,6 +622,7 @@ void Model::link_record(const Decision& d) {
     apply_pic_ = d.apply_pic;
     return;
   }
+  if (settled_dropping_) return;
   if (d.pic != expected_pic_) {
     ++link_errors_;
     return;
@@ -633,9 +635,10 @@ void Model::link_record(const Decision& d) {
 }
 
 // The leader's reset record settles what an instance owes. In stripe mode with an apply
-// held it settles every started picture, and the apply is taken at the next start of
-// picture. A held restart is still taken there first, which changes no decision, because
-// every picture it would decide is decided as video here already.
+// held it settles every started picture, the apply is taken at the next start of picture,
+// and decisions are dropped without an error until a restart comes. A held restart is
+// still taken at that start first, which changes no decision, because every picture it
+// would decide is decided as video here already.
 void Model::take_reset_record() {
   if (external_) return;
   if (owes_decisions()) {
@@ -644,6 +647,7 @@ void Model::take_reset_record() {
   }
   if (configured_ && current_.stripe_mode && apply_held_) {
     apply_now_ = true;
+    settled_dropping_ = true;
     settle(false);
   }
 }

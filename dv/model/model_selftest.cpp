@@ -5059,6 +5059,16 @@ static void test_cadence_reset_leave() {
             keeps.decided(1) && !keeps.settled(1) && keeps.settles() == 1 &&
             keeps.link_errors() == 0,
         "a held apply of a stripe set settles 9 and 10 and is taken at 11");
+  keeps.link_record(decision_of(11));
+  keeps.link_record(decision_of(40));
+  check(!keeps.decided(4) && keeps.link_errors() == 0,
+        "after the settle decisions are dropped without an error");
+  keeps.link_record(restart_record(20));
+  picture(keeps);
+  keeps.link_record(decision_of(20));
+  check(video(keeps, 4) && keeps.number_of(5) == 20 && keeps.decided(5) &&
+            keeps.decision(5).pic == 20 && keeps.link_errors() == 0,
+        "a restart ends the drop, and the decision of 20 is taken");
 
   // FORMER LEADER AND A RESET NEIGHBOUR
   // The leader is not first in the chain. The set that clears STRIPE_MODE applies at 18 with
