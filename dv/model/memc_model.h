@@ -791,7 +791,9 @@ class Model {
   // Leader: the records it must send, each kind in its own order. The sender puts a
   // waiting restart before a waiting apply before a decision, so only the order within
   // a kind is fixed. The records must be popped in the order they leave, because an
-  // apply takes its apply_pic from the restarts and decisions popped before it.
+  // apply takes its apply_pic from the restarts and decisions popped before it. A restart
+  // popped drops the decisions before r still waiting, which the detector may release
+  // after the restart has left.
   bool pop_sent_restart(Decision&);
   bool pop_sent_apply(Decision&);
   bool pop_sent_decision(Decision&);

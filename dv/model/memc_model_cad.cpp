@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <stdexcept>
 
 #include "memc_model.h"
@@ -722,11 +723,18 @@ void Model::take_restart() {
   advance_outputs();
 }
 
+// The detector may release a decision some cycles after its chain record, so a restart
+// asked for by a later record can leave first. The decisions it then drops by Sending are
+// the ones still waiting here, before r.
 bool Model::pop_sent_restart(Decision& d) {
   if (!restart_out_) return false;
   d = *restart_out_;
   restart_out_.reset();
   unsent_ = d.pic;
+  const uint16_t r = d.pic;
+  decisions_out_.erase(std::remove_if(decisions_out_.begin(), decisions_out_.end(),
+                                      [r](const Decision& w) { return pic_before(w.pic, r); }),
+                       decisions_out_.end());
   return true;
 }
 

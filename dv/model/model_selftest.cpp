@@ -5127,9 +5127,40 @@ static void test_cadence_reset_leave() {
   check(sent.size() == before + 1 && sent[before].restart && sent[before].pic == 25 &&
             !decision_sent,
         "the former leader sends restart 25 for the flagged record of 17, once");
-  check(video(leader, 10) && leader.settled(10) && !leader.owes_decisions() &&
+  check(video(leader, 10) && leader.owed_settled(10) && !leader.owes_decisions() &&
             leader.settles() == 1 && leader.link_errors() == 0,
         "restart 25 settles 17 as video");
+
+  // A restart that leaves before the decision of an earlier picture drops it
+  Model ahead;
+  check(ahead.commit(leading) == 0, "leader settings accepted");
+  ahead.set_enable(true);
+  Decision record;
+  picture(ahead);
+  ahead.chain_record(ahead.stats(0), ahead.record_restart(0));
+  check(ahead.pop_sent_restart(record) && record.pic == 8, "start-up restart 8");
+  ahead.link_record(record);
+  picture(ahead);
+  picture(ahead);
+  ahead.chain_record(ahead.stats(1), false);
+  ahead.chain_record(ahead.stats(2), true);
+  check(ahead.pop_sent_restart(record) && record.pic == 17 && !ahead.pop_sent_decision(record) &&
+            !ahead.sends_pending(),
+        "restart 17 leaves first and the decision of 8 is no longer expected");
+  Model behind;
+  check(behind.commit(leading) == 0, "leader settings accepted");
+  behind.set_enable(true);
+  picture(behind);
+  behind.chain_record(behind.stats(0), behind.record_restart(0));
+  check(behind.pop_sent_restart(record), "start-up restart");
+  behind.link_record(record);
+  picture(behind);
+  picture(behind);
+  behind.chain_record(behind.stats(1), false);
+  behind.chain_record(behind.stats(2), true);
+  check(behind.pop_sent_decision(record) && record.pic == 8 && behind.pop_sent_restart(record) &&
+            record.pic == 17 && !behind.sends_pending(),
+        "the decision of 8 may also leave before restart 17");
 }
 
 // 3:2 fields of a panning texture: the lock holds fields back, and ENABLE low flushes them
