@@ -588,8 +588,10 @@ void Model::link_record(const Decision& d) {
   }
 
   // Standalone, the link serves only the pictures captured in stripe mode that still owe
-  // their decisions. Applies are ignored, and a restart settles the owed pictures.
-  if (!external_ && configured_ && !current_.stripe_mode) {
+  // their decisions. Applies are ignored, and a restart settles the owed pictures. An
+  // instance is standalone from reset until the start of picture that applies its first
+  // commit, so a restart that comes before then is ignored too.
+  if (!external_ && (!configured_ || !current_.stripe_mode)) {
     if (d.apply && !d.restart) apply_in_flight_ = false;
     if (!owes_decisions() || (d.apply && !d.restart)) return;
     if (d.restart && !d.apply) {

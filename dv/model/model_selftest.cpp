@@ -4926,6 +4926,23 @@ static void test_cadence_reset_leave() {
   check(standalone.number_of(3) == 3 && standalone.has_predecessor(3),
         "the reset record leaves the sequence of a standalone instance alone");
 
+  // RESTART BEFORE THE FIRST COMMIT APPLIES
+  Settings first_stripe = small_settings(width, height);
+  first_stripe.stripe_mode = first_stripe.chain_first = true;
+  for (const Settings* set : {&alone, &first_stripe}) {
+    Model fresh;
+    fresh.set_enable(true);
+    fresh.link_record(restart_record(34));
+    check(fresh.commit(*set) == 0, "settings accepted after reset");
+    fresh.link_record(restart_record(35));
+    picture(fresh);
+    picture(fresh);
+    check(fresh.restarts() == 0 && fresh.number_of(0) == 0 && fresh.number_of(1) == 1 &&
+              fresh.link_errors() == 0,
+          std::string("a restart before the first commit applies is ignored, ") +
+              (set->stripe_mode ? "stripe set" : "standalone set"));
+  }
+
   // RESET RECORD IN A FOLLOWER THAT OWES
   // Decisions of 8 to 14 are queued, the set that clears STRIPE_MODE applies at 16 and 15 is
   // owed when the leader is reset
