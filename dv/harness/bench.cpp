@@ -300,6 +300,8 @@ void Instance::reset_state() {
   irq_checks_.clear();
   drop_count_ = 0;
   drop_query_ = commit_hold_ = false;
+  d_given_ = false;
+  held_links_.clear();
   irq_enable = 0;
   picture_open_ = false;
   watch_loads_ = 0;
@@ -315,10 +317,21 @@ void Instance::model_beat(const memc::Beat& beat) {
   if (drop_tracking) {
     if (beat.sop) picture_open_ = true;
     events_.push_back({Event::kBeat, beat, {}, false});
-    return;
+  } else {
+    model->input_beat(beat);
+    pop_outputs();
   }
-  model->input_beat(beat);
-  pop_outputs();
+  if (beat.sop) release_links();
+}
+
+// A picture has started once capture is given its D buffer, which can come some cycles
+// before the start-of-picture beat is accepted. Link records offered in between are given
+// to the model after that beat, so that a restart or an apply does not take the picture.
+void Instance::release_links() {
+  d_given_ = false;
+  std::vector<memc::Decision> records;
+  records.swap(held_links_);
+  for (const memc::Decision& record : records) link_event(record);
 }
 
 void Instance::push_event(const Event& event) {
@@ -675,6 +688,10 @@ void Instance::chain_event(const memc::PicStats& sum, bool restart) {
 }
 
 void Instance::link_event(const memc::Decision& record) {
+  if (d_given_) {
+    held_links_.push_back(record);
+    return;
+  }
   Event event{Event::kLink, {}, {}, false};
   event.decision = record;
   push_event(event);
@@ -885,6 +902,9 @@ void Instance::sample_fbm(uint64_t cycle) {
     fbm_requests_.pop_front();
     access.fbm.ok = *p.fbm_rsp_ok;
     access.fbm.given = *p.fbm_rsp_idx;
+    if (access.fbm.op == 0 && access.fbm.cls == memc::RingDec && access.fbm.ok &&
+        source.presenting_sop())
+      d_given_ = true;
     queue_access(access);
   }
 

@@ -453,6 +453,9 @@ class Instance {
   std::vector<CadRead> cad_reads_;
 
   void model_beat(const memc::Beat& beat);
+  void release_links();
+  bool d_given_ = false;  // D buffer given, start-of-picture beat not yet accepted
+  std::vector<memc::Decision> held_links_;
   void push_event(const Event& event);
   void flush_model();
   void pop_outputs();
