@@ -521,8 +521,9 @@ void Model::start_picture(const Beat& beat) {
     new_sequence = true;
   }
   bool apply = has_pending_ && (!configured_ || !current_.stripe_mode);
-  if (configured_ && current_.stripe_mode && apply_held_ && !pic_before(next_number_, apply_pic_)) {
-    apply_held_ = false;
+  if (configured_ && current_.stripe_mode && apply_held_ &&
+      (apply_now_ || !pic_before(next_number_, apply_pic_))) {
+    apply_held_ = apply_now_ = false;
     if (has_pending_)
       apply = true;
     else
