@@ -285,6 +285,7 @@ MEMC_TEST(link_upstream_window, 9103) {
   bench.link_loopback = true;
   bench.check_chain_sums = false;
   bench.reset();
+  neighbour_reset_record(bench);
   bring_up(dut);
   traffic(dut, 0.9, 0.9, 60, 40);
   size_t started = 0, scanned = 0, opened = 0;
@@ -630,6 +631,7 @@ class LeaveRestart {
     bench_.link_loopback = leads;
     bench_.check_chain_sums = false;
     bench_.reset();
+    if (leads) neighbour_reset_record(bench_);
     bring_up(dut_);
     traffic(dut_, 0.9, 0.9, 60, 40);
     scanned_ = starts_ = 0;

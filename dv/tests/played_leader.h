@@ -21,6 +21,13 @@ inline uint16_t first_unsent(const std::vector<memc::Decision>& records, size_t 
   return d;
 }
 
+// A played upstream neighbour leaves the common reset with the instance, so it sends its
+// reset record on link_stats_o in cycle 5 of the release. Called right after bench.reset().
+inline void neighbour_reset_record(Bench& bench) {
+  bench.step();
+  bench.drive_link(true, memc::reset_stats_record());
+}
+
 // TEST LEADER
 // Stands in for the leader of a chain whose first instance is the one under test, so the
 // chain record of every picture is the instance's own record on link_stats_o. The detector
@@ -44,8 +51,11 @@ class TestLeader {
     memc::Decision record;
   };
   std::vector<Sent> sent;
+  static constexpr unsigned kResetLow = 8;  // cycles with rst_n low
 
-  // A reset leader sends nothing and forgets what it had still to send
+  // The leader's rst_n falls now. It forgets what it had still to send, and its first step
+  // after the release, in cycle 5, sends the reset record. Committed standalone it sends
+  // nothing more, and restart() brings it back into stripe mode.
   void reset() {
     live_ = false;
     last_pic.reset();
@@ -54,6 +64,8 @@ class TestLeader {
     due_.clear();
     detector_ = memc::CadenceDetector();
     stepped_ = false;
+    waiting_for_.reset();
+    reset_record_due_ = bench_.cycle() + kResetLow + 4;
   }
 
   // Restart r now, from a leader that has left its reset or from the running one
@@ -91,7 +103,7 @@ class TestLeader {
     return nullptr;
   }
 
-  bool idle() const { return due_.empty() && !bench_.decisions_waiting(); }
+  bool idle() const { return due_.empty() && !reset_record_due_ && !bench_.decisions_waiting(); }
 
   // The records held back reach the leader now, so their decisions and restarts go out on
   // consecutive cycles, as from a leader whose chain input ran behind
@@ -120,6 +132,10 @@ class TestLeader {
   }
 
   void step() {
+    if (reset_record_due_ && bench_.cycle() >= *reset_record_due_) {
+      reset_record_due_.reset();
+      push_now(memc::reset_record());
+    }
     while (records_ < dut_.link_records.size()) record(dut_.link_records[records_++]);
     while (!due_.empty() && due_.front().cycle <= bench_.cycle()) {
       push_now(due_.front().record);
@@ -174,6 +190,7 @@ class TestLeader {
   bool stepped_ = false, live_ = true;
   size_t records_ = 0;
   std::optional<uint16_t> waiting_for_;
+  std::optional<uint64_t> reset_record_due_;
   std::deque<Due> due_;
   std::vector<std::pair<size_t, std::vector<uint8_t>>> held_;
 };
