@@ -540,8 +540,8 @@ MEMC_TEST(link_restart_behind, 9105) { restart_cases(bench, true); }
 // arrives, and in where the restart meets the apply. As former leader the instance is last
 // in the chain and the harness plays the upstream records. The restart bit of 17 comes from
 // one of them, either held over the apply or arriving after it, and the chain record of 17
-// leaves after the apply in both. That record must carry no restart bit, no restart may
-// follow, and the former leader must decide 17 from it and send the decision.
+// leaves after the apply in both. 17 was captured in stripe mode, so that record must carry
+// the bit, and the former leader must send restart 25 for it, which settles 17.
 namespace {
 
 enum class Route { Pad, AtApply, Stray, Queued, BeforeApply, FormerLeader, HeldFlag };
@@ -767,6 +767,7 @@ class LeaveRestart {
     size_t upstream = 1, records = 0;
     bool released = false;
     uint64_t started_18 = 0, record_17 = 0;
+    size_t decisions_at_17 = 0;  // records on link_decision_o when the record of 17 left
     std::vector<memc::PicStats> sent(flagged_index + 1);
     std::deque<std::pair<uint64_t, std::vector<uint8_t>>> due;
     dut_.on_cycle = [&](uint64_t) {
@@ -788,7 +789,10 @@ class LeaveRestart {
       if (!started_18 && starts() > kFirstStandalone) started_18 = bench_.cycle();
       for (; records < dut_.link_records.size(); ++records) {
         if (records == held_index && !late) dut_.dram.config.write_latency = 800;
-        if (records == flagged_index) record_17 = bench_.cycle();
+        if (records == flagged_index) {
+          record_17 = bench_.cycle();
+          decisions_at_17 = dut_.link_decisions.size();
+        }
       }
     };
     check(dut_.commit(stripe_) == 0, "%s: stripe settings refused", what_);
@@ -820,13 +824,13 @@ class LeaveRestart {
     bench_.run(delay_);
     released = true;
 
-    // A flagged record of 17 would be taken as a flush, which leaves 17 undecided
     bench_.run_until([&] { return dut_.link_records.size() > flagged_index; }, "record of 17");
     check(record_17 > started_18, "%s: the record of 17 left at cycle %llu, before picture 18 "
           "started at %llu", what_, (unsigned long long)record_17,
           (unsigned long long)started_18);
-    check(!record_restart(dut_.link_records[flagged_index]), "%s: the chain record of 17 left "
-          "with the restart bit %llu cycles after the start of 18, after the apply", what_,
+    check(record_restart(dut_.link_records[flagged_index]), "%s: the chain record of 17 left "
+          "without the restart bit %llu cycles after the start of 18, the flagged upstream "
+          "record of a picture captured in stripe mode sets it", what_,
           (unsigned long long)(record_17 - started_18));
 
     bench_.run_until([&] { return dut_.source.empty(); }, "pictures up to 25 accepted");
@@ -841,24 +845,24 @@ class LeaveRestart {
     drain_and_check(dut_);
     dut_.on_cycle = nullptr;
 
-    // Chain records: 8 to 17 summed with the upstream records, the standalone pictures their
-    // own statistics. The record of 17 leaves after the apply, so its restart bit is clear.
+    // Chain records: 8 to 17 summed with the upstream records, 17 flagged, the standalone
+    // pictures their own statistics
     memc::Model& model = *dut_.model;
     for (unsigned pic = 1; pic < model.captured(); ++pic) {
       memc::PicStats expected = model.stats(pic);
       if (pic <= flagged_index) expected = memc::add_stats(expected, sent[pic]);
       expected.pic = model.number_of(pic);
-      check(dut_.link_records[pic] == memc::pack_link_stats(expected, false), "%s: chain record "
-            "of picture %u differs from the %s (restart bit %d)", what_, expected.pic,
+      check(dut_.link_records[pic] == memc::pack_link_stats(expected, pic == flagged_index),
+            "%s: chain record of picture %u differs from the %s (restart bit %d)", what_,
+            expected.pic,
             pic <= flagged_index ? "sum of the own and the upstream statistics"
                                  : "own statistics",
             record_restart(dut_.link_records[pic]));
     }
 
-    // At the ports: the apply for d + 8, no restart after the start-up one, and the decisions
-    // of 16 and 17 but of no standalone picture
+    // At the ports: the apply for d + 8, restart 25 after the flagged record of 17, and no
+    // decision of 17 or of a standalone picture
     unsigned applies = 0, restarts = 0;
-    bool sixteen = false, seventeen = false;
     for (size_t i = 0; i < dut_.link_decisions.size(); ++i) {
       const memc::Decision& d = dut_.link_decisions[i];
       if (is_apply(d)) {
@@ -869,24 +873,23 @@ class LeaveRestart {
         ++applies;
       }
       if (is_restart(d)) {
-        check(restarts == 0, "%s: restart %u sent after the start-up one, the restart bit of 17 "
-              "reached the former leader after its apply", what_, d.pic);
+        check(restarts == 0 || (d.pic == kOwed + 1 + kRestartGap && i >= decisions_at_17),
+              "%s: restart %u sent, after the start-up one only restart %u after the flagged "
+              "record of 17 is expected", what_, d.pic, kOwed + 1 + kRestartGap);
         ++restarts;
       }
       if (!is_decision(d)) continue;
-      check(memc::pic_before(d.pic, kApplyAt), "%s: decision of %u on link_decision_o, a "
-            "picture captured standalone", what_, d.pic);
-      sixteen = sixteen || d.pic == kOwed;
-      seventeen = seventeen || d.pic == kOwed + 1;
+      check(memc::pic_before(d.pic, kOwed + 1), "%s: decision of %u on link_decision_o, a "
+            "picture settled by the restart or captured standalone", what_, d.pic);
     }
     check(applies == 1, "%s: %u applies on link_decision_o", what_, applies);
-    check(sixteen && seventeen, "%s: the decision of %s never left on link_decision_o", what_,
-          sixteen ? "17" : "16");
+    check(restarts == 2, "%s: %u restarts on link_decision_o, the start-up one and one for the "
+          "flagged record of 17 expected", what_, restarts);
   }
 
   // Pictures 16 and 17 decided as video and output, 18 on with its predecessor unless the
-  // restart came before it. As follower the restart settles 16 and 17, and as former leader
-  // they take the decisions it sent.
+  // restart came before it. The restart settles what is still owed, as follower 16 and 17,
+  // as former leader 17.
   void check_owed() {
     memc::Model& model = *dut_.model;
     for (unsigned pic = index_of(kOwed); pic < kFirstStandalone; ++pic) {
@@ -906,12 +909,11 @@ class LeaveRestart {
             "(model: %u restarts, %u settles, picture %u)", what_, kOwed + kRestartGap,
             model.restarts(), model.settles(), model.number_of(first));
     } else {
-      const unsigned settles = leads() ? 0 : 1;
-      check(model.restarts() == 1 && model.settles() == settles &&
+      check(model.restarts() == 1 && model.settles() == 1 &&
                 model.number_of(first) == kApplyAt && model.has_predecessor(first),
-            "%s: 18 must keep its number and predecessor after %u settles (model: %u restarts, "
-            "%u settles, picture %u)", what_, settles, model.restarts(), model.settles(),
-            model.number_of(first));
+            "%s: 18 must keep its number and predecessor after the restart that settles 17 "
+            "(model: %u restarts, %u settles, picture %u)", what_, model.restarts(),
+            model.settles(), model.number_of(first));
     }
     bool owed_first = false, owed_second = false;
     for (const memc::OutPicture& out : dut_.outputs) {
