@@ -44,6 +44,7 @@ class TestLeader {
   unsigned min_delay = 100, max_delay = 400;  // decision after its chain record
   std::optional<uint16_t> last_pic;  // no record from this picture on goes to the detector
   std::optional<uint16_t> hold_from;  // records from this picture on wait for release()
+  std::optional<uint64_t> reset_at;   // cycle at which the leader's rst_n falls
   std::vector<bool> bottom;          // parity of every picture sent, in capture order
 
   struct Sent {
@@ -51,6 +52,7 @@ class TestLeader {
     memc::Decision record;
   };
   std::vector<Sent> sent;
+  size_t sent_before_reset = 0;  // records sent before the last reset
   static constexpr unsigned kResetLow = 8;  // cycles with rst_n low
 
   // The leader's rst_n falls now. It forgets what it had still to send, and its first step
@@ -58,6 +60,7 @@ class TestLeader {
   // nothing more, and restart() brings it back into stripe mode.
   void reset() {
     live_ = false;
+    reset_at.reset();
     last_pic.reset();
     hold_from.reset();
     held_.clear();
@@ -65,8 +68,11 @@ class TestLeader {
     detector_ = memc::CadenceDetector();
     stepped_ = false;
     waiting_for_.reset();
+    sent_before_reset = sent.size();
     reset_record_due_ = bench_.cycle() + kResetLow + 4;
   }
+
+  bool reset_record_sent() const { return !reset_record_due_ && sent_before_reset < sent.size(); }
 
   // Restart r now, from a leader that has left its reset or from the running one
   void restart(uint16_t r) {
@@ -103,6 +109,13 @@ class TestLeader {
     return nullptr;
   }
 
+  // Cycle at which the decision of pic is due, once its chain record has released it
+  std::optional<uint64_t> due(uint16_t pic) const {
+    for (const Due& d : due_)
+      if (d.record.pic == pic) return d.cycle;
+    return std::nullopt;
+  }
+
   bool idle() const { return due_.empty() && !reset_record_due_ && !bench_.decisions_waiting(); }
 
   // The records held back reach the leader now, so their decisions and restarts go out on
@@ -132,6 +145,7 @@ class TestLeader {
   }
 
   void step() {
+    if (reset_at && bench_.cycle() >= *reset_at) reset();
     if (reset_record_due_ && bench_.cycle() >= *reset_record_due_) {
       reset_record_due_.reset();
       push_now(memc::reset_record());
