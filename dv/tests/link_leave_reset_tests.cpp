@@ -82,8 +82,8 @@ void check_settled(Instance& dut, const std::vector<unsigned>& owed, unsigned fi
 // then reset one cycle after the instance has started m, or later while decisions are still
 // owed. Its reset record must settle every owed picture whose decision has not come. In two
 // more routes the reset comes before m, while the instance holds the apply in stripe mode:
-// with the input held after a picture p whose predecessor has been decided, or with its
-// decisions 6,000 to 8,000 cycles late, so the ring fills with undecided pictures and the
+// with the input held after a picture p whose predecessor has been decided and whose record
+// has not reached the leader, or with its decisions 6,000 to 8,000 cycles late, so the ring fills with undecided pictures and the
 // next start of picture waits for a buffer. The instance must then settle the pictures it
 // has started at once and take the apply with the next one.
 enum class LeaderReset { AtApply, Owing, Held, Stalled };
@@ -178,12 +178,14 @@ void leader_reset_case(Bench& bench, unsigned index, LeaderReset point, unsigned
   // The leader's reset
   unsigned first_standalone = index_of(m);
   if (point == LeaderReset::Held || point == LeaderReset::Stalled) {
-    unsigned p = 0;
+    // The leader's chain input runs behind from p on, so the decision of p stays owed
     if (point == LeaderReset::Held) {
-      p = kCommitIn + 1 + rng.below(m - kCommitIn - 1);
+      const unsigned p = kCommitIn + 1 + rng.below(m - kCommitIn - 1);
+      leader.hold_from = uint16_t(p);
       send_to(p);
       bench.run_until([&] { return dut.source.empty() && leader.find(uint16_t(p - 1)); },
                       "decision of p - 1");
+      leader.reset_at = bench.cycle() + 1 + rng.below(400);
     } else {
       send_to(kLast);
       uint64_t still = bench.cycle();
@@ -198,16 +200,15 @@ void leader_reset_case(Bench& bench, unsigned index, LeaderReset point, unsigned
       check(starts() <= index_of(m) && !leader.find(8), "%s: the input stalled at the start of "
             "%u with the decision of 8 %s, the stimulus needs a full ring before %u", what,
             starts() + 7, leader.find(8) ? "sent" : "not sent", m);
+      check(dut.read(reg::kStatus) & reg::kStatusPending, "%s: the standalone set was applied "
+            "before picture %u", what, starts() + 7);
+      leader.reset_at = bench.cycle() + 1;
     }
     first_standalone = starts();
-    check(dut.read(reg::kStatus) & reg::kStatusPending, "%s: the standalone set was applied "
-          "before picture %u", what, first_standalone + 7);
-    const std::optional<uint64_t> due = leader.due(uint16_t(p));
-    const uint64_t room = point == LeaderReset::Stalled ? 1
-                          : due ? std::max<uint64_t>(*due, bench.cycle() + 2) - bench.cycle() - 1
-                                : 400;
-    leader.reset_at = bench.cycle() + 1 + rng.below(unsigned(std::min<uint64_t>(room, 400)));
     bench.run_until([&] { return leader.reset_record_sent(); }, "reset record");
+    if (point == LeaderReset::Held)
+      check(dut.read(reg::kStatus) & reg::kStatusPending, "%s: the standalone set was applied "
+            "before picture %u", what, first_standalone + 7);
     send_to(kLast);
     bench.run_until([&] { return starts() > first_standalone; }, "start after the reset record");
     check(!(dut.read(reg::kStatus) & reg::kStatusPending), "%s: the held apply of %u was not "

@@ -69,10 +69,11 @@ class TestLeader {
     stepped_ = false;
     waiting_for_.reset();
     sent_before_reset = sent.size();
+    was_reset_ = true;
     reset_record_due_ = bench_.cycle() + kResetLow + 4;
   }
 
-  bool reset_record_sent() const { return !reset_record_due_ && sent_before_reset < sent.size(); }
+  bool reset_record_sent() const { return was_reset_ && !reset_record_due_; }
 
   // Restart r now, from a leader that has left its reset or from the running one
   void restart(uint16_t r) {
@@ -201,7 +202,7 @@ class TestLeader {
   Instance& dut_;
   memc::Settings settings_;
   memc::CadenceDetector detector_;
-  bool stepped_ = false, live_ = true;
+  bool stepped_ = false, live_ = true, was_reset_ = false;
   size_t records_ = 0;
   std::optional<uint16_t> waiting_for_;
   std::optional<uint64_t> reset_record_due_;
