@@ -755,7 +755,9 @@ class LeaveRestart {
   // FORMER LEADER
   // The upstream record of each of the pictures 8 to 17 carries the instance's own statistics
   // of that picture, 40 cycles after its last beat, and that of 17 carries the restart bit, as
-  // from a neighbour that padded 17. On the first route the records of 16 and 17 wait until
+  // from a neighbour that padded 17. A record sent before the capture of its picture has
+  // completed carries the statistics of the picture before, because a record with the bit
+  // and an empty histogram is a reset record. On the first route the records of 16 and 17 wait until
   // picture 18 has started. On the second the flagged record of 17 comes once the own record
   // of 16 has left, during the capture of 17, whose last writes are answered 800 cycles late,
   // so the capture of 17 completes and its own record leaves only after 18 has started.
@@ -776,8 +778,7 @@ class LeaveRestart {
              (upstream < dut_.model->captured() || (capturing_17 && upstream == flagged_index)) &&
              (released || !late || upstream < held_index)) {
         const unsigned pic = unsigned(upstream++);
-        memc::PicStats stats = pic < dut_.model->captured() ? dut_.model->stats(pic)
-                                                              : memc::PicStats{};
+        memc::PicStats stats = dut_.model->stats(pic < dut_.model->captured() ? pic : pic - 1);
         stats.pic = uint16_t(8 + pic - 1);
         sent[pic] = stats;
         due.push_back({bench_.cycle() + 40, memc::pack_link_stats(stats, pic == flagged_index)});
