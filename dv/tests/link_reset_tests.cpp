@@ -37,6 +37,7 @@ MEMC_CHAIN_TEST(link_reset_err, 4040) {
         "pictures 0 to 7 of a reset instance", first);
 
   // Reset halfway through a picture, and the restart that its reset record brings
+  LinkMonitor::Mark reset_done = link.mark();
   Instance& dut = bench.dut(1);
   send_whole(bench, layout, picture(sent++));
   ++number;
@@ -46,7 +47,7 @@ MEMC_CHAIN_TEST(link_reset_err, 4040) {
   const uint16_t unsent = link.stats[1].empty() ? 0 : uint16_t(link.stats[1].back().pic() + 1);
   bench.reset_instance(1, 8);
   bring_up(dut);
-  const LinkMonitor::Mark reset_done = link.mark();
+  reset_done.decisions[1] = link.decisions[1].size();  // past its reset record
   const uint16_t first_restart = expect_restart(bench, link, reset_done, unsent, interrupted,
                                                 "reset record of instance 1");
   wait_accepted(bench);
