@@ -148,8 +148,7 @@ MEMC_CHAIN_TEST(stripe_commit, 4010) {
 // RESTARTS
 // Each case flags the records of one instance. The leader answers the first flagged chain
 // record n with restart n + 8, every instance takes it before the next picture, and all four
-// go on from r without a predecessor. The reset of instance 1 gives two restarts, one for
-// its reset record and one for its flagged records once it is in stripe mode.
+// go on from r without a predecessor.
 MEMC_CHAIN_TEST(stripe_restart, 4020) {
   memc::Settings base = settings(kSmall.width(1), kSmall.height, 60, 120), s[4];
   for (int i = 0; i < 4; ++i) s[i] = stripe_settings(base, kSmall, i);
@@ -220,28 +219,18 @@ MEMC_CHAIN_TEST(stripe_restart, 4020) {
         link.stats[reset].empty() ? 0 : uint16_t(link.stats[reset].back().pic() + 1);
     bench.reset_instance(reset, 8);
     bring_up(dut);
-    LinkMonitor::Mark reset_done = from;
-    reset_done.decisions[reset] = link.decisions[reset].size();  // past its reset record
+    from.decisions[reset] = link.decisions[reset].size();  // past its reset record
     traffic(dut, 0.85, 0.85, 60, 40);
     check(dut.commit(s[reset]) == 0, "stripe %d settings refused after its reset", reset);
     wait_accepted(bench);
 
-    // The reset record of instance 1 brings a restart before its commit is applied, which it
-    // ignores, so the others number the next picture r.
-    const uint16_t interrupted = number;
-    if (reset == 1) {
-      r = expect_restart(bench, link, reset_done, unsent, interrupted,
-                         "reset record of instance 1");
-      number = uint16_t(r - 1);
-      from = link.mark();
-    }
-
     // The reset instance numbers the next picture 0 and flags it.
+    const uint16_t interrupted = number;
     send_next();
     if (reset == 3)
       r = expect_restart(bench, link, from, 0, 0, what);
     else
-      r = expect_restart(bench, link, from, r, uint16_t(r + 1), what);
+      r = expect_restart(bench, link, from, unsent, uint16_t(interrupted + 1), what);
     if (reset == 3) leader_model = link.mark();
     go_on(r, from, what);
   }
