@@ -219,6 +219,7 @@ MEMC_CHAIN_TEST(stripe_restart, 4020) {
         link.stats[reset].empty() ? 0 : uint16_t(link.stats[reset].back().pic() + 1);
     bench.reset_instance(reset, 8);
     bring_up(dut);
+    from.decisions[reset] = link.decisions[reset].size();  // past its reset record
     traffic(dut, 0.85, 0.85, 60, 40);
     check(dut.commit(s[reset]) == 0, "stripe %d settings refused after its reset", reset);
     wait_accepted(bench);
