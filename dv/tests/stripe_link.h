@@ -113,6 +113,7 @@ class LinkMonitor {
 inline bool is_restart(const memc::Decision& d) { return d.restart && !d.apply; }
 inline bool is_apply(const memc::Decision& d) { return d.apply && !d.restart; }
 inline bool is_decision(const memc::Decision& d) { return !d.apply && !d.restart; }
+inline bool is_reset(const memc::Decision& d) { return d.apply && d.restart; }
 
 // d of an apply the leader sent: the first picture whose decision had not left before it,
 // or r when a restart was the later of the two
@@ -256,9 +257,14 @@ inline uint16_t expect_restart(Bench& bench, const LinkMonitor& link, const Link
         flagged->pic(), first_pic & 0xFFFF, last_pic & 0xFFFF);
   check(link.count_decisions(from, 3, is_restart) == 1, "%s: %zu restart records", what,
         link.count_decisions(from, 3, is_restart));
-  for (int i = 0; i < 3; ++i)
-    check(link.decisions[i].size() == from.decisions[i], "%s: instance %d, not the leader, sent "
-          "%zu decision records", what, i, link.decisions[i].size() - from.decisions[i]);
+
+  // A follower sends its reset record after its own reset and nothing else
+  for (int i = 0; i < 3; ++i) {
+    const size_t sent = link.decisions[i].size() - from.decisions[i];
+    const size_t resets = link.count_decisions(from, i, is_reset);
+    check(sent == resets, "%s: instance %d, not the leader, sent %zu decision records other "
+          "than its reset record", what, i, sent - resets);
+  }
   note("%s: chain record of picture %u flagged at edge %" PRIu64 ", restart %u sent at edge %"
        PRIu64, what, flagged->pic(), flagged->cycle, record.pic, restart->cycle);
 
@@ -329,7 +335,7 @@ inline unsigned check_decisions(Bench& bench, const LinkMonitor& link, const Lin
   Instance& leader = bench.dut(3);
   for (size_t n = from.decisions[3]; n < link.decisions[3].size(); ++n) {
     const memc::Decision& seen = link.decisions[3][n].record;
-    if (is_restart(seen)) any = false;
+    if (is_restart(seen) || is_reset(seen)) any = false;
     if (!is_decision(seen)) continue;
     check(!any || seen.pic == uint16_t(last + 1), "%s: leader sent the decision of picture %u "
           "after that of %u", what, seen.pic, last);
