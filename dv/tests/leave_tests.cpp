@@ -292,22 +292,25 @@ class LeaveChain {
     }
   }
 
-  // Every record since the commit: standalone ones are the own statistics, and unflagged
-  // ones in stripe mode the sum of the own statistics and the record of the same picture
-  // last received from upstream. That record may carry the restart bit, which a former
-  // leader drops.
+  // Every record since the commit. A record of a picture captured standalone is the own
+  // statistics without the restart bit. An unflagged record in stripe mode is the sum of the
+  // own statistics and the record of the same picture last received from upstream, which
+  // may carry the restart bit that a former leader drops.
   void check_records() {
     unsigned checked = 0;
     for (int i = 0; i < 4; ++i) {
       const memc::Model& model = *bench.dut(i).model;
       for (size_t k = at_commit.stats[i]; k < link.stats[i].size(); ++k) {
         const StatsSeen& seen = link.stats[i][k];
-        if (seen.cycle <= reset_cycle[i] || seen.restart()) continue;
+        if (seen.cycle <= reset_cycle[i]) continue;
         const int pic = model.find_picture(uint16_t(seen.pic()));
         check(pic >= 0, "%s: instance %d sent the record of picture %u, which its model never "
               "captured", name(), i, seen.pic());
         const memc::Settings& s = model.settings_of(unsigned(pic));
         memc::PicStats expected = model.stats(unsigned(pic));
+        if (s.stripe_mode && seen.restart()) continue;
+        check(!seen.restart(), "%s: instance %d record of picture %u, captured standalone, "
+              "carries the restart bit", name(), i, seen.pic());
         if (s.stripe_mode && !s.chain_first) {
           const StatsSeen* upstream = nullptr;
           for (const StatsSeen& before : link.stats[i - 1])
