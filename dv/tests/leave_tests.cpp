@@ -430,9 +430,8 @@ void send_to_flag(LeaveChain& chain, unsigned k, int cause, int held, bool stray
 // m - 1. The other instances are still in stripe mode and take it as a restart. With next
 // set, the instances still in stripe mode get f + 1 when held is released, flagged in cause,
 // so the decision of f is sent just before the restart.
-// Where the leader is early, the flagged record reaches it after its apply and is taken as
-// a standalone instance takes it, so no restart follows, and every picture before m takes
-// the decision that the former leader makes from its chain record.
+// Where the leader is early, the flagged record reaches it after its apply, and the former
+// leader sends the restart for it all the same.
 void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, int held,
                    const std::vector<int>& early, bool stray, bool next) {
   const bool former = std::find(early.begin(), early.end(), 3) != early.end();
@@ -453,16 +452,6 @@ void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, i
       chain.feed(i, chain.t_f + 1);
   }
   const unsigned end = chain.t_m + 3;
-  if (former) {
-    for (int i = 0; i < 4; ++i) chain.feed_to(i, end);
-    chain.finish();
-    check(chain.link.count_decisions(chain.at_commit, 3, is_restart) == 0, "%s: the former leader "
-          "sent a restart", chain.name());
-    const unsigned decisions = chain.check_stripe_decisions();
-    note("%s: flag in picture %u, no restart, %u decisions, %u outputs against the models",
-         chain.name(), f, decisions, chain.outputs());
-    return;
-  }
 
   // Stray beats right after f can still flag the record of f
   const uint16_t flagged = uint16_t(f + (next ? 1 : 0));
@@ -472,8 +461,8 @@ void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, i
   for (int i = 0; i < 4; ++i) chain.feed_to(i, end);
   chain.finish();
   chain.check_settled(r);
-  note("%s: flag in picture %u, restart %u, %u outputs against the models", chain.name(),
-       flagged, r, chain.outputs());
+  note("%s: flag in picture %u, restart %u%s, %u outputs against the models", chain.name(),
+       flagged, r, former ? " from the former leader" : "", chain.outputs());
 }
 
 struct FlagCase {
@@ -615,11 +604,9 @@ MEMC_CHAIN_TEST(leave_stray, 9203) { run_flag_cases(bench, "leave_stray", leader
 
 // FLAG BEHIND A FORMER LEADER
 // Instance 2 holds back the flagged record of f while the other three, the leader among
-// them, apply the set at m. The chain record of f reaches the leader after its apply, so it
-// takes it as a standalone instance does, without a restart, and decides f from it like
-// every other picture before m. A reset of instance 2 in place of the flag would leave the
-// instances that owe decisions waiting for good, as Checks and limits gives it, and is not
-// run.
+// them, apply the set at m. The chain record of f reaches the leader after its apply, and
+// the former leader sends restart f + 8 for it, which settles the pictures owed in the early
+// instances and restarts instance 2.
 MEMC_CHAIN_TEST(leave_former_leader, 9205) {
   run_flag_cases(bench, "leave_former_leader", {{1, 2, {0, 1, 3}, false, false},
                                                 {0, 2, {0, 1, 3}, true, false},
