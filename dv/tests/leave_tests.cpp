@@ -23,6 +23,13 @@ std::vector<memc::Beat> stripe_beats(unsigned t, int i) {
   return picture_beats(stripe_of(input_picture(t), kLayout, i));
 }
 
+// Second scene, brighter and on another texture, so the detector cuts at its first picture
+Image second_scene(unsigned t) {
+  Image image = texture_image(kLayout.whole_width(), kLayout.height, 3 * int(t), int(t % 2), 97);
+  for (uint16_t& luma : image.y) luma = uint16_t(1023 - luma / 2);
+  return image;
+}
+
 // Line cut short after keep beats, so capture pads the rest of it (SHORT_LINE)
 std::vector<memc::Beat> cut_line(std::vector<memc::Beat> beats, unsigned width, unsigned line,
                                  unsigned keep) {
@@ -80,15 +87,16 @@ class LeaveChain {
   InstanceState state[4];
   uint64_t reset_cycle[4] = {};           // own reset, records before it are not checked
   uint64_t leader_at_m = 0;               // edge at which the leader's model started m
+  unsigned scene_cut = ~0u;               // input picture that starts the second scene
+  unsigned outputs_at_snap[4] = {};
 
   const char* name() const { return what.c_str(); }
 
   // Settings, the start-up restart and a few pictures in stripe mode. Stops between
   // pictures with every record of picture n - 1 through the chain, so the leader has sent
   // every decision up to n - 1.
-  void start() {
+  void start(unsigned buffers = 8) {
     memc::Settings base = settings(kLayout.width(1), kLayout.height, 60, 120);
-    const unsigned buffers = 8;
     base.rings[memc::RingDec].count = buffers;
     base.rings[memc::RingProc].count = buffers;
     for (int i = 0; i < 4; ++i) {
@@ -103,6 +111,7 @@ class LeaveChain {
     leader_at_m = 0;
     m = 0;
     t_m = 0;
+    scene_cut = ~0u;
     bench.check_chain_sums = true;
     first = start_stripes(bench, link, kLayout, stripe, input_picture(0));
     sequence = link.mark();
@@ -132,8 +141,12 @@ class LeaveChain {
     }, "chain record at the leader");
   }
 
+  std::vector<memc::Beat> beats(unsigned t, int i) const {
+    return t >= scene_cut ? picture_beats(stripe_of(second_scene(t), kLayout, i)) : stripe_beats(t, i);
+  }
+
   void feed(int i, unsigned t) {
-    bench.dut(i).send_beats(stripe_beats(t, i));
+    bench.dut(i).send_beats(beats(t, i));
     fed[i] = t + 1;
   }
 
@@ -203,8 +216,8 @@ class LeaveChain {
     t_m = t_n + kApplyGap;
   }
 
-  // Records the state of every model at the edge that sends the restart, before any
-  // instance has taken it
+  // Records the state of every model at the edge that sends the restart, or the reset
+  // record of a reset leader, before any instance has taken it
   void watch() {
     Instance& leader = bench.dut(3);
     auto monitor = leader.on_cycle;
@@ -214,7 +227,7 @@ class LeaveChain {
         leader_at_m = bench.cycle();
       if (snapped || link.decisions[3].empty()) return;
       const DecisionSeen& last = link.decisions[3].back();
-      if (last.cycle != bench.cycle() || !is_restart(last.record) ||
+      if (last.cycle != bench.cycle() || !(is_restart(last.record) || is_reset(last.record)) ||
           link.decisions[3].size() <= at_commit.decisions[3] || at_commit.decisions[3] == 0)
         return;
       snapped = true;
@@ -227,6 +240,7 @@ class LeaveChain {
         s.stripe = s.started > 0 && model.settings_of(s.started - 1).stripe_mode;
         for (unsigned pic = 0; pic < s.started; ++pic)
           if (model.settings_of(pic).stripe_mode && !model.decided(pic)) s.owed.push_back(pic);
+        outputs_at_snap[i] = bench.dut(i).sink.pictures_seen();
       }
     };
   }
@@ -244,10 +258,12 @@ class LeaveChain {
   }
 
   // Instances listed as early had applied the set and owed decisions when the restart was
-  // sent, and the others were still in stripe mode
-  void check_window(const std::vector<int>& early) {
-    check(snapped, "%s: no restart after the commit", name());
+  // sent, and the others were still in stripe mode. A reset instance given as skip is left
+  // out.
+  void check_window(const std::vector<int>& early, int skip = -1) {
+    check(snapped, "%s: no restart or reset record of the leader after the commit", name());
     for (int i = 0; i < 4; ++i) {
+      if (i == skip) continue;
       const bool ahead = std::find(early.begin(), early.end(), i) != early.end();
       const bool met = ahead ? !state[i].stripe && !state[i].owed.empty() : state[i].stripe;
       check(met, "%s: the stimulus needs instance %d %s at the restart%s", name(), i,
@@ -380,6 +396,79 @@ class LeaveChain {
     return decisions;
   }
 
+  // Reset record of the leader. The decisions it sent before its reset are kept, and every
+  // other picture owed then is decided as video without a cut, with no renumbering. An
+  // instance that held the apply applies the set at its next start of picture, with a
+  // predecessor, and an early instance keeps the predecessor of m.
+  void check_reset_settled(const LinkMonitor::Mark& before_reset) {
+    auto sent_before = [&](uint16_t number) -> const memc::Decision* {
+      for (size_t k = sequence.decisions[3]; k < before_reset.decisions[3]; ++k) {
+        const memc::Decision& d = link.decisions[3][k].record;
+        if (is_decision(d) && d.pic == number) return &d;
+      }
+      return nullptr;
+    };
+    for (int i = 0; i < 4; ++i) {
+      if (reset_cycle[i]) continue;
+      const memc::Model& model = *bench.dut(i).model;
+      unsigned kept = 0;
+      for (unsigned pic : state[i].owed) {
+        const memc::Decision* sent = sent_before(model.number_of(pic));
+        memc::Decision expected;
+        expected.pic = model.number_of(pic);
+        if (sent) {
+          expected = *sent;
+          ++kept;
+        }
+        check(model.decided(pic) && model.decision(pic) == expected, "%s: instance %d picture "
+              "%u, owed at the reset of the leader, decided %s, expected %s", name(), i,
+              model.number_of(pic),
+              model.decided(pic) ? describe(model.decision(pic)).c_str() : "never",
+              describe(expected).c_str());
+      }
+      for (unsigned pic = 0; pic < model.captured(); ++pic)
+        check(!model.settings_of(pic).stripe_mode || model.decided(pic), "%s: instance %d "
+              "picture %u, captured in stripe mode, never decided", name(), i,
+              model.number_of(pic));
+
+      const unsigned next = state[i].stripe ? state[i].started : t_m;
+      check(model.captured() > next && next > 0, "%s: instance %d captured nothing after the "
+            "reset of the leader", name(), i);
+      check(!model.settings_of(next).stripe_mode && model.settings_of(next - 1).stripe_mode &&
+                model.has_predecessor(next) &&
+                model.number_of(next) == uint16_t(model.number_of(next - 1) + 1),
+            "%s: instance %d applied the set at picture %u (%s, %s), expected %s %u with its "
+            "predecessor", name(), i, model.number_of(next),
+            model.settings_of(next).stripe_mode ? "stripe mode" : "standalone",
+            model.has_predecessor(next) ? "with a predecessor" : "without a predecessor",
+            state[i].stripe ? "the next picture" : "m",
+            state[i].stripe ? uint16_t(model.number_of(next - 1) + 1) : m);
+      note("%s: instance %d owed %zu pictures at the reset, %u of them with a decision sent "
+           "before it, standalone from picture %u", name(), i, state[i].owed.size(), kept,
+           model.number_of(next));
+    }
+  }
+
+  // Every instance captured every picture it was given, decided each of them by the end,
+  // and output more pictures after the restart or reset record. An instance given no
+  // picture after its reset is left out.
+  void check_going_on(int idle = -1) {
+    for (int i = 0; i < 4; ++i) {
+      if (i == idle) continue;
+      const memc::Model& model = *bench.dut(i).model;
+      for (unsigned pic = 0; pic < model.captured(); ++pic)
+        check(model.decided(pic), "%s: instance %d picture %u undecided at the end", name(), i,
+              model.number_of(pic));
+      const bool own_reset = reset_cycle[i] != 0;
+      const unsigned before = own_reset ? 0 : outputs_at_snap[i];
+      const unsigned seen = bench.dut(i).sink.pictures_seen();
+      check(seen > before + 2, "%s: instance %d output %u pictures after the %s, %u in all",
+            name(), i, seen - before, own_reset ? "own reset" : "restart or reset record", seen);
+      check(model.captured() > 0 && !model.settings_of(model.captured() - 1).stripe_mode,
+            "%s: instance %d ends in stripe mode", name(), i);
+    }
+  }
+
   unsigned outputs() const {
     unsigned total = 0;
     for (int i = 0; i < 4; ++i) total += bench.dut(i).sink.pictures_seen();
@@ -412,7 +501,7 @@ void send_to_flag(LeaveChain& chain, unsigned k, int cause, int held, bool stray
   chain.through(chain.t_f);
   for (int i = 0; i < 4; ++i) {
     std::vector<memc::Beat> beats =
-        i == cause ? flagged_beats(chain, i, chain.t_f, stray) : stripe_beats(chain.t_f, i);
+        i == cause ? flagged_beats(chain, i, chain.t_f, stray) : chain.beats(chain.t_f, i);
     if (i == held)
       chain.feed_part(i, beats, chain.t_f);
     else
@@ -554,6 +643,185 @@ void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset
        r, chain.outputs());
 }
 
+// RESET WHILE LEAVING
+// Instance reset is reset once the leader has sent the apply of m and is committed
+// standalone. The instances listed as early have started m, held is inside the picture g
+// that the reset meets, and the others are in stripe mode with g given whole. With queued
+// set, held is released once the early instances owe f to m - 1 and held again in g > f, so
+// the leader sends the decisions of f to g - 1 before the reset.
+// A reset follower sends its reset record on link_stats_o, and the next chain record of g
+// carries the bit to the leader, in stripe mode or not, which sends restart g + 8. A reset
+// leader sends its reset record on link_decision_o instead, which settles the owed pictures
+// without a restart.
+struct ResetLeave {
+  int reset, held;
+  std::vector<int> early;
+  bool queued = false;
+  bool silent = false;  // no picture for the reset instance
+  bool full = false;    // rings of four, instances 0 to 2 wait for a buffer at the reset
+};
+
+// Instances 0 to 2 in stripe mode take pictures until each waits at a start of picture,
+// because the leader, held inside f, has decided none of f on and their rings are full
+void fill_rings(LeaveChain& chain) {
+  Bench& bench = chain.bench;
+  chain.feed_part(3, chain.beats(chain.t_f, 3), chain.t_f);
+  for (int i = 0; i < 3; ++i) chain.feed_to(i, chain.t_f + 5);
+  unsigned started[3] = {};
+  uint64_t still = 0;
+  const uint64_t give_up = bench.cycle() + 40000;
+  bench.run_until([&] {
+    bool waiting = true, moved = false;
+    for (int i = 0; i < 3; ++i) {
+      const unsigned now = pictures_started(*bench.dut(i).model);
+      moved = moved || now != started[i];
+      started[i] = now;
+      waiting = waiting && bench.dut(i).source.presenting_sop();
+    }
+    still = moved || !waiting ? 0 : still + 1;
+    return still >= 2000 || bench.cycle() > give_up;
+  }, "instances 0 to 2 waiting at a start of picture");
+  std::string text;
+  for (int i = 0; i < 3; ++i) text += " " + std::to_string(started[i]);
+  check(still >= 2000, "%s: instances 0 to 2 were not all held at a start of picture within "
+        "40,000 cycles (pictures started%s)", chain.name(), text.c_str());
+  note("%s: instances 0 to 2 wait at a start of picture with%s pictures started", chain.name(),
+       text.c_str());
+}
+
+void leave_reset_standalone(Bench& bench, const std::string& what, Rng& rng,
+                            const ResetLeave& c) {
+  auto is_early = [&](int i) { return std::find(c.early.begin(), c.early.end(), i) != c.early.end(); };
+  const bool leader = c.reset == 3;
+  bool behind_held = false;
+  for (int i : c.early) behind_held = behind_held || (c.held >= 0 && i > c.held);
+
+  // Picture f, three to seven past n, or six to seven with an early instance behind the held
+  // one, which starts no picture more than four past its last upstream record
+  LeaveChain chain(bench, what, rng);
+  chain.start(c.full ? 4 : 8);
+  chain.commit_leave();
+  const unsigned low = behind_held ? 6 : 3, high = c.queued ? 6 : c.full ? 3 : 7;
+  const unsigned k = low + rng.below(high - low + 1);
+  if (leader && c.queued) chain.scene_cut = chain.t_n + k;
+  if (c.full) {
+    chain.t_f = chain.t_n + k;
+    chain.through(chain.t_f);
+    fill_rings(chain);
+  } else {
+    send_to_flag(chain, k, -1, c.held, false, c.early);
+  }
+  const uint16_t f = uint16_t(chain.n + k);
+
+  // Decisions of f to g - 1 through to the early instances
+  unsigned t_g = chain.t_f;
+  if (c.queued) {
+    t_g = chain.t_f + 1 + rng.below(7 - k);
+    chain.release(c.held);
+    for (int i = 0; i < 4; ++i) {
+      if (is_early(i)) continue;
+      for (unsigned t = chain.t_f + 1; t < t_g; ++t) chain.feed(i, t);
+      if (i == c.held)
+        chain.feed_part(i, chain.beats(t_g, i), t_g);
+      else
+        chain.feed(i, t_g);
+    }
+    const uint16_t last = uint16_t(f + (t_g - chain.t_f) - 1);
+    const uint64_t give_up = bench.cycle() + 40000;
+    auto sent = [&] {
+      return chain.link.find_decision(chain.at_commit, 3, [&](const memc::Decision& d) {
+        return is_decision(d) && d.pic == last;
+      }) != nullptr;
+    };
+    bench.run_until([&] { return sent() || bench.cycle() > give_up; }, "decision of g - 1");
+    check(sent(), "%s: the leader sent no decision of picture %u in 40,000 cycles", chain.name(),
+          last);
+  }
+  const uint16_t g = uint16_t(f + (t_g - chain.t_f));
+  if (!c.full) chain.wait_sources();
+  bench.run(rng.below(300));
+
+  // Reset and standalone settings
+  const LinkMonitor::Mark before_reset = chain.link.mark();
+  Instance& dut = bench.dut(c.reset);
+  chain.rest[c.reset].clear();
+  bench.reset_instance(c.reset, 8);
+  chain.reset_cycle[c.reset] = bench.cycle();
+  bring_up(dut);
+  traffic(dut, 0.85, 0.85, 60, 40);
+  check(dut.commit(chain.standalone[c.reset]) == 0, "%s: standalone settings refused after the "
+        "reset", chain.name());
+  if (!c.silent) chain.feed(c.reset, t_g + 1);
+
+  uint16_t r = 0;
+  if (leader) {
+    bench.run(32);
+  } else {
+    r = expect_restart(bench, chain.link, before_reset, g, g, chain.name());
+    check(!memc::pic_before(r, chain.m), "%s: restart %u before m = %u", chain.name(), r,
+          chain.m);
+  }
+
+  // Everyone goes on standalone
+  if (c.held >= 0 && c.held != c.reset) chain.release(c.held);
+  for (int i = 0; i < 4; ++i)
+    if (i != c.reset) chain.feed_to(i, chain.t_m + 3);
+  if (!c.silent) chain.feed_to(c.reset, t_g + 4);
+  chain.finish();
+
+  // The reset record on link_stats_o, at the first step after the reset
+  const StatsSeen* first = nullptr;
+  for (size_t n = before_reset.stats[c.reset]; n < chain.link.stats[c.reset].size() && !first; ++n)
+    if (chain.link.stats[c.reset][n].cycle >= chain.reset_cycle[c.reset])
+      first = &chain.link.stats[c.reset][n];
+  check(first && first->cycle == chain.reset_cycle[c.reset] &&
+            first->bits == memc::pack_link_stats(memc::PicStats(), true),
+        "%s: instance %d sent %s first after its reset, expected the reset record at edge %"
+        PRIu64, chain.name(), c.reset, first ? "another statistics record" : "no statistics "
+        "record", chain.reset_cycle[c.reset]);
+
+  chain.check_window(c.early, c.reset);
+  if (leader) {
+    check(chain.link.count_decisions(before_reset, 3, is_restart) == 0, "%s: restart after the "
+          "reset of the leader", chain.name());
+    check(chain.link.decisions[3].size() == before_reset.decisions[3] + 1, "%s: the leader, "
+          "standalone after its reset, sent %zu records after its reset record", chain.name(),
+          chain.link.decisions[3].size() - before_reset.decisions[3] - 1);
+    chain.check_reset_settled(before_reset);
+    if (c.queued) {
+      const DecisionSeen* cut = chain.link.find_decision(chain.at_commit, 3,
+                                                         [&](const memc::Decision& d) {
+        return is_decision(d) && d.pic == f;
+      });
+      check(cut && cut->record.cut, "%s: the leader decided picture %u, the first of the second "
+            "scene, %s", chain.name(), f, cut ? describe(cut->record).c_str() : "never");
+    }
+  } else {
+    check(chain.link.count_decisions(before_reset, 3, is_restart) == 1, "%s: %zu restarts after "
+          "the reset", chain.name(), chain.link.count_decisions(before_reset, 3, is_restart));
+    chain.check_settled(r);
+  }
+  chain.check_going_on(c.silent ? c.reset : -1);
+  note("%s: f = %u, reset inside %u, %s, %u outputs against the models", chain.name(), f, g,
+       leader ? "reset record" : ("restart " + std::to_string(r)).c_str(), chain.outputs());
+}
+
+void run_reset_cases(Bench& bench, const char* test, const std::vector<ResetLeave>& cases) {
+  unsigned index = 0;
+  for (const ResetLeave& c : cases) {
+    Rng rng(bench.seed() * 16 + index++);
+    if (!selected(bench, index)) continue;
+    std::string early;
+    for (int i : c.early) early += (early.empty() ? "" : ",") + std::to_string(i);
+    char what[128];
+    snprintf(what, sizeof what, "%s case %u, instance %d reset, %s held, early {%s}%s%s%s",
+             test, index, c.reset, c.held < 0 ? "none" : std::to_string(c.held).c_str(),
+             early.c_str(), c.queued ? ", decisions sent" : "",
+             c.silent ? ", no picture after the reset" : "", c.full ? ", rings full" : "");
+    leave_reset_standalone(bench, what, rng, c);
+  }
+}
+
 }  // namespace
 
 // LEAVING WITHOUT A RESTART
@@ -632,4 +900,32 @@ MEMC_CHAIN_TEST(leave_reset, 9204) {
     for (int i = 0; i < c.reset; ++i) early.push_back(i);
     leave_reset_case(bench, what, rng, c.reset, c.before_m, early);
   }
+}
+
+// RESET OF THE LEADER WHILE LEAVING
+// Before and after its own apply, with the early instances owing decisions, instance 2 in
+// stripe mode holding the apply, decisions of owed pictures sent before the reset or not,
+// and instances 0 to 2 waiting for a buffer
+MEMC_CHAIN_TEST(leave_reset_leader, 9206) {
+  run_reset_cases(bench, "leave_reset_leader", {{3, 3, {0, 1, 2}, false},
+                                                {3, 2, {0, 1}, false},
+                                                {3, 2, {0, 1, 3}, false},
+                                                {3, 2, {0, 1}, true},
+                                                {3, 2, {0, 1, 3}, true},
+                                                {3, 3, {}, false},
+                                                {3, 3, {}, false, false, true}});
+}
+
+// RESET OF A FOLLOWER AFTER THE APPLY
+// The first and a middle instance, with the leader in stripe mode or past its apply, and
+// once with no picture after the reset
+MEMC_CHAIN_TEST(leave_reset_after_apply, 9207) {
+  run_reset_cases(bench, "leave_reset_after_apply", {{0, 0, {}, false},
+                                                     {0, 0, {1, 2, 3}, false},
+                                                     {1, 1, {0}, false},
+                                                     {1, 1, {0}, true},
+                                                     {2, 2, {0, 1}, false},
+                                                     {2, 2, {0, 1, 3}, false},
+                                                     {2, 2, {0, 1, 3}, true},
+                                                     {2, 2, {0, 1, 3}, false, true}});
 }
