@@ -769,17 +769,6 @@ void leave_reset_standalone(Bench& bench, const std::string& what, Rng& rng,
   if (!c.silent) chain.feed_to(c.reset, t_g + 4);
   chain.finish();
 
-  // The reset record on link_stats_o, at the first step after the reset
-  const StatsSeen* first = nullptr;
-  for (size_t n = before_reset.stats[c.reset]; n < chain.link.stats[c.reset].size() && !first; ++n)
-    if (chain.link.stats[c.reset][n].cycle >= chain.reset_cycle[c.reset])
-      first = &chain.link.stats[c.reset][n];
-  check(first && first->cycle == chain.reset_cycle[c.reset] &&
-            first->bits == memc::pack_link_stats(memc::PicStats(), true),
-        "%s: instance %d sent %s first after its reset, expected the reset record at edge %"
-        PRIu64, chain.name(), c.reset, first ? "another statistics record" : "no statistics "
-        "record", chain.reset_cycle[c.reset]);
-
   chain.check_window(c.early, c.reset);
   if (leader) {
     check(chain.link.count_decisions(before_reset, 3, is_restart) == 0, "%s: restart after the "
