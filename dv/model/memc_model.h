@@ -791,7 +791,9 @@ class Model {
   // Leader: the records it must send, each kind in its own order. The sender puts a
   // waiting restart before a waiting apply before a decision, so only the order within
   // a kind is fixed. The records must be popped in the order they leave, because an
-  // apply takes its apply_pic from the restarts and decisions popped before it.
+  // apply takes its apply_pic from the restarts and decisions popped before it. A restart
+  // popped drops the decisions before r still waiting, which the detector may release
+  // after the restart has left.
   bool pop_sent_restart(Decision&);
   bool pop_sent_apply(Decision&);
   bool pop_sent_decision(Decision&);
@@ -982,6 +984,7 @@ class Model {
   uint16_t restart_pic_ = 0;
   bool apply_held_ = false;
   bool apply_now_ = false;  // a reset record came while the apply was held
+  bool settled_dropping_ = false;  // settled in stripe mode, no restart received since
   uint16_t apply_pic_ = 0;
   bool expecting_ = false;  // the next decision expected is known
   uint16_t expected_pic_ = 0;
