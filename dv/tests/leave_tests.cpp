@@ -23,10 +23,10 @@ std::vector<memc::Beat> stripe_beats(unsigned t, int i) {
   return picture_beats(stripe_of(input_picture(t), kLayout, i));
 }
 
-// Second scene, brighter and on another texture, so the detector cuts at its first picture
+// Second scene, bright and nearly flat, so the detector cuts at its first picture
 Image second_scene(unsigned t) {
   Image image = texture_image(kLayout.whole_width(), kLayout.height, 3 * int(t), int(t % 2), 97);
-  for (uint16_t& luma : image.y) luma = uint16_t(1023 - luma / 2);
+  for (uint16_t& luma : image.y) luma = uint16_t(1000 - luma / 16);
   return image;
 }
 
@@ -88,6 +88,7 @@ class LeaveChain {
   uint64_t reset_cycle[4] = {};           // own reset, records before it are not checked
   uint64_t leader_at_m = 0;               // edge at which the leader's model started m
   unsigned scene_cut = ~0u;               // input picture that starts the second scene
+  int idle = -1;                          // reset instance given no picture, its commit pending
   unsigned outputs_at_snap[4] = {};
 
   const char* name() const { return what.c_str(); }
@@ -112,6 +113,7 @@ class LeaveChain {
     m = 0;
     t_m = 0;
     scene_cut = ~0u;
+    idle = -1;
     bench.check_chain_sums = true;
     first = start_stripes(bench, link, kLayout, stripe, input_picture(0));
     sequence = link.mark();
@@ -360,8 +362,8 @@ class LeaveChain {
       dut.check_counters(reg::kErrLink);
       dut.check_irq_steady();
       const uint32_t status = dut.read(reg::kStatus);
-      check(!(status & reg::kStatusPending), "%s: instance %d STATUS 0x%x at the end", name(), i,
-            status);
+      check(bool(status & reg::kStatusPending) == (i == idle), "%s: instance %d STATUS 0x%x at "
+            "the end", name(), i, status);
     }
     check_records();
     note("%s: ERR_STATUS.LINK set in instances%s", name(),
@@ -701,7 +703,9 @@ void leave_reset_standalone(Bench& bench, const std::string& what, Rng& rng,
   LeaveChain chain(bench, what, rng);
   chain.start(c.full ? 4 : 8);
   chain.commit_leave();
-  const unsigned low = behind_held ? 6 : 3, high = c.queued ? 6 : c.full ? 3 : 7;
+  // The detector cuts only once its average holds four pictures after the start-up restart
+  const unsigned low = behind_held ? 6 : leader && c.queued ? 4 : 3;
+  const unsigned high = c.queued ? 6 : c.full ? 3 : 7;
   const unsigned k = low + rng.below(high - low + 1);
   if (leader && c.queued) chain.scene_cut = chain.t_n + k;
   if (c.full) {
@@ -751,7 +755,10 @@ void leave_reset_standalone(Bench& bench, const std::string& what, Rng& rng,
   traffic(dut, 0.85, 0.85, 60, 40);
   check(dut.commit(chain.standalone[c.reset]) == 0, "%s: standalone settings refused after the "
         "reset", chain.name());
-  if (!c.silent) chain.feed(c.reset, t_g + 1);
+  if (c.silent)
+    chain.idle = c.reset;
+  else
+    chain.feed(c.reset, t_g + 1);
 
   uint16_t r = 0;
   if (leader) {
