@@ -413,25 +413,24 @@ class LeaveChain {
     for (int i = 0; i < 4; ++i) {
       if (reset_cycle[i]) continue;
       const memc::Model& model = *bench.dut(i).model;
-      unsigned kept = 0;
       for (unsigned pic : state[i].owed) {
         const memc::Decision* sent = sent_before(model.number_of(pic));
         memc::Decision expected;
         expected.pic = model.number_of(pic);
-        if (sent) {
-          expected = *sent;
-          ++kept;
-        }
+        if (sent) expected = *sent;
         check(model.decided(pic) && model.decision(pic) == expected, "%s: instance %d picture "
               "%u, owed at the reset of the leader, decided %s, expected %s", name(), i,
               model.number_of(pic),
               model.decided(pic) ? describe(model.decision(pic)).c_str() : "never",
               describe(expected).c_str());
       }
-      for (unsigned pic = 0; pic < model.captured(); ++pic)
-        check(!model.settings_of(pic).stripe_mode || model.decided(pic), "%s: instance %d "
-              "picture %u, captured in stripe mode, never decided", name(), i,
-              model.number_of(pic));
+      unsigned sent_from_f = 0;
+      for (unsigned pic = 0; pic < model.captured(); ++pic) {
+        if (!model.settings_of(pic).stripe_mode) continue;
+        check(model.decided(pic), "%s: instance %d picture %u, captured in stripe mode, never "
+              "decided", name(), i, model.number_of(pic));
+        sent_from_f += pic >= t_f && sent_before(model.number_of(pic)) != nullptr;
+      }
 
       const unsigned next = state[i].stripe ? state[i].started : t_m;
       check(model.captured() > next && next > 0, "%s: instance %d captured nothing after the "
@@ -445,9 +444,9 @@ class LeaveChain {
             model.has_predecessor(next) ? "with a predecessor" : "without a predecessor",
             state[i].stripe ? "the next picture" : "m",
             state[i].stripe ? uint16_t(model.number_of(next - 1) + 1) : m);
-      note("%s: instance %d owed %zu pictures at the reset, %u of them with a decision sent "
-           "before it, standalone from picture %u", name(), i, state[i].owed.size(), kept,
-           model.number_of(next));
+      note("%s: instance %d owed %zu pictures at the reset record, %u pictures from f on had "
+           "their decision sent before the reset, standalone from picture %u", name(), i,
+           state[i].owed.size(), sent_from_f, model.number_of(next));
     }
   }
 
@@ -741,9 +740,10 @@ void leave_reset_standalone(Bench& bench, const std::string& what, Rng& rng,
     check(sent(), "%s: the leader sent no decision of picture %u in 40,000 cycles", chain.name(),
           last);
   }
+  // With decisions sent, the reset follows at once, so that some may still wait in the queue
   const uint16_t g = uint16_t(f + (t_g - chain.t_f));
   if (!c.full) chain.wait_sources();
-  bench.run(rng.below(300));
+  if (!c.queued) bench.run(rng.below(300));
 
   // Reset and standalone settings
   const LinkMonitor::Mark before_reset = chain.link.mark();
