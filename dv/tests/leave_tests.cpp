@@ -582,14 +582,14 @@ std::vector<FlagCase> leader_cases(bool stray) {
 }
 
 // RESET OF A FOLLOWER WHILE LEAVING
-// Instance f is reset inside picture n, after the commit, and brought back into stripe mode
-// with its stripe settings, so its first record after the reset is flagged. The early
-// instances have applied the set or are about to, and the others are still in stripe mode
-// with their records of n waiting for f. The restart settles the early instances and
-// renumbers the others, f included.
-// Only an apply takes a follower out of stripe mode, and the leader sends none once it has
-// applied the set, so f stays in stripe mode. It gets one picture after the restart, which
-// it must hold undecided, and no more, because further pictures would only fill its rings.
+// Instance f is reset inside picture n, after the commit, either before the early instances
+// start m or once they have. Its reset record on link_stats_o passes the restart bit to the
+// leader, still in stripe mode, which sends the restart at once. The restart settles the
+// instances that have applied the set and renumbers the others.
+// The reset instance is then brought back into stripe mode with its stripe settings. The
+// others have left by then and no apply or restart reaches it, so it gets one picture,
+// which it must hold undecided, and no more, because further pictures would only fill its
+// rings.
 void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset, bool before_m,
                       const std::vector<int>& early) {
   LeaveChain chain(bench, what, rng);
@@ -611,35 +611,32 @@ void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset
     for (int i = 0; i < 4; ++i)
       if (i != reset) chain.feed(i, chain.t_f);
     chain.wait_sources();
-    reset_now();
-    for (int i : early) chain.feed_to(i, chain.t_m + 1);
-    for (int i : early) chain.wait_started(i, chain.t_m + 1, "early instance past m");
   } else {
     send_to_flag(chain, k, -1, reset, false, early);
-    reset_now();
   }
+  reset_now();
   const uint16_t f = uint16_t(chain.n + k);
+  const uint16_t r = expect_restart(bench, chain.link, chain.before_n, f, f, chain.name());
+  chain.check_window(before_m ? std::vector<int>{} : early, reset);
 
-  // Back into stripe mode with one picture, the restart, then one picture more
+  // Back into stripe mode with one picture
   check(dut.commit(chain.stripe[reset]) == 0, "%s: stripe settings refused after the reset",
         chain.name());
   chain.feed(reset, chain.t_f + 1);
-  const uint16_t r = expect_restart(bench, chain.link, chain.before_n, f, f, chain.name());
-  chain.check_window(early);
-  chain.feed(reset, chain.t_f + 2);
   for (int i = 0; i < 4; ++i)
     if (i != reset) chain.feed_to(i, chain.t_m + 3);
   chain.finish();
   chain.check_settled(r);
+  check(chain.link.count_decisions(chain.before_n, 3, is_restart) == 1, "%s: %zu restarts after "
+        "the commit", chain.name(), chain.link.count_decisions(chain.before_n, 3, is_restart));
 
   const memc::Model& back = *dut.model;
-  check(back.captured() == 2 && back.restarts() == 1 && back.decided(0) &&
-            video_without_cut(back.decision(0)) && back.number_of(1) == r &&
-            back.settings_of(1).stripe_mode && !back.decided(1),
-        "%s: instance %d after its reset: %u pictures, %u restarts, picture 0 %s, the next "
-        "one expected as picture %u in stripe mode and undecided", chain.name(), reset,
-        back.captured(), back.restarts(),
-        back.captured() && back.decided(0) ? describe(back.decision(0)).c_str() : "undecided", r);
+  check(back.captured() == 1 && back.restarts() == 0 && back.settings_of(0).stripe_mode &&
+            !back.decided(0),
+        "%s: instance %d after its reset: %u pictures, %u restarts, picture 0 %s, expected one "
+        "picture in stripe mode and undecided", chain.name(), reset, back.captured(),
+        back.restarts(),
+        back.captured() && back.decided(0) ? describe(back.decision(0)).c_str() : "undecided");
   note("%s: reset inside picture %u, restart %u, %u outputs against the models", chain.name(), f,
        r, chain.outputs());
 }
