@@ -1,0 +1,550 @@
+#include "common.h"
+#include "stripe_link.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+using namespace tb;
+
+namespace {
+
+// 32 columns shown by each stripe, 32-column guards, 8 lines
+const StripeLayout kLayout{32, 32, 8};
+
+enum class Moment { BeforeApply, AfterApply };
+enum class Fault { None, Pad, Stray };
+
+struct Rates {
+  unsigned in, out;
+};
+const Rates kRates[] = {{60, 120}, {50, 60}, {25, 50}, {60, 60}};
+
+// Eight or more decisions after the apply stand for "once every owed picture is decided"
+constexpr unsigned kAllOwed = 8;
+
+// SETTINGS OF ONE CASE
+struct Draw {
+  uint64_t seed = 0;
+  Rates rate{60, 120};
+  unsigned dec_buffers = 4, proc_buffers = 4;
+  unsigned pictures = 0;     // input pictures after picture 0, each instance
+  unsigned leave_after = 0;  // pictures the leader has started when software leaves
+  int order[3] = {0, 1, 2};  // followers in commit order
+  unsigned gap[3] = {};      // cycles after each follower commit
+  double valid[4] = {}, ready[4] = {};
+  unsigned lag[4] = {}, period[4] = {};
+  int reset = 0;
+  Moment moment = Moment::AfterApply;
+  unsigned decisions = 0;  // leader decisions after the apply, before the reset
+  unsigned delay = 0;      // cycles from then to the reset
+  unsigned fresh = 0;      // pictures of the reset instance after an apply was sent
+  Fault fault = Fault::None;
+  int fault_instance = 0;
+  unsigned fault_picture = 0;
+  int cut_picture = -1;  // first picture of the second scene
+
+  std::string describe() const {
+    char text[512];
+    int length = snprintf(text, sizeof text, "rate %u/%u, D %u P %u, %u pictures, leave after %u, "
+                          "followers %d %d %d with gaps %u %u %u", rate.in, rate.out, dec_buffers,
+                          proc_buffers, pictures, leave_after, order[0], order[1], order[2], gap[0],
+                          gap[1], gap[2]);
+    std::string all(text, size_t(length));
+    for (int i = 0; i < 4; ++i) {
+      snprintf(text, sizeof text, ", instance %d valid %.2f ready %.2f lag %u period %u", i,
+               valid[i], ready[i], lag[i], period[i]);
+      all += text;
+    }
+    if (moment == Moment::BeforeApply)
+      snprintf(text, sizeof text, ", reset of instance %d %u cycles after the follower commits, "
+               "before the leader's", reset, delay);
+    else if (decisions >= kAllOwed)
+      snprintf(text, sizeof text, ", reset of instance %d %u cycles after every owed decision, "
+               "%u pictures after it", reset, delay, fresh);
+    else
+      snprintf(text, sizeof text, ", reset of instance %d %u cycles after decision %u past the "
+               "apply, %u pictures after it", reset, delay, decisions, fresh);
+    all += text;
+    if (fault != Fault::None) {
+      snprintf(text, sizeof text, ", %s in instance %d picture %u",
+               fault == Fault::Pad ? "short line" : "stray beats", fault_instance, fault_picture);
+      all += text;
+    }
+    if (cut_picture >= 0) {
+      snprintf(text, sizeof text, ", second scene from picture %d", cut_picture);
+      all += text;
+    }
+    return all;
+  }
+};
+
+Draw draw_case(uint64_t seed) {
+  Rng rng(seed);
+  Draw d;
+  d.seed = seed;
+  d.rate = kRates[rng.below(4)];
+  d.dec_buffers = 4 + rng.below(4);
+  d.proc_buffers = 4 + rng.below(4);
+  d.leave_after = 2 + rng.below(7);
+  d.pictures = d.leave_after + 14 + rng.below(5);
+  for (int k = 2; k > 0; --k) std::swap(d.order[k], d.order[rng.below(unsigned(k) + 1)]);
+  for (unsigned& gap : d.gap) gap = rng.chance(0.5) ? rng.below(16) : rng.below(600);
+  for (int i = 0; i < 4; ++i) {
+    d.valid[i] = 0.25 + 0.7 * rng.below(101) / 100.0;
+    d.ready[i] = 0.5 + 0.45 * rng.below(101) / 100.0;
+    d.lag[i] = rng.below(1500);
+    d.period[i] = rng.chance(0.4) ? 0 : 300 + rng.below(1500);
+  }
+  d.reset = int(rng.below(4));
+  d.moment = rng.chance(0.2) ? Moment::BeforeApply : Moment::AfterApply;
+  d.decisions = rng.below(11);
+  d.delay = rng.chance(0.5) ? rng.below(16) : rng.below(1500);
+  d.fresh = rng.below(6);
+  if (rng.chance(0.3)) {
+    d.fault = rng.chance(0.5) ? Fault::Pad : Fault::Stray;
+    d.fault_instance = int(rng.below(4));
+    d.fault_picture = d.leave_after - 1 + rng.below(12);
+  }
+  if (rng.chance(0.6)) d.cut_picture = int(d.leave_after + rng.below(10));
+
+  // A reset before the apply brings another restart and its eight pictures before m
+  if (d.moment == Moment::BeforeApply) d.pictures += 8;
+  return d;
+}
+
+bool video_without_cut(const memc::Decision& d) {
+  return d.cadence == memc::CadVideo && d.phase == 0 && !d.weave_prev && !d.repeat_pic &&
+         !d.cut && !d.restart && !d.apply;
+}
+
+// ONE CASE
+class Sweep {
+ public:
+  Sweep(Bench& bench, const Draw& draw) : bench(bench), draw(draw) {}
+  ~Sweep() {
+    for (int i = 0; i < 4; ++i) bench.dut(i).on_cycle = nullptr;
+  }
+
+  Bench& bench;
+  const Draw& draw;
+  LinkMonitor link;
+  memc::Settings stripe[4], standalone[4];
+  std::vector<Image> whole;
+  LinkMonitor::Mark at_leader_commit{}, at_apply{};
+  uint64_t reset_cycle = 0;
+  uint16_t apply_pic = 0;
+  std::string met;  // what the reset met
+  unsigned decisions_before_reset = 0;
+
+  struct Due {
+    uint64_t cycle;
+    std::vector<memc::Beat> beats;
+  };
+  std::deque<Due> due[4];
+
+  Instance& dut(int i) { return bench.dut(i); }
+  memc::Model& model(int i) { return *bench.dut(i).model; }
+
+  // INPUT
+  void make_pictures() {
+    const unsigned count = 2 * draw.pictures + 16;
+    for (unsigned t = 0; t <= count; ++t) {
+      const bool second = draw.cut_picture >= 0 && t >= unsigned(draw.cut_picture);
+      Image image = texture_image(kLayout.whole_width(), kLayout.height, 3 * int(t), int(t % 2),
+                                  second ? draw.seed * 2 + 1 : draw.seed * 2);
+      whole.push_back(second ? darker(image) : image);
+    }
+  }
+
+  std::vector<memc::Beat> beats_of(int i, unsigned t) {
+    std::vector<memc::Beat> beats = picture_beats(stripe_of(whole.at(t), kLayout, i));
+    if (draw.fault == Fault::None || i != draw.fault_instance || t != draw.fault_picture)
+      return beats;
+    Rng rng(draw.seed + 77);
+    if (draw.fault == Fault::Stray) {
+      std::vector<memc::Beat> stray(beats.begin() + 1, beats.begin() + 4);
+      beats.insert(beats.begin(), stray.begin(), stray.end());
+      return beats;
+    }
+
+    // Line cut short, so capture pads the rest of it
+    const size_t per_line = kLayout.width(i) / 4;
+    const size_t first = size_t(1 + rng.below(kLayout.height - 2)) * per_line;
+    const size_t keep = 1 + rng.below(unsigned(per_line) - 1);
+    beats[first + keep - 1].eol = true;
+    beats.erase(beats.begin() + long(first + keep), beats.begin() + long(first + per_line));
+    return beats;
+  }
+
+  void schedule(int i, unsigned first, unsigned count, uint64_t start) {
+    due[i].clear();
+    for (unsigned n = 0; n < count; ++n)
+      due[i].push_back({start + uint64_t(n) * draw.period[i], beats_of(i, first + n)});
+  }
+
+  void pump(int i) {
+    while (!due[i].empty() && due[i].front().cycle <= bench.cycle()) {
+      dut(i).send_beats(due[i].front().beats);
+      due[i].pop_front();
+    }
+  }
+
+  bool input_done() const {
+    for (int i = 0; i < 4; ++i)
+      if (!due[i].empty() || !bench.dut(i).source.empty()) return false;
+    return true;
+  }
+
+  // Every instance standalone and owing nothing
+  bool settled() {
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& m = model(i);
+      const unsigned started = pictures_started(m);
+      if (!started || m.settings_of(started - 1).stripe_mode || m.owes_decisions()) return false;
+    }
+    return true;
+  }
+
+  std::string state() {
+    std::string text;
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& m = model(i);
+      const unsigned started = pictures_started(m);
+      unsigned owed = 0;
+      for (unsigned pic = 0; pic < started; ++pic)
+        owed += m.settings_of(pic).stripe_mode && !m.decided(pic);
+      char part[96];
+      snprintf(part, sizeof part, "%sinstance %d %s, %u started, %u undecided in stripe mode",
+               i ? "; " : "", i,
+               started && m.settings_of(started - 1).stripe_mode ? "in stripe mode" : "standalone",
+               started, owed);
+      text += part;
+    }
+    return text;
+  }
+
+  // START-UP
+  void start() {
+    bench.rng = Rng(draw.seed * 8);
+    for (int i = 0; i < 4; ++i) dut(i).rng = Rng(draw.seed * 8 + 1 + unsigned(i));
+    make_pictures();
+
+    memc::Settings base = settings(kLayout.width(1), kLayout.height, draw.rate.in, draw.rate.out);
+    base.rings[memc::RingDec].count = draw.dec_buffers;
+    base.rings[memc::RingProc].count = draw.proc_buffers;
+    for (int i = 0; i < 4; ++i) {
+      stripe[i] = stripe_settings(base, kLayout, i);
+      standalone[i] = stripe[i];
+      standalone[i].stripe_mode = standalone[i].chain_first = standalone[i].leader = false;
+    }
+    bench.check_chain_sums = true;
+    start_stripes(bench, link, kLayout, stripe, whole[0]);
+
+    for (int i = 0; i < 4; ++i) {
+      traffic(dut(i), draw.valid[i], draw.ready[i], 60, 40);
+      auto monitor = dut(i).on_cycle;
+      dut(i).on_cycle = [this, monitor, i](uint64_t cycle) {
+        if (monitor) monitor(cycle);
+        pump(i);
+      };
+      schedule(i, 1, draw.pictures, bench.cycle() + draw.lag[i]);
+    }
+  }
+
+  void reset_instance() {
+    const int r = draw.reset;
+    met = state();
+    if (draw.moment == Moment::BeforeApply)
+      note("seed %" PRIu64 ": instance %d reset at edge %" PRIu64 " before the apply; %s",
+           draw.seed, r, bench.cycle(), met.c_str());
+    else
+      note("seed %" PRIu64 ": instance %d reset at edge %" PRIu64 ", %zu decisions after the "
+           "apply; %s", draw.seed, r, bench.cycle(),
+           link.count_decisions(at_apply, 3, is_decision), met.c_str());
+    due[r].clear();
+    bench.reset_instance(r, 8);
+    reset_cycle = bench.cycle();
+    bring_up(dut(r));
+    traffic(dut(r), draw.valid[r], draw.ready[r], 60, 40);
+  }
+
+  const DecisionSeen* wait_apply(const LinkMonitor::Mark& from) {
+    const uint64_t give_up = bench.cycle() + 200;
+    bench.run_until([&] {
+      return link.find_decision(from, 3, is_apply) != nullptr || bench.cycle() > give_up;
+    }, "apply record of the leader");
+    const DecisionSeen* apply = link.find_decision(from, 3, is_apply);
+    check(apply != nullptr, "no apply record within 200 cycles of the leader's commit");
+    const uint16_t d = first_unsent(link.decisions[3], *apply);
+    check(apply->record.apply_pic == uint16_t(d + kApplyGap) &&
+              link.count_decisions(from, 3, is_apply) == 1,
+          "apply record %s, apply_pic %u expected", describe(apply->record).c_str(),
+          uint16_t(d + kApplyGap));
+    return apply;
+  }
+
+  // LEAVING STRIPE MODE
+  void leave() {
+    bench.run_until([&] { return pictures_started(model(3)) >= 1 + draw.leave_after; },
+                    "pictures before the leave");
+    for (int i = 0; i < 4; ++i) {
+      const uint32_t err = read_err(dut(i));
+      check(!(err & reg::kErrLink), "instance %d: ERR_STATUS 0x%x in stripe mode before the "
+            "leave", i, err);
+    }
+
+    const LinkMonitor::Mark at_leave = link.mark();
+    for (int k = 0; k < 3; ++k) {
+      const int i = draw.order[k];
+      check(dut(i).commit(standalone[i]) == 0, "instance %d standalone settings refused", i);
+      bench.run(draw.gap[k]);
+    }
+    check(link.count_decisions(at_leave, 3, is_apply) == 0, "the leader sent an apply before "
+          "its own commit");
+
+    // Reset before the apply: back into stripe mode, its restart, then the leave once more
+    const int r = draw.reset;
+    if (draw.moment == Moment::BeforeApply) {
+      bench.run(draw.delay);
+      const LinkMonitor::Mark from = link.mark();
+      reset_instance();
+      check(dut(r).commit(stripe[r]) == 0, "instance %d stripe settings refused after its reset",
+            r);
+      unsigned behind = draw.pictures;
+      for (int i = 0; i < 4; ++i)
+        if (i != r) behind = std::min(behind, pictures_started(model(i)));
+      schedule(r, draw.pictures + 1, draw.pictures + 3 - std::min(behind, draw.pictures),
+               bench.cycle());
+      bench.run_until([&] {
+        return link.find_decision(from, 3, is_restart) != nullptr && model(r).restarts() > 0;
+      }, "restart taken by the reset instance");
+      bench.run(32);
+      if (r != 3)
+        check(dut(r).commit(standalone[r]) == 0, "instance %d standalone settings refused", r);
+    }
+
+    bench.check_chain_sums = false;
+    at_leader_commit = link.mark();
+    check(dut(3).commit(standalone[3]) == 0, "leader standalone settings refused");
+    const DecisionSeen* apply = wait_apply(at_leader_commit);
+    apply_pic = apply->record.apply_pic;
+    at_apply = link.mark();
+    note("seed %" PRIu64 ": apply for picture %u sent at edge %" PRIu64, draw.seed, apply_pic,
+         apply->cycle);
+  }
+
+  // RESET AFTER THE APPLY
+  void reset_after_apply() {
+    auto decisions = [&] { return unsigned(link.count_decisions(at_apply, 3, is_decision)); };
+    bench.run_until([&] {
+      return (draw.decisions < kAllOwed && decisions() >= draw.decisions) || settled() ||
+             input_done();
+    }, "the moment of the reset");
+    bench.run(draw.delay);
+    decisions_before_reset = decisions();
+    reset_instance();
+    const int r = draw.reset;
+    check(dut(r).commit(standalone[r]) == 0, "instance %d standalone settings refused after its "
+          "reset", r);
+    schedule(r, draw.pictures + 1, draw.fresh, bench.cycle() + draw.lag[r] / 4);
+  }
+
+  void finish() {
+    bench.run_until([&] {
+      for (int i = 0; i < 4; ++i)
+        if (!due[i].empty()) return false;
+      return true;
+    }, "every picture handed to the sources");
+    for (int i = 0; i < 4; ++i) dut(i).finish_input();
+    for (int i = 0; i < 4; ++i) dut(i).wait_outputs();
+    bench.check_link_sent();
+  }
+
+  // CHECKS
+  bool captures_nothing(int i) const {
+    return i == draw.reset && draw.moment == Moment::AfterApply && draw.fresh == 0;
+  }
+
+  // Every instance ends standalone. A reset instance given no picture has captured none.
+  void check_modes() {
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& m = model(i);
+      if (captures_nothing(i)) {
+        check(m.captured() == 0, "instance %d captured %u pictures, none given", i, m.captured());
+        continue;
+      }
+      check(m.captured() > 0, "instance %d captured nothing", i);
+      check(!m.settings_of(m.captured() - 1).stripe_mode, "instance %d ends in stripe mode", i);
+      check(!m.owes_decisions(), "instance %d ends owing decisions", i);
+    }
+  }
+
+  // ERR_STATUS against the model. The model counts the decision link's errors only, and the
+  // statistics link also sets LINK for a record outside the next eight pictures an instance
+  // has to send. Instance 0 has no upstream, so its LINK is compared in full. Elsewhere LINK
+  // must be set when the model counts an error, and is otherwise not checked.
+  void check_errors() {
+    for (int i = 0; i < 4; ++i) {
+      Instance& instance = dut(i);
+      instance.check_counters(reg::kErrLink);
+      instance.check_irq_steady();
+      const uint32_t err = read_err(instance);
+      const bool counted = instance.model->link_errors() > 0;
+      if (i == 0)
+        check(bool(err & reg::kErrLink) == counted, "instance 0: ERR_STATUS 0x%x, the model "
+              "counts %u errors on the decision link", err, instance.model->link_errors());
+      else
+        check(!counted || (err & reg::kErrLink), "instance %d: ERR_STATUS 0x%x, the model counts "
+              "%u errors on the decision link", i, err, instance.model->link_errors());
+      const uint32_t status = instance.read(reg::kStatus);
+      check(bool(status & reg::kStatusPending) == captures_nothing(i), "instance %d STATUS 0x%x at "
+            "the end", i, status);
+    }
+  }
+
+  // Records from the leader's commit on, reset records aside. Standalone ones are the own
+  // statistics without the restart bit. Unflagged ones of pictures captured in stripe mode
+  // are the sum with the record of the same picture last received from upstream. Flagged
+  // ones may leave without that record and are not summed.
+  unsigned check_records() {
+    const std::vector<uint8_t> reset_stats = memc::pack_link_stats(memc::PicStats{}, true);
+    unsigned checked = 0;
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& m = model(i);
+      for (size_t k = at_leader_commit.stats[i]; k < link.stats[i].size(); ++k) {
+        const StatsSeen& seen = link.stats[i][k];
+        if ((i == draw.reset && seen.cycle <= reset_cycle) || seen.bits == reset_stats) continue;
+        const int pic = m.find_picture(uint16_t(seen.pic()));
+        check(pic >= 0, "instance %d sent the record of picture %u, which its model never "
+              "captured", i, seen.pic());
+        const memc::Settings& s = m.settings_of(unsigned(pic));
+        memc::PicStats expected = m.stats(unsigned(pic));
+        if (s.stripe_mode) {
+          if (seen.restart()) continue;
+          if (!s.chain_first) {
+            const StatsSeen* upstream = nullptr;
+            for (const StatsSeen& before : link.stats[i - 1])
+              if (before.cycle < seen.cycle && before.pic() == seen.pic()) upstream = &before;
+            check(upstream != nullptr, "instance %d sent the unflagged record of picture %u in "
+                  "stripe mode, and no record of it came from upstream", i, seen.pic());
+            expected = memc::add_stats(memc::unpack_link_stats(upstream->bits), expected);
+            expected.pic = uint16_t(seen.pic());
+          }
+        } else {
+          check(!seen.restart(), "instance %d record of picture %u, captured standalone, carries "
+                "the restart bit", i, seen.pic());
+        }
+        check(memc::pack_link_stats(expected, false) == seen.bits, "instance %d record of picture "
+              "%u (%s) at edge %" PRIu64 " differs from the %s", i, seen.pic(),
+              s.stripe_mode ? "stripe mode" : "standalone", seen.cycle,
+              s.stripe_mode && !s.chain_first ? "sum with the upstream record" : "own statistics");
+        ++checked;
+      }
+    }
+    return checked;
+  }
+
+  // Every picture of the last stripe sequence decided, and alike in every instance that
+  // captured it. The one split allowed is the listed limit of a restart that drops a queued
+  // decision: the leader's decision in one instance and video in another, with a restart
+  // sent after that decision. Returns the pictures compared and counts the cuts among them.
+  unsigned check_alike(unsigned& cuts, unsigned& splits) {
+    struct Seen {
+      int instance;
+      memc::Decision decision;
+    };
+    std::map<uint16_t, Seen> first;
+    unsigned compared = 0;
+    cuts = splits = 0;
+    for (int i = 0; i < 4; ++i) {
+      const memc::Model& m = model(i);
+      int start = -1;
+      for (unsigned pic = 0; pic < m.captured(); ++pic)
+        if (m.settings_of(pic).stripe_mode && !m.has_predecessor(pic)) start = int(pic);
+      if (start < 0) continue;
+      for (unsigned pic = unsigned(start); pic < m.captured(); ++pic) {
+        if (!m.settings_of(pic).stripe_mode) continue;
+        const uint16_t number = m.number_of(pic);
+        check(m.decided(pic), "instance %d picture %u, captured in stripe mode, never decided", i,
+              number);
+        const memc::Decision& d = m.decision(pic);
+        auto found = first.find(number);
+        if (found == first.end()) {
+          first[number] = {i, d};
+          cuts += d.cut;
+          continue;
+        }
+        ++compared;
+        if (found->second.decision == d) continue;
+        check(known_split(number, found->second.decision, d), "picture %u decided %s in instance "
+              "%d and %s in instance %d", number, describe(found->second.decision).c_str(),
+              found->second.instance, describe(d).c_str(), i);
+        ++splits;
+      }
+    }
+    return compared;
+  }
+
+  bool known_split(uint16_t number, const memc::Decision& one, const memc::Decision& other) {
+    const memc::Decision& video = video_without_cut(one) ? one : other;
+    const memc::Decision& taken = video_without_cut(one) ? other : one;
+    if (!video_without_cut(video)) return false;
+    bool sent = false;
+    for (const DecisionSeen& seen : link.decisions[3]) {
+      if (is_decision(seen.record) && seen.record.pic == number && seen.record == taken)
+        sent = true;
+      else if (sent && is_restart(seen.record))
+        return true;
+    }
+    return false;
+  }
+};
+
+void run_case(Bench& bench, uint64_t seed) {
+  const Draw draw = draw_case(seed);
+  note("case seed %" PRIu64 ": %s", seed, draw.describe().c_str());
+  try {
+    Sweep sweep(bench, draw);
+    sweep.start();
+    sweep.leave();
+    if (draw.moment == Moment::AfterApply) sweep.reset_after_apply();
+    sweep.finish();
+
+    sweep.check_modes();
+    sweep.check_errors();
+    const unsigned records = sweep.check_records();
+    unsigned cuts = 0, splits = 0;
+    const unsigned compared = sweep.check_alike(cuts, splits);
+    unsigned outputs = 0;
+    for (int i = 0; i < 4; ++i) outputs += bench.dut(i).sink.pictures_seen();
+    const unsigned restarts = unsigned(sweep.link.count_decisions(sweep.at_apply, 3, is_restart));
+    note("seed %" PRIu64 ": apply_pic %u, %u decisions after the apply before the reset, %u "
+         "restarts after the apply, %u records checked, %u stripe pictures compared across "
+         "instances (%u cuts, %u known splits), %u outputs against the models, done at cycle %"
+         PRIu64, seed, sweep.apply_pic, sweep.decisions_before_reset, restarts, records, compared,
+         cuts, splits, outputs, bench.cycle());
+  } catch (const Failure& failure) {
+    fail("case seed %" PRIu64 " (replay with +seed=%" PRIu64 " +cases=1): %s", seed, seed,
+         failure.what());
+  }
+}
+
+void run_sweep(Bench& bench, unsigned cases) {
+  const unsigned count = unsigned(std::stoul(bench.option("cases", std::to_string(cases))));
+  for (unsigned n = 0; n < count; ++n) run_case(bench, bench.seed() + n);
+  note("%u cases passed, seeds %" PRIu64 " to %" PRIu64, count, bench.seed(),
+       bench.seed() + count - 1);
+}
+
+}  // namespace
+
+// Four instances leave stripe mode while one of them is reset, each case drawn from its
+// own seed. A failing case is run alone with +seed=N +cases=1.
+MEMC_CHAIN_TEST(leave_sweep, 9301) { run_sweep(bench, 6); }
+
+MEMC_CHAIN_TEST(leave_sweep_long, 20000) { run_sweep(bench, 200); }
