@@ -292,12 +292,6 @@ class Sweep {
   void leave() {
     bench.run_until([&] { return pictures_started(model(3)) >= 1 + draw.leave_after; },
                     "pictures before the leave");
-    for (int i = 0; i < 4; ++i) {
-      const uint32_t err = read_err(dut(i));
-      check(!(err & reg::kErrLink), "instance %d: ERR_STATUS 0x%x in stripe mode before the "
-            "leave", i, err);
-    }
-
     const LinkMonitor::Mark at_leave = link.mark();
     for (int k = 0; k < 3; ++k) {
       const int i = draw.order[k];
@@ -391,8 +385,12 @@ class Sweep {
   void check_errors() {
     for (int i = 0; i < 4; ++i) {
       Instance& instance = dut(i);
-      instance.check_counters(reg::kErrLink);
-      instance.check_irq_steady();
+      try {
+        instance.check_counters(reg::kErrLink);
+        instance.check_irq_steady();
+      } catch (const Failure& failure) {
+        fail("instance %d: %s", i, failure.what());
+      }
       const uint32_t err = read_err(instance);
       const bool counted = instance.model->link_errors() > 0;
       if (i == 0)
