@@ -117,6 +117,12 @@ Draw draw_case(uint64_t seed) {
   return d;
 }
 
+// Reset record of the statistics link: the restart bit and every other field zero
+bool is_reset_stats(const StatsSeen& seen) {
+  static const std::vector<uint8_t> bits = memc::pack_link_stats(memc::PicStats{}, true);
+  return seen.bits == bits;
+}
+
 bool video_without_cut(const memc::Decision& d) {
   return d.cadence == memc::CadVideo && d.phase == 0 && !d.weave_prev && !d.repeat_pic &&
          !d.cut && !d.restart && !d.apply;
@@ -314,9 +320,18 @@ class Sweep {
         if (i != r) behind = std::min(behind, pictures_started(model(i)));
       schedule(r, draw.pictures + 1, draw.pictures + 3 - std::min(behind, draw.pictures),
                bench.cycle());
+      // A restart counts once the instance has sent a picture record, which it does only
+      // after its commit has put it into stripe mode. Before that it is standalone and
+      // ignores restarts.
       bench.run_until([&] {
-        return link.find_decision(from, 3, is_restart) != nullptr && model(r).restarts() > 0;
-      }, "restart taken by the reset instance");
+        const StatsSeen* first = nullptr;
+        for (size_t k = from.stats[r]; k < link.stats[r].size() && !first; ++k)
+          if (!is_reset_stats(link.stats[r][k])) first = &link.stats[r][k];
+        for (size_t k = from.decisions[3]; first && k < link.decisions[3].size(); ++k)
+          if (is_restart(link.decisions[3][k].record) && link.decisions[3][k].cycle > first->cycle)
+            return true;
+        return false;
+      }, "restart after the first record of the reset instance");
       bench.run(32);
       if (r != 3)
         check(dut(r).commit(standalone[r]) == 0, "instance %d standalone settings refused", r);
@@ -410,13 +425,12 @@ class Sweep {
   // are the sum with the record of the same picture last received from upstream. Flagged
   // ones may leave without that record and are not summed.
   unsigned check_records() {
-    const std::vector<uint8_t> reset_stats = memc::pack_link_stats(memc::PicStats{}, true);
     unsigned checked = 0;
     for (int i = 0; i < 4; ++i) {
       const memc::Model& m = model(i);
       for (size_t k = at_leader_commit.stats[i]; k < link.stats[i].size(); ++k) {
         const StatsSeen& seen = link.stats[i][k];
-        if ((i == draw.reset && seen.cycle <= reset_cycle) || seen.bits == reset_stats) continue;
+        if ((i == draw.reset && seen.cycle <= reset_cycle) || is_reset_stats(seen)) continue;
         const int pic = m.find_picture(uint16_t(seen.pic()));
         check(pic >= 0, "instance %d sent the record of picture %u, which its model never "
               "captured", i, seen.pic());
