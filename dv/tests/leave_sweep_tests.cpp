@@ -298,6 +298,16 @@ class Sweep {
   void leave() {
     bench.run_until([&] { return pictures_started(model(3)) >= 1 + draw.leave_after; },
                     "pictures before the leave");
+
+    // In stripe mode after the start-up restart only a flagged own record, which leaves
+    // before the upstream record of its picture, can set LINK, and only a fault flags one
+    if (draw.fault == Fault::None)
+      for (int i = 0; i < 4; ++i) {
+        const uint32_t err = read_err(dut(i));
+        check(!(err & reg::kErrLink), "instance %d: ERR_STATUS 0x%x in stripe mode before the "
+              "leave", i, err);
+      }
+
     const LinkMonitor::Mark at_leave = link.mark();
     for (int k = 0; k < 3; ++k) {
       const int i = draw.order[k];
