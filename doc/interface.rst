@@ -190,7 +190,7 @@ Stripe link
    * - ``link_decision_valid_i``
      - 1
      - in
-     - decision from the leader
+     - record from the leader
    * - ``link_decision_i``
      - 42
      - in
@@ -198,13 +198,13 @@ Stripe link
    * - ``link_decision_valid_o``
      - 1
      - out
-     - decision of this instance when leader
+     - record sent by this instance
    * - ``link_decision_o``
      - 42
      - out
      - ``link_decision_t``
 
-The link has no ready. A valid is a one-cycle pulse that carries one picture's record. ``link_decision_t`` runs from most to least significant bit: ``pic`` 16, ``cadence`` 2 (0 video, 1 3:2, 2 2:2), ``phase`` 3, ``weave_prev``, ``repeat_pic``, ``cut``, ``restart``, ``apply_pic`` 16 and ``apply`` (bit 0). ``link_stats_t`` is the ``restart`` bit (bit 466) above ``pic_stats_t``, which runs from most to least significant bit: picture number 16, ``prev_valid``, ``same_valid``, ``sad_prev`` 32, ``sad_same`` 32, then the 16 histogram bins of 24 bits, bin 15 first.
+The link has no ready. A valid is a one-cycle pulse that carries one record. ``link_decision_t`` runs from most to least significant bit: ``pic`` 16, ``cadence`` 2 (0 video, 1 3:2, 2 2:2), ``phase`` 3, ``weave_prev``, ``repeat_pic``, ``cut``, ``restart``, ``apply_pic`` 16 and ``apply`` (bit 0). ``link_stats_t`` is the ``restart`` bit (bit 466) above ``pic_stats_t``, which runs from most to least significant bit: picture number 16, ``prev_valid``, ``same_valid``, ``sad_prev`` 32, ``sad_same`` 32, then the 16 histogram bins of 24 bits, bin 15 first.
 
 For each captured picture *n* an instance sends on ``link_stats_o`` the sum of its own statistics of *n* and, in stripe mode when it is not first in the chain, of the record for *n* received on ``link_stats_i``. Sums saturate at the field width. The valid flags are ANDed. The record is sent one or more cycles after the capture of *n* has completed and the input record for *n* has arrived. Records arrive in picture order. An instance holds up to eight input records, one for each of the next eight pictures it has still to send. A record for any other picture is dropped and sets ``ERR_STATUS.LINK``. Standalone, and first in the chain, an instance sends its own statistics.
 
@@ -212,7 +212,7 @@ Eight records are enough, because the upstream instance can run at most eight pi
 
 Own records wait for their upstream records in a queue of two. Let *n* be the next picture an instance has to send. While the records of *n* and *n* + 1 wait, the capture of *n* + 2 does not complete (``IRQ_STATUS.IN_DONE`` waits with it), and because an instance has at most two pictures in capture, the start of picture of *n* + 4 is held until the record of *n* has been sent, whatever buffers are free. An instance in the chain therefore runs at most four pictures ahead of the records it has received. The chain cannot deadlock on this, because the first instance sends its records without waiting.
 
-The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions. A standalone instance sends nothing on ``link_decision_o`` but the reset record it sends after every reset, and ignores ``link_decision_i`` except while it owes decisions to pictures it captured in stripe mode (see Changes of mode).
+The restart bit changes these rules as Restart requests gives. The decision link carries the leader's decisions, applies and restarts to the four instances, with the records and rules of Stripe decisions.
 
 Reset
 -----
@@ -237,7 +237,7 @@ Reset returns every register to its reset value, clears every pass, every buffer
      - as specified
      - accepted as specified
 
-The stripe link has no ready. A record presented on it in cycle 4 is taken at the edge of the first step, and records in earlier cycles leave no trace. The first step sends the reset records of Stripe decisions and of Restart requests, so ``link_decision_valid_o`` and ``link_stats_valid_o`` are high in cycle 5 and low in cycle 6.
+A record presented on the stripe link in cycle 4 is taken at the edge of the first step, and records in earlier cycles leave no trace. The first step sends the reset records of Stripe decisions and of Restart requests, so ``link_decision_valid_o`` and ``link_stats_valid_o`` are high in cycle 5 and low in cycle 6.
 
 While the outputs are quiet, ``s_vid_tready``, ``m_vid_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_bready``, ``apb_pready``, ``irq``, ``link_stats_valid_o`` and ``link_decision_valid_o`` are low. From cycle 5 on ``apb_pready`` is high in every access phase and ``m_axi_rready`` and ``m_axi_bready`` are high. An APB access or a stream beat may be presented in any cycle of the release and is accepted in cycle 5 at the earliest. An APB access whose setup phase is in cycle 4 therefore completes in cycle 5.
 
@@ -2126,7 +2126,7 @@ Where two events meet
 Stripe decisions
 ----------------
 
-In stripe mode the four instances must take the same decision for every picture and change settings at the same picture. The leader runs the detector on the chain sums and sends every decision, every announcement of a commit and every restart on ``link_decision_o``, which the SoC wires to ``link_decision_i`` of all four, the leader included. A standalone instance is its own leader. It passes its records to its own receiver inside, sends nothing on ``link_decision_o`` but its reset record and does not read ``link_decision_i``, apart from the changes of mode below. The endpoint that sends and receives the records is ``memc_dec_link``.
+In stripe mode the four instances must take the same decision for every picture and change settings at the same picture. The leader runs the detector on the chain sums and sends every decision, every announcement of a commit and every restart on ``link_decision_o``, which the SoC wires to ``link_decision_i`` of all four, the leader included. A standalone instance is its own leader. It passes its records to its own receiver inside. Apart from its reset record and the changes of mode below, it sends nothing on ``link_decision_o`` and does not read ``link_decision_i``. The endpoint that sends and receives the records is ``memc_dec_link``.
 
 Records
 ~~~~~~~
@@ -2162,14 +2162,13 @@ A record with both bits set is a reset record, whatever its other fields. Pictur
 Sending
 ~~~~~~~
 
-The leader sends at most one record per cycle. Each record is a one-cycle pulse of ``link_decision_valid_o``, and records may follow on consecutive cycles. The link has no ready, so every instance must take every record in the cycle it arrives. An instance that is not the leader sends nothing but its reset record and ignores its detector and its requests.
+The leader sends at most one record per cycle. Each record is a one-cycle pulse of ``link_decision_valid_o``, and records may follow on consecutive cycles. Every instance must take every record in the cycle it arrives. An instance that is not the leader sends nothing but its reset record and ignores its detector and its requests.
 
 - Every instance sends one reset record at its first step after reset (see Reset), whatever it is committed to later, and no reset record at any other time. Only the leader's reaches the other instances.
-
 - A waiting restart is sent first, then a waiting apply, then a decision. While a restart or an apply waits, the leader takes no decision from the detector.
 - A decision taken from the detector on edge *e* is sent on edge *e*, so ``link_decision_valid_o`` is high in the cycle after *e*. A request taken on edge *e* waits and is sent on edge *e* + 1 at the earliest.
 - Decisions are sent in picture order, one per picture with consecutive numbers, except across a restart.
-- When a commit of the leader becomes pending in stripe mode, the leader sends an apply with ``apply_pic`` = *d* + 8, where *d* is the first picture whose decision it has not sent when the apply is sent. After it has sent a restart *r*, *d* is *r* until it sends a decision of *r* or later. A second request before the apply is sent replaces it.
+- When a commit of the leader becomes pending in stripe mode while no apply of its own is waiting to be taken, the leader sends an apply with ``apply_pic`` = *d* + 8, where *d* is the first picture whose decision it has not sent when the apply is sent. After it has sent a restart *r*, *d* is *r* until it sends a decision of *r* or later. A second request before the apply is sent replaces it.
 - When the chain record of picture *n* reaches the leader with its restart bit set, the leader sends a restart with *r* = *n* + 8. It ignores such a request while a restart waits, and ignores requests for pictures before the last *r* it sent until it has sent a decision of *r* or later.
 - After it has sent a restart *r*, the leader drops every decision of a picture before *r* without sending it, until it sends a decision of *r* or later. A leader that has entered stripe mode, after reset or later, drops every decision until it has received a restart since.
 
@@ -2196,7 +2195,7 @@ The instance expects the decisions in picture order. It queues up to eight of th
    * - apply
      - offered with its ``apply_pic``, replacing a held one not yet taken
    * - reset
-     - settles the pictures owed after leaving stripe mode, as Reset of one instance gives, and is otherwise ignored without an error
+     - settles the pictures owed after leaving stripe mode, and the started pictures of an instance in stripe mode that holds an apply, as Reset of one instance gives, and is otherwise ignored without an error
 
 An instance that has entered stripe mode, after reset or later, expects no picture. It drops decisions and applies without an error until it receives a restart. Standalone, an instance expects the decision of picture 0 after reset.
 
@@ -2205,7 +2204,7 @@ The sequencer and the registers follow these rules:
 - The decision of picture *n* is taken before any pass of *n* is scheduled, and output *k* starts only when the decisions of all pictures it uses have been taken. The decision of *n* has arrived when the queue offers a decision with ``pic`` = *n*.
 - A held restart is taken between the sequencer's tasks without waiting for a picture, before the next picture starts and before any decision queued after it. The rules for pictures and records before *r* apply from then on. A start of picture that waits for its buffers has not started until its D buffer is given, so a restart offered before then is taken first, the buffers given so far are handed back, and the picture is numbered *r*. The instance then ends its sequence and decides every picture whose decision it has not taken as video without a cut, so those pictures are processed and output as at the end of a sequence. It sends a flush to the detector when it is the leader, and numbers its next captured picture *r*, without a predecessor. Decisions of pictures before *r* that arrive later are dropped with ``ERR_STATUS.LINK``.
 - A held apply is taken at the start of the first picture that is not before ``apply_pic``, and the pending set is applied with that picture. An instance that has no pending set then sets ``ERR_STATUS.LINK``. A picture that is discarded because ``ENABLE`` is low does not take the apply.
-- The leader asks for an apply (``apply_pic`` = *d* + 8, see Sending) when a commit becomes pending while no apply of its own is waiting to be taken. The first commit after reset, which puts an instance into stripe mode, is applied at the next start of picture as standalone.
+- The first commit after reset, which puts an instance into stripe mode, is applied at the next start of picture as standalone.
 - A commit in an instance that is not the leader stays pending until an apply announces its picture. Software commits the three other instances first and the leader last, and commits a new set only after every instance has applied the one before, with ``STATUS.PENDING`` clear in all four. A commit that replaces the pending set of the leader after its apply was sent is applied at the announced picture without another apply.
 
 Changes of mode
@@ -2213,11 +2212,11 @@ Changes of mode
 
 Software clears ``STRIPE_MODE`` with the software rule of commits above, and only once every instance has taken a restart since it entered stripe mode. An instance outputs no picture captured in stripe mode before it has taken a restart, so software can tell from the outputs. After a reset of the leader, software therefore commits the leader into stripe mode again and waits for its restart before it leaves. An instance reset once the leader has sent the apply that leaves stripe mode is committed standalone, because no apply reaches it in stripe mode after the leader has left.
 
-Every picture takes its decision in the mode it was captured in. A commit that clears ``STRIPE_MODE`` takes effect with the picture *m* that applies it, while pictures before *m* may still wait for their decisions. An instance that had taken a restart since it entered stripe mode then owes the decisions of those pictures and goes on as follows until it owes none:
+A picture captured in stripe mode is decided as in stripe mode, also after the instance has left it. A commit that clears ``STRIPE_MODE`` takes effect with the picture *m* that applies it, while pictures before *m* may still wait for their decisions. An instance that had taken a restart since it entered stripe mode then owes the decisions of those pictures and goes on as follows until it owes none:
 
 - The former leader sends the decisions of pictures before *m* on ``link_decision_o`` as in Sending, and sends a restart as in Sending for each chain record of those pictures whose restart bit asks for one, also for a request that was waiting when it applied the set. It sends the decisions of *m* and later to its own receiver, and a restart it has sent drops only decisions of pictures before *m*.
-- Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies there.
-- A restart on ``link_decision_i`` settles the owed pictures as a restart does in stripe mode. The owed decisions queued are dropped, also one being offered, and every owed picture whose decision the sequencer has not taken is decided as video without a cut, in picture order. The instance then owes nothing. It neither ends its sequence nor renumbers its pictures, so *m* keeps *m* - 1 as its predecessor. A restart that was offered in stripe mode and is not yet taken when the set applies settles the owed pictures in the same way. Decisions of *m* and later that arrive on ``link_decision_i`` are ignored without an error.
+- Every instance takes the decisions of pictures before *m* from ``link_decision_i`` as in Receiving, and ignores applies and the decisions of *m* and later there without an error.
+- A restart on ``link_decision_i`` settles the owed pictures as a restart does in stripe mode. The owed decisions queued are dropped, also one being offered, and every owed picture whose decision the sequencer has not taken is decided as video without a cut, in picture order. The instance then owes nothing. It neither ends its sequence nor renumbers its pictures, so *m* keeps *m* - 1 as its predecessor. A restart that was offered in stripe mode and is not yet taken when the set applies settles the owed pictures in the same way.
 - A reset record on ``link_decision_i`` settles the owed pictures as Reset of one instance gives.
 - Once the owed pictures are settled, the statistics records of those pictures that the instance has not sent are dropped without an error, together with the upstream records it holds, because no one decides those pictures from them any more. Upstream records of pictures before *m* that arrive later are dropped without an error until it sends a record of *m* or later.
 - The decisions of its own detector for *m* and later wait, up to eight, and are queued after the last owed picture.
@@ -2227,10 +2226,14 @@ A restart reaches every instance that owes decisions, because the restarts of a 
 Restart requests
 ~~~~~~~~~~~~~~~~
 
-The statistics record is ``link_stats_t``: one ``restart`` bit above ``pic_stats_t``, 467 bits on ``link_stats_i`` and ``link_stats_o``. An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the bit in its own record of every picture from then on until it takes a restart. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. So does an instance that has not taken a restart since it entered stripe mode. Standalone the bit is never set in an own record, also not in the records of pictures captured in stripe mode that an instance sends after it has applied a set that clears ``STRIPE_MODE``. At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into its records of pictures captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. A reset record is dropped without an error in either mode. The chain ORs the bit, and the rules of Stripe link change as follows:
+An instance in stripe mode that drops a picture, pads a picture (``SHORT_LINE`` or ``EARLY_SOP``) or sees stray beats sets the ``restart`` bit of ``link_stats_t`` in its own record of every picture from then on until it takes a restart. An instance that has not taken a restart since it entered stripe mode does the same. The bit for a padded picture is set when the capture of that picture completes, so a restart taken before then is followed by another. Standalone an instance sets the bit in a picture record for no cause of its own, also not in the records of pictures captured in stripe mode that it sends after it has applied a set that clears ``STRIPE_MODE``.
+
+At its first step after reset every instance sends a reset record on ``link_stats_o``, with the bit set and every other field zero, so that the instance downstream sees the reset whatever the reset instance is committed to and whether or not it captures again. A record with the bit set and an all-zero histogram is a reset record, because a picture counts each of its samples in one bin. A standalone instance ORs a set bit on ``link_stats_i`` only into the next record it sends of a picture captured in stripe mode, and otherwise ignores it. Standalone the bit does not spare a picture record the error of Stripe link. In either mode a reset record sets no error and is never summed, and only its bit is used.
+
+The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
-- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. A reset record is never summed. Its bit is kept only by an instance that owes decisions or in which a set that clears ``STRIPE_MODE`` is pending, and is then still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway. Any other instance drops a reset record without an error, so a reset of one instance in a chain that stays in stripe mode costs one restart, asked for by the reset instance's own flagged records.
+- An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. The bit of a reset record is kept only by an instance that owes decisions or in which a set that clears ``STRIPE_MODE`` is pending, and is then still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway. Any other instance drops a reset record without an error, so a reset of one instance in a chain that stays in stripe mode costs one restart, asked for by the reset instance's own flagged records.
 - When the instance takes a restart, it drops the upstream records it holds and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order. Upstream records of pictures before *r* that arrive later are dropped without an error until it sends a record of *r* or later.
 
 The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
@@ -2238,7 +2241,7 @@ The leader passes a chain record with the bit set to the detector as a flush, be
 Reset of one instance
 ~~~~~~~~~~~~~~~~~~~~~
 
-An instance that is reset and brought back into stripe mode drops the decisions and applies it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record but its reset record, which they ignore, until the leader's first flagged chain record has arrived and its restart has been sent.
+An instance that is reset and brought back into stripe mode drops the decisions and applies it receives until the next restart and flags its own records. The leader sends a restart once the first flagged chain record reaches it, and all four start picture *r* together. When the leader itself is reset, the other instances keep their queued decisions and receive no record but its reset record until the leader's first flagged chain record has arrived and its restart has been sent. The reset record acts only in the cases below.
 
 A reset can also meet the chain while it leaves stripe mode, once the leader has sent the apply of the set that clears ``STRIPE_MODE`` and before every instance has taken the decisions of the pictures it captured in stripe mode. The reset instance is then committed standalone (Changes of mode), and the others settle those pictures without it:
 
@@ -2247,12 +2250,30 @@ A reset can also meet the chain while it leaves stripe mode, once the leader has
 - An instance still in stripe mode that holds an apply when the reset record arrives settles the pictures it has started at once in the same way: it keeps the decisions it has queued and decides every started picture after the last one queued as video without a cut, in picture order, so their buffers are freed as usual. A restart it holds is taken first. It takes the apply at its next start of picture, whatever ``apply_pic`` it carries, and owes nothing when that set clears ``STRIPE_MODE``. An apply that the sequencer has taken at a start of picture not yet given its buffers is still held. Until it receives a restart, the instance drops decisions without an error.
 - Every other instance ignores the reset record.
 
-Until it takes its first restart, a reset instance applies the rules of Stripe link to the records on ``link_stats_i`` as they stand, with picture 0 as the next picture it has to send. This holds before its first commit as well, while it is standalone, and then the restart bit of a record is ignored. Its upstream neighbour goes on numbering its own pictures, so a record from it is dropped and sets ``ERR_STATUS.LINK`` unless the record is for one of the next eight pictures the reset instance has to send or, once the reset instance is in stripe mode, carries the restart bit. A record that is kept adds to a flagged own record, which the leader takes as a flush. Software therefore clears ``ERR_STATUS`` of a reset instance after all four instances have taken the restart, and reads ``ERR_STATUS.LINK`` of that instance only from then on.
+Until it takes its first restart, a reset instance applies the rules of Stripe link to the records on ``link_stats_i`` as they stand, with picture 0 as the next picture it has to send. This holds before its first commit as well, while it is standalone, and then the restart bit of a record is ignored, except that a reset record sets no error and is not kept. Its upstream neighbour goes on numbering its own pictures, so a record from it is dropped and sets ``ERR_STATUS.LINK`` unless the record is for one of the next eight pictures the reset instance has to send or, once the reset instance is in stripe mode, carries the restart bit. A record that is kept adds to a flagged own record, which the leader takes as a flush. Software therefore clears ``ERR_STATUS`` of a reset instance after all four instances have taken the restart, and reads ``ERR_STATUS.LINK`` of that instance only from then on.
 
 Checks and limits
 ~~~~~~~~~~~~~~~~~
 
-The message model of the link (``dv/unit/declink/declink.m``, run by ``make model-declink``) has the leader and one other instance, which is first in the statistics chain, with 32 picture numbers, a gap of 5, a queue of 4 and rings of 4 buffers. It scales ``apply_pic`` to *d* plus its ring of 4. Pads request restarts at any time, either instance can be reset, and software clears ``STRIPE_MODE`` by the rule of Changes of mode, so either instance can apply that set first, before or after a restart. A leader reset before it has sent the leaving apply is committed into stripe mode again, and an instance reset after it is committed standalone. Such a reset can come at any point of the leaving window, before or after each instance applies the set and with owed decisions queued or not, and a reset follower may capture nothing afterwards. The model follows the follower's records to the leader, the reset records on both links and the restarts of a former leader. It checks that decisions are received and taken in order and only for captured pictures, that two instances of one numbering decide every picture alike across a restart, that a former leader sends no restart before the ``apply_pic`` of an instance still in stripe mode, and that once pads and resets stop, every instance leaves stripe mode, owes nothing and holds no record of a settled picture. Covers in the model fail the run when a reset case of the leaving window is not reached. ``make model-declink`` explores about a million states in under a minute on two threads. It found that a restart must be taken before the next picture starts and that the leader must drop stale decisions by serial order. It also found the rules of this section on leaving stripe mode, each of which ``make model-declink-rules`` shows failing when it is set back. An instance that ignores restarts while it owes decisions waits for good once the chain restarts. A former leader whose restart drops its own decisions of *m* and later stops. A follower that has already started ``apply_pic`` = *n* + 2 applies the set after the leader and owes decisions that no one sends. A follower that leaves before its first restart stays in stripe mode without a leader. Without the leader's reset record, an instance that owes decisions waits for good once the leader is reset. A former leader that ignores flagged records never decides a picture whose upstream record was lost with a reset. Without the reset record on ``link_stats_o``, or when a restart drops its bit, a reset follower that captures nothing leaves the leader waiting. A settled instance that keeps its unsent records of owed pictures holds them for good. An instance in stripe mode that holds an apply and settles only at its next start of picture waits for good when its ring is full. One rule of the model differs from Receiving: a restart keeps the decisions queued, and the pictures without one are decided as video. With the rule as specified, where a restart drops them, the model finds a picture decided with its detector's decision in an instance whose sequencer took it a cycle before the restart and as video in one that still held it queued. That split is a known limit of this build. The model takes the detector and the buffer bound as given, takes the records of a reset follower's new numbering as never matching a picture the leader waits for, starts no standalone picture after *m* and has no commit that keeps stripe mode. With one follower it has no instance in the middle of the chain to pass a bit on, and no second instance to compare with when a follower settles on a reset record. A follower reset between the leaving commit and the apply is taken as committed standalone, and the leader is then not followed further. The model sends no apply while one is held, so it does not check that an apply replaces a held one, and it does not check that all instances apply a set at the same picture.
+The message model of the link (``dv/unit/declink/declink.m``, run by ``make model-declink``) has the leader and one other instance, which is first in the statistics chain, with 32 picture numbers, a gap of 5, a queue of 4 and rings of 4 buffers. It scales ``apply_pic`` to *d* plus its ring of 4. Pads request restarts at any time, either instance can be reset, and software clears ``STRIPE_MODE`` by the rule of Changes of mode, so either instance can apply that set first, before or after a restart. A leader reset before it has sent the leaving apply is committed into stripe mode again, and an instance reset after it is committed standalone. Such a reset can come at any point of the leaving window, before or after each instance applies the set and with owed decisions queued or not, and a reset follower may capture nothing afterwards. The model follows the follower's records to the leader, the reset records on both links and the restarts of a former leader.
+
+It checks that decisions are received and taken in order and only for captured pictures, that two instances of one numbering decide every picture alike across a restart, that a former leader sends no restart before the ``apply_pic`` of an instance still in stripe mode, and that once pads and resets stop, every instance leaves stripe mode, owes nothing and holds no record of a settled picture. Covers in the model fail the run when a reset case of the leaving window is not reached. ``make model-declink`` explores about a million states in under a minute on two threads. The model shows that a restart must be taken before the next picture starts and that the leader must drop stale decisions by serial order. ``make model-declink-rules`` runs it with each rule of this section on leaving stripe mode left out in turn, and every run fails:
+
+- An instance that ignores restarts while it owes decisions waits for good once the chain restarts.
+- A former leader whose restart drops its own decisions of *m* and later stops.
+- A follower that has already started ``apply_pic`` = *n* + 2 applies the set after the leader and owes decisions that no one sends.
+- A follower that leaves before its first restart stays in stripe mode without a leader.
+- Without the leader's reset record, an instance that owes decisions waits for good once the leader is reset.
+- A former leader that ignores flagged records never decides a picture whose upstream record was lost with a reset.
+- Without the reset record on ``link_stats_o``, or when a restart drops its bit, a reset follower that captures nothing leaves the leader waiting.
+- A settled instance that keeps its unsent records of owed pictures holds them for good.
+- An instance in stripe mode that holds an apply and settles only at its next start of picture waits for good when its ring is full.
+
+One rule of the model differs from Receiving: a restart keeps the decisions queued, and the pictures without one are decided as video. With the rule as specified, where a restart drops them, the model finds a picture decided with its detector's decision in an instance whose sequencer took it a cycle before the restart and as video in one that still held it queued. That split is a known limit of this build.
+
+The model takes the detector and the buffer bound as given, takes the records of a reset follower's new numbering as never matching a picture the leader waits for, starts no standalone picture after *m* and has no commit that keeps stripe mode. With one follower it has no instance in the middle of the chain to pass a bit on, and no second instance to compare with when a follower settles on a reset record. A follower reset between the leaving commit and the apply is taken as committed standalone, and the leader is then not followed further. The model sends no apply while one is held, so it does not check that an apply replaces a held one, and it does not check that all instances apply a set at the same picture.
+
+The link has these limits:
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
 - A record lost on the link leaves every later decision out of order, so each is dropped with ``ERR_STATUS.LINK`` until a restart. Software recovers by resetting one instance.

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <stdexcept>
 
 #include "memc_model.h"
@@ -587,8 +588,10 @@ void Model::link_record(const Decision& d) {
   }
 
   // Standalone, the link serves only the pictures captured in stripe mode that still owe
-  // their decisions. Applies are ignored, and a restart settles the owed pictures.
-  if (!external_ && configured_ && !current_.stripe_mode) {
+  // their decisions. Applies are ignored, and a restart settles the owed pictures. An
+  // instance is standalone from reset until the start of picture that applies its first
+  // commit, so a restart that comes before then is ignored too.
+  if (!external_ && (!configured_ || !current_.stripe_mode)) {
     if (d.apply && !d.restart) apply_in_flight_ = false;
     if (!owes_decisions() || (d.apply && !d.restart)) return;
     if (d.restart && !d.apply) {
@@ -598,6 +601,7 @@ void Model::link_record(const Decision& d) {
   }
 
   if (d.restart) {
+    settled_dropping_ = false;
     restart_held_ = true;
     restart_pic_ = d.pic;
     expecting_ = true;
@@ -621,6 +625,7 @@ void Model::link_record(const Decision& d) {
     apply_pic_ = d.apply_pic;
     return;
   }
+  if (settled_dropping_) return;
   if (d.pic != expected_pic_) {
     ++link_errors_;
     return;
@@ -633,9 +638,10 @@ void Model::link_record(const Decision& d) {
 }
 
 // The leader's reset record settles what an instance owes. In stripe mode with an apply
-// held it settles every started picture, and the apply is taken at the next start of
-// picture. A held restart is still taken there first, which changes no decision, because
-// every picture it would decide is decided as video here already.
+// held it settles every started picture, the apply is taken at the next start of picture,
+// and decisions are dropped without an error until a restart comes. A held restart is
+// still taken at that start first, which changes no decision, because every picture it
+// would decide is decided as video here already.
 void Model::take_reset_record() {
   if (external_) return;
   if (owes_decisions()) {
@@ -644,6 +650,7 @@ void Model::take_reset_record() {
   }
   if (configured_ && current_.stripe_mode && apply_held_) {
     apply_now_ = true;
+    settled_dropping_ = true;
     settle(false);
   }
 }
@@ -718,11 +725,18 @@ void Model::take_restart() {
   advance_outputs();
 }
 
+// The detector may release a decision some cycles after its chain record, so a restart
+// asked for by a later record can leave first. The decisions it then drops by Sending are
+// the ones still waiting here, before r.
 bool Model::pop_sent_restart(Decision& d) {
   if (!restart_out_) return false;
   d = *restart_out_;
   restart_out_.reset();
   unsent_ = d.pic;
+  const uint16_t r = d.pic;
+  decisions_out_.erase(std::remove_if(decisions_out_.begin(), decisions_out_.end(),
+                                      [r](const Decision& w) { return pic_before(w.pic, r); }),
+                       decisions_out_.end());
   return true;
 }
 

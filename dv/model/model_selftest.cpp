@@ -4926,6 +4926,23 @@ static void test_cadence_reset_leave() {
   check(standalone.number_of(3) == 3 && standalone.has_predecessor(3),
         "the reset record leaves the sequence of a standalone instance alone");
 
+  // RESTART BEFORE THE FIRST COMMIT APPLIES
+  Settings first_stripe = small_settings(width, height);
+  first_stripe.stripe_mode = first_stripe.chain_first = true;
+  for (const Settings* set : {&alone, &first_stripe}) {
+    Model fresh;
+    fresh.set_enable(true);
+    fresh.link_record(restart_record(34));
+    check(fresh.commit(*set) == 0, "settings accepted after reset");
+    fresh.link_record(restart_record(35));
+    picture(fresh);
+    picture(fresh);
+    check(fresh.restarts() == 0 && fresh.number_of(0) == 0 && fresh.number_of(1) == 1 &&
+              fresh.link_errors() == 0,
+          std::string("a restart before the first commit applies is ignored, ") +
+              (set->stripe_mode ? "stripe set" : "standalone set"));
+  }
+
   // RESET RECORD IN A FOLLOWER THAT OWES
   // Decisions of 8 to 14 are queued, the set that clears STRIPE_MODE applies at 16 and 15 is
   // owed when the leader is reset
@@ -5059,6 +5076,16 @@ static void test_cadence_reset_leave() {
             keeps.decided(1) && !keeps.settled(1) && keeps.settles() == 1 &&
             keeps.link_errors() == 0,
         "a held apply of a stripe set settles 9 and 10 and is taken at 11");
+  keeps.link_record(decision_of(11));
+  keeps.link_record(decision_of(40));
+  check(!keeps.decided(4) && keeps.link_errors() == 0,
+        "after the settle decisions are dropped without an error");
+  keeps.link_record(restart_record(20));
+  picture(keeps);
+  keeps.link_record(decision_of(20));
+  check(video(keeps, 4) && keeps.number_of(5) == 20 && keeps.decided(5) &&
+            keeps.decision(5).pic == 20 && keeps.link_errors() == 0,
+        "a restart ends the drop, and the decision of 20 is taken");
 
   // FORMER LEADER AND A RESET NEIGHBOUR
   // The leader is not first in the chain. The set that clears STRIPE_MODE applies at 18 with
@@ -5117,9 +5144,40 @@ static void test_cadence_reset_leave() {
   check(sent.size() == before + 1 && sent[before].restart && sent[before].pic == 25 &&
             !decision_sent,
         "the former leader sends restart 25 for the flagged record of 17, once");
-  check(video(leader, 10) && leader.settled(10) && !leader.owes_decisions() &&
+  check(video(leader, 10) && leader.owed_settled(10) && !leader.owes_decisions() &&
             leader.settles() == 1 && leader.link_errors() == 0,
         "restart 25 settles 17 as video");
+
+  // A restart that leaves before the decision of an earlier picture drops it
+  Model ahead;
+  check(ahead.commit(leading) == 0, "leader settings accepted");
+  ahead.set_enable(true);
+  Decision record;
+  picture(ahead);
+  ahead.chain_record(ahead.stats(0), ahead.record_restart(0));
+  check(ahead.pop_sent_restart(record) && record.pic == 8, "start-up restart 8");
+  ahead.link_record(record);
+  picture(ahead);
+  picture(ahead);
+  ahead.chain_record(ahead.stats(1), false);
+  ahead.chain_record(ahead.stats(2), true);
+  check(ahead.pop_sent_restart(record) && record.pic == 17 && !ahead.pop_sent_decision(record) &&
+            !ahead.sends_pending(),
+        "restart 17 leaves first and the decision of 8 is no longer expected");
+  Model behind;
+  check(behind.commit(leading) == 0, "leader settings accepted");
+  behind.set_enable(true);
+  picture(behind);
+  behind.chain_record(behind.stats(0), behind.record_restart(0));
+  check(behind.pop_sent_restart(record), "start-up restart");
+  behind.link_record(record);
+  picture(behind);
+  picture(behind);
+  behind.chain_record(behind.stats(1), false);
+  behind.chain_record(behind.stats(2), true);
+  check(behind.pop_sent_decision(record) && record.pic == 8 && behind.pop_sent_restart(record) &&
+            record.pic == 17 && !behind.sends_pending(),
+        "the decision of 8 may also leave before restart 17");
 }
 
 // 3:2 fields of a panning texture: the lock holds fields back, and ENABLE low flushes them
