@@ -396,9 +396,11 @@ module memc_dec_link
   // A restart settles the owed pictures when it comes after the mode change,
   // or when the sequencer has not taken it by then. The queue is emptied and
   // refilled with video decisions from the first picture not taken. A reset
-  // record keeps the queue and fills from the first picture not queued.
+  // record keeps the queue and fills from the first picture not queued. A
+  // restart still offered at the mode change came first, so a reset record
+  // in that cycle finds nothing owed.
   assign settle      = (link_restart && owing_link) || (mode_left && restart_offer);
-  assign reset_owed  = is_reset && in_link && !stripe_mode && owing_link;
+  assign reset_owed  = is_reset && in_link && !stripe_mode && owing_link && !settle;
   assign settle_keep = reset_owed || settle_early;
 
   always_comb begin
@@ -543,6 +545,12 @@ module memc_dec_link
   assert property (@(posedge clk) disable iff (!rst_n) owed |-> !mode_q || settled);
   settle_kinds_apart_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(settle && settle_keep));
+  apply_now_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_now |-> apply_valid);
+  settled_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) settled_valid |=> !settled_valid);
+  owes_standalone_a :
+  assert property (@(posedge clk) disable iff (!rst_n) owes |-> !mode_q && !$past(settled));
   link_owed_only_a :
   assert property (@(posedge clk) disable iff (!rst_n) send && send_link |-> stripe_mode || owing_sender);
   link_owed_decision_a :

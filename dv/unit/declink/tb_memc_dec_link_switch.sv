@@ -567,6 +567,47 @@ module tb_memc_dec_link_switch;
     expect_quiet(what);
   endtask
 
+  // The follower has taken 8 and 9 and leaves stripe mode at 12 in the cycle
+  // the leader's reset record reaches it, with restart 17 offered and not yet
+  // taken (when held) or without one. Either settles 10 and 11 as video once,
+  // the held restart first, and the follower takes no restart.
+  task automatic reset_at_mode_left(bit held);
+    link_decision_t want[$];
+    string what = $sformatf("reset record at the mode change, %s", held ? "restart held" : "no restart");
+    start_synced();
+    offer(Lead, 8);
+    offer(Lead, 9);
+    wait_cycles(5);
+    seq_restart[Follow] = 1'b0;
+    if (held) begin
+      ask_restart(9);
+      wait_cycles(8);
+      if (!restart_valid[Follow]) fail($sformatf("%s: the follower holds no restart", what));
+    end
+    @(negedge clk);
+    rst_n[Lead] = 1'b0;
+    clear_unit(Lead);
+    stripe_mode[Lead] = 1'b0;
+    leader[Lead] = 1'b0;
+    wait_cycles(3);
+    rst_n[Lead] = 1'b1;
+    while (!(valid_o[Lead] && rec_o[Lead].restart && rec_o[Lead].apply)) @(negedge clk);
+    @(negedge clk);
+    stripe_mode[Follow] = 1'b0;
+    mode_pic[Follow] = 12;
+    wait_cycles(3);
+    seq_restart[Follow] = 1'b1;
+    for (int pic = 12; pic <= 13; pic++) offer(Follow, pic_t'(pic));
+    wait_cycles(30);
+    for (int pic = 8; pic <= 9; pic++) want.push_back(decision(Lead, pic_t'(pic)));
+    for (int pic = 10; pic <= 11; pic++) want.push_back(video(pic_t'(pic)));
+    for (int pic = 12; pic <= 13; pic++) want.push_back(decision(Follow, pic_t'(pic)));
+    expect_list(what, Follow, want);
+    expect_settles(what, '{12});
+    if (restarts[Follow].size() != 1) fail($sformatf("%s: the follower took a restart", what));
+    expect_quiet(what);
+  endtask
+
   // Reset records that settle nothing: the follower in stripe mode without an
   // apply keeps its queue and takes the restart of the leader, committed into
   // stripe mode again, and a standalone follower that owes nothing goes on
@@ -718,6 +759,7 @@ module tb_memc_dec_link_switch;
     for (int offset = 0; offset <= 4; offset++) restart_at_apply(offset);
     for (int held = 0; held <= 1; held++) reset_record_owing(held);
     for (int kind = 0; kind <= 3; kind++) reset_record_apply(kind);
+    for (int held = 0; held <= 1; held++) reset_at_mode_left(held);
     reset_record_ignored();
     if (reset_records[Lead] == 0 || reset_records[Follow] == 0) fail("no reset record was checked");
     $display("METRIC: switches leave, enter again, enter, 11 restarts and 8 reset records while owed, %0d cycles",
