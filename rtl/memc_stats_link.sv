@@ -88,6 +88,8 @@ module memc_stats_link
   logic       [SlotWidth-1:0] in_slot;
   logic       [SlotWidth-1:0] match_slot;
   logic                       have_match;
+  logic       [ PicWidth-1:0] settled_next;  // next picture to send after a settle
+  logic                       settle_keep;   // upstream record kept in the settle cycle
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -112,10 +114,7 @@ module memc_stats_link
   // Once the owed pictures are settled, own records are dropped by serial
   // order instead, because a dropped picture m leaves no record to wait for.
   // Standalone, the upstream bit neither spares a picture record its error
-  // nor flags a record of a picture captured standalone. The bit of a reset
-  // record is never summed. It is kept only while decisions are owed or a
-  // set that leaves stripe mode waits, and then over a restart, because a
-  // reset instance may never send another record.
+  // nor flags a record of a picture captured standalone.
   logic                in_flagged;
   logic                in_reset;      // reset record of the upstream instance
   logic                in_spared;     // kept or dropped without an error
@@ -140,6 +139,13 @@ module memc_stats_link
   assign in_pending = in_ahead < PicWidth'(Slots);
   assign in_keep    = link_stats_valid_i && !in_reset && in_pending && (slot_dup == '0)
                       && !(&slot_valid) && !restart_valid && !settle_valid;
+
+  // The upstream instance of a standalone instance runs freely, so a record
+  // of a picture not settled can come in the settle cycle itself. It is kept
+  // in a slot that the settle frees.
+  assign settled_next = pic_before(next_pic, settle_pic) ? settle_pic : next_pic;
+  assign settle_keep  = settle_valid && !restart_valid && link_stats_valid_i && !in_reset
+                        && (link_stats_i.stats.pic - settled_next) < PicWidth'(Slots);
   assign send       = head_valid && !head_stale && !restart_valid && !settle_valid
                       && (!head.chain || have_match || out_flag);
   assign head_pop   = send || (head_valid && head_stale && !restart_valid && !settle_valid);
@@ -163,9 +169,10 @@ module memc_stats_link
       filter_exact   <= 1'b1;
       filter_pic     <= restart_pic;
     end else if (settle_valid) begin
-      if (pic_before(next_pic, settle_pic)) next_pic <= settle_pic;
+      next_pic       <= settled_next;
       slot_valid     <= '0;
-      link_err_pulse <= link_stats_valid_i && !in_spared
+      if (settle_keep) slot_valid[in_slot] <= 1'b1;
+      link_err_pulse <= link_stats_valid_i && !in_spared && !settle_keep
                         && !pic_before(link_stats_i.stats.pic, settle_pic);
       upstream_flag  <= 1'b0;
       filter_on      <= 1'b1;
@@ -185,10 +192,13 @@ module memc_stats_link
   end
 
   always_ff @(posedge clk) begin
-    if (in_keep) slot[in_slot] <= link_stats_i.stats;
+    if (in_keep || settle_keep) slot[in_slot] <= link_stats_i.stats;
   end
 
-  // A standalone instance drops the bit with a record of a picture captured
+  // The bit of a reset record is never summed. It is kept only while
+  // decisions are owed or a set that leaves stripe mode waits, and then over
+  // a restart, because a reset instance may never send another record. A
+  // standalone instance drops the bit with a record of a picture captured
   // standalone, as the records of stripe pictures go first. The first restart
   // since stripe mode was entered drops it too, because that restart already
   // answers every reset before it. Kept over it, the bit of a reset record
@@ -276,12 +286,6 @@ module memc_stats_link
   end
 
   // CHECKS
-  // Upstream is bounded only while the chain counts the same pictures, that is
-  // in stripe mode after a restart, and only while an own chained record waits.
-  // Upstream holds that picture until its decision, which needs this record.
-  // Standalone, or once upstream has left stripe mode, it can run further ahead.
-  // The bound is ahead only, because a flagged own record leaves without its
-  // upstream record, which can then come after it.
   first_cycle_quiet_a :
   assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !link_stats_valid_o);
   reset_record_alone_a :
@@ -308,6 +312,17 @@ module memc_stats_link
   none_owed_after_settle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       send && filter_on && !filter_exact |-> !pic_before(head.stats.pic, filter_pic));
+  restart_settle_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(restart_valid && settle_valid));
+  reset_flag_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_flag |-> $past(reset_keep));
+
+  // Upstream is bounded only while the chain counts the same pictures, that is
+  // in stripe mode after a restart, and only while an own chained record waits.
+  // Upstream holds that picture until its decision, which needs this record.
+  // Standalone, or once upstream has left stripe mode, it can run further ahead.
+  // The bound is ahead only, because a flagged own record leaves without its
+  // upstream record, which can then come after it.
   upstream_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_stats_valid_i && stripe_mode && in_step && head_valid && head.chain && !in_flagged

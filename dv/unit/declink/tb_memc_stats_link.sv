@@ -332,6 +332,44 @@ module tb_memc_stats_link;
     expect_errors(what, 0);
   endtask
 
+  // Standalone after leaving at 17 with 15 and 16 owed, the settle comes in
+  // the cycle an upstream record of 17 or 20 arrives, from an upstream
+  // instance that left at the same picture. The record is kept without an
+  // error, and the record of 17 waits for nothing.
+  task automatic settle_meets_upstream(pic_t pic);
+    string what = $sformatf("settle meets upstream %0d", pic);
+    reset_dut();
+    stripe_mode = 1'b1;
+    restart(14);
+    own(14, 1'b1);
+    upstream(14, 1'b0);
+    own(15, 1'b1);
+    @(negedge clk);
+    stripe_mode = 1'b0;
+    owes = 1'b1;
+    own(16, 1'b1);
+    wait_cycles(4);
+    @(negedge clk);
+    settle_valid = 1'b1;
+    settle_pic = 17;
+    link_stats_valid_i = 1'b1;
+    link_stats_i = '0;
+    link_stats_i.stats.pic = pic;
+    link_stats_i.stats.prev_valid = 1'b1;
+    link_stats_i.stats.sad_prev = up_sad(pic);
+    link_stats_i.stats.hist[3] = 24'd64;
+    @(negedge clk);
+    settle_valid = 1'b0;
+    link_stats_valid_i = 1'b0;
+    owes = 1'b0;
+    if (dut.slot_valid == '0) fail($sformatf("%s: the record of %0d was not kept", what, pic));
+    own(17, 1'b0);
+    own(18, 1'b0);
+    wait_cycles(4);
+    expect_sent(what, '{summed(14, 0), alone(17, 0), alone(18, 0)});
+    expect_errors(what, 0);
+  endtask
+
   // A flagged own record of 8 goes without its upstream record. The upstream
   // record of 8 that comes later, while the record of 9 waits, is for no
   // picture still to be sent, so it is dropped with an error.
@@ -394,8 +432,10 @@ module tb_memc_stats_link;
     late_upstream();
     reset_record_not_kept(1'b0);
     reset_record_not_kept(1'b1);
-    if (reset_records != 11) fail($sformatf("%0d reset records sent after 11 resets", reset_records));
-    $display("METRIC: stats link cases 11, %0d cycles, reset records sent %0d", cycle, reset_records);
+    settle_meets_upstream(17);
+    settle_meets_upstream(20);
+    if (reset_records != 13) fail($sformatf("%0d reset records sent after 13 resets", reset_records));
+    $display("METRIC: stats link cases 13, %0d cycles, reset records sent %0d", cycle, reset_records);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
