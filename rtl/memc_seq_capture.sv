@@ -111,7 +111,7 @@ module memc_seq_capture
     input  logic                link_apply_now,    // take the apply whatever its picture
     output logic                apply_open,        // apply taken, set not yet applied
     output logic                leave_pending,     // a set that clears STRIPE_MODE waits
-    output logic [PicWidth-1:0] open_pic,          // picture that applies it
+    output logic [PicWidth-1:0] open_pic,          // next picture not given its D buffer
     input  logic                link_restart_valid,
     output logic                link_restart_ready,
     input  logic [PicWidth-1:0] link_restart_pic,
@@ -1086,6 +1086,11 @@ module memc_seq_capture
   // Between starts of picture every picture numbered so far has its D buffer.
   open_pic_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == CapIdle |-> open_pic_q == next_pic_q);
+
+  open_pic_moves_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_pic_q != $past(open_pic_q) |-> $past(state_q == CapSopAcqD || restart_take));
+
 
   // A start of picture is discarded only once its buffers were given or refused.
   discard_after_grant_a :
