@@ -170,7 +170,7 @@ mutant-proofs mutant-proofs-formal: mutant-proofs-run
 # CPU seconds together), and the proofs of the mutants listed as equivalent.
 .PHONY: formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded
 formal: mutant-proofs-run
-	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded mutant-proofs-verdict)
+	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded formal-declink-sim mutant-proofs-verdict)
 
 formal-fbm:
 	$(call check,formal-fbm,$(BUILD)/formal/fbm.log,\
@@ -180,15 +180,61 @@ formal-axi-rd-bmc:
 	$(call check,formal-axi-rd-bmc,$(BUILD)/formal/axi_rd_bmc.log,\
 	  sby -f --prefix $(BUILD)/formal/axi_rd formal/axi/memc_axi_rd.sby bmc)
 
+# The decision link's bounded checks: the stripe mode rules of one endpoint,
+# and the leaving of stripe mode with a follower of another leader and with
+# an endpoint wired to its own input. The leave tasks pass only with a PASS
+# status of each task and every cover reached inside the bmc depth.
+DECLINK_LEAVE := formal/declink/memc_dec_link_leave.sby
+.PHONY: formal-declink-stripe-bmc formal-declink-leave-other formal-declink-leave-self formal-declink-faults
 formal-declink-bmc:
-	$(call check,formal-declink-bmc,$(BUILD)/formal/declink_bmc.log,\
+	$(call group,formal-declink-bmc,formal-declink-stripe-bmc formal-declink-leave-other formal-declink-leave-self)
+
+formal-declink-stripe-bmc:
+	$(call check,formal-declink-stripe-bmc,$(BUILD)/formal/declink_bmc.log,\
 	  sby -f --prefix $(BUILD)/formal/declink formal/declink/memc_dec_link.sby bmc)
+
+formal-declink-leave-other formal-declink-leave-self: formal-declink-leave-%:
+	$(call check,formal-declink-leave-$*,$(BUILD)/formal/declink_leave_$*.log,\
+	  { sby -f --prefix $(BUILD)/formal/declink_leave $(DECLINK_LEAVE) bmc_$* cover_$* && \
+	  python3 formal/declink/leave_verdict.py $(DECLINK_LEAVE) $(BUILD)/formal/declink_leave bmc_$* cover_$*; })
+
+# The checks of the leave harness also run in the simulator, on both wirings
+# with random stimulus for a number of seeds.
+DECLINK_SIM_SV := rtl/memc_pkg.sv rtl/memc_fifo.sv rtl/memc_dec_link.sv formal/declink/memc_dec_link_leave_check.sv \
+  formal/declink/memc_dec_link_leave.sv formal/declink/tb_memc_dec_link_leave.sv
+DECLINK_SIM_SEEDS := 1 2 3 4 5 6 7 8
+.PHONY: formal-declink-sim
+formal-declink-sim:
+	@mkdir -p $(BUILD)/formal/declink_sim
+	@failed=""; \
+	for seed in $(DECLINK_SIM_SEEDS); do \
+	  log=$(BUILD)/formal/declink_sim/s$$seed.log; \
+	  if ! timeout 300 $(SIM_SV) $(SIM_THREADS) $(DECLINK_SIM_SV) $(SIM_TOP) tb_memc_dec_link_leave \
+	      $(SIM_SEED) $$seed +seed=$$seed +cycles=100000 >$$log 2>&1 || ! grep -qx "RESULT: PASS" $$log; then \
+	    failed="$$failed $$seed"; \
+	  fi; \
+	  grep "^METRIC:" $$log | sed "s/^METRIC:/METRIC: formal-declink-sim seed $$seed/"; \
+	done; \
+	if [ -z "$$failed" ]; then \
+	  echo "PASS: formal-declink-sim"; \
+	else \
+	  echo "FAIL: formal-declink-sim (seeds$$failed, logs $(BUILD)/formal/declink_sim)"; exit 1; \
+	fi
+
+# Not in CI. Each deliberate test bug of formal/declink/faults.tsv is planted
+# in a copy of the endpoint, and its property alone must fail.
+formal-declink-faults:
+	$(call check,formal-declink-faults,$(BUILD)/formal/declink_faults.log,\
+	  python3 formal/declink/plant_faults.py --build $(BUILD)/formal/declink_faults)
 
 formal-unbounded:
 	$(call check,formal-axi-rd,$(BUILD)/formal/axi_rd_prove.log,\
 	  sby -f --prefix $(BUILD)/formal/axi_rd formal/axi/memc_axi_rd.sby prove)
 	$(call check,formal-declink,$(BUILD)/formal/declink_prove.log,\
 	  sby -f --prefix $(BUILD)/formal/declink formal/declink/memc_dec_link.sby prove)
+	$(call check,formal-declink-leave,$(BUILD)/formal/declink_leave_prove.log,\
+	  { sby -f --prefix $(BUILD)/formal/declink_leave $(DECLINK_LEAVE) prove_other prove_self && \
+	  python3 formal/declink/leave_verdict.py $(DECLINK_LEAVE) $(BUILD)/formal/declink_leave prove_other prove_self; })
 
 # SYNTHESIS AND LAYOUT
 # Not run in CI. Each needs FLOW_HOME. synth and pnr take the whole converter
