@@ -1,8 +1,8 @@
 # Run from the repository root. The endpoint is a follower of another leader
 # in the other tasks and is wired to its own input in the self tasks. The bmc
 # tasks check every property from reset, and the cover tasks show that the
-# settles are reached inside those depths. The prove tasks keep the
-# properties that k-induction closes without further invariants.
+# settles are reached inside those depths. The prove tasks show the rest by
+# k-induction.
 [tasks]
 bmc_other bmc other
 bmc_self bmc self
@@ -18,7 +18,7 @@ prove: mode prove
 bmc_other: depth 17
 bmc_self: depth 20
 cover: depth 24
-prove: depth 8
+prove: depth 4
 
 [engines]
 bmc: abc bmc3
@@ -38,16 +38,13 @@ other: read_slang -G WiredSelf=0 memc_pkg_narrow.sv memc_fifo_checked.sv memc_de
 self: read_slang -G WiredSelf=1 memc_pkg_narrow.sv memc_fifo_checked.sv memc_dec_link_checked.sv memc_dec_link_leave_check.sv memc_dec_link_leave.sv --top memc_dec_link_leave
 prep -top memc_dec_link_leave
 prove: flatten
-prove: select -set proved c:checks.reset_record_once_p c:checks.reset_record_empty_p c:checks.reset_record_first_p c:checks.reset_owes_p
-prove: select -set proved @proved c:dut.settle_kinds_apart_a c:dut.owes_standalone_a c:dut.owed_standalone_a c:dut.apply_now_held_a c:dut.settled_pulse_a
-prove: select -set proved @proved c:dut.link_owed_only_a c:dut.link_owed_decision_a c:dut.own_kept_a c:dut.owed_first_a c:dut.loop_quiet_a
-prove: select -set proved @proved c:dut.reset_record_first_a c:dut.reset_record_sent_a c:dut.reset_record_alone_a c:dut.first_cycle_quiet_a
-prove: select -set proved @proved c:dut.one_kind_a c:dut.no_stale_decision_a c:dut.synced_decision_a c:dut.restart_not_left_a c:dut.restart_held_a
-prove: select -set proved @proved c:dut.apply_held_a c:dut.queue_bound_a c:dut.u_wait.count_*_a c:dut.u_wait.no_*flow_a
-prove: select -set proved @proved c:dut.u_wait.g_bound.count_bound_a c:dut.u_wait.g_flops.filled_valid_a
-prove: select -set proved @proved c:leader_wired_p c:seq_state_p c:seq_taken_p c:seq_left_p
-prove: select -assert-count 36 @proved
-prove: chformal -assert -remove c:* @proved %d
+# These checks hold to the bmc depth, but k-induction does not close them
+# with the invariants of memc_dec_link_leave.sv, so the prove tasks leave
+# them out.
+prove: select -set bounded c:checks.settle_kept_p c:checks.settle_video_p c:checks.settle_link_closed_p c:checks.settle_offered_p
+prove: select -set bounded @bounded c:checks.video_started_p c:checks.video_settled_p c:checks.standalone_video_p c:checks.owed_restart_sent_p
+prove: select -assert-count 8 @bounded
+prove: chformal -assert -remove @bounded
 
 [files]
 rtl/memc_pkg.sv

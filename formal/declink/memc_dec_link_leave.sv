@@ -181,9 +181,10 @@ module memc_dec_link_leave
   one_set_pending_m :
   assume property (@(posedge clk) !rst_n || !pend_q || !commit);
 
-  // SEQUENCER INVARIANTS
-  // Facts of the sequencer above and of its agreement with the endpoint,
-  // which the unbounded proof needs besides the checks.
+  // INVARIANTS
+  // Facts of the sequencer, the endpoint and the check module, true from
+  // reset, which k-induction needs besides the checks. The bmc tasks check
+  // them as well.
   leader_wired_p :
   assert property (@(posedge clk) !rst_n || (WiredSelf ? leader_q == stripe_q && pend_leader_q == pend_stripe_q
                                                        : !leader_q && !pend_leader_q));
@@ -191,8 +192,118 @@ module memc_dec_link_leave
   assert property (@(posedge clk) !rst_n || state_q != seq_state_t'(2'd3));
   seq_taken_p :
   assert property (@(posedge clk) !rst_n || dut.taken_pic == taken_q);
+  seq_ring_p :
+  assert property (@(posedge clk) !rst_n
+      || ((state_q == SeqIdle ? PicWidth'(next_q - taken_q) <= PicWidth'(MemcCfg.RingMax)
+                              : PicWidth'(next_q - taken_q) < PicWidth'(MemcCfg.RingMax)
+                                || (state_q == SeqGiven && !use_apply_q && next_q + 1'b1 == taken_q))
+          && (stripe_q == dut.mode_q || PicWidth'(next_q - set_pic_q) <= PicWidth'(1))));
   seq_left_p :
   assert property (@(posedge clk) !rst_n || !left_q || stripe_q || dut.left || dut.mode_q);
+
+  // The queue holds the decisions from the next one the sequencer takes, or
+  // from the restart offered, up to the one before expect_pic.
+  logic [PicWidth-1:0] queue_first;
+  logic [PicWidth-1:0] head_pic;
+  logic [PicWidth-1:0] second_pic;
+  logic                head_source;
+  logic                second_source;
+  logic                head_cut;
+  logic                second_cut;
+
+  assign queue_first   = restart_valid ? restart_pic : taken_q;
+  assign head_pic      = dut.read_slot ? dut.slot[1].pic : dut.slot[0].pic;
+  assign second_pic    = dut.read_slot ? dut.slot[0].pic : dut.slot[1].pic;
+  assign head_source   = dut.read_slot ? dut.slot[1].source : dut.slot[0].source;
+  assign second_source = dut.read_slot ? dut.slot[0].source : dut.slot[1].source;
+  assign head_cut      = dut.read_slot ? dut.slot[1].cut : dut.slot[0].cut;
+  assign second_cut    = dut.read_slot ? dut.slot[0].cut : dut.slot[1].cut;
+
+  queue_slots_p :
+  assert property (@(posedge clk) !rst_n || (dut.count <= 2'd2
+      && (dut.write_slot == dut.read_slot) == (dut.count != 2'd1)));
+  queue_span_p :
+  assert property (@(posedge clk) !rst_n || dut.expect_pic == queue_first + PicWidth'(dut.count));
+  queue_head_p :
+  assert property (@(posedge clk) !rst_n || dut.count == '0 || head_pic == queue_first);
+  queue_second_p :
+  assert property (@(posedge clk) !rst_n || dut.count != 2'd2 || second_pic == queue_first + 1'b1);
+
+  // Synced in stripe mode or owing, and not settled, the queue holds only
+  // decisions from the link, and a decision from the link keeps its cut.
+  linked_queue_p :
+  assert property (@(posedge clk) !rst_n || dut.settled || !(dut.mode_q && dut.synced || dut.owed)
+      || ((dut.count == '0 || head_source) && (dut.count != 2'd2 || second_source)));
+  payload_kept_p :
+  assert property (@(posedge clk) !rst_n
+      || ((dut.count == '0 || !head_source || head_pic != checks.watch_pic
+           || (head_cut ? checks.watch_cut1_q : checks.watch_cut0_q))
+          && (dut.count != 2'd2 || !second_source || second_pic != checks.watch_pic
+              || (second_cut ? checks.watch_cut1_q : checks.watch_cut0_q))
+          && (!dut.in_valid || !dut.in_rec.source || dut.in_rec.pic != checks.watch_pic
+              || dut.in_rec.restart || dut.in_rec.apply
+              || (dut.in_rec.cut ? checks.watch_cut1_q : checks.watch_cut0_q))));
+
+  // Own records that pass inside are decisions or a late apply, never a
+  // restart, because a restart after stripe mode goes on the link.
+  function automatic logic not_own(dec_t record);
+    return record.restart || record.source || !(record.own || record.apply);
+  endfunction
+
+  logic wait_first_other;
+  logic wait_second_other;
+
+  assign wait_first_other  = not_own(dut.u_wait.g_flops.read_ptr ? dut.u_wait.g_flops.store[1]
+                                                                : dut.u_wait.g_flops.store[0]);
+  assign wait_second_other = not_own(dut.u_wait.g_flops.read_ptr ? dut.u_wait.g_flops.store[0]
+                                                                : dut.u_wait.g_flops.store[1]);
+
+  wait_slots_p :
+  assert property (@(posedge clk) !rst_n || (dut.wait_count <= 2'd2
+      && (dut.u_wait.g_flops.write_ptr == dut.u_wait.g_flops.read_ptr) == (dut.wait_count != 2'd1)));
+  own_records_p :
+  assert property (@(posedge clk) !rst_n
+      || ((!dut.restart_held || dut.restart_link)
+          && (!dut.loop_valid || !not_own(dut.link_decision_o))
+          && (!dut.in_valid || (dut.in_link ? dut.in_rec.source : !(not_own(dut.in_rec) || dut.owed)))
+          && (dut.wait_count == '0 || !wait_first_other)
+          && (dut.wait_count != 2'd2 || !wait_second_other)));
+
+  // A follower never holds a request, and a restart is offered only in
+  // stripe mode or in the cycle it is left.
+  follower_quiet_p :
+  assert property (@(posedge clk) !rst_n || WiredSelf
+      || (!dut.restart_held && !dut.apply_held && !dut.owed_sender));
+  restart_stripe_p :
+  assert property (@(posedge clk) !rst_n || !restart_valid || stripe_q || dut.mode_q);
+
+  // The model of the check module agrees with the endpoint wherever the
+  // endpoint reads its state. Owed pictures end within a ring of the
+  // sequencer's next decision.
+  mode_agree_p :
+  assert property (@(posedge clk) !rst_n || (checks.mode_q == dut.mode_q && checks.leader_q == dut.leader_q
+      && checks.synced_q == dut.synced));
+  input_agree_p :
+  assert property (@(posedge clk) !rst_n || !dut.mode_q || (checks.rx_valid == dut.in_valid
+      && (!checks.rx_valid || (checks.rx_restart == dut.in_rec.restart && checks.rx_apply == dut.in_rec.apply
+                               && checks.rx_pic == dut.in_rec.pic))));
+  owed_agree_p :
+  assert property (@(posedge clk) !rst_n || stripe_q || dut.mode_q || (checks.owe_q == dut.owed
+      && (!checks.owe_q || (checks.owe_end_q == dut.owed_end && checks.owe_leader_q == dut.owed_sender
+                            && checks.settled_q == dut.settled))));
+  stripe_agree_p :
+  assert property (@(posedge clk) !rst_n || !stripe_q || !dut.mode_q
+      || (!checks.owe_q && checks.settled_q == dut.settled && (dut.settled || !dut.owed)));
+  settled_agree_p :
+  assert property (@(posedge clk) !rst_n || !checks.settled_q
+      || (dut.settled && (!dut.mode_q || !restart_valid)));
+  link_agree_p :
+  assert property (@(posedge clk) !rst_n || checks.settled_q
+      || !(dut.mode_q && dut.synced || checks.owe_q && !stripe_q) || checks.link_next == dut.expect_pic);
+  owed_span_p :
+  assert property (@(posedge clk) !rst_n || !dut.owed
+      || (PicWidth'(dut.owed_end - taken_q) <= PicWidth'(MemcCfg.RingMax)
+          && PicWidth'(open_pic - dut.owed_end) <= PicWidth'(MemcCfg.RingMax)));
 
   // LINK INPUT
   dec_t cad_dec;

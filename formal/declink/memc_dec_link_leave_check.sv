@@ -233,18 +233,39 @@ module memc_dec_link_leave_check
   offered_in_order_p :
   assert property (@(posedge clk) !rst_n || !dec_valid || restart_valid || dec_pic == seq_taken);
 
+  // SETTLED PICTURES
+  // fill_open_q is set by a settle and cleared once the sequencer has taken
+  // every settled picture, so that serial order compares only pictures of
+  // one settle.
+  logic [1:0] settle_age_q;
+  logic       fill_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_age_q <= '0;
+      fill_open_q  <= 1'b0;
+    end else if (settle_pulse || fill_more) begin
+      settle_age_q <= 2'd1;
+      fill_open_q  <= 1'b1;
+    end else begin
+      if (settle_age_q != 2'd0 && settle_age_q != 2'd3) settle_age_q <= settle_age_q + 1'b1;
+      if (restart_ready || mode_entered || (rx_restart_only && stripe_mode)
+          || (!early_q && !pic_before(taken_next, fill_end_q))) fill_open_q <= 1'b0;
+    end
+  end
+
   // After a settle the decisions queued from the link come first, the rest of
   // the settled pictures follow as video without a cut, and no further
   // decision is taken from the link until a restart.
   settle_kept_p :
-  assert property (@(posedge clk) !rst_n || !settled_q || !dec_valid
+  assert property (@(posedge clk) !rst_n || !settled_q || !fill_open_q || !dec_valid
       || !pic_before(dec_pic, keep_end_q) || dec_source);
   settle_video_p :
-  assert property (@(posedge clk) !rst_n || !settled_q || !dec_valid
+  assert property (@(posedge clk) !rst_n || !settled_q || !fill_open_q || !dec_valid
       || pic_before(dec_pic, keep_end_q) || !pic_before(dec_pic, fill_end_q)
       || (!dec_source && !dec_cut));
   settle_link_closed_p :
-  assert property (@(posedge clk) !rst_n || !settled_q || !dec_valid || !dec_source
+  assert property (@(posedge clk) !rst_n || !settled_q || !fill_open_q || !dec_valid || !dec_source
       || pic_before(dec_pic, keep_end_q));
 
   // A decision made up as video is one of a started picture, inside the
@@ -270,23 +291,6 @@ module memc_dec_link_leave_check
 
   // From the third cycle after a settle, the sequencer finds a decision for
   // every settled picture it has not taken, unless a restart is offered.
-  logic [1:0] settle_age_q;
-  logic       fill_open_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settle_age_q <= '0;
-      fill_open_q  <= 1'b0;
-    end else if (settle_pulse || fill_more) begin
-      settle_age_q <= 2'd1;
-      fill_open_q  <= 1'b1;
-    end else begin
-      if (settle_age_q != 2'd0 && settle_age_q != 2'd3) settle_age_q <= settle_age_q + 1'b1;
-      if (restart_ready || mode_entered || (rx_restart_only && stripe_mode)
-          || (!early_q && !pic_before(taken_next, fill_end_q))) fill_open_q <= 1'b0;
-    end
-  end
-
   settle_offered_p :
   assert property (@(posedge clk) !rst_n || !fill_open_q || settle_age_q != 2'd3 || restart_valid
       || !pic_before(seq_taken, fill_end_q) || dec_valid);
