@@ -2247,7 +2247,7 @@ A reset can also meet the chain while it leaves stripe mode, once the leader has
 
 - When any instance but the leader is reset, its reset record on ``link_stats_o`` (Restart requests) reaches the instance downstream, which passes the bit on in its next record of a picture captured in stripe mode, without waiting for the upstream record of that picture, and so on to the leader. The leader, in stripe mode or after its apply, sends a restart for it, which settles the owed pictures in every instance (Changes of mode). Its chain record is at least *d*, so *r* is at least ``apply_pic``, and the instances still in stripe mode take the restart and apply the set at *r*.
 - When the leader is reset, its reset record reaches the other instances. An instance that owes decisions keeps the owed decisions it has queued and decides every owed picture after the last one queued as video without a cut, in picture order. It then owes nothing, and neither ends its sequence nor renumbers its pictures. The leader sent each of its decisions to all four, so every instance that owes decisions settles the same pictures alike.
-- An instance still in stripe mode that holds an apply when the reset record arrives settles the pictures it has started at once in the same way: it keeps the decisions it has queued and decides every started picture after the last one queued as video without a cut, in picture order, so their buffers are freed as usual. A restart it holds is taken first. It takes the apply at its next start of picture, whatever ``apply_pic`` it carries, and owes nothing when that set clears ``STRIPE_MODE``. An apply that the sequencer has taken at a start of picture not yet given its buffers is still held. Until it receives a restart, the instance drops decisions without an error.
+- An instance still in stripe mode that holds an apply when the reset record arrives settles the pictures it has started at once in the same way: it keeps the decisions it has queued and decides every started picture after the last one queued as video without a cut, in picture order, so their buffers are freed as usual. A restart it holds is taken first. It takes the apply at its next start of picture, whatever ``apply_pic`` it carries, and owes nothing when that set clears ``STRIPE_MODE``. An apply that the sequencer has taken is still held until its set is applied, and the picture that took it is not settled, because it starts under the new set. A picture whose D buffer is given on the edge that acts on the reset record has started. Until it receives a restart, the instance drops decisions without an error.
 - Every other instance ignores the reset record.
 
 Until it takes its first restart, a reset instance applies the rules of Stripe link to the records on ``link_stats_i`` as they stand, with picture 0 as the next picture it has to send. This holds before its first commit as well, while it is standalone, and then the restart bit of a record is ignored, except that a reset record sets no error and is not kept. Its upstream neighbour goes on numbering its own pictures, so a record from it is dropped and sets ``ERR_STATUS.LINK`` unless the record is for one of the next eight pictures the reset instance has to send or, once the reset instance is in stripe mode, carries the restart bit. A record that is kept adds to a flagged own record, which the leader takes as a flush. Software therefore clears ``ERR_STATUS`` of a reset instance after all four instances have taken the restart, and reads ``ERR_STATUS.LINK`` of that instance only from then on.
