@@ -12,7 +12,7 @@ module memc_dec_link
     input  logic                leader,           // LEADER, set only in stripe mode
     input  logic [PicWidth-1:0] mode_pic,         // first picture of the applied set
     input  logic                apply_open,       // an apply taken, its set not yet applied
-    input  logic [PicWidth-1:0] open_pic,         // next picture to start
+    input  logic [PicWidth-1:0] open_pic,         // first picture not started under the set in use
     // Detector decisions and requests, used when this instance sends
     input  logic                cad_valid,
     output logic                cad_ready,

@@ -101,7 +101,7 @@ module memc_seq
     input  logic                link_apply_now,      // take the apply whatever its picture
     output logic                link_apply_open,     // apply taken, set not yet applied
     output logic                link_leave_pending,  // a set that clears STRIPE_MODE waits
-    output logic [PicWidth-1:0] link_open_pic,       // next picture not given its D buffer
+    output logic [PicWidth-1:0] link_open_pic,       // first picture not started under the set in use
     input  logic                link_restart_valid,
     output logic                link_restart_ready,
     input  logic [PicWidth-1:0] link_restart_pic,

@@ -111,7 +111,7 @@ module memc_seq_capture
     input  logic                link_apply_now,    // take the apply whatever its picture
     output logic                apply_open,        // apply taken, set not yet applied
     output logic                leave_pending,     // a set that clears STRIPE_MODE waits
-    output logic [PicWidth-1:0] open_pic,          // next picture not given its D buffer
+    output logic [PicWidth-1:0] open_pic,          // first picture not started under the set in use
     input  logic                link_restart_valid,
     output logic                link_restart_ready,
     input  logic [PicWidth-1:0] link_restart_pic,
@@ -496,7 +496,11 @@ module memc_seq_capture
   assign feed             = !in_stripe || cur_set_q.leader;
   assign apply_open       = apply_taken_q;
   assign leave_pending    = leave_pending_q;
-  assign open_pic         = open_pic_q;
+  // The picture that has taken an apply starts under the pending set. The
+  // decision link settles the pictures before open_pic when the leader's
+  // reset record comes, so open_pic stays on that picture until the set is
+  // applied, also after its D buffer is given.
+  assign open_pic         = apply_taken_q ? next_pic_q : open_pic_q;
 
   // FIRST PICTURE OF THE APPLIED SET
   pic_t set_pic_q;

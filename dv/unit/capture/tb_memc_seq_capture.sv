@@ -492,15 +492,19 @@ module tb_memc_seq_capture;
   end
 
   // OPEN PICTURE
-  // open_pic names the next picture not given its D buffer. It moves by one
-  // on the edge that gives a D buffer and to r on the edge that takes a
-  // restart, and on no other edge. A picture whose D buffer is given back has
-  // not started, so open_pic must not have passed it. Whether the buffer is
-  // kept shows later, by the picture's command or by the give-back.
+  // open_pic names the first picture not started under the set in use. A
+  // picture starts when it is given its D buffer, and open_pic then moves by
+  // one. A picture whose D buffer is given back has not started, so open_pic
+  // must not have passed it. The picture that takes an apply starts under the
+  // pending set, so open_pic stays on it until the set is applied, because the
+  // decision link settles the pictures before open_pic and that picture is not
+  // one of them. A restart moves open_pic to r. Whether a D buffer is kept
+  // shows later, by the picture's command or by the give-back.
   typedef struct {
     pic_t pic;
     idx_t idx;
     bit   moved;
+    bit   applies;  // given while an apply was taken
   } d_given_t;
 
   d_given_t d_given[$];
@@ -510,6 +514,7 @@ module tb_memc_seq_capture;
   pic_t     edge_restart_pic = '0;
   bit       edge_take = 1'b0;
   bit       edge_applied = 1'b0;
+  bit       edge_numbered = 1'b0;  // the picture that applied has a number
   bit       open_known = 1'b0;
   pic_t     open_before = '0;
   bit       taken_open = 1'b0;  // apply taken, set not yet applied
@@ -527,6 +532,7 @@ module tb_memc_seq_capture;
     edge_restart_pic = link_restart_pic;
     edge_take        = rst_n && link_apply_valid && link_apply_ready && pend_valid;
     edge_applied     = rst_n && apply_valid;
+    edge_numbered    = rst_n && apply_valid && new_valid;
   end
 
   function automatic void d_resolved(idx_t idx, bit kept, pic_t pic);
@@ -536,7 +542,9 @@ module tb_memc_seq_capture;
     end
     if (kept && d_given[0].pic !== pic)
       fail($sformatf("picture %0d written to the D buffer given while open_pic was %0d", pic, d_given[0].pic));
-    if (kept && !d_given[0].moved)
+    if (kept && d_given[0].applies && d_given[0].moved)
+      fail($sformatf("open_pic passed picture %0d, which took the apply, at its D grant", pic));
+    if (kept && !d_given[0].applies && !d_given[0].moved)
       fail($sformatf("picture %0d started, but open_pic did not pass it at its D grant", pic));
     if (!kept && d_given[0].moved)
       fail($sformatf("open_pic passed picture %0d, whose D buffer was given back", d_given[0].pic));
@@ -558,18 +566,27 @@ module tb_memc_seq_capture;
       end else if (edge_grant) begin
         if (open_pic !== open_before && open_pic !== open_before + 1'b1)
           fail($sformatf("open_pic went from %0d to %0d at a D grant", open_before, open_pic));
-        d_given.push_back('{pic: open_before, idx: edge_grant_idx, moved: open_pic !== open_before});
+        d_given.push_back('{pic: open_before, idx: edge_grant_idx, moved: open_pic !== open_before,
+                            applies: taken_open});
+      end else if (edge_numbered && taken_open) begin
+        if (open_pic !== open_before + 1'b1)
+          fail($sformatf("open_pic went from %0d to %0d when picture %0d applied the set", open_before,
+                         open_pic, open_before));
       end else if (open_pic !== open_before) begin
-        fail($sformatf("open_pic went from %0d to %0d without a D grant or a restart", open_before, open_pic));
+        fail($sformatf("open_pic went from %0d to %0d without a D grant, a restart or an apply", open_before,
+                       open_pic));
       end
       open_known  = 1'b1;
       open_before = open_pic;
 
-      // an apply taken stays open until its set applies
+      // an apply taken stays open until its set applies, on the picture
+      // open_pic names
       if (edge_take) taken_open = 1'b1;
       if (edge_applied) taken_open = 1'b0;
       if (apply_open !== taken_open)
         fail($sformatf("apply_open %0d while the taken apply is %s", apply_open, taken_open ? "open" : "closed"));
+      if (taken_open && open_pic !== next_start)
+        fail($sformatf("open_pic %0d while picture %0d takes the apply", open_pic, next_start));
 
       if (edge_restart && mark_seen && pend_valid) mark_pic = edge_restart_pic;
       if (link_apply_valid && link_apply_now && !mark_seen) begin
