@@ -91,6 +91,7 @@ module memc_dec_link
   logic                settle;        // queue emptied and refilled as video
   logic                settle_keep;   // queued decisions kept, the rest filled as video
   logic                settle_early;  // in stripe mode, the pictures started so far
+  logic                early_read;    // open_pic is read for that settle
   logic                reset_owed;
   logic                is_restart;    // restart received
   logic                is_reset;      // reset record received
@@ -126,7 +127,7 @@ module memc_dec_link
       if (mode_left) begin
         owed     <= owe_start;
         owed_end <= mode_pic;
-      end else if (settle_early) begin
+      end else if (early_read && !is_restart) begin
         owed     <= synced && pic_before(taken_pic, open_pic);
         owed_end <= open_pic;
       end else if (mode_entered || (is_restart && stripe_mode) || !pic_before(taken_pic, owed_end)) begin
@@ -157,6 +158,16 @@ module memc_dec_link
   // is taken first and decides those pictures itself.
   assign settle_early = is_reset && stripe_mode && synced && (apply_valid || apply_open)
                         && !restart_offer && !settled;
+
+  // The sequencer can give a D buffer on the edge that settles, and its
+  // picture then starts in stripe mode while the mark to take the apply at
+  // once comes too late for it. open_pic is therefore read one edge later,
+  // after the sequencer has seen the mark. A set applied on the settle edge
+  // leaves stripe mode, and mode_pic then bounds the owed pictures.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) early_read <= 1'b0;
+    else early_read <= settle_early;
+  end
 
   // HELD REQUESTS
   logic                restart_held;
@@ -478,8 +489,8 @@ module memc_dec_link
         apply_now <= 1'b1;
       end
 
-      settled_valid <= (settle && owing) || settle_keep;
-      settled_pic   <= settle_early ? open_pic : owing_end;
+      settled_valid <= (settle && owing) || reset_owed || (early_read && !is_restart);
+      settled_pic   <= early_read && stripe_mode ? open_pic : owing_end;
       owes          <= owing_link && !stripe_mode;
 
       if (is_restart) begin

@@ -152,6 +152,7 @@ module tb_memc_dec_link;
     pic_t           apply_held_pic;
     bit             apply_at_once;  // a reset record came while the apply was held
     bit             settled;        // the started pictures settled in stripe mode
+    bit             settle_next;    // open_pic is read on the next edge
     bit             settled_pulse;
     pic_t           settled_pic;
     bit             restart_held;
@@ -295,6 +296,13 @@ module tb_memc_dec_link;
       n.apply_at_once = 1'b0;
     end
     if (restart_ready[u]) n.restart_held = 1'b0;
+    // The settle reads open_pic one edge after the reset record, unless a
+    // restart comes on that edge.
+    n.settle_next = 1'b0;
+    if (m.settle_next && !(m.sample_valid && m.sample_rec.restart && !m.sample_rec.apply)) begin
+      n.settled_pulse = 1'b1;
+      n.settled_pic = m.expect_pic;
+    end
     if (m.sample_valid) begin
       link_decision_t r = m.sample_rec;
       if (r.restart && r.apply) begin
@@ -308,8 +316,7 @@ module tb_memc_dec_link;
         end
         if (stripe_mode[u] && m.synced && m.apply_held && !m.restart_held && !m.settled) begin
           n.settled = 1'b1;
-          n.settled_pulse = 1'b1;
-          n.settled_pic = m.expect_pic;
+          n.settle_next = 1'b1;
           early_settles++;
         end
       end else if (r.restart) begin
