@@ -274,7 +274,7 @@ module memc_seq_capture
   logic                        flagged_q;      // own records ask for a restart
   logic                        back_q;         // start of picture given back for a restart or an apply
   pic_t                        next_pic_q;
-  pic_t                        open_pic_q;     // next picture not given its D buffer
+  pic_t                        open_pic_q;     // first picture not started under the set in use
   pic_t                        next_index_q;
   logic                        got_p_q;
   idx_t                        p_idx_q;
@@ -496,11 +496,7 @@ module memc_seq_capture
   assign feed             = !in_stripe || cur_set_q.leader;
   assign apply_open       = apply_taken_q;
   assign leave_pending    = leave_pending_q;
-  // The picture that has taken an apply starts under the pending set. The
-  // decision link settles the pictures before open_pic when the leader's
-  // reset record comes, so open_pic stays on that picture until the set is
-  // applied, also after its D buffer is given.
-  assign open_pic         = apply_taken_q ? next_pic_q : open_pic_q;
+  assign open_pic         = open_pic_q;
 
   // FIRST PICTURE OF THE APPLIED SET
   pic_t set_pic_q;
@@ -899,7 +895,12 @@ module memc_seq_capture
             back_q   <= link_restart_valid || apply_late;
             state_q  <= !fbm_rsp.ok ? CapSopAbort
                         : ctrl_enable && !link_restart_valid && !apply_late ? CapSopSame : CapSopDiscardP;
-            if (fbm_rsp.ok && ctrl_enable && !link_restart_valid && !apply_late) open_pic_q <= next_pic_q + 1'b1;
+            // A picture that applies a set starts under it, so open_pic
+            // passes it only when the set is applied. The decision link
+            // settles the pictures before open_pic at the leader's reset
+            // record, and that picture is not one of them.
+            if (fbm_rsp.ok && ctrl_enable && !link_restart_valid && !apply_late && !use_apply_q)
+              open_pic_q <= next_pic_q + 1'b1;
           end
         end
         CapSopAbort: begin
@@ -963,6 +964,7 @@ module memc_seq_capture
           captured_q   <= 1'b1;
           next_pic_q   <= next_pic_q + 1'b1;
           next_index_q <= next_index_q + 1'b1;
+          open_pic_q   <= next_pic_q + 1'b1;
           if (use_apply_q) begin
             cur_set_q     <= use_set_q;
             cur_post_q    <= use_post_q;
@@ -1093,8 +1095,12 @@ module memc_seq_capture
 
   open_pic_moves_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open_pic_q != $past(open_pic_q) |-> $past(state_q == CapSopAcqD || restart_take));
+      open_pic_q != $past(open_pic_q)
+      |-> $past(state_q == CapSopAcqD || (state_q == CapSopEnd && use_apply_q) || restart_take));
 
+  open_pic_applying_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      use_apply_q && state_q inside {CapSopSame, CapSopPrev, CapSopEnd} |-> open_pic_q == next_pic_q);
 
   // A start of picture is discarded only once its buffers were given or refused.
   discard_after_grant_a :

@@ -495,20 +495,22 @@ module tb_memc_seq_capture;
   // open_pic names the first picture not started under the set in use. A
   // picture starts when it is given its D buffer, and open_pic then moves by
   // one. A picture whose D buffer is given back has not started, so open_pic
-  // must not have passed it. The picture that takes an apply starts under the
-  // pending set, so open_pic stays on it until the set is applied, because the
-  // decision link settles the pictures before open_pic and that picture is not
-  // one of them. A restart moves open_pic to r. Whether a D buffer is kept
-  // shows later, by the picture's command or by the give-back.
+  // must not have passed it. A picture that applies a pending set, the one
+  // that has taken an apply in stripe mode, starts under that set, so
+  // open_pic stays on it until the set is applied, because the decision link
+  // settles the pictures before open_pic and that picture is not one of them.
+  // A restart moves open_pic to r. Whether a D buffer is kept shows later, by
+  // the picture's command or by the give-back.
   typedef struct {
     pic_t pic;
     idx_t idx;
     bit   moved;
-    bit   applies;  // given while an apply was taken
+    bit   applies;  // given to a picture that applies a set
   } d_given_t;
 
   d_given_t d_given[$];
   bit       edge_grant = 1'b0;
+  bit       edge_grant_applies = 1'b0;
   idx_t     edge_grant_idx = '0;
   bit       edge_restart = 1'b0;
   pic_t     edge_restart_pic = '0;
@@ -528,6 +530,7 @@ module tb_memc_seq_capture;
   always @(posedge clk) begin
     edge_grant       = rst_n && op_done && op_step && dec_acquire(op_req) && fbm_rsp.ok;
     edge_grant_idx   = fbm_rsp.idx;
+    edge_grant_applies = taken_open || (!stripe_mode && pend_valid);
     edge_restart     = rst_n && link_restart_valid && link_restart_ready;
     edge_restart_pic = link_restart_pic;
     edge_take        = rst_n && link_apply_valid && link_apply_ready && pend_valid;
@@ -567,8 +570,8 @@ module tb_memc_seq_capture;
         if (open_pic !== open_before && open_pic !== open_before + 1'b1)
           fail($sformatf("open_pic went from %0d to %0d at a D grant", open_before, open_pic));
         d_given.push_back('{pic: open_before, idx: edge_grant_idx, moved: open_pic !== open_before,
-                            applies: taken_open});
-      end else if (edge_numbered && taken_open) begin
+                            applies: edge_grant_applies});
+      end else if (edge_numbered) begin
         if (open_pic !== open_before + 1'b1)
           fail($sformatf("open_pic went from %0d to %0d when picture %0d applied the set", open_before,
                          open_pic, open_before));
@@ -587,6 +590,10 @@ module tb_memc_seq_capture;
         fail($sformatf("apply_open %0d while the taken apply is %s", apply_open, taken_open ? "open" : "closed"));
       if (taken_open && open_pic !== next_start)
         fail($sformatf("open_pic %0d while picture %0d takes the apply", open_pic, next_start));
+      // The steps commit only between starts of picture, so a set pending
+      // standalone is applied by the next picture.
+      if (!stripe_mode && pend_valid && open_pic !== next_start)
+        fail($sformatf("open_pic %0d while picture %0d applies the pending set", open_pic, next_start));
 
       if (edge_restart && mark_seen && pend_valid) mark_pic = edge_restart_pic;
       if (link_apply_valid && link_apply_now && !mark_seen) begin
