@@ -499,11 +499,14 @@ module tb_memc_dec_link_switch;
   //  kind 3: as kind 0, with restart 19 held and not yet taken
   //  kind 4: as kind 0, with the D buffer of 12 given on the edge that acts
   //          on the reset record, so open_pic moves to 13 there
+  //  kind 5: the sequencer takes the apply on the edge that acts on the
+  //          reset record
+  //  kind 6: as kind 3, with the restart taken on that edge
   // The follower keeps 8 and 9, decides 10 and 11 as video at once and takes
   // the apply at its next start of picture, 12, whatever apply_pic says. In
-  // kind 3 the restart is taken first and decides them itself, and the next
-  // picture, which applies the set, is 19. In kind 4, 12 has started in
-  // stripe mode and is settled with 10 and 11, and 13 applies the set.
+  // kinds 3 and 6 the restart is taken first and decides them itself, and
+  // the next picture, which applies the set, is 19. In kind 4, 12 has started
+  // in stripe mode and is settled with 10 and 11, and 13 applies the set.
   task automatic reset_record_apply(int kind);
     link_decision_t want[$];
     bit leaves = kind != 2;
@@ -528,7 +531,7 @@ module tb_memc_dec_link_switch;
       apply_ready[Follow] = 1'b0;
       apply_open[Follow] = 1'b1;
     end
-    if (kind == 3) begin
+    if (kind == 3 || kind == 6) begin
       seq_restart[Follow] = 1'b0;
       ask_restart(11);
       wait_cycles(5);
@@ -537,10 +540,26 @@ module tb_memc_dec_link_switch;
     if (kind == 4) begin
       while (!(valid_o[Lead] && rec_o[Lead].restart && rec_o[Lead].apply)) @(negedge clk);
       wait_cycles(2);
+      if (!g_unit[Follow].dut.settled || !g_unit[Follow].dut.apply_now)
+        fail($sformatf("%s: open_pic moved before the reset record was acted on", what));
       open_pic[Follow] = 13;
     end
+    if (kind == 5 || kind == 6) begin
+      while (!(valid_o[Lead] && rec_o[Lead].restart && rec_o[Lead].apply)) @(negedge clk);
+      wait_cycles(1);
+      if (!g_unit[Follow].dut.is_reset) fail($sformatf("%s: not in the cycle of the reset record", what));
+      if (kind == 5) apply_ready[Follow] = 1'b1;
+      else seq_restart[Follow] = 1'b1;
+      @(negedge clk);
+      if (kind == 5) begin
+        apply_ready[Follow] = 1'b0;
+        apply_open[Follow] = 1'b1;
+      end
+      if (kind == 6 && restarts[Follow].size() != 2)
+        fail($sformatf("%s: the restart was not taken with the reset record", what));
+    end
     wait_cycles(8);
-    if (kind != 1) begin
+    if (kind != 1 && kind != 5) begin
       if (!apply_valid[Follow] || !apply_now[Follow])
         fail($sformatf("%s: the held apply is not marked to be taken at once", what));
       seq_restart[Follow] = 1'b1;
@@ -554,7 +573,7 @@ module tb_memc_dec_link_switch;
     wait_cycles(5);
     apply_open[Follow] = 1'b0;
     if (leaves) begin
-      first = kind == 3 ? 19 : kind == 4 ? 13 : 12;
+      first = (kind == 3 || kind == 6) ? 19 : kind == 4 ? 13 : 12;
       set_unit_mode(Follow, 1'b0, first);
       for (int pic = first; pic <= first + 1; pic++) offer(Follow, pic_t'(pic));
     end else begin
@@ -563,14 +582,14 @@ module tb_memc_dec_link_switch;
     end
     wait_cycles(30);
     for (int pic = 8; pic <= 9; pic++) want.push_back(decision(Lead, pic_t'(pic)));
-    if (kind != 3) for (int pic = 10; pic < (kind == 4 ? 13 : 12); pic++) want.push_back(video(pic_t'(pic)));
+    if (kind != 3 && kind != 6) for (int pic = 10; pic < (kind == 4 ? 13 : 12); pic++) want.push_back(video(pic_t'(pic)));
     if (leaves) for (int pic = first; pic <= first + 1; pic++) want.push_back(decision(Follow, pic_t'(pic)));
     else for (int pic = 11; pic <= 12; pic++) want.push_back(decision(Lead, pic_t'(pic)));
     expect_list(what, Follow, want);
-    expect_settles(what, kind == 3 ? '{} : kind == 4 ? '{13} : '{12});
+    expect_settles(what, (kind == 3 || kind == 6) ? '{} : kind == 4 ? '{13} : '{12});
     if (applies[Follow].size() != 1 || applies[Follow][0] != 18)
       fail($sformatf("%s: the follower took %0d applies", what, applies[Follow].size()));
-    if (restarts[Follow].size() != ((kind == 2 || kind == 3) ? 2 : 1))
+    if (restarts[Follow].size() != ((kind == 2 || kind == 3 || kind == 6) ? 2 : 1))
       fail($sformatf("%s: the follower took %0d restarts", what, restarts[Follow].size()));
     expect_quiet(what);
   endtask
@@ -766,11 +785,11 @@ module tb_memc_dec_link_switch;
     restart_untaken();
     for (int offset = 0; offset <= 4; offset++) restart_at_apply(offset);
     for (int held = 0; held <= 1; held++) reset_record_owing(held);
-    for (int kind = 0; kind <= 4; kind++) reset_record_apply(kind);
+    for (int kind = 0; kind <= 6; kind++) reset_record_apply(kind);
     for (int held = 0; held <= 1; held++) reset_at_mode_left(held);
     reset_record_ignored();
     if (reset_records[Lead] == 0 || reset_records[Follow] == 0) fail("no reset record was checked");
-    $display("METRIC: switches leave, enter again, enter, 11 restarts and 9 reset records while owed, %0d cycles",
+    $display("METRIC: switches leave, enter again, enter, 11 restarts and 11 reset records while owed, %0d cycles",
              cycle);
     $display("METRIC: reset records sent leader %0d follower %0d", reset_records[Lead], reset_records[Follow]);
     if (errors == 0) begin
