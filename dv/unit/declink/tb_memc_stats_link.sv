@@ -267,6 +267,72 @@ module tb_memc_stats_link;
     expect_errors("unsummed", 0);
   endtask
 
+  // The reset record of the upstream instance comes in the cycle a restart
+  // is taken, while a set that leaves stripe mode is pending. Over a restart
+  // that is not the first since stripe mode was entered, its bit is kept and
+  // lets the record of 40 go alone. At the first restart it is dropped, and
+  // the record of 40 waits for its upstream record.
+  task automatic reset_record_at_restart(bit first);
+    string what = $sformatf("reset record at the %s restart", first ? "first" : "second");
+    reset_dut();
+    stripe_mode = 1'b1;
+    leave_pending = 1'b1;
+    if (!first) restart(30);
+    @(negedge clk);
+    restart_valid = 1'b1;
+    restart_pic = 40;
+    link_stats_valid_i = 1'b1;
+    link_stats_i = '0;
+    link_stats_i.restart = 1'b1;
+    @(negedge clk);
+    restart_valid = 1'b0;
+    link_stats_valid_i = 1'b0;
+    own(40, 1'b1);
+    wait_cycles(6);
+    if (first) begin
+      if (sent.size() != 0) fail($sformatf("%s: the record of 40 did not wait", what));
+      upstream(40, 1'b0);
+      wait_cycles(4);
+    end
+    expect_sent(what, first ? '{summed(40, 0)} : '{alone(40, 1)});
+    expect_errors(what, 0);
+  endtask
+
+  // Standalone after leaving at 16 with 15 owed, the reset record of the
+  // upstream instance comes in the cycle the owed pictures are settled. The
+  // instance owes nothing from then on, so the bit is not kept, the record
+  // of 15 is dropped without an error and that of 16 leaves alone.
+  task automatic reset_record_at_settle();
+    string what = "reset record at the settle";
+    reset_dut();
+    stripe_mode = 1'b1;
+    restart(14);
+    own(14, 1'b1);
+    upstream(14, 1'b0);
+    own(15, 1'b1);
+    @(negedge clk);
+    stripe_mode = 1'b0;
+    owes = 1'b1;
+    wait_cycles(4);
+    if (sent.size() != 1) fail($sformatf("%s: the record of 15 did not wait", what));
+    @(negedge clk);
+    settle_valid = 1'b1;
+    settle_pic = 16;
+    link_stats_valid_i = 1'b1;
+    link_stats_i = '0;
+    link_stats_i.restart = 1'b1;
+    @(negedge clk);
+    settle_valid = 1'b0;
+    link_stats_valid_i = 1'b0;
+    owes = 1'b0;
+    if (dut.reset_flag) fail($sformatf("%s: the bit is kept by an instance that owes nothing", what));
+    own(16, 1'b0);
+    own(17, 1'b0);
+    wait_cycles(4);
+    expect_sent(what, '{summed(14, 0), alone(16, 0), alone(17, 0)});
+    expect_errors(what, 0);
+  endtask
+
   // Standalone after leaving stripe mode at 18, the record of 17 waits for
   // its upstream record. A flagged upstream record of the reset neighbour,
   // far outside the window, lets it go with the bit. The bit of a second one
@@ -421,6 +487,9 @@ module tb_memc_stats_link;
 
   initial begin
     repeat (2) @(negedge clk);
+    reset_record_at_restart(1'b0);
+    reset_record_at_restart(1'b1);
+    reset_record_at_settle();
     standalone_reset_record();
     reset_record_over_restart(1'b1);
     reset_record_over_restart(1'b0);
@@ -434,8 +503,8 @@ module tb_memc_stats_link;
     reset_record_not_kept(1'b1);
     settle_meets_upstream(17);
     settle_meets_upstream(20);
-    if (reset_records != 13) fail($sformatf("%0d reset records sent after 13 resets", reset_records));
-    $display("METRIC: stats link cases 13, %0d cycles, reset records sent %0d", cycle, reset_records);
+    if (reset_records != 16) fail($sformatf("%0d reset records sent after 16 resets", reset_records));
+    $display("METRIC: stats link cases 16, %0d cycles, reset records sent %0d", cycle, reset_records);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
