@@ -502,6 +502,8 @@ module tb_memc_dec_link_switch;
   //  kind 5: the sequencer takes the apply on the edge that acts on the
   //          reset record
   //  kind 6: as kind 3, with the restart taken on that edge
+  //  kind 7: as kind 1, with the set applied on that edge, so the follower
+  //          is standalone from the next cycle
   // The follower keeps 8 and 9, decides 10 and 11 as video at once and takes
   // the apply at its next start of picture, 12, whatever apply_pic says. In
   // kinds 3 and 6 the restart is taken first and decides them itself, and
@@ -524,7 +526,7 @@ module tb_memc_dec_link_switch;
     if (!apply_valid[Follow] || apply_pic[Follow] != 18 || apply_now[Follow])
       fail($sformatf("%s: the follower holds no apply for 18", what));
     open_pic[Follow] = 12;
-    if (kind == 1) begin
+    if (kind == 1 || kind == 7) begin
       @(negedge clk);
       apply_ready[Follow] = 1'b1;
       @(negedge clk);
@@ -544,13 +546,20 @@ module tb_memc_dec_link_switch;
         fail($sformatf("%s: open_pic moved before the reset record was acted on", what));
       open_pic[Follow] = 13;
     end
-    if (kind == 5 || kind == 6) begin
+    if (kind >= 5) begin
       while (!(valid_o[Lead] && rec_o[Lead].restart && rec_o[Lead].apply)) @(negedge clk);
       wait_cycles(1);
       if (!g_unit[Follow].dut.is_reset) fail($sformatf("%s: not in the cycle of the reset record", what));
       if (kind == 5) apply_ready[Follow] = 1'b1;
-      else seq_restart[Follow] = 1'b1;
+      else if (kind == 6) seq_restart[Follow] = 1'b1;
       @(negedge clk);
+      if (kind == 7) begin
+        if (!g_unit[Follow].dut.settled)
+          fail($sformatf("%s: the reset record was not acted on in stripe mode", what));
+        apply_open[Follow] = 1'b0;
+        stripe_mode[Follow] = 1'b0;
+        mode_pic[Follow] = 12;
+      end
       if (kind == 5) begin
         apply_ready[Follow] = 1'b0;
         apply_open[Follow] = 1'b1;
@@ -559,7 +568,7 @@ module tb_memc_dec_link_switch;
         fail($sformatf("%s: the restart was not taken with the reset record", what));
     end
     wait_cycles(8);
-    if (kind != 1 && kind != 5) begin
+    if (kind != 1 && kind != 5 && kind != 7) begin
       if (!apply_valid[Follow] || !apply_now[Follow])
         fail($sformatf("%s: the held apply is not marked to be taken at once", what));
       seq_restart[Follow] = 1'b1;
@@ -574,7 +583,7 @@ module tb_memc_dec_link_switch;
     apply_open[Follow] = 1'b0;
     if (leaves) begin
       first = (kind == 3 || kind == 6) ? 19 : kind == 4 ? 13 : 12;
-      set_unit_mode(Follow, 1'b0, first);
+      if (kind != 7) set_unit_mode(Follow, 1'b0, first);
       for (int pic = first; pic <= first + 1; pic++) offer(Follow, pic_t'(pic));
     end else begin
       restart(3);
@@ -785,11 +794,11 @@ module tb_memc_dec_link_switch;
     restart_untaken();
     for (int offset = 0; offset <= 4; offset++) restart_at_apply(offset);
     for (int held = 0; held <= 1; held++) reset_record_owing(held);
-    for (int kind = 0; kind <= 6; kind++) reset_record_apply(kind);
+    for (int kind = 0; kind <= 7; kind++) reset_record_apply(kind);
     for (int held = 0; held <= 1; held++) reset_at_mode_left(held);
     reset_record_ignored();
     if (reset_records[Lead] == 0 || reset_records[Follow] == 0) fail("no reset record was checked");
-    $display("METRIC: switches leave, enter again, enter, 11 restarts and 11 reset records while owed, %0d cycles",
+    $display("METRIC: switches leave, enter again, enter, 11 restarts and 12 reset records while owed, %0d cycles",
              cycle);
     $display("METRIC: reset records sent leader %0d follower %0d", reset_records[Lead], reset_records[Follow]);
     if (errors == 0) begin
