@@ -430,6 +430,7 @@ module memc_seq
   pic_t                        start_number;
   pic_t                        in_done_index;
   logic                        restart_take;
+  logic                        start_open;
   logic                        decide_busy;
   logic                        cap_apply_req;
   logic                        cap_link_err_pulse;
@@ -526,6 +527,7 @@ module memc_seq
       .newest_pic        (newest_pic),
       .newest_index      (newest_index),
       .restart_take      (restart_take),
+      .start_open        (start_open),
       .decide_busy       (decide_busy),
       .stripe_mode       (link_stripe_mode),
       .leader            (link_leader),
@@ -546,6 +548,10 @@ module memc_seq
   );
 
   // DECISION SIDE
+  // Decisions also wait while a started picture has no context yet. A settle
+  // at the leader's reset record decides a picture once its D buffer is
+  // given, and the context written at the end of its start of picture would
+  // drop a decision taken before it.
   logic decide_restart_req;
   pic_t decide_restart_req_pic;
 
@@ -574,7 +580,7 @@ module memc_seq
       .cad_rec         (cad_rec),
       .restart_req     (decide_restart_req),
       .restart_req_pic (decide_restart_req_pic),
-      .hold            (link_restart_valid),
+      .hold            (link_restart_valid || start_open),
       .dec_valid       (dec_valid),
       .dec_ready       (dec_ready),
       .dec             (dec),
@@ -853,6 +859,10 @@ module memc_seq
                            cap_done.stats.hist};
 
   // CHECKS
+  // A decision taken from the link finds the context of its picture.
+  decision_has_context_a :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && dec_ready |-> ctx_role_valid);
+
   // A P buffer given to a capture or a pass is not read by the up-converter.
   capture_buffer_unheld_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -98,6 +98,7 @@ module memc_seq_capture
     output logic [PicWidth-1:0] newest_pic,
     output logic [PicWidth-1:0] newest_index,
     output logic                restart_take,
+    output logic                start_open,        // D buffer given, context not yet written
     input  logic                decide_busy,
 
     // decision link
@@ -516,6 +517,7 @@ module memc_seq_capture
   assign link_restart_ready = restart_take;
   assign stats_restart      = in_stripe && (flagged_q || !synced_q);
   assign newest_valid       = captured_q;
+  assign start_open         = state_q inside {CapSopSame, CapSopPrev, CapSopEnd};
   assign newest_pic         = next_pic_q - 1'b1;
   assign newest_index       = next_index_q - 1'b1;
 

@@ -153,6 +153,7 @@ module tb_memc_seq_capture;
   pic_t                     newest_pic;
   pic_t                     newest_index;
   logic                     restart_take;
+  logic                     start_open;
   logic                     stripe_mode;
   logic                     leader;
   pic_t                     set_pic;
@@ -249,6 +250,7 @@ module tb_memc_seq_capture;
       .newest_pic        (newest_pic),
       .newest_index      (newest_index),
       .restart_take      (restart_take),
+      .start_open        (start_open),
       .decide_busy       (1'b0),
       .stripe_mode       (stripe_mode),
       .leader            (leader),
@@ -506,6 +508,7 @@ module tb_memc_seq_capture;
     idx_t idx;
     bit   moved;
     bit   applies;  // given to a picture that applies a set
+    bit   open;     // start_open right after the grant
   } d_given_t;
 
   d_given_t d_given[$];
@@ -549,6 +552,8 @@ module tb_memc_seq_capture;
       fail($sformatf("open_pic passed picture %0d, which took the apply, at its D grant", pic));
     if (kept && !d_given[0].applies && !d_given[0].moved)
       fail($sformatf("picture %0d started, but open_pic did not pass it at its D grant", pic));
+    if (kept && !d_given[0].open)
+      fail($sformatf("picture %0d started, but start_open was low after its D grant", pic));
     if (!kept && d_given[0].moved)
       fail($sformatf("open_pic passed picture %0d, whose D buffer was given back", d_given[0].pic));
     void'(d_given.pop_front());
@@ -570,7 +575,7 @@ module tb_memc_seq_capture;
         if (open_pic !== open_before && open_pic !== open_before + 1'b1)
           fail($sformatf("open_pic went from %0d to %0d at a D grant", open_before, open_pic));
         d_given.push_back('{pic: open_before, idx: edge_grant_idx, moved: open_pic !== open_before,
-                            applies: edge_grant_applies});
+                            applies: edge_grant_applies, open: start_open});
       end else if (edge_numbered) begin
         if (open_pic !== open_before + 1'b1)
           fail($sformatf("open_pic went from %0d to %0d when picture %0d applied the set", open_before,
@@ -601,6 +606,30 @@ module tb_memc_seq_capture;
         mark_pic  = open_pic;
       end
     end
+  end
+
+  // STARTED WITHOUT A CONTEXT
+  // start_open holds decisions back from the D grant a picture keeps until
+  // its context is written, so it is high in the cycle of new_valid and only
+  // after a D grant that was not given back.
+  bit d_unwritten = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && new_valid && !start_open) fail("context written without start_open");
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      d_unwritten = 1'b0;
+    end else begin
+      if (edge_grant) d_unwritten = 1'b1;
+      if (start_open && !d_unwritten) fail("start_open without a D buffer given");
+      if (!start_open && d_unwritten && !active) fail("D buffer kept, and the context never written");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (new_valid || (op_done && op_step && op_req.op == FbmAbort && op_req.cls == BufDec)) d_unwritten = 1'b0;
   end
 
   // LINK STAND-IN
