@@ -4,8 +4,11 @@
 #include "stripe_link.h"
 
 #include <algorithm>
+#include <cinttypes>
 #include <deque>
+#include <functional>
 #include <optional>
+#include <string>
 #include <vector>
 
 namespace tb {
@@ -234,5 +237,373 @@ inline unsigned check_taken(Instance& dut, const TestLeader& leader, size_t from
   }
   return taken;
 }
+
+// MIDDLE OF THE CHAIN
+// The instance under test is neither first in the chain nor the leader. The harness plays
+// both neighbours. The upstream one sends its record of picture n once the instance has
+// accepted the start of n - lead, so the instance holds the records of its next pictures.
+// It stops after the last picture it was given or at place(). A flagged record follows the
+// instance's record of the picture before. The leader takes the instance's records as chain
+// records and decides from them. Records that the test plays itself go out on the cycle
+// asked for.
+class Middle {
+ public:
+  static constexpr unsigned kWidth = 64, kHeight = 8;
+  static unsigned index_of(unsigned number) { return number - 7; }  // 8 and on: 0, 8, 9, ...
+  static unsigned number_at(unsigned index) { return index ? index + 7 : 0; }
+
+  // A record of a settled picture that leaves within this many cycles of the leader's reset
+  // record is taken as sent before the settle. The specification gives the edge at which the
+  // decision link acts on a record, not the cycles the statistics link takes to learn of it.
+  static constexpr uint64_t kSettleSlack = 4;
+
+  // Progressive video with a constant vector, the D and P rings at their minimum counts plus
+  // extra, in stripe mode
+  static memc::Settings stripe_settings(unsigned extra) {
+    memc::Settings s = settings(kWidth, kHeight, 60, 120);
+    s.vec_x = 12;
+    s.vec_y = -4;
+    s.rings[memc::RingDec].count = 4 + extra;
+    s.rings[memc::RingProc].count = 4 + extra;
+    s.stripe_mode = true;
+    return s;
+  }
+
+  Middle(Bench& bench, uint64_t seed, unsigned extra, unsigned lead, unsigned last_index,
+         const std::vector<unsigned>& flagged = {})
+      : bench(bench), dut(bench.dut()), rng(seed), stripe(stripe_settings(extra)), lead(lead) {
+    standalone = stripe;
+    standalone.stripe_mode = false;
+    bench.rng = Rng(seed);
+
+    // Upstream statistics, picture 0 and then 8 on after the start-up restart
+    memc::Model neighbour;
+    neighbour.set_enable(true);
+    check(neighbour.commit(settings(kWidth, kHeight, 60, 120)) == 0, "neighbour settings refused");
+    for (unsigned index = 0; index <= last_index; ++index) {
+      if (index == 1) {
+        neighbour.set_enable(false);
+        neighbour.set_enable(true);
+      }
+      for (const memc::Beat& beat : picture_beats(pan(kWidth, kHeight, index, 41)))
+        neighbour.input_beat(beat);
+      upstream.push_back(neighbour.stats(index));
+      upstream_flag.push_back(index == 0);
+    }
+    for (unsigned index : flagged) upstream_flag.at(index) = true;
+
+    dut.retain = 24;
+    dut.own_records = false;
+    bench.link_models = false;
+    bench.link_loopback = false;
+    bench.reset();
+
+    // Both neighbours leave the common reset too
+    neighbour_reset_record(bench);
+    bench.send_decision(memc::reset_record());
+
+    bring_up(dut);
+    traffic(dut, 0.9, 0.9, 60, 40);
+    leader.emplace(bench, dut, stripe);
+    leader->min_delay = 100;
+    leader->max_delay = 400;
+    std::function<void(uint64_t)> leader_step = dut.on_cycle;
+    dut.on_cycle = [this, leader_step](uint64_t cycle) {
+      leader_step(cycle);
+      step();
+    };
+    check(dut.commit(stripe) == 0, "stripe settings refused");
+  }
+
+  Bench& bench;
+  Instance& dut;
+  Rng rng;
+  memc::Settings stripe, standalone;
+  std::optional<TestLeader> leader;
+  unsigned lead;
+  std::vector<memc::PicStats> upstream;  // by capture index
+  std::vector<bool> upstream_flag;
+
+  struct Start {
+    uint64_t presented = 0, given = 0, accepted = 0;  // given: its D buffer
+  };
+  std::vector<Start> starts;             // by capture index
+  std::vector<uint64_t> record_cycles;   // of dut.link_records
+  std::vector<uint64_t> upstream_cycles; // upstream records on link_stats_i
+  std::vector<std::pair<uint64_t, memc::Decision>> played;  // seen on link_decision_i
+  unsigned sent = 0;
+
+  void send_through(unsigned index) {
+    for (; sent <= index; ++sent) dut.send(pan(kWidth, kHeight, number_at(sent)));
+  }
+
+  // Record on link_decision_i in cycle at, which must lie ahead
+  void play(uint64_t at, const memc::Decision& record) {
+    check(at > bench.cycle(), "record played for cycle %" PRIu64 " at cycle %" PRIu64, at,
+          bench.cycle());
+    decisions_due_.push_back({at, record});
+  }
+
+  // Upstream record of the picture at index on link_stats_i in cycle at
+  void play_upstream(uint64_t at, unsigned index) {
+    check(at > bench.cycle() && (due_.empty() || due_.back().first < at - 1), "upstream record "
+          "played for cycle %" PRIu64 " at cycle %" PRIu64, at, bench.cycle());
+    memc::PicStats stats = upstream.at(index);
+    stats.pic = uint16_t(number_at(index));
+    due_.push_back({at - 1, memc::pack_link_stats(stats, upstream_flag[index])});
+  }
+
+  // Any record on link_stats_i in cycle at, such as a reset record
+  void play_upstream_bits(uint64_t at, const std::vector<uint8_t>& bits) {
+    check(at > bench.cycle() && (due_.empty() || due_.back().first < at - 1), "upstream record "
+          "played for cycle %" PRIu64 " at cycle %" PRIu64, at, bench.cycle());
+    due_.push_back({at - 1, bits});
+  }
+
+  std::function<void(uint64_t)> extra_step;  // after the neighbours, every cycle
+
+  std::optional<uint64_t> played_at(bool (*match)(const memc::Decision&)) const {
+    for (const auto& [cycle, record] : played)
+      if (match(record)) return cycle;
+    return std::nullopt;
+  }
+
+  // Picture 0 in stripe mode, the restart to 8, then the commit that clears LINK and the
+  // leader's apply of 16 unless the test sends them later
+  void start_up(bool leave = true) {
+    send_through(0);
+    bench.run_until([&] { return leader->restarts() == 1; }, "start-up restart");
+    check(leader->sent.back().record.pic == 8, "start-up restart to %u, 8 expected",
+          leader->sent.back().record.pic);
+    bench.run(32);
+    if (!leave) return;
+    check(dut.commit(standalone) == 0, "standalone settings refused");
+    const uint16_t m = leader->apply();
+    check(m == 16, "apply of %u after restart 8, 16 expected", m);
+  }
+
+  // Pictures up to last captured in stripe mode, every decision up to last - 1 taken and the
+  // chain record of last held back by the leader, so that last waits for its decision
+  void run_to(unsigned last) {
+    leader->hold_from = uint16_t(last);
+    send_through(index_of(last));
+    try {
+      bench.run_until([&] {
+        return dut.source.empty() && leader->find(uint16_t(last - 1)) && leader->idle() &&
+               dut.link_records.size() > index_of(last);
+      }, "decision of the picture before last and the record of last");
+    } catch (const Failure& failure) {
+      fail("%s; %s", failure.what(), state().c_str());
+    }
+    wait_capture_quiet(bench, dut);
+    bench.run(200);
+    check(dut.read(reg::kStatus) & reg::kStatusPending, "the standalone set was applied before "
+          "picture %u", last + 1);
+  }
+
+  void stop_neighbour() { neighbour_sends_ = false; }
+  unsigned upstream_queued() const { return unsigned(queued_); }
+
+  // The upstream neighbour stops, and the next pictures follow with the start of the first
+  // presented in cycle at
+  void place(uint64_t at, unsigned pictures) {
+    check(at > bench.cycle() && at - bench.cycle() < 64, "start of picture placed at cycle %"
+          PRIu64 " at cycle %" PRIu64, at, bench.cycle());
+    bench.run(unsigned(at - bench.cycle()));
+    neighbour_sends_ = false;
+    restore_valid_ = sent;
+    dut.source.valid_chance = 1.0;
+    send_through(sent + pictures - 1);
+  }
+
+  // Every picture accepted and the record of the last one sent. A record that waits for an
+  // upstream record stops the run here, and the watchdog ends it.
+  void finish() {
+    try {
+      bench.run_until([&] { return dut.source.empty() && decisions_due_.empty(); },
+                      "every picture accepted");
+      const uint16_t last = dut.model->number_of(dut.model->captured() - 1);
+      bench.run_until([&] {
+        return !dut.link_records.empty() && record_pic(dut.link_records.back()) == last;
+      }, "record of the last picture");
+      dut.set_enable(false);
+      drain_and_check(dut);
+    } catch (const Failure& failure) {
+      fail("%s; %s", failure.what(), state().c_str());
+    }
+  }
+
+  // Records in capture order. A picture in stripe mode sends the sum with the upstream record,
+  // and a standalone one its own statistics at once. A record of a settled picture leaves
+  // before the settle or never.
+  void check_records(const char* what, uint64_t settle_cycle) const {
+    memc::Model& model = *dut.model;
+    const std::vector<std::vector<uint8_t>>& records = dut.link_records;
+    size_t next = 0;
+    bool gap = false;
+    for (unsigned pic = 0; pic < model.captured(); ++pic) {
+      const uint16_t number = model.number_of(pic);
+      const bool present = next < records.size() && record_pic(records[next]) == number;
+      const bool in_stripe = model.settings_of(pic).stripe_mode;
+      const bool settled = in_stripe && model.settled(pic);
+      if (pic == 0) {
+        check(present && record_restart(records[0]), "%s: the first record is not the flagged "
+              "record of picture 0", what);
+        ++next;
+        continue;
+      }
+      if (!present) {
+        check(settled, "%s: no record of picture %u (%s), the next is of %u", what, number,
+              in_stripe ? "stripe mode, not settled" : "standalone",
+              next < records.size() ? record_pic(records[next]) : 0);
+        gap = true;
+        continue;
+      }
+      memc::PicStats expected = model.stats(pic);
+      bool flag = false;
+      if (in_stripe) {
+        expected = memc::add_stats(expected, upstream.at(pic));
+        flag = model.record_restart(pic) || upstream_flag.at(pic);
+      }
+      expected.pic = number;
+      if (settled) {
+        check(!gap, "%s: the record of settled picture %u left after that of an earlier settled "
+              "picture was dropped", what, number);
+        check(record_cycles[next] <= settle_cycle + kSettleSlack, "%s: the record of settled "
+              "picture %u left at cycle %" PRIu64 ", %" PRId64 " cycles after the settle, where "
+              "it must be dropped", what, number, record_cycles[next],
+              int64_t(record_cycles[next] - settle_cycle));
+      }
+      check(records[next] == memc::pack_link_stats(expected, flag), "%s: record of picture %u "
+            "(%s) at cycle %" PRIu64 " differs from %s (restart bit %d, %d expected)", what,
+            number, in_stripe ? "stripe mode" : "standalone", record_cycles[next],
+            in_stripe ? "the sum with the upstream record" : "the own statistics",
+            record_restart(records[next]), flag);
+      ++next;
+    }
+    check(next == records.size(), "%s: %zu records on link_stats_o, %zu of them of captured "
+          "pictures in order", what, records.size(), next);
+  }
+
+  // The instance sends nothing on link_decision_o but its reset record, keeps ERR_STATUS.LINK
+  // clear and ends with the set applied
+  void check_quiet_link(const char* what) {
+    check(dut.link_decisions.size() == 1 && memc::is_reset_record(dut.link_decisions[0]),
+          "%s: %zu records on link_decision_o, the reset record alone expected", what,
+          dut.link_decisions.size());
+    const uint32_t err = read_err(dut);
+    check(!(err & reg::kErrLink), "%s: ERR_STATUS 0x%x, LINK set", what, err);
+    const uint32_t status = dut.read(reg::kStatus);
+    check(!(status & reg::kStatusPending), "%s: STATUS 0x%x, the standalone set still pending",
+          what, status);
+  }
+
+  // Where the link stood, for a run that stops
+  std::string state() const {
+    const memc::Model& model = *dut.model;
+    std::string text = "records sent (picture@cycle, R flagged):";
+    for (size_t n = 0; n < dut.link_records.size(); ++n)
+      text += " " + std::to_string(record_pic(dut.link_records[n])) +
+              (record_restart(dut.link_records[n]) ? "R" : "") + "@" +
+              std::to_string(record_cycles[n]);
+    text += "; upstream records at";
+    for (uint64_t cycle : upstream_cycles) text += " " + std::to_string(cycle);
+    text += "; played on link_decision_i:";
+    for (const auto& [cycle, record] : played)
+      text += " " + std::string(memc::is_reset_record(record) ? "reset" : record.restart ? "restart"
+              : record.apply ? "apply" : "decision") + " " + std::to_string(record.pic) + "@" +
+              std::to_string(cycle);
+    text += "; starts presented/D given/accepted:";
+    for (size_t n = 0; n < starts.size(); ++n)
+      text += " " + std::to_string(n < model.captured() ? model.number_of(unsigned(n)) : 0) + "@" +
+              std::to_string(starts[n].presented) + "/" + std::to_string(starts[n].given) + "/" +
+              std::to_string(starts[n].accepted);
+    text += "; model: first standalone picture " +
+            std::to_string(first_standalone() < model.captured()
+                           ? model.number_of(first_standalone()) : 0) + ", settled";
+    for (unsigned pic = 0; pic < model.captured(); ++pic)
+      if (model.settings_of(pic).stripe_mode && model.settled(pic))
+        text += " " + std::to_string(model.number_of(pic));
+    return text;
+  }
+
+  // First picture captured standalone
+  unsigned first_standalone() const {
+    const memc::Model& model = *dut.model;
+    for (unsigned pic = 0; pic < model.captured(); ++pic)
+      if (!model.settings_of(pic).stripe_mode) return pic;
+    return model.captured();
+  }
+
+ private:
+  void step() {
+    const uint64_t cycle = bench.cycle();
+    for (; records_seen_ < dut.link_records.size(); ++records_seen_) record_cycles.push_back(cycle);
+
+    // Starts presented and accepted
+    const bool sop = *dut.p.s_vid_tvalid && (*dut.p.s_vid_tuser & 1);
+    if (sop && !presenting_) starts.push_back({cycle, 0});
+    presenting_ = sop;
+    for (; beats_seen_ < dut.accepted_beats.size(); ++beats_seen_)
+      if (dut.accepted_beats[beats_seen_].sop) starts.at(accepted_++).accepted = cycle;
+
+    // D buffer of a start waiting at the input, from the buffer manager's answer in the cycle
+    // after the request
+    if (*dut.p.fbm_rsp_valid && !fbm_asked_.empty()) {
+      if (fbm_asked_.front() && *dut.p.fbm_rsp_ok && presenting_ && starts.size() > accepted_ &&
+          !starts[accepted_].given)
+        starts[accepted_].given = cycle;
+      fbm_asked_.pop_front();
+    }
+    if (*dut.p.fbm_req_valid && *dut.p.fbm_req_ready)
+      fbm_asked_.push_back(*dut.p.fbm_req_op == 0 && *dut.p.fbm_req_cls == memc::RingDec);
+    if (restore_valid_ && accepted_ > *restore_valid_) {
+      dut.source.valid_chance = 0.9;
+      restore_valid_.reset();
+    }
+
+    // Link inputs driven in this cycle
+    if (*dut.p.decision_valid_i)
+      played.push_back({cycle, memc::unpack_decision(*dut.p.decision_i)});
+    if (*dut.p.stats_valid_i) upstream_cycles.push_back(cycle);
+
+    // Upstream records
+    while (neighbour_sends_ && queued_ < upstream.size()) {
+      // A flagged record waits for the instance's record of the picture before, because its
+      // bit goes into the next record the instance sends
+      const bool ready = queued_ == 0 ? accepted_ >= 1
+                                      : accepted_ >= 2 && accepted_ + lead > queued_ &&
+                                            (!upstream_flag[queued_] ||
+                                             dut.link_records.size() >= queued_);
+      if (!ready) break;
+      memc::PicStats stats = upstream[queued_];
+      stats.pic = uint16_t(number_at(unsigned(queued_)));
+      due_.push_back({cycle + (queued_ == 0 ? 40 : 0),
+                      memc::pack_link_stats(stats, upstream_flag[queued_])});
+      ++queued_;
+    }
+    if (!due_.empty() && due_.front().first <= cycle) {
+      bench.drive_link(true, due_.front().second);
+      due_.pop_front();
+    }
+
+    // Played decision records go into the bench's queue one cycle ahead
+    while (!decisions_due_.empty() && decisions_due_.front().first <= cycle + 1) {
+      check(decisions_due_.front().first == cycle + 1, "record played late at cycle %" PRIu64,
+            cycle);
+      bench.send_decision(decisions_due_.front().second);
+      decisions_due_.pop_front();
+    }
+    if (extra_step) extra_step(cycle);
+  }
+
+  std::deque<std::pair<uint64_t, std::vector<uint8_t>>> due_;
+  std::deque<std::pair<uint64_t, memc::Decision>> decisions_due_;
+  std::deque<bool> fbm_asked_;  // requests accepted: a D buffer given
+  size_t queued_ = 0, records_seen_ = 0, beats_seen_ = 0;
+  unsigned accepted_ = 0;
+  bool presenting_ = false, neighbour_sends_ = true;
+  std::optional<unsigned> restore_valid_;
+};
 
 }  // namespace tb
