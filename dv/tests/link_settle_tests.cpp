@@ -65,23 +65,30 @@ void check_decided(Middle& chain, const char* what, bool restart_first = false) 
 // its decision. The start of p is presented in cycle at, and the leader's reset record is on
 // link_decision_i offset cycles later. The instance must settle every started picture as
 // video without a cut and take the apply at its next start of picture: p itself when its D
-// buffer had not been given, p + 1 otherwise.
+// buffer had not been given, p + 1 otherwise, and then p is settled too. In the bare route
+// the upstream neighbour stops after p - 1, so no record of p ever comes and the instance
+// must not wait for one. In the apply route p is 16, which takes the apply whenever the
+// record comes, and 15 is settled.
+enum class SopRoute { Upstream, Bare, Apply };
+
 struct SopResult {
   int64_t given_after;     // D buffer of p given, in cycles after the record
   int64_t accepted_after;  // acceptance of the start of p, in cycles after the record
   bool started;            // p started before the record
 };
 
-SopResult sop_case(Bench& bench, unsigned extra, unsigned offset) {
-  const uint64_t seed = case_seed(bench, 0, extra, offset);
+SopResult sop_case(Bench& bench, SopRoute route, unsigned extra, unsigned offset) {
+  const uint64_t seed = case_seed(bench, route == SopRoute::Upstream ? 0 : unsigned(route) + 4,
+                                  extra, offset);
   Rng draw(seed);
-  const unsigned p = 10 + draw.below(2), lead = 1 + draw.below(3);
+  const unsigned p = route == SopRoute::Apply ? 16 : 10 + draw.below(2), lead = 1 + draw.below(3);
   char what[160];
   snprintf(what, sizeof what, "D and P %u, reset record %u cycles into the start of %u, "
-           "upstream %u ahead", 4 + extra, offset, p, lead);
+           "upstream %u ahead%s", 4 + extra, offset, p, lead,
+           route == SopRoute::Bare ? ", no upstream record of it" : "");
   note("%s", what);
 
-  Middle chain(bench, seed, extra, lead, index_of(p + 2));
+  Middle chain(bench, seed, extra, lead, index_of(route == SopRoute::Bare ? p - 1 : p + 2));
   chain.start_up();
   chain.run_to(p - 1);
   const uint64_t at = bench.cycle() + 20;
@@ -97,21 +104,32 @@ SopResult sop_case(Bench& bench, unsigned extra, unsigned offset) {
   const Middle::Start& start = chain.starts.at(index);
   check(start.presented == at, "%s: start of %u presented in cycle %" PRIu64 ", %" PRIu64
         " expected", what, p, start.presented, at);
+  check(start.given && start.given <= start.accepted, "%s: no D buffer seen given to the start "
+        "of %u", what, p);
   const unsigned first = chain.first_standalone();
   const memc::Model& model = *chain.dut.model;
-  check(first == index || first == index + 1, "%s: first standalone picture %u, %u or %u "
-        "expected", what, model.number_of(first), p, p + 1);
-  check(start.accepted > *reset_cycle || first == index + 1, "%s: start of %u accepted in "
-        "cycle %" PRIu64 ", before the reset record, yet %u took the apply", what, p,
-        start.accepted, p);
+  if (route == SopRoute::Apply) {
+    check(first == index, "%s: first standalone picture %u, 16 expected", what,
+          model.number_of(first));
+  } else {
+    check(first == index || first == index + 1, "%s: first standalone picture %u, %u or %u "
+          "expected", what, model.number_of(first), p, p + 1);
+    check(start.given + 2 > *reset_cycle || first == index + 1, "%s: D buffer of %u given in "
+          "cycle %" PRIu64 ", before the reset record, yet %u took the apply", what, p,
+          start.given, p);
+    check(start.given < *reset_cycle + 2 || first == index, "%s: D buffer of %u given in cycle %"
+          PRIu64 ", after the reset record, yet %u did not take the apply", what, p, start.given,
+          p);
+    if (first == index + 1)
+      check(model.settled(index), "%s: %u applied the set after %u, which was not settled", what,
+            p + 1, p);
+  }
   check(model.settled(index - 1), "%s: picture %u, whose decision the leader held back, was not "
         "settled", what, p - 1);
   check_decided(chain, what);
   chain.check_records(what, *reset_cycle);
   chain.check_quiet_link(what);
 
-  check(start.given && start.given <= start.accepted, "%s: no D buffer seen given to the start "
-        "of %u", what, p);
   const SopResult result{int64_t(start.given) - int64_t(*reset_cycle),
                          int64_t(start.accepted) - int64_t(*reset_cycle), first == index + 1};
   note("%s: D buffer of %u given %" PRId64 " and its start accepted %" PRId64 " cycles after "
@@ -300,11 +318,9 @@ ModeLeftResult mode_left_case(Bench& bench, unsigned extra, unsigned offset, uns
   return result;
 }
 
-}  // namespace
-
 // Offsets run from the presentation of the start of picture until the record comes three
 // cycles after its acceptance. +extra and +offset run one case alone.
-MEMC_TEST(link_settle_sop, 9130) {
+void sop_sweep(Bench& bench, SopRoute route) {
   for (unsigned extra : {0u, 3u}) {
     if (!selected(bench, extra)) continue;
     bool taken = false, settled = false, before = false, between = false, after = false;
@@ -312,20 +328,25 @@ MEMC_TEST(link_settle_sop, 9130) {
       check(offset < 64, "D and P %u: the start of picture did not end within 64 cycles",
             4 + extra);
       if (!selected(bench, extra, int(offset))) continue;
-      const SopResult result = sop_case(bench, extra, offset);
+      const SopResult result = sop_case(bench, route, extra, offset);
       (result.started ? settled : taken) = true;
       (result.given_after > 0 ? before : result.accepted_after > 0 ? between : after) = true;
       if (single(bench) || result.accepted_after < -3) break;
     }
-    if (!single(bench)) {
-      check(taken && settled, "D and P %u: the sweep %s", 4 + extra,
-            taken ? "never found the start of picture begun" : "never found it waiting");
-      check(before && between && after, "D and P %u: the sweep put no reset record %s", 4 + extra,
-            !before ? "before the D buffer was given" : !between ? "between the D buffer and the "
-            "accepted start" : "after the accepted start");
-    }
+    if (single(bench)) continue;
+    check(taken && (settled || route == SopRoute::Apply), "D and P %u: the sweep %s", 4 + extra,
+          taken ? "never found the start of picture begun" : "never found it waiting");
+    check(before && between && after, "D and P %u: the sweep put no reset record %s", 4 + extra,
+          !before ? "before the D buffer was given" : !between ? "between the D buffer and the "
+          "accepted start" : "after the accepted start");
   }
 }
+
+}  // namespace
+
+MEMC_TEST(link_settle_sop, 9130) { sop_sweep(bench, SopRoute::Upstream); }
+MEMC_TEST(link_settle_sop_bare, 9134) { sop_sweep(bench, SopRoute::Bare); }
+MEMC_TEST(link_settle_sop_apply, 9135) { sop_sweep(bench, SopRoute::Apply); }
 
 MEMC_TEST(link_settle_full, 9133) {
   for (unsigned round = 0; round < 2; ++round)

@@ -462,8 +462,10 @@ class Middle {
       memc::PicStats expected = model.stats(pic);
       bool flag = false;
       if (in_stripe) {
-        expected = memc::add_stats(expected, upstream.at(pic));
-        flag = model.record_restart(pic) || upstream_flag.at(pic);
+        check(pic < upstream.size(), "%s: record of picture %u (stripe mode) at cycle %" PRIu64
+              ", whose upstream record never came", what, number, record_cycles[next]);
+        expected = memc::add_stats(expected, upstream[pic]);
+        flag = model.record_restart(pic) || upstream_flag[pic];
       }
       expected.pic = number;
       if (settled) {
