@@ -2,7 +2,6 @@
 
 #include <cinttypes>
 #include <cstdio>
-#include <optional>
 #include <string>
 #include <vector>
 
@@ -56,13 +55,6 @@ void wait_writes_quiet(Bench& bench, Instance& dut) {
 bool selected(Bench& bench, unsigned index) {
   const std::string only = bench.option("case", "");
   return only.empty() || std::stoul(only) == index;
-}
-
-// Record sent after the cycle from, or nullopt
-std::optional<size_t> record_after(const Middle& chain, uint64_t from) {
-  for (size_t n = 0; n < chain.record_cycles.size(); ++n)
-    if (chain.record_cycles[n] > from) return n;
-  return std::nullopt;
 }
 
 // UPSTREAM RESET WHILE DECISIONS ARE OWED

@@ -59,12 +59,11 @@ class LeaveChain {
   std::vector<memc::Beat> rest[4];        // beats held back from an instance
   unsigned t_n = 0, t_f = 0, t_m = 0;     // input pictures numbered n, f and m
   uint16_t first = 0, n = 0, m = 0;       // start-up restart, first picture after the commit, m
-  LinkMonitor::Mark sequence{}, before_n{}, at_commit{};
+  LinkMonitor::Mark sequence{}, at_commit{};
   bool snapped = false;
   uint64_t restart_cycle = 0;
   InstanceState state[4];
   uint64_t reset_cycle[4] = {};           // own reset, records before it are not checked
-  uint64_t leader_at_m = 0;               // edge at which the leader's model started m
   int idle = -1;                          // reset instance given no picture, its commit pending
   unsigned outputs_at_snap[4] = {};
 
@@ -86,7 +85,6 @@ class LeaveChain {
       reset_cycle[i] = 0;
     }
     snapped = false;
-    leader_at_m = 0;
     m = 0;
     t_m = 0;
     idle = -1;
@@ -103,7 +101,6 @@ class LeaveChain {
     t_n = steady + 1;
     n = uint16_t(first + steady);
     through(t_n);
-    before_n = link.mark();
     note("%s: start-up restart %u, commit before picture %u", name(), first, n);
   }
 
@@ -199,8 +196,6 @@ class LeaveChain {
     auto monitor = leader.on_cycle;
     leader.on_cycle = [this, monitor](uint64_t cycle) {
       if (monitor) monitor(cycle);
-      if (t_m && !leader_at_m && pictures_started(*bench.dut(3).model) > t_m)
-        leader_at_m = bench.cycle();
       if (snapped || link.decisions[3].empty()) return;
       const DecisionSeen& last = link.decisions[3].back();
       if (last.cycle != bench.cycle() || !(is_restart(last.record) || is_reset(last.record)) ||
