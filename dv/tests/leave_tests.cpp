@@ -23,6 +23,13 @@ std::vector<memc::Beat> stripe_beats(unsigned t, int i) {
   return picture_beats(stripe_of(input_picture(t), kLayout, i));
 }
 
+// Second scene, bright and nearly flat, so the detector cuts at its first picture
+Image second_scene(unsigned t) {
+  Image image = texture_image(kLayout.whole_width(), kLayout.height, 3 * int(t), int(t % 2), 97);
+  for (uint16_t& luma : image.y) luma = uint16_t(1000 - luma / 16);
+  return image;
+}
+
 // Line cut short after keep beats, so capture pads the rest of it (SHORT_LINE)
 std::vector<memc::Beat> cut_line(std::vector<memc::Beat> beats, unsigned width, unsigned line,
                                  unsigned keep) {
@@ -80,15 +87,17 @@ class LeaveChain {
   InstanceState state[4];
   uint64_t reset_cycle[4] = {};           // own reset, records before it are not checked
   uint64_t leader_at_m = 0;               // edge at which the leader's model started m
+  unsigned scene_cut = ~0u;               // input picture that starts the second scene
+  int idle = -1;                          // reset instance given no picture, its commit pending
+  unsigned outputs_at_snap[4] = {};
 
   const char* name() const { return what.c_str(); }
 
   // Settings, the start-up restart and a few pictures in stripe mode. Stops between
   // pictures with every record of picture n - 1 through the chain, so the leader has sent
   // every decision up to n - 1.
-  void start() {
+  void start(unsigned buffers = 8) {
     memc::Settings base = settings(kLayout.width(1), kLayout.height, 60, 120);
-    const unsigned buffers = 8;
     base.rings[memc::RingDec].count = buffers;
     base.rings[memc::RingProc].count = buffers;
     for (int i = 0; i < 4; ++i) {
@@ -103,6 +112,8 @@ class LeaveChain {
     leader_at_m = 0;
     m = 0;
     t_m = 0;
+    scene_cut = ~0u;
+    idle = -1;
     bench.check_chain_sums = true;
     first = start_stripes(bench, link, kLayout, stripe, input_picture(0));
     sequence = link.mark();
@@ -132,8 +143,12 @@ class LeaveChain {
     }, "chain record at the leader");
   }
 
+  std::vector<memc::Beat> beats(unsigned t, int i) const {
+    return t >= scene_cut ? picture_beats(stripe_of(second_scene(t), kLayout, i)) : stripe_beats(t, i);
+  }
+
   void feed(int i, unsigned t) {
-    bench.dut(i).send_beats(stripe_beats(t, i));
+    bench.dut(i).send_beats(beats(t, i));
     fed[i] = t + 1;
   }
 
@@ -203,8 +218,8 @@ class LeaveChain {
     t_m = t_n + kApplyGap;
   }
 
-  // Records the state of every model at the edge that sends the restart, before any
-  // instance has taken it
+  // Records the state of every model at the edge that sends the restart, or the reset
+  // record of a reset leader, before any instance has taken it
   void watch() {
     Instance& leader = bench.dut(3);
     auto monitor = leader.on_cycle;
@@ -214,7 +229,7 @@ class LeaveChain {
         leader_at_m = bench.cycle();
       if (snapped || link.decisions[3].empty()) return;
       const DecisionSeen& last = link.decisions[3].back();
-      if (last.cycle != bench.cycle() || !is_restart(last.record) ||
+      if (last.cycle != bench.cycle() || !(is_restart(last.record) || is_reset(last.record)) ||
           link.decisions[3].size() <= at_commit.decisions[3] || at_commit.decisions[3] == 0)
         return;
       snapped = true;
@@ -227,6 +242,7 @@ class LeaveChain {
         s.stripe = s.started > 0 && model.settings_of(s.started - 1).stripe_mode;
         for (unsigned pic = 0; pic < s.started; ++pic)
           if (model.settings_of(pic).stripe_mode && !model.decided(pic)) s.owed.push_back(pic);
+        outputs_at_snap[i] = bench.dut(i).sink.pictures_seen();
       }
     };
   }
@@ -244,10 +260,12 @@ class LeaveChain {
   }
 
   // Instances listed as early had applied the set and owed decisions when the restart was
-  // sent, and the others were still in stripe mode
-  void check_window(const std::vector<int>& early) {
-    check(snapped, "%s: no restart after the commit", name());
+  // sent, and the others were still in stripe mode. A reset instance given as skip is left
+  // out.
+  void check_window(const std::vector<int>& early, int skip = -1) {
+    check(snapped, "%s: no restart or reset record of the leader after the commit", name());
     for (int i = 0; i < 4; ++i) {
+      if (i == skip) continue;
       const bool ahead = std::find(early.begin(), early.end(), i) != early.end();
       const bool met = ahead ? !state[i].stripe && !state[i].owed.empty() : state[i].stripe;
       check(met, "%s: the stimulus needs instance %d %s at the restart%s", name(), i,
@@ -292,22 +310,25 @@ class LeaveChain {
     }
   }
 
-  // Every record since the commit: standalone ones are the own statistics, and unflagged
-  // ones in stripe mode the sum of the own statistics and the record of the same picture
-  // last received from upstream. That record may carry the restart bit, which a former
-  // leader drops.
+  // Every record since the commit. A record of a picture captured standalone is the own
+  // statistics without the restart bit. An unflagged record in stripe mode is the sum of the
+  // own statistics and the record of the same picture last received from upstream, which
+  // may carry the restart bit that a former leader drops.
   void check_records() {
     unsigned checked = 0;
     for (int i = 0; i < 4; ++i) {
       const memc::Model& model = *bench.dut(i).model;
       for (size_t k = at_commit.stats[i]; k < link.stats[i].size(); ++k) {
         const StatsSeen& seen = link.stats[i][k];
-        if (seen.cycle <= reset_cycle[i] || seen.restart()) continue;
+        if (seen.cycle <= reset_cycle[i]) continue;
         const int pic = model.find_picture(uint16_t(seen.pic()));
         check(pic >= 0, "%s: instance %d sent the record of picture %u, which its model never "
               "captured", name(), i, seen.pic());
         const memc::Settings& s = model.settings_of(unsigned(pic));
         memc::PicStats expected = model.stats(unsigned(pic));
+        if (s.stripe_mode && seen.restart()) continue;
+        check(!seen.restart(), "%s: instance %d record of picture %u, captured standalone, "
+              "carries the restart bit", name(), i, seen.pic());
         if (s.stripe_mode && !s.chain_first) {
           const StatsSeen* upstream = nullptr;
           for (const StatsSeen& before : link.stats[i - 1])
@@ -341,8 +362,8 @@ class LeaveChain {
       dut.check_counters(reg::kErrLink);
       dut.check_irq_steady();
       const uint32_t status = dut.read(reg::kStatus);
-      check(!(status & reg::kStatusPending), "%s: instance %d STATUS 0x%x at the end", name(), i,
-            status);
+      check(bool(status & reg::kStatusPending) == (i == idle), "%s: instance %d STATUS 0x%x at "
+            "the end", name(), i, status);
     }
     check_records();
     note("%s: ERR_STATUS.LINK set in instances%s", name(),
@@ -377,6 +398,78 @@ class LeaveChain {
     return decisions;
   }
 
+  // Reset record of the leader. The decisions it sent before its reset are kept, and every
+  // other picture owed then is decided as video without a cut, with no renumbering. An
+  // instance that held the apply applies the set at its next start of picture, with a
+  // predecessor, and an early instance keeps the predecessor of m.
+  void check_reset_settled(const LinkMonitor::Mark& before_reset) {
+    auto sent_before = [&](uint16_t number) -> const memc::Decision* {
+      for (size_t k = sequence.decisions[3]; k < before_reset.decisions[3]; ++k) {
+        const memc::Decision& d = link.decisions[3][k].record;
+        if (is_decision(d) && d.pic == number) return &d;
+      }
+      return nullptr;
+    };
+    for (int i = 0; i < 4; ++i) {
+      if (reset_cycle[i]) continue;
+      const memc::Model& model = *bench.dut(i).model;
+      for (unsigned pic : state[i].owed) {
+        const memc::Decision* sent = sent_before(model.number_of(pic));
+        memc::Decision expected;
+        expected.pic = model.number_of(pic);
+        if (sent) expected = *sent;
+        check(model.decided(pic) && model.decision(pic) == expected, "%s: instance %d picture "
+              "%u, owed at the reset of the leader, decided %s, expected %s", name(), i,
+              model.number_of(pic),
+              model.decided(pic) ? describe(model.decision(pic)).c_str() : "never",
+              describe(expected).c_str());
+      }
+      unsigned sent_from_f = 0;
+      for (unsigned pic = 0; pic < model.captured(); ++pic) {
+        if (!model.settings_of(pic).stripe_mode) continue;
+        check(model.decided(pic), "%s: instance %d picture %u, captured in stripe mode, never "
+              "decided", name(), i, model.number_of(pic));
+        sent_from_f += pic >= t_f && sent_before(model.number_of(pic)) != nullptr;
+      }
+
+      const unsigned next = state[i].stripe ? state[i].started : t_m;
+      check(model.captured() > next && next > 0, "%s: instance %d captured nothing after the "
+            "reset of the leader", name(), i);
+      check(!model.settings_of(next).stripe_mode && model.settings_of(next - 1).stripe_mode &&
+                model.has_predecessor(next) &&
+                model.number_of(next) == uint16_t(model.number_of(next - 1) + 1),
+            "%s: instance %d applied the set at picture %u (%s, %s), expected %s %u with its "
+            "predecessor", name(), i, model.number_of(next),
+            model.settings_of(next).stripe_mode ? "stripe mode" : "standalone",
+            model.has_predecessor(next) ? "with a predecessor" : "without a predecessor",
+            state[i].stripe ? "the next picture" : "m",
+            state[i].stripe ? uint16_t(model.number_of(next - 1) + 1) : m);
+      note("%s: instance %d owed %zu pictures at the reset record, %u pictures from f on had "
+           "their decision sent before the reset, standalone from picture %u", name(), i,
+           state[i].owed.size(), sent_from_f, model.number_of(next));
+    }
+  }
+
+  // Every instance captured every picture it was given, decided each of them by the end,
+  // and output more pictures after the restart or reset record. An instance given no
+  // picture after its reset is left out.
+  void check_going_on(int idle = -1) {
+    for (int i = 0; i < 4; ++i) {
+      if (i == idle) continue;
+      const memc::Model& model = *bench.dut(i).model;
+      for (unsigned pic = 0; pic < model.captured(); ++pic)
+        check(model.decided(pic), "%s: instance %d picture %u undecided at the end", name(), i,
+              model.number_of(pic));
+      const bool own_reset = reset_cycle[i] != 0;
+      const unsigned before = own_reset ? 0 : outputs_at_snap[i];
+      const unsigned seen = bench.dut(i).sink.pictures_seen();
+      check(seen > before + 2, "%s: instance %d output %u pictures after the %s, %u in all",
+            name(), i, seen - before, own_reset ? "own reset" : "restart or reset record", seen);
+      check(model.captured() > 0 && !model.settings_of(model.captured() - 1).stripe_mode,
+            "%s: instance %d ends in stripe mode", name(), i);
+    }
+  }
+
   unsigned outputs() const {
     unsigned total = 0;
     for (int i = 0; i < 4; ++i) total += bench.dut(i).sink.pictures_seen();
@@ -409,7 +502,7 @@ void send_to_flag(LeaveChain& chain, unsigned k, int cause, int held, bool stray
   chain.through(chain.t_f);
   for (int i = 0; i < 4; ++i) {
     std::vector<memc::Beat> beats =
-        i == cause ? flagged_beats(chain, i, chain.t_f, stray) : stripe_beats(chain.t_f, i);
+        i == cause ? flagged_beats(chain, i, chain.t_f, stray) : chain.beats(chain.t_f, i);
     if (i == held)
       chain.feed_part(i, beats, chain.t_f);
     else
@@ -427,9 +520,8 @@ void send_to_flag(LeaveChain& chain, unsigned k, int cause, int held, bool stray
 // m - 1. The other instances are still in stripe mode and take it as a restart. With next
 // set, the instances still in stripe mode get f + 1 when held is released, flagged in cause,
 // so the decision of f is sent just before the restart.
-// Where the leader is early, the flagged record reaches it after its apply and is taken as
-// a standalone instance takes it, so no restart follows, and every picture before m takes
-// the decision that the former leader makes from its chain record.
+// Where the leader is early, the flagged record reaches it after its apply, and the former
+// leader sends the restart for it all the same.
 void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, int held,
                    const std::vector<int>& early, bool stray, bool next) {
   const bool former = std::find(early.begin(), early.end(), 3) != early.end();
@@ -450,16 +542,6 @@ void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, i
       chain.feed(i, chain.t_f + 1);
   }
   const unsigned end = chain.t_m + 3;
-  if (former) {
-    for (int i = 0; i < 4; ++i) chain.feed_to(i, end);
-    chain.finish();
-    check(chain.link.count_decisions(chain.at_commit, 3, is_restart) == 0, "%s: the former leader "
-          "sent a restart", chain.name());
-    const unsigned decisions = chain.check_stripe_decisions();
-    note("%s: flag in picture %u, no restart, %u decisions, %u outputs against the models",
-         chain.name(), f, decisions, chain.outputs());
-    return;
-  }
 
   // Stray beats right after f can still flag the record of f
   const uint16_t flagged = uint16_t(f + (next ? 1 : 0));
@@ -469,8 +551,8 @@ void leave_flagged(Bench& bench, const std::string& what, Rng& rng, int cause, i
   for (int i = 0; i < 4; ++i) chain.feed_to(i, end);
   chain.finish();
   chain.check_settled(r);
-  note("%s: flag in picture %u, restart %u, %u outputs against the models", chain.name(),
-       flagged, r, chain.outputs());
+  note("%s: flag in picture %u, restart %u%s, %u outputs against the models", chain.name(),
+       flagged, r, former ? " from the former leader" : "", chain.outputs());
 }
 
 struct FlagCase {
@@ -500,14 +582,14 @@ std::vector<FlagCase> leader_cases(bool stray) {
 }
 
 // RESET OF A FOLLOWER WHILE LEAVING
-// Instance f is reset inside picture n, after the commit, and brought back into stripe mode
-// with its stripe settings, so its first record after the reset is flagged. The early
-// instances have applied the set or are about to, and the others are still in stripe mode
-// with their records of n waiting for f. The restart settles the early instances and
-// renumbers the others, f included.
-// Only an apply takes a follower out of stripe mode, and the leader sends none once it has
-// applied the set, so f stays in stripe mode. It gets one picture after the restart, which
-// it must hold undecided, and no more, because further pictures would only fill its rings.
+// Instance f is reset inside picture n, after the commit, either before the early instances
+// start m or once they have. Its reset record on link_stats_o passes the restart bit to the
+// leader, still in stripe mode, which sends the restart at once. The restart settles the
+// instances that have applied the set and renumbers the others.
+// The reset instance is then brought back into stripe mode with its stripe settings. The
+// others have left by then and no apply or restart reaches it, so it gets one picture,
+// which it must hold undecided, and no more, because further pictures would only fill its
+// rings.
 void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset, bool before_m,
                       const std::vector<int>& early) {
   LeaveChain chain(bench, what, rng);
@@ -529,37 +611,208 @@ void leave_reset_case(Bench& bench, const std::string& what, Rng& rng, int reset
     for (int i = 0; i < 4; ++i)
       if (i != reset) chain.feed(i, chain.t_f);
     chain.wait_sources();
-    reset_now();
-    for (int i : early) chain.feed_to(i, chain.t_m + 1);
-    for (int i : early) chain.wait_started(i, chain.t_m + 1, "early instance past m");
   } else {
     send_to_flag(chain, k, -1, reset, false, early);
-    reset_now();
   }
+  reset_now();
   const uint16_t f = uint16_t(chain.n + k);
+  const uint16_t r = expect_restart(bench, chain.link, chain.before_n, f, f, chain.name());
+  chain.check_window(before_m ? std::vector<int>{} : early, reset);
 
-  // Back into stripe mode with one picture, the restart, then one picture more
+  // Back into stripe mode with one picture
   check(dut.commit(chain.stripe[reset]) == 0, "%s: stripe settings refused after the reset",
         chain.name());
   chain.feed(reset, chain.t_f + 1);
-  const uint16_t r = expect_restart(bench, chain.link, chain.before_n, f, f, chain.name());
-  chain.check_window(early);
-  chain.feed(reset, chain.t_f + 2);
   for (int i = 0; i < 4; ++i)
     if (i != reset) chain.feed_to(i, chain.t_m + 3);
   chain.finish();
   chain.check_settled(r);
+  check(chain.link.count_decisions(chain.before_n, 3, is_restart) == 1, "%s: %zu restarts after "
+        "the commit", chain.name(), chain.link.count_decisions(chain.before_n, 3, is_restart));
 
   const memc::Model& back = *dut.model;
-  check(back.captured() == 2 && back.restarts() == 1 && back.decided(0) &&
-            video_without_cut(back.decision(0)) && back.number_of(1) == r &&
-            back.settings_of(1).stripe_mode && !back.decided(1),
-        "%s: instance %d after its reset: %u pictures, %u restarts, picture 0 %s, the next "
-        "one expected as picture %u in stripe mode and undecided", chain.name(), reset,
-        back.captured(), back.restarts(),
-        back.captured() && back.decided(0) ? describe(back.decision(0)).c_str() : "undecided", r);
+  check(back.captured() == 1 && back.restarts() == 0 && back.settings_of(0).stripe_mode &&
+            !back.decided(0),
+        "%s: instance %d after its reset: %u pictures, %u restarts, picture 0 %s, expected one "
+        "picture in stripe mode and undecided", chain.name(), reset, back.captured(),
+        back.restarts(),
+        back.captured() && back.decided(0) ? describe(back.decision(0)).c_str() : "undecided");
   note("%s: reset inside picture %u, restart %u, %u outputs against the models", chain.name(), f,
        r, chain.outputs());
+}
+
+// RESET WHILE LEAVING
+// Instance reset is reset once the leader has sent the apply of m and is committed
+// standalone. The instances listed as early have started m, held is inside the picture g
+// that the reset meets, and the others are in stripe mode with g given whole. With queued
+// set, held is released once the early instances owe f to m - 1 and held again in g > f, so
+// the leader sends the decisions of f to g - 1 before the reset.
+// A reset follower sends its reset record on link_stats_o, and the next chain record of g
+// carries the bit to the leader, in stripe mode or not, which sends restart g + 8. A reset
+// leader sends its reset record on link_decision_o instead, which settles the owed pictures
+// without a restart.
+struct ResetLeave {
+  int reset, held;
+  std::vector<int> early;
+  bool queued = false;
+  bool silent = false;  // no picture for the reset instance
+  bool full = false;    // rings of four, instances 0 to 2 wait for a buffer at the reset
+};
+
+// Instances 0 to 2 in stripe mode take pictures until each waits at a start of picture,
+// because the leader, held inside f, has decided none of f on and their rings are full
+void fill_rings(LeaveChain& chain) {
+  Bench& bench = chain.bench;
+  chain.feed_part(3, chain.beats(chain.t_f, 3), chain.t_f);
+  for (int i = 0; i < 3; ++i) chain.feed_to(i, chain.t_f + 5);
+  unsigned started[3] = {};
+  uint64_t still = 0;
+  const uint64_t give_up = bench.cycle() + 40000;
+  bench.run_until([&] {
+    bool waiting = true, moved = false;
+    for (int i = 0; i < 3; ++i) {
+      const unsigned now = pictures_started(*bench.dut(i).model);
+      moved = moved || now != started[i];
+      started[i] = now;
+      waiting = waiting && bench.dut(i).source.presenting_sop();
+    }
+    still = moved || !waiting ? 0 : still + 1;
+    return still >= 2000 || bench.cycle() > give_up;
+  }, "instances 0 to 2 waiting at a start of picture");
+  std::string text;
+  for (int i = 0; i < 3; ++i) text += " " + std::to_string(started[i]);
+  check(still >= 2000, "%s: instances 0 to 2 were not all held at a start of picture within "
+        "40,000 cycles (pictures started%s)", chain.name(), text.c_str());
+  note("%s: instances 0 to 2 wait at a start of picture with%s pictures started", chain.name(),
+       text.c_str());
+}
+
+void leave_reset_standalone(Bench& bench, const std::string& what, Rng& rng,
+                            const ResetLeave& c) {
+  auto is_early = [&](int i) { return std::find(c.early.begin(), c.early.end(), i) != c.early.end(); };
+  const bool leader = c.reset == 3;
+  bool behind_held = false;
+  for (int i : c.early) behind_held = behind_held || (c.held >= 0 && i > c.held);
+
+  // Picture f, three to seven past n, or six to seven with an early instance behind the held
+  // one, which starts no picture more than four past its last upstream record
+  LeaveChain chain(bench, what, rng);
+  chain.start(c.full ? 4 : 8);
+  chain.commit_leave();
+  // The detector cuts only once its average holds four pictures after the start-up restart
+  const unsigned low = behind_held ? 6 : leader && c.queued ? 4 : 3;
+  const unsigned high = c.queued ? 6 : c.full ? 3 : 7;
+  const unsigned k = low + rng.below(high - low + 1);
+  if (leader && c.queued) chain.scene_cut = chain.t_n + k;
+  if (c.full) {
+    chain.t_f = chain.t_n + k;
+    chain.through(chain.t_f);
+    fill_rings(chain);
+  } else {
+    send_to_flag(chain, k, -1, c.held, false, c.early);
+  }
+  const uint16_t f = uint16_t(chain.n + k);
+
+  // Decisions of f to g - 1 through to the early instances
+  unsigned t_g = chain.t_f;
+  if (c.queued) {
+    t_g = chain.t_f + 1 + rng.below(7 - k);
+    chain.release(c.held);
+    for (int i = 0; i < 4; ++i) {
+      if (is_early(i)) continue;
+      for (unsigned t = chain.t_f + 1; t < t_g; ++t) chain.feed(i, t);
+      if (i == c.held)
+        chain.feed_part(i, chain.beats(t_g, i), t_g);
+      else
+        chain.feed(i, t_g);
+    }
+    const uint16_t last = uint16_t(f + (t_g - chain.t_f) - 1);
+    const uint64_t give_up = bench.cycle() + 40000;
+    auto sent = [&] {
+      return chain.link.find_decision(chain.at_commit, 3, [&](const memc::Decision& d) {
+        return is_decision(d) && d.pic == last;
+      }) != nullptr;
+    };
+    bench.run_until([&] { return sent() || bench.cycle() > give_up; }, "decision of g - 1");
+    check(sent(), "%s: the leader sent no decision of picture %u in 40,000 cycles", chain.name(),
+          last);
+  }
+  // With decisions sent, the reset follows at once, so that some may still wait in the queue
+  const uint16_t g = uint16_t(f + (t_g - chain.t_f));
+  if (!c.full) chain.wait_sources();
+  if (!c.queued) bench.run(rng.below(300));
+
+  // Reset and standalone settings
+  const LinkMonitor::Mark before_reset = chain.link.mark();
+  Instance& dut = bench.dut(c.reset);
+  chain.rest[c.reset].clear();
+  bench.reset_instance(c.reset, 8);
+  chain.reset_cycle[c.reset] = bench.cycle();
+  bring_up(dut);
+  traffic(dut, 0.85, 0.85, 60, 40);
+  check(dut.commit(chain.standalone[c.reset]) == 0, "%s: standalone settings refused after the "
+        "reset", chain.name());
+  if (c.silent)
+    chain.idle = c.reset;
+  else
+    chain.feed(c.reset, t_g + 1);
+
+  uint16_t r = 0;
+  if (leader) {
+    bench.run(32);
+  } else {
+    r = expect_restart(bench, chain.link, before_reset, g, g, chain.name());
+    check(!memc::pic_before(r, chain.m), "%s: restart %u before m = %u", chain.name(), r,
+          chain.m);
+  }
+
+  // Everyone goes on standalone
+  if (c.held >= 0 && c.held != c.reset) chain.release(c.held);
+  for (int i = 0; i < 4; ++i)
+    if (i != c.reset) chain.feed_to(i, chain.t_m + 3);
+  if (!c.silent) chain.feed_to(c.reset, t_g + 4);
+  chain.finish();
+
+  chain.check_window(c.early, c.reset);
+  if (leader) {
+    check(chain.link.count_decisions(before_reset, 3, is_restart) == 0, "%s: restart after the "
+          "reset of the leader", chain.name());
+    check(chain.link.decisions[3].size() == before_reset.decisions[3] + 1, "%s: the leader, "
+          "standalone after its reset, sent %zu records after its reset record", chain.name(),
+          chain.link.decisions[3].size() - before_reset.decisions[3] - 1);
+    chain.check_reset_settled(before_reset);
+    if (c.queued) {
+      const DecisionSeen* cut = chain.link.find_decision(chain.at_commit, 3,
+                                                         [&](const memc::Decision& d) {
+        return is_decision(d) && d.pic == f;
+      });
+      check(cut && cut->record.cut, "%s: the leader decided picture %u, the first of the second "
+            "scene, %s", chain.name(), f, cut ? describe(cut->record).c_str() : "never");
+    }
+  } else {
+    check(chain.link.count_decisions(before_reset, 3, is_restart) == 1, "%s: %zu restarts after "
+          "the reset", chain.name(), chain.link.count_decisions(before_reset, 3, is_restart));
+    chain.check_settled(r);
+  }
+  chain.check_going_on(c.silent ? c.reset : -1);
+  note("%s: f = %u, reset inside %u, %s, %u outputs against the models", chain.name(), f, g,
+       leader ? "reset record" : ("restart " + std::to_string(r)).c_str(), chain.outputs());
+}
+
+void run_reset_cases(Bench& bench, const char* test, const std::vector<ResetLeave>& cases) {
+  unsigned index = 0;
+  for (const ResetLeave& c : cases) {
+    Rng rng(bench.seed() * 16 + index++);
+    if (!selected(bench, index)) continue;
+    std::string early;
+    for (int i : c.early) early += (early.empty() ? "" : ",") + std::to_string(i);
+    char what[128];
+    snprintf(what, sizeof what, "%s case %u, instance %d reset, %s held, early {%s}%s%s%s",
+             test, index, c.reset, c.held < 0 ? "none" : std::to_string(c.held).c_str(),
+             early.c_str(), c.queued ? ", decisions sent" : "",
+             c.silent ? ", no picture after the reset" : "", c.full ? ", rings full" : "");
+    leave_reset_standalone(bench, what, rng, c);
+  }
 }
 
 }  // namespace
@@ -612,11 +865,9 @@ MEMC_CHAIN_TEST(leave_stray, 9203) { run_flag_cases(bench, "leave_stray", leader
 
 // FLAG BEHIND A FORMER LEADER
 // Instance 2 holds back the flagged record of f while the other three, the leader among
-// them, apply the set at m. The chain record of f reaches the leader after its apply, so it
-// takes it as a standalone instance does, without a restart, and decides f from it like
-// every other picture before m. A reset of instance 2 in place of the flag would leave the
-// instances that owe decisions waiting for good, as Checks and limits gives it, and is not
-// run.
+// them, apply the set at m. The chain record of f reaches the leader after its apply, and
+// the former leader sends restart f + 8 for it, which settles the pictures owed in the early
+// instances and restarts instance 2.
 MEMC_CHAIN_TEST(leave_former_leader, 9205) {
   run_flag_cases(bench, "leave_former_leader", {{1, 2, {0, 1, 3}, false, false},
                                                 {0, 2, {0, 1, 3}, true, false},
@@ -642,4 +893,32 @@ MEMC_CHAIN_TEST(leave_reset, 9204) {
     for (int i = 0; i < c.reset; ++i) early.push_back(i);
     leave_reset_case(bench, what, rng, c.reset, c.before_m, early);
   }
+}
+
+// RESET OF THE LEADER WHILE LEAVING
+// Before and after its own apply, with the early instances owing decisions, instance 2 in
+// stripe mode holding the apply, decisions of owed pictures sent before the reset or not,
+// and instances 0 to 2 waiting for a buffer
+MEMC_CHAIN_TEST(leave_reset_leader, 9206) {
+  run_reset_cases(bench, "leave_reset_leader", {{3, 3, {0, 1, 2}, false},
+                                                {3, 2, {0, 1}, false},
+                                                {3, 2, {0, 1, 3}, false},
+                                                {3, 2, {0, 1}, true},
+                                                {3, 2, {0, 1, 3}, true},
+                                                {3, 3, {}, false},
+                                                {3, 3, {}, false, false, true}});
+}
+
+// RESET OF A FOLLOWER AFTER THE APPLY
+// The first and a middle instance, with the leader in stripe mode or past its apply, and
+// once with no picture after the reset
+MEMC_CHAIN_TEST(leave_reset_after_apply, 9207) {
+  run_reset_cases(bench, "leave_reset_after_apply", {{0, 0, {}, false},
+                                                     {0, 0, {1, 2, 3}, false},
+                                                     {1, 1, {0}, false},
+                                                     {1, 1, {0}, true},
+                                                     {2, 2, {0, 1}, false},
+                                                     {2, 2, {0, 1, 3}, false},
+                                                     {2, 2, {0, 1, 3}, true},
+                                                     {2, 2, {0, 1, 3}, false, true}});
 }

@@ -1,5 +1,4 @@
-#include "common.h"
-#include "stripe_link.h"
+#include "played_leader.h"
 
 #include <algorithm>
 #include <cinttypes>
@@ -14,199 +13,6 @@ using namespace tb;
 namespace {
 
 uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
-// d of an apply sent after the records first to last: the picture after the newest decision,
-// or r when a restart came later
-uint16_t first_unsent(const std::vector<memc::Decision>& records, size_t last) {
-  uint16_t d = 0;
-  for (size_t n = 0; n < last && n < records.size(); ++n) {
-    if (is_restart(records[n])) d = records[n].pic;
-    if (is_decision(records[n])) d = uint16_t(records[n].pic + 1);
-  }
-  return d;
-}
-
-// TEST LEADER
-// Stands in for the leader of a chain whose first instance is the one under test, so the
-// chain record of every picture is the instance's own record on link_stats_o. The detector
-// is the model's. Restarts, applies and decisions follow the rules of Sending, each decision
-// a random delay after the chain record that releases it.
-class TestLeader {
- public:
-  TestLeader(Bench& bench, Instance& dut, const memc::Settings& s)
-      : bench_(bench), dut_(dut), settings_(s) {
-    dut.on_cycle = [this](uint64_t) { step(); };
-  }
-  ~TestLeader() { dut_.on_cycle = nullptr; }
-
-  unsigned min_delay = 100, max_delay = 400;  // decision after its chain record
-  std::optional<uint16_t> last_pic;  // no record from this picture on goes to the detector
-  std::optional<uint16_t> hold_from;  // records from this picture on wait for release()
-  std::vector<bool> bottom;          // parity of every picture sent, in capture order
-
-  struct Sent {
-    uint64_t cycle;
-    memc::Decision record;
-  };
-  std::vector<Sent> sent;
-
-  // A reset leader sends nothing and forgets what it had still to send
-  void reset() {
-    live_ = false;
-    last_pic.reset();
-    hold_from.reset();
-    held_.clear();
-    due_.clear();
-    detector_ = memc::CadenceDetector();
-    stepped_ = false;
-  }
-
-  // Restart r now, from a leader that has left its reset or from the running one
-  void restart(uint16_t r) {
-    due_.clear();
-    memc::Decision record;
-    record.restart = true;
-    record.pic = r;
-    push_now(record);
-    flush();
-    waiting_for_ = r;
-    live_ = true;
-  }
-
-  // The apply of a commit that is pending now, d + 8 from what has been sent
-  uint16_t apply() {
-    std::vector<memc::Decision> records;
-    for (const Sent& s : sent) records.push_back(s.record);
-    memc::Decision record;
-    record.apply = true;
-    record.apply_pic = uint16_t(first_unsent(records, records.size()) + kApplyGap);
-    push_now(record);
-    return record.apply_pic;
-  }
-
-  unsigned restarts() const {
-    unsigned count = 0;
-    for (const Sent& s : sent) count += is_restart(s.record);
-    return count;
-  }
-
-  const Sent* find(uint16_t pic, size_t from = 0) const {
-    for (size_t n = from; n < sent.size(); ++n)
-      if (is_decision(sent[n].record) && sent[n].record.pic == pic) return &sent[n];
-    return nullptr;
-  }
-
-  bool idle() const { return due_.empty() && !bench_.decisions_waiting(); }
-
-  // The records held back reach the leader now, so their decisions and restarts go out on
-  // consecutive cycles, as from a leader whose chain input ran behind
-  size_t held() const { return held_.size(); }
-  void release() {
-    hold_from.reset();
-    std::vector<std::pair<size_t, std::vector<uint8_t>>> records;
-    records.swap(held_);
-    for (const auto& record : records) take(record.first, record.second, true);
-  }
-
- private:
-  struct Due {
-    uint64_t cycle;
-    memc::Decision record;
-  };
-
-  void push_now(const memc::Decision& record) {
-    bench_.send_decision(record);
-    sent.push_back({bench_.cycle(), record});
-  }
-
-  void flush() {
-    if (stepped_) detector_.flush();
-    stepped_ = false;
-  }
-
-  void step() {
-    while (records_ < dut_.link_records.size()) record(dut_.link_records[records_++]);
-    while (!due_.empty() && due_.front().cycle <= bench_.cycle()) {
-      push_now(due_.front().record);
-      due_.pop_front();
-    }
-  }
-
-  void record(const std::vector<uint8_t>& bits) {
-    const size_t index = records_ - 1;
-    if (!live_) return;
-    if (hold_from && !memc::pic_before(uint16_t(record_pic(bits)), *hold_from)) {
-      held_.push_back({index, bits});
-      return;
-    }
-    take(index, bits, false);
-  }
-
-  void take(size_t index, const std::vector<uint8_t>& bits, bool at_once) {
-    bool flagged = false;
-    const memc::PicStats stats = memc::unpack_link_stats(bits, &flagged);
-    if (waiting_for_) {
-      if (flagged || stats.pic != *waiting_for_) return;
-      waiting_for_.reset();
-    }
-    if (flagged) {
-      flush();
-      restart(uint16_t(stats.pic + kRestartGap));
-      return;
-    }
-    if (last_pic && !memc::pic_before(stats.pic, *last_pic)) return;
-    memc::CadRecord input;
-    input.interlaced = settings_.interlaced;
-    input.bottom = settings_.interlaced && index < bottom.size() && bottom[index];
-    input.cfg = settings_.cad;
-    input.stats = stats;
-    stepped_ = true;
-    for (const memc::Decision& d : detector_.step(input).decisions) {
-      if (at_once) {
-        push_now(d);
-        continue;
-      }
-      const uint64_t delay = min_delay + bench_.rng.below(max_delay - min_delay + 1);
-      const uint64_t at = std::max(bench_.cycle() + delay, due_.empty() ? 0 : due_.back().cycle + 1);
-      due_.push_back({at, d});
-    }
-  }
-
-  Bench& bench_;
-  Instance& dut_;
-  memc::Settings settings_;
-  memc::CadenceDetector detector_;
-  bool stepped_ = false, live_ = true;
-  size_t records_ = 0;
-  std::optional<uint16_t> waiting_for_;
-  std::deque<Due> due_;
-  std::vector<std::pair<size_t, std::vector<uint8_t>>> held_;
-};
-
-Image pan(unsigned width, unsigned height, unsigned n, uint64_t scene = 23) {
-  return texture_image(width, height, 3 * int(n), int(n % 3), scene);
-}
-
-// Every decision the leader sent from record from up to record to was taken by the model for
-// the newest picture of its number among the captured pictures first to last
-unsigned check_taken(Instance& dut, const TestLeader& leader, size_t from, size_t to,
-                     unsigned first, unsigned last, const char* what) {
-  unsigned taken = 0;
-  for (size_t n = from; n < to && n < leader.sent.size(); ++n) {
-    const memc::Decision& d = leader.sent[n].record;
-    if (!is_decision(d)) continue;
-    int pic = -1;
-    for (unsigned i = last + 1; i-- > first && pic < 0;)
-      if (dut.model->number_of(i) == d.pic) pic = int(i);
-    check(pic >= 0 && dut.model->decided(unsigned(pic)) && dut.model->decision(unsigned(pic)) == d,
-          "%s: the leader sent %s, the model's picture of that number holds %s", what,
-          describe(d).c_str(),
-          pic >= 0 && dut.model->decided(unsigned(pic))
-              ? describe(dut.model->decision(unsigned(pic))).c_str() : "no decision");
-    ++taken;
-  }
-  return taken;
-}
 
 }  // namespace
 
@@ -479,6 +285,7 @@ MEMC_TEST(link_upstream_window, 9103) {
   bench.link_loopback = true;
   bench.check_chain_sums = false;
   bench.reset();
+  neighbour_reset_record(bench);
   bring_up(dut);
   traffic(dut, 0.9, 0.9, 60, 40);
   size_t started = 0, scanned = 0, opened = 0;
@@ -733,8 +540,8 @@ MEMC_TEST(link_restart_behind, 9105) { restart_cases(bench, true); }
 // arrives, and in where the restart meets the apply. As former leader the instance is last
 // in the chain and the harness plays the upstream records. The restart bit of 17 comes from
 // one of them, either held over the apply or arriving after it, and the chain record of 17
-// leaves after the apply in both. That record must carry no restart bit, no restart may
-// follow, and the former leader must decide 17 from it and send the decision.
+// leaves after the apply in both. 17 was captured in stripe mode, so that record must carry
+// the bit, and the former leader must send restart 25 for it, which settles 17.
 namespace {
 
 enum class Route { Pad, AtApply, Stray, Queued, BeforeApply, FormerLeader, HeldFlag };
@@ -824,6 +631,7 @@ class LeaveRestart {
     bench_.link_loopback = leads;
     bench_.check_chain_sums = false;
     bench_.reset();
+    if (leads) neighbour_reset_record(bench_);
     bring_up(dut_);
     traffic(dut_, 0.9, 0.9, 60, 40);
     scanned_ = starts_ = 0;
@@ -947,7 +755,9 @@ class LeaveRestart {
   // FORMER LEADER
   // The upstream record of each of the pictures 8 to 17 carries the instance's own statistics
   // of that picture, 40 cycles after its last beat, and that of 17 carries the restart bit, as
-  // from a neighbour that padded 17. On the first route the records of 16 and 17 wait until
+  // from a neighbour that padded 17. A record sent before the capture of its picture has
+  // completed carries the statistics of the picture before, because a record with the bit
+  // and an empty histogram is a reset record. On the first route the records of 16 and 17 wait until
   // picture 18 has started. On the second the flagged record of 17 comes once the own record
   // of 16 has left, during the capture of 17, whose last writes are answered 800 cycles late,
   // so the capture of 17 completes and its own record leaves only after 18 has started.
@@ -959,6 +769,7 @@ class LeaveRestart {
     size_t upstream = 1, records = 0;
     bool released = false;
     uint64_t started_18 = 0, record_17 = 0;
+    size_t decisions_at_17 = 0;  // records on link_decision_o when the record of 17 left
     std::vector<memc::PicStats> sent(flagged_index + 1);
     std::deque<std::pair<uint64_t, std::vector<uint8_t>>> due;
     dut_.on_cycle = [&](uint64_t) {
@@ -967,8 +778,7 @@ class LeaveRestart {
              (upstream < dut_.model->captured() || (capturing_17 && upstream == flagged_index)) &&
              (released || !late || upstream < held_index)) {
         const unsigned pic = unsigned(upstream++);
-        memc::PicStats stats = pic < dut_.model->captured() ? dut_.model->stats(pic)
-                                                              : memc::PicStats{};
+        memc::PicStats stats = dut_.model->stats(pic < dut_.model->captured() ? pic : pic - 1);
         stats.pic = uint16_t(8 + pic - 1);
         sent[pic] = stats;
         due.push_back({bench_.cycle() + 40, memc::pack_link_stats(stats, pic == flagged_index)});
@@ -980,7 +790,10 @@ class LeaveRestart {
       if (!started_18 && starts() > kFirstStandalone) started_18 = bench_.cycle();
       for (; records < dut_.link_records.size(); ++records) {
         if (records == held_index && !late) dut_.dram.config.write_latency = 800;
-        if (records == flagged_index) record_17 = bench_.cycle();
+        if (records == flagged_index) {
+          record_17 = bench_.cycle();
+          decisions_at_17 = dut_.link_decisions.size();
+        }
       }
     };
     check(dut_.commit(stripe_) == 0, "%s: stripe settings refused", what_);
@@ -1012,13 +825,13 @@ class LeaveRestart {
     bench_.run(delay_);
     released = true;
 
-    // A flagged record of 17 would be taken as a flush, which leaves 17 undecided
     bench_.run_until([&] { return dut_.link_records.size() > flagged_index; }, "record of 17");
     check(record_17 > started_18, "%s: the record of 17 left at cycle %llu, before picture 18 "
           "started at %llu", what_, (unsigned long long)record_17,
           (unsigned long long)started_18);
-    check(!record_restart(dut_.link_records[flagged_index]), "%s: the chain record of 17 left "
-          "with the restart bit %llu cycles after the start of 18, after the apply", what_,
+    check(record_restart(dut_.link_records[flagged_index]), "%s: the chain record of 17 left "
+          "without the restart bit %llu cycles after the start of 18, the flagged upstream "
+          "record of a picture captured in stripe mode sets it", what_,
           (unsigned long long)(record_17 - started_18));
 
     bench_.run_until([&] { return dut_.source.empty(); }, "pictures up to 25 accepted");
@@ -1033,24 +846,24 @@ class LeaveRestart {
     drain_and_check(dut_);
     dut_.on_cycle = nullptr;
 
-    // Chain records: 8 to 17 summed with the upstream records, the standalone pictures their
-    // own statistics. The record of 17 leaves after the apply, so its restart bit is clear.
+    // Chain records: 8 to 17 summed with the upstream records, 17 flagged, the standalone
+    // pictures their own statistics
     memc::Model& model = *dut_.model;
     for (unsigned pic = 1; pic < model.captured(); ++pic) {
       memc::PicStats expected = model.stats(pic);
       if (pic <= flagged_index) expected = memc::add_stats(expected, sent[pic]);
       expected.pic = model.number_of(pic);
-      check(dut_.link_records[pic] == memc::pack_link_stats(expected, false), "%s: chain record "
-            "of picture %u differs from the %s (restart bit %d)", what_, expected.pic,
+      check(dut_.link_records[pic] == memc::pack_link_stats(expected, pic == flagged_index),
+            "%s: chain record of picture %u differs from the %s (restart bit %d)", what_,
+            expected.pic,
             pic <= flagged_index ? "sum of the own and the upstream statistics"
                                  : "own statistics",
             record_restart(dut_.link_records[pic]));
     }
 
-    // At the ports: the apply for d + 8, no restart after the start-up one, and the decisions
-    // of 16 and 17 but of no standalone picture
+    // At the ports: the apply for d + 8, restart 25 after the flagged record of 17, and no
+    // decision of 17 or of a standalone picture
     unsigned applies = 0, restarts = 0;
-    bool sixteen = false, seventeen = false;
     for (size_t i = 0; i < dut_.link_decisions.size(); ++i) {
       const memc::Decision& d = dut_.link_decisions[i];
       if (is_apply(d)) {
@@ -1061,24 +874,23 @@ class LeaveRestart {
         ++applies;
       }
       if (is_restart(d)) {
-        check(restarts == 0, "%s: restart %u sent after the start-up one, the restart bit of 17 "
-              "reached the former leader after its apply", what_, d.pic);
+        check(restarts == 0 || (d.pic == kOwed + 1 + kRestartGap && i >= decisions_at_17),
+              "%s: restart %u sent, after the start-up one only restart %u after the flagged "
+              "record of 17 is expected", what_, d.pic, kOwed + 1 + kRestartGap);
         ++restarts;
       }
       if (!is_decision(d)) continue;
-      check(memc::pic_before(d.pic, kApplyAt), "%s: decision of %u on link_decision_o, a "
-            "picture captured standalone", what_, d.pic);
-      sixteen = sixteen || d.pic == kOwed;
-      seventeen = seventeen || d.pic == kOwed + 1;
+      check(memc::pic_before(d.pic, kOwed + 1), "%s: decision of %u on link_decision_o, a "
+            "picture settled by the restart or captured standalone", what_, d.pic);
     }
     check(applies == 1, "%s: %u applies on link_decision_o", what_, applies);
-    check(sixteen && seventeen, "%s: the decision of %s never left on link_decision_o", what_,
-          sixteen ? "17" : "16");
+    check(restarts == 2, "%s: %u restarts on link_decision_o, the start-up one and one for the "
+          "flagged record of 17 expected", what_, restarts);
   }
 
   // Pictures 16 and 17 decided as video and output, 18 on with its predecessor unless the
-  // restart came before it. As follower the restart settles 16 and 17, and as former leader
-  // they take the decisions it sent.
+  // restart came before it. The restart settles what is still owed, as follower 16 and 17,
+  // as former leader 17.
   void check_owed() {
     memc::Model& model = *dut_.model;
     for (unsigned pic = index_of(kOwed); pic < kFirstStandalone; ++pic) {
@@ -1098,12 +910,11 @@ class LeaveRestart {
             "(model: %u restarts, %u settles, picture %u)", what_, kOwed + kRestartGap,
             model.restarts(), model.settles(), model.number_of(first));
     } else {
-      const unsigned settles = leads() ? 0 : 1;
-      check(model.restarts() == 1 && model.settles() == settles &&
+      check(model.restarts() == 1 && model.settles() == 1 &&
                 model.number_of(first) == kApplyAt && model.has_predecessor(first),
-            "%s: 18 must keep its number and predecessor after %u settles (model: %u restarts, "
-            "%u settles, picture %u)", what_, settles, model.restarts(), model.settles(),
-            model.number_of(first));
+            "%s: 18 must keep its number and predecessor after the restart that settles 17 "
+            "(model: %u restarts, %u settles, picture %u)", what_, model.restarts(),
+            model.settles(), model.number_of(first));
     }
     bool owed_first = false, owed_second = false;
     for (const memc::OutPicture& out : dut_.outputs) {

@@ -44,6 +44,7 @@ MEMC_CHAIN_TEST(link_reset_err, 4040) {
   const uint16_t unsent = link.stats[1].empty() ? 0 : uint16_t(link.stats[1].back().pic() + 1);
   bench.reset_instance(1, 8);
   bring_up(dut);
+  from.decisions[1] = link.decisions[1].size();  // past its reset record
   bench.run_until([&] {
     for (size_t n = from.stats[0]; n < link.stats[0].size(); ++n)
       if (link.stats[0][n].pic() == interrupted) return true;
