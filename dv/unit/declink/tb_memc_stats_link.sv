@@ -370,6 +370,63 @@ module tb_memc_stats_link;
     expect_errors(what, 0);
   endtask
 
+  // Upstream runs the whole window ahead. The records of 16 to 23, the next
+  // eight pictures to send, are all held and each is summed with its own
+  // record without an error.
+  task automatic full_window();
+    reset_dut();
+    stripe_mode = 1'b1;
+    restart(16);
+    for (int n = 16; n < 24; n++) upstream(pic_t'(n), 1'b0);
+    wait_cycles(4);
+    for (int n = 16; n < 24; n++) own(pic_t'(n), 1'b1);
+    wait_cycles(4);
+    expect_sent("full window", '{summed(16, 0), summed(17, 0), summed(18, 0), summed(19, 0),
+                                 summed(20, 0), summed(21, 0), summed(22, 0), summed(23, 0)});
+    expect_errors("full window", 0);
+  endtask
+
+  // Left at 17 with 15 and 16 owed and unsent, the next eight pictures to send
+  // after the settle are 17 to 24. An upstream record of one of them, in the
+  // settle cycle (at_settle) or before the record of 17 is sent, is held
+  // without an error, and one of 25 is dropped with an error.
+  task automatic settle_window(pic_t pic, bit at_settle);
+    string what = $sformatf("settle window %0d%s", pic, at_settle ? " at the settle" : " after the settle");
+    reset_dut();
+    stripe_mode = 1'b1;
+    restart(14);
+    own(14, 1'b1);
+    upstream(14, 1'b0);
+    own(15, 1'b1);
+    @(negedge clk);
+    stripe_mode = 1'b0;
+    owes = 1'b1;
+    own(16, 1'b1);
+    wait_cycles(4);
+    @(negedge clk);
+    settle_valid = 1'b1;
+    settle_pic = 17;
+    if (at_settle) begin
+      link_stats_valid_i = 1'b1;
+      link_stats_i = '0;
+      link_stats_i.stats.pic = pic;
+      link_stats_i.stats.prev_valid = 1'b1;
+      link_stats_i.stats.sad_prev = up_sad(pic);
+      link_stats_i.stats.hist[3] = 24'd64;
+    end
+    @(negedge clk);
+    settle_valid = 1'b0;
+    link_stats_valid_i = 1'b0;
+    owes = 1'b0;
+    if (!at_settle) upstream(pic, 1'b0);
+    wait_cycles(2);
+    own(17, 1'b0);
+    own(18, 1'b0);
+    wait_cycles(4);
+    expect_sent(what, '{summed(14, 0), alone(17, 0), alone(18, 0)});
+    expect_errors(what, pic == 25 ? 1 : 0);
+  endtask
+
   // A flagged own record of 8 goes without its upstream record. The upstream
   // record of 8 that comes later, while the record of 9 waits, is for no
   // picture still to be sent, so it is dropped with an error.
@@ -434,8 +491,13 @@ module tb_memc_stats_link;
     reset_record_not_kept(1'b1);
     settle_meets_upstream(17);
     settle_meets_upstream(20);
-    if (reset_records != 13) fail($sformatf("%0d reset records sent after 13 resets", reset_records));
-    $display("METRIC: stats link cases 13, %0d cycles, reset records sent %0d", cycle, reset_records);
+    full_window();
+    settle_window(24, 1'b1);
+    settle_window(25, 1'b1);
+    settle_window(24, 1'b0);
+    settle_window(25, 1'b0);
+    if (reset_records != 18) fail($sformatf("%0d reset records sent after 18 resets", reset_records));
+    $display("METRIC: stats link cases 18, %0d cycles, reset records sent %0d", cycle, reset_records);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
