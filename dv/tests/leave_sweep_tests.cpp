@@ -462,13 +462,31 @@ class Sweep {
                 "the restart bit", i, seen.pic());
         }
         check(memc::pack_link_stats(expected, false) == seen.bits, "instance %d record of picture "
-              "%u (%s) at edge %" PRIu64 " differs from the %s", i, seen.pic(),
+              "%u (%s) at edge %" PRIu64 " differs from the %s%s", i, seen.pic(),
               s.stripe_mode ? "stripe mode" : "standalone", seen.cycle,
-              s.stripe_mode && !s.chain_first ? "sum with the upstream record" : "own statistics");
+              s.stripe_mode && !s.chain_first ? "sum with the upstream record" : "own statistics",
+              s.stripe_mode ? "" : summed_note(i, seen, expected).c_str());
         ++checked;
       }
     }
     return checked;
+  }
+
+  // Tells whether a standalone record that failed holds the upstream record of its picture
+  std::string summed_note(int i, const StatsSeen& seen, const memc::PicStats& own) {
+    if (i == 0) return "";
+    const StatsSeen* upstream = nullptr;
+    for (const StatsSeen& before : link.stats[i - 1])
+      if (before.cycle < seen.cycle && before.pic() == seen.pic() && !is_reset_stats(before))
+        upstream = &before;
+    if (!upstream) return ", and no record of it came from upstream before";
+    memc::PicStats sum = memc::add_stats(memc::unpack_link_stats(upstream->bits), own);
+    sum.pic = uint16_t(seen.pic());
+    char text[160];
+    snprintf(text, sizeof text, ", and %s the sum with the upstream record of edge %" PRIu64,
+             memc::pack_link_stats(sum, false) == seen.bits ? "equals" : "differs from",
+             upstream->cycle);
+    return text;
   }
 
   // Every picture of the last stripe sequence decided, and alike in every instance that
