@@ -144,6 +144,7 @@ class Sweep {
   LinkMonitor::Mark at_leader_commit{}, at_apply{};
   uint64_t reset_cycle = 0;
   uint16_t apply_pic = 0;
+  bool apply_sent = false;
   std::string met;  // what the reset met
   unsigned decisions_before_reset = 0;
 
@@ -352,6 +353,7 @@ class Sweep {
     check(dut(3).commit(standalone[3]) == 0, "leader standalone settings refused");
     const DecisionSeen* apply = wait_apply(at_leader_commit);
     apply_pic = apply->record.apply_pic;
+    apply_sent = true;
     at_apply = link.mark();
     note("seed %" PRIu64 ": apply for picture %u sent at edge %" PRIu64, draw.seed, apply_pic,
          apply->cycle);
@@ -548,8 +550,8 @@ class Sweep {
 void run_case(Bench& bench, uint64_t seed) {
   const Draw draw = draw_case(seed);
   note("case seed %" PRIu64 ": %s", seed, draw.describe().c_str());
+  Sweep sweep(bench, draw);
   try {
-    Sweep sweep(bench, draw);
     sweep.start();
     sweep.leave();
     if (draw.moment == Moment::AfterApply) sweep.reset_after_apply();
@@ -569,6 +571,20 @@ void run_case(Bench& bench, uint64_t seed) {
          PRIu64, seed, sweep.apply_pic, sweep.decisions_before_reset, restarts, records, compared,
          cuts, splits, outputs, bench.cycle());
   } catch (const Failure& failure) {
+    for (int i = 0; i < 4; ++i)
+      note("seed %" PRIu64 ": instance %d at the failure, %u of %u output pictures seen, %s",
+           seed, i, bench.dut(i).sink.pictures_seen(), bench.dut(i).sink.pictures_expected(),
+           bench.dut(i).sink.waiting_for().c_str());
+
+    // The records sent so far often show the cause of a wrong output
+    if (sweep.apply_sent) {
+      try {
+        note("seed %" PRIu64 ": %u records since the leader's commit as expected so far", seed,
+             sweep.check_records());
+      } catch (const Failure& also) {
+        note("seed %" PRIu64 ": records so far: %s", seed, also.what());
+      }
+    }
     fail("case seed %" PRIu64 " (replay with +seed=%" PRIu64 " +cases=1): %s", seed, seed,
          failure.what());
   }
