@@ -322,7 +322,6 @@ class Sweep {
     const int r = draw.reset;
     if (draw.moment == Moment::BeforeApply) {
       bench.run(draw.delay);
-      const LinkMonitor::Mark from = link.mark();
       reset_instance();
       check(dut(r).commit(stripe[r]) == 0, "instance %d stripe settings refused after its reset",
             r);
@@ -331,18 +330,11 @@ class Sweep {
         if (i != r) behind = std::min(behind, pictures_started(model(i)));
       schedule(r, draw.pictures + 1, draw.pictures + 3 - std::min(behind, draw.pictures),
                bench.cycle());
-      // A restart counts once the instance has sent a picture record, which it does only
-      // after its commit has put it into stripe mode. Before that it is standalone and
-      // ignores restarts.
-      bench.run_until([&] {
-        const StatsSeen* first = nullptr;
-        for (size_t k = from.stats[r]; k < link.stats[r].size() && !first; ++k)
-          if (!is_reset_stats(link.stats[r][k])) first = &link.stats[r][k];
-        for (size_t k = from.decisions[3]; first && k < link.decisions[3].size(); ++k)
-          if (is_restart(link.decisions[3][k].record) && link.decisions[3][k].cycle > first->cycle)
-            return true;
-        return false;
-      }, "restart after the first record of the reset instance");
+      // The restart that the reset record brings is often taken already, once the commit
+      // has applied at the first picture and before the record of that picture leaves, so
+      // wait for the restart the model takes rather than for one after a record
+      bench.run_until([&] { return model(r).restarts() > 0; },
+                      "restart taken by the reset instance in stripe mode");
       bench.run(32);
       if (r != 3)
         check(dut(r).commit(standalone[r]) == 0, "instance %d standalone settings refused", r);
