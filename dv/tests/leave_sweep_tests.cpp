@@ -47,6 +47,8 @@ struct Draw {
   int fault_instance = 0;
   unsigned fault_picture = 0;
   int cut_picture = -1;  // first picture of the second scene
+  int aim = -1;          // instance whose next start of picture the reset is aimed at
+  int aim_offset = 0;    // cycles from that start of picture to the leader's reset record
 
   std::string describe() const {
     char text[512];
@@ -77,6 +79,15 @@ struct Draw {
     }
     if (cut_picture >= 0) {
       snprintf(text, sizeof text, ", second scene from picture %d", cut_picture);
+      all += text;
+    }
+    if (aim >= 0 && reset == 3) {
+      snprintf(text, sizeof text, ", then the reset record aimed %d cycles after the next start "
+               "of picture of instance %d", aim_offset, aim);
+      all += text;
+    } else if (aim >= 0) {
+      snprintf(text, sizeof text, ", then reset %d cycles after its next start of picture",
+               aim_offset);
       all += text;
     }
     return all;
@@ -112,6 +123,17 @@ Draw draw_case(uint64_t seed) {
   }
   if (rng.chance(0.6)) d.cut_picture = int(d.leave_after + rng.below(10));
 
+  // Drawn last, so that a case without an aim keeps its stimulus
+  if (d.moment == Moment::AfterApply && rng.chance(d.reset == 3 ? 0.6 : 0.3)) {
+    d.aim = d.reset == 3 ? int(rng.below(3)) : d.reset;
+    if (d.reset != 3)
+      d.aim_offset = int(rng.below(8));
+    else if (rng.chance(0.5))
+      d.aim_offset = int(rng.below(16)) - 3;
+    else
+      d.aim_offset = int(rng.below(51)) - 10;
+  }
+
   // A reset before the apply brings another restart and its eight pictures before m
   if (d.moment == Moment::BeforeApply) d.pictures += 8;
   return d;
@@ -142,17 +164,28 @@ class Sweep {
   memc::Settings stripe[4], standalone[4];
   std::vector<Image> whole;
   LinkMonitor::Mark at_leader_commit{}, at_apply{};
-  uint64_t reset_cycle = 0;
+  uint64_t reset_cycle = 0, reset_start = 0;  // release done, reset asserted
   uint16_t apply_pic = 0;
   bool apply_sent = false;
   std::string met;  // what the reset met
   unsigned decisions_before_reset = 0;
+  unsigned link_judged = 0;  // upstream records the reset instance had to drop with LINK
+
+  // Positions the case reached, tallied over the sweep
+  std::vector<std::string> reached;
+
+  // Cycles in which a start-of-picture beat waited on each input
+  struct Span {
+    uint64_t first, last;
+  };
+  std::vector<Span> sop_waiting[4];
 
   struct Due {
     uint64_t cycle;
     std::vector<memc::Beat> beats;
   };
   std::deque<Due> due[4];
+  uint64_t paused_until[4] = {};
 
   Instance& dut(int i) { return bench.dut(i); }
   memc::Model& model(int i) { return *bench.dut(i).model; }
@@ -194,11 +227,32 @@ class Sweep {
       due[i].push_back({start + uint64_t(n) * draw.period[i], beats_of(i, first + n)});
   }
 
+  // The aimed instance gets one picture at a time, so that its next one is still due when
+  // the reset is aimed
   void pump(int i) {
+    if (bench.cycle() < paused_until[i]) return;
     while (!due[i].empty() && due[i].front().cycle <= bench.cycle()) {
+      if (i == draw.aim && !dut(i).source.empty()) return;
       dut(i).send_beats(due[i].front().beats);
       due[i].pop_front();
     }
+  }
+
+  void watch_sop(int i, uint64_t cycle) {
+    if (!dut(i).source.presenting_sop()) return;
+    std::vector<Span>& spans = sop_waiting[i];
+    if (!spans.empty() && spans.back().last + 1 >= cycle)
+      spans.back().last = cycle;
+    else
+      spans.push_back({cycle, cycle});
+  }
+
+  // The beat was presented before the cycle and not yet taken in the one before it, which is
+  // the last one watched when the cycle is the current one
+  bool sop_held(int i, uint64_t cycle) const {
+    for (const Span& span : sop_waiting[i])
+      if (span.first < cycle && cycle <= span.last + 1) return true;
+    return false;
   }
 
   bool input_done() const {
@@ -257,6 +311,7 @@ class Sweep {
       auto monitor = dut(i).on_cycle;
       dut(i).on_cycle = [this, monitor, i](uint64_t cycle) {
         if (monitor) monitor(cycle);
+        watch_sop(i, cycle);
         pump(i);
       };
       schedule(i, 1, draw.pictures, bench.cycle() + draw.lag[i]);
@@ -273,11 +328,69 @@ class Sweep {
       note("seed %" PRIu64 ": instance %d reset at edge %" PRIu64 ", %zu decisions after the "
            "apply; %s", draw.seed, r, bench.cycle(),
            link.count_decisions(at_apply, 3, is_decision), met.c_str());
+    classify_reset();
+    reset_start = bench.cycle();
     due[r].clear();
     bench.reset_instance(r, 8);
     reset_cycle = bench.cycle();
     bring_up(dut(r));
     traffic(dut(r), draw.valid[r], draw.ready[r], 60, 40);
+  }
+
+  // REACH
+  void classify_reset() {
+    const int r = draw.reset;
+    const char* role = r == 3 ? "leader" : r == 0 ? "first instance" : "middle instance";
+    const bool before = draw.moment == Moment::BeforeApply;
+    reached.push_back(std::string("reset of the ") + role + (before ? " before" : " after") +
+                      " the apply");
+    if (sop_held(r, bench.cycle()))
+      reached.push_back("reset while its own start of picture waited");
+    if (before) return;
+
+    const memc::Model& m = model(r);
+    const unsigned started = pictures_started(m);
+    if (started && m.settings_of(started - 1).stripe_mode)
+      reached.push_back("reset instance still in stripe mode with the apply held");
+    else
+      reached.push_back(m.owes_decisions() ? "reset instance applied the set and owed decisions"
+                                           : "reset instance applied the set and owed nothing");
+
+    const size_t sent = link.count_decisions(at_apply, 3, is_decision);
+    reached.push_back(sent >= kAllOwed ? std::string("every owed decision sent before the reset")
+                                       : std::to_string(sent) + " of 8 owed decisions sent "
+                                         "before the reset");
+    if (r == 3)
+      for (int i = 0; i < 3; ++i) {
+        const memc::Model& other = model(i);
+        const unsigned count = pictures_started(other);
+        if (count && other.settings_of(count - 1).stripe_mode)
+          reached.push_back("leader reset while another instance held the apply in stripe mode");
+        else if (other.owes_decisions())
+          reached.push_back("leader reset while another instance owed decisions");
+      }
+    reached.push_back(draw.fresh ? "pictures after the reset" : "no picture after the reset");
+  }
+
+  // The leader's reset record, or the first restart after a follower's reset, offered while a
+  // start of picture waited on another input
+  void classify_arrival() {
+    if (draw.moment != Moment::AfterApply) return;
+    const int r = draw.reset;
+    for (const DecisionSeen& seen : link.decisions[3]) {
+      if (seen.cycle <= reset_start) continue;
+      const bool wanted = r == 3 ? is_reset(seen.record) : is_restart(seen.record);
+      if (!wanted) continue;
+      for (int i = 0; i < 4; ++i)
+        if (i != r && sop_held(i, seen.cycle + 2)) {
+          reached.push_back(r == 3 ? "leader's reset record offered while a start of picture "
+                                     "waited"
+                                   : "restart after a follower's reset offered while a start of "
+                                     "picture waited");
+          return;
+        }
+      return;
+    }
   }
 
   const DecisionSeen* wait_apply(const LinkMonitor::Mark& from) {
@@ -359,12 +472,36 @@ class Sweep {
              input_done();
     }, "the moment of the reset");
     bench.run(draw.delay);
+    if (draw.aim >= 0) aim_reset();
     decisions_before_reset = decisions();
     reset_instance();
     const int r = draw.reset;
     check(dut(r).commit(standalone[r]) == 0, "instance %d standalone settings refused after its "
           "reset", r);
     schedule(r, draw.pictures + 1, draw.fresh, bench.cycle() + draw.lag[r] / 4);
+  }
+
+  // The next picture of the aimed instance is held back until its input is idle. A follower
+  // is then reset offset cycles after that start of picture is presented. The leader's reset
+  // record is offered kRecordDelay cycles after the reset, so the reset or the release of the
+  // picture waits until the record lands offset cycles after the presentation.
+  static constexpr int kRecordDelay = 8 + int(Bench::kResetRelease) + 1;
+
+  void aim_reset() {
+    const int j = draw.aim;
+    if (due[j].empty()) return;
+    paused_until[j] = UINT64_MAX;
+    bench.run_until([&] { return dut(j).source.empty(); }, "input of the aimed instance idle");
+    if (draw.reset != 3) {
+      paused_until[j] = 0;
+      bench.run_until([&] { return dut(j).source.presenting_sop(); },
+                      "start of picture of the aimed instance");
+      bench.run(unsigned(draw.aim_offset));
+      return;
+    }
+    const int wait = draw.aim_offset + 1 - kRecordDelay;
+    paused_until[j] = bench.cycle() + unsigned(std::max(0, -wait));
+    bench.run(unsigned(std::max(0, wait)));
   }
 
   void finish() {
@@ -418,20 +555,39 @@ class Sweep {
       else
         check(!counted || (err & reg::kErrLink), "instance %d: ERR_STATUS 0x%x, the model counts "
               "%u errors on the decision link", i, err, instance.model->link_errors());
+      if (link_due(i)) {
+        ++link_judged;
+        check(err & reg::kErrLink, "instance %d: ERR_STATUS 0x%x, LINK clear after its upstream "
+              "neighbour sent a record outside the eight pictures it could still send", i, err);
+      }
       const uint32_t status = instance.read(reg::kStatus);
       check(bool(status & reg::kStatusPending) == captures_nothing(i), "instance %d STATUS 0x%x at "
             "the end", i, status);
     }
   }
 
+  // A follower reset after the apply is standalone and numbers from 0 again, so an upstream
+  // record for a picture past the eight after the last it captured is outside the pictures it
+  // has still to send, and dropped with LINK.
+  bool link_due(int i) {
+    if (draw.moment != Moment::AfterApply || i != draw.reset || i == 0) return false;
+    const unsigned last = model(i).captured() + 7;
+    for (const StatsSeen& seen : link.stats[i - 1]) {
+      if (seen.cycle <= dut(i).reset_record_cycle() + 1 || is_reset_stats(seen)) continue;
+      if (seen.pic() > last && seen.pic() < 0x8000) return true;
+    }
+    return false;
+  }
+
   // Records from the leader's commit on, reset records aside. Standalone ones are the own
   // statistics without the restart bit. Unflagged ones of pictures captured in stripe mode
   // are the sum with the record of the same picture last received from upstream. Flagged
   // ones may leave without that record and are not summed.
-  unsigned check_records() {
+  unsigned check_records(bool complete) {
     unsigned checked = 0;
     for (int i = 0; i < 4; ++i) {
       const memc::Model& m = model(i);
+      std::vector<uint16_t> sent_standalone;
       for (size_t k = at_leader_commit.stats[i]; k < link.stats[i].size(); ++k) {
         const StatsSeen& seen = link.stats[i][k];
         if ((i == draw.reset && seen.cycle <= reset_cycle) || is_reset_stats(seen)) continue;
@@ -454,6 +610,7 @@ class Sweep {
         } else {
           check(!seen.restart(), "instance %d record of picture %u, captured standalone, carries "
                 "the restart bit", i, seen.pic());
+          sent_standalone.push_back(uint16_t(seen.pic()));
         }
         check(memc::pack_link_stats(expected, false) == seen.bits, "instance %d record of picture "
               "%u (%s) at edge %" PRIu64 " differs from the %s%s", i, seen.pic(),
@@ -462,8 +619,25 @@ class Sweep {
               s.stripe_mode ? "" : summed_note(i, seen, expected).c_str());
         ++checked;
       }
+      if (complete) check_standalone_sent(i, sent_standalone);
     }
     return checked;
+  }
+
+  // Every picture captured standalone sent its record once, in capture order
+  void check_standalone_sent(int i, const std::vector<uint16_t>& sent) {
+    const memc::Model& m = model(i);
+    std::vector<uint16_t> captured;
+    for (unsigned pic = 0; pic < m.captured(); ++pic)
+      if (!m.settings_of(pic).stripe_mode) captured.push_back(m.number_of(pic));
+    if (sent == captured) return;
+    auto list = [](const std::vector<uint16_t>& numbers) {
+      std::string text;
+      for (uint16_t number : numbers) text += " " + std::to_string(number);
+      return numbers.empty() ? std::string(" none") : text;
+    };
+    fail("instance %d sent the records of pictures%s, and captured pictures%s standalone", i,
+         list(sent).c_str(), list(captured).c_str());
   }
 
   // Tells whether a standalone record that failed holds the upstream record of its picture
@@ -539,19 +713,62 @@ class Sweep {
   }
 };
 
-void run_case(Bench& bench, uint64_t seed) {
+// Positions of the reset that leave_sweep_long must reach
+const char* const kPositions[] = {
+    "reset of the leader before the apply",
+    "reset of the first instance before the apply",
+    "reset of the middle instance before the apply",
+    "reset of the leader after the apply",
+    "reset of the first instance after the apply",
+    "reset of the middle instance after the apply",
+    "reset while its own start of picture waited",
+    "reset instance still in stripe mode with the apply held",
+    "reset instance applied the set and owed decisions",
+    "reset instance applied the set and owed nothing",
+    "0 of 8 owed decisions sent before the reset",
+    "1 of 8 owed decisions sent before the reset",
+    "2 of 8 owed decisions sent before the reset",
+    "3 of 8 owed decisions sent before the reset",
+    "4 of 8 owed decisions sent before the reset",
+    "5 of 8 owed decisions sent before the reset",
+    "6 of 8 owed decisions sent before the reset",
+    "7 of 8 owed decisions sent before the reset",
+    "every owed decision sent before the reset",
+    "leader reset while another instance held the apply in stripe mode",
+    "leader reset while another instance owed decisions",
+    "leader's reset record offered while a start of picture waited",
+    "restart after a follower's reset offered while a start of picture waited",
+    "pictures after the reset",
+    "no picture after the reset",
+};
+
+using Tally = std::map<std::string, unsigned>;
+
+void run_case(Bench& bench, uint64_t seed, Tally& tally) {
   const Draw draw = draw_case(seed);
   note("case seed %" PRIu64 ": %s", seed, draw.describe().c_str());
   Sweep sweep(bench, draw);
+  auto count_reached = [&] {
+    std::sort(sweep.reached.begin(), sweep.reached.end());
+    sweep.reached.erase(std::unique(sweep.reached.begin(), sweep.reached.end()),
+                        sweep.reached.end());
+    std::string all;
+    for (const std::string& position : sweep.reached) {
+      ++tally[position];
+      all += (all.empty() ? "" : "; ") + position;
+    }
+    note("seed %" PRIu64 " reached: %s", seed, all.c_str());
+  };
   try {
     sweep.start();
     sweep.leave();
     if (draw.moment == Moment::AfterApply) sweep.reset_after_apply();
     sweep.finish();
+    sweep.classify_arrival();
 
     sweep.check_modes();
     sweep.check_errors();
-    const unsigned records = sweep.check_records();
+    const unsigned records = sweep.check_records(true);
     unsigned cuts = 0, splits = 0;
     const unsigned compared = sweep.check_alike(cuts, splits);
     unsigned outputs = 0;
@@ -559,10 +776,13 @@ void run_case(Bench& bench, uint64_t seed) {
     const unsigned restarts = unsigned(sweep.link.count_decisions(sweep.at_apply, 3, is_restart));
     note("seed %" PRIu64 ": apply_pic %u, %u decisions after the apply before the reset, %u "
          "restarts after the apply, %u records checked, %u stripe pictures compared across "
-         "instances (%u cuts, %u known splits), %u outputs against the models, done at cycle %"
-         PRIu64, seed, sweep.apply_pic, sweep.decisions_before_reset, restarts, records, compared,
-         cuts, splits, outputs, bench.cycle());
+         "instances (%u cuts, %u known splits), %u outputs against the models, %u LINK of the "
+         "reset instance judged, done at cycle %" PRIu64, seed, sweep.apply_pic,
+         sweep.decisions_before_reset, restarts, records, compared, cuts, splits, outputs,
+         sweep.link_judged, bench.cycle());
+    count_reached();
   } catch (const Failure& failure) {
+    count_reached();
     for (int i = 0; i < 4; ++i)
       note("seed %" PRIu64 ": instance %d at the failure, %u of %u output pictures seen, %s",
            seed, i, bench.dut(i).sink.pictures_seen(), bench.dut(i).sink.pictures_expected(),
@@ -572,19 +792,50 @@ void run_case(Bench& bench, uint64_t seed) {
     if (sweep.apply_sent) {
       try {
         note("seed %" PRIu64 ": %u records since the leader's commit as expected so far", seed,
-             sweep.check_records());
+             sweep.check_records(false));
       } catch (const Failure& also) {
         note("seed %" PRIu64 ": records so far: %s", seed, also.what());
       }
     }
-    fail("case seed %" PRIu64 " (replay with +seed=%" PRIu64 " +cases=1): %s", seed, seed,
-         failure.what());
+    fail("case seed %" PRIu64 " (replay with +seed=%" PRIu64 " +cases=1, or +seed=%" PRIu64
+         " +cases=2 when it passes alone): %s", seed, seed, seed - 1, failure.what());
   }
 }
 
-void run_sweep(Bench& bench, unsigned cases) {
+// A failed case does not stop the sweep, so that one run names every failing seed. The
+// next case starts from a reset of all four instances, but what a reset leaves, such as the
+// memories of the design and the contents of the DRAM models, carries over, so a case can pass
+// alone and fail after another. With reach set, a run of every case fails when a position of
+// kPositions was never reached.
+void run_sweep(Bench& bench, unsigned cases, bool reach) {
   const unsigned count = unsigned(std::stoul(bench.option("cases", std::to_string(cases))));
-  for (unsigned n = 0; n < count; ++n) run_case(bench, bench.seed() + n);
+  std::string failed;
+  unsigned failures = 0;
+  Tally tally;
+  for (unsigned n = 0; n < count; ++n) {
+    const uint64_t seed = bench.seed() + n;
+    try {
+      run_case(bench, seed, tally);
+    } catch (const Failure& failure) {
+      note("FAILED %s", failure.what());
+      failed += " " + std::to_string(seed);
+      ++failures;
+    } catch (const std::exception& error) {
+      note("FAILED case seed %" PRIu64 " (replay with +seed=%" PRIu64 " +cases=1): harness or "
+           "model exception at cycle %" PRIu64 ": %s", seed, seed, bench.cycle(), error.what());
+      failed += " " + std::to_string(seed);
+      ++failures;
+    }
+  }
+
+  std::string missed;
+  for (const char* position : kPositions) {
+    note("reached %3u times: %s", tally[position], position);
+    if (!tally[position]) missed += std::string(missed.empty() ? "" : ", ") + position;
+  }
+  check(failures == 0, "%u of %u cases failed, seeds%s", failures, count, failed.c_str());
+  check(!reach || count < cases || missed.empty(), "%u cases never reached: %s", count,
+        missed.c_str());
   note("%u cases passed, seeds %" PRIu64 " to %" PRIu64, count, bench.seed(),
        bench.seed() + count - 1);
 }
@@ -593,6 +844,6 @@ void run_sweep(Bench& bench, unsigned cases) {
 
 // Four instances leave stripe mode while one of them is reset, each case drawn from its
 // own seed. A failing case is run alone with +seed=N +cases=1.
-MEMC_CHAIN_TEST(leave_sweep, 9345) { run_sweep(bench, 5); }
+MEMC_CHAIN_TEST(leave_sweep, 9345) { run_sweep(bench, 5, false); }
 
-MEMC_CHAIN_TEST(leave_sweep_long, 20000) { run_sweep(bench, 200); }
+MEMC_CHAIN_TEST(leave_sweep_long, 20000) { run_sweep(bench, 200, true); }
