@@ -2273,6 +2273,15 @@ One rule of the model differs from Receiving: a restart keeps the decisions queu
 
 The model takes the detector and the buffer bound as given, takes the records of a reset follower's new numbering as never matching a picture the leader waits for, starts no standalone picture after *m* and has no commit that keeps stripe mode. With one follower it has no instance in the middle of the chain to pass a bit on, and no second instance to compare with when a follower settles on a reset record. A follower reset between the leaving commit and the apply is taken as committed standalone, and the leader is then not followed further. The model sends no apply while one is held, so it does not check that an apply replaces a held one, and it does not check that all instances apply a set at the same picture.
 
+The endpoint itself is checked in SymbiYosys (``formal/declink/memc_dec_link_leave.sby``). One ``memc_dec_link`` is wired to a small sequencer that applies sets, so that stripe mode is entered and left, either as a follower of a leader whose records are left free or with ``link_decision_o`` wired back to its own input. Picture numbers are narrowed to 7 bits and each queue holds two entries. The checks are:
+
+- decisions are offered in picture order from the sequencer's next decision;
+- a restart or a reset record settles the owed pictures, with the queued decisions first and then video without a cut, and video is made up only for started pictures and never for *m* or later;
+- ``owes`` falls two cycles after a reset record that settles, and from the third cycle after a settle the sequencer finds a decision for every settled picture;
+- the endpoint's own assertions on the settle and the reset record hold.
+
+They hold from reset for 17 cycles as a follower and 20 cycles wired to itself, and covers reach a reset record settling owed pictures at cycle 13 and a former leader's restart at cycle 18. k-induction at depth 4 proves every assertion of the endpoint and the checks of order, ``owes``, the settled pulse, the reset record and the link payload without bound. The checks of kept and video decisions, of the decisions offered after a settle and of the former leader's restart are bounded only. The same checks run in the simulator on random traffic. The harness's leader may send decisions of pictures the follower has not started, so it does not check that standalone decisions from *m* on come only from the own detector.
+
 The link has these limits:
 
 - The four instances count the same input pictures after a restart only when the restart reaches all four while each is inside the same input picture. A restart that arrives between the starts of one picture in two instances leaves them one picture apart without an error.
