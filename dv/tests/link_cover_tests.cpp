@@ -523,9 +523,13 @@ void apply_case(Bench& bench, unsigned index, std::optional<unsigned> delay) {
     bench.run_until([&] { return leader.reset_record_sent(); }, "leader's reset record");
     bench.run_until([&] { return starts() > index_of(13); }, "start of picture 13");
     bench.run(200);
+    first_standalone = index_of(dut.model->settings_of(index_of(13)).stripe_mode ? 14 : 13);
+    const bool pending = dut.read(reg::kStatus) & reg::kStatusPending;
+    check(pending == (first_standalone != index_of(13)), "%s: STATUS.PENDING %s after the start "
+          "of 13, the model applies the set with %u", what, pending ? "set" : "clear",
+          first_standalone + 7);
     send(14);
     bench.run_until([&] { return starts() > index_of(14); }, "start of picture 14");
-    first_standalone = index_of(dut.model->settings_of(index_of(13)).stripe_mode ? 14 : 13);
     send(15);
   } else {
     for (unsigned number = 12; number <= kThirdRestart; ++number) send(number);
