@@ -69,6 +69,10 @@ module memc_fcov_dec_link
   // RESTARTS AFTER STRIPE MODE
   cover_link_settle_restart :
   cover property (@(posedge clk) disable iff (!rst_n) settle && owing);
+  cover_link_settle_restart_offered :
+  cover property (@(posedge clk) disable iff (!rst_n) settle && owing && mode_left);
+  cover_link_former_leader_restart_at_apply :
+  cover property (@(posedge clk) disable iff (!rst_n) restart_take && mode_left);
   cover_link_former_leader_restart_owing :
   cover property (@(posedge clk) disable iff (!rst_n) restart_take && left_now && !mode_left);
   cover_link_former_leader_restart_sent :

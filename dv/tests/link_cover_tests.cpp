@@ -566,6 +566,159 @@ void apply_case(Bench& bench, unsigned index, std::optional<unsigned> delay) {
        dut.model->number_of(first_standalone), dut.sink.pictures_seen());
 }
 
+// FLAGGED RECORD AT THE APPLY OF A FORMER LEADER
+// The instance leads a chain and is not first, with its decision output wired to its input,
+// and the harness plays its upstream neighbour. After the start-up restart to 8 a commit
+// clears LINK while 10 is captured with 9 decided, so the instance announces 18 itself. The
+// neighbour sends the records of 8 to 16 40 cycles after the instance has started each of
+// them, and holds that of 17, so the own record of 17 waits. Once 17 has been captured,
+// picture 18 is sent without gaps and the neighbour's record of 17, flagged, comes a given
+// number of cycles later, which places the chain record of 17 before, at or after the apply
+// of the standalone set. The instance must send restart 25 for it, in stripe mode or as the
+// former leader for a picture it owes, and no decision of 17, and the records it sends and
+// the outputs must match the model.
+void flag_at_apply_case(Bench& bench, unsigned index, unsigned offset) {
+  constexpr unsigned kFlagged = 17, kApplyAt = 18, kLastNumber = 22;
+  bench.rng = Rng(bench.seed() * 16 + index);
+  char what[160];
+  snprintf(what, sizeof what, "case %u (flagged record of 17 %u cycles after 18 is sent)", index,
+           offset);
+  note("%s", what);
+  memc::Settings s = link_settings(8, false);
+  s.leader = true;
+
+  Instance& dut = bench.dut();
+  dut.retain = 24;
+  dut.own_records = false;
+  bench.link_models = true;
+  bench.link_loopback = true;
+  bench.check_chain_sums = false;
+  bench.reset();
+  neighbour_reset_record(bench);
+  bring_up(dut);
+  traffic(dut, 0.9, 0.9, 60, 40);
+
+  memc::Model neighbour;
+  neighbour.set_enable(true);
+  check(neighbour.commit(settings(kWidth, kHeight, 60, 120)) == 0, "neighbour settings refused");
+  std::vector<memc::PicStats> upstream;
+  for (unsigned pic = 0; pic <= index_of(kFlagged); ++pic) {
+    if (pic == 1) {
+      neighbour.set_enable(false);  // the start-up restart leaves picture 1 without a predecessor
+      neighbour.set_enable(true);
+    }
+    for (const memc::Beat& beat : picture_beats(pan(kWidth, kHeight, pic, 41)))
+      neighbour.input_beat(beat);
+    upstream.push_back(neighbour.stats(pic));
+  }
+  auto upstream_record = [&](unsigned pic) {
+    memc::PicStats stats = upstream[pic];
+    stats.pic = uint16_t(pic == 0 ? 0 : pic + 7);
+    return memc::pack_link_stats(stats, pic == 0 || pic == index_of(kFlagged));
+  };
+
+  std::deque<std::pair<uint64_t, std::vector<uint8_t>>> due;
+  unsigned played = 0;
+  Starts starts{dut};
+  dut.on_cycle = [&](uint64_t) {
+    for (const unsigned started = starts(); played < started && played < index_of(kFlagged);
+         ++played)
+      due.push_back({bench.cycle() + 40, upstream_record(played)});
+    if (!due.empty() && due.front().first <= bench.cycle()) {
+      bench.drive_link(true, due.front().second);
+      due.pop_front();
+    }
+  };
+  auto send = [&](unsigned number) {
+    dut.send(pan(kWidth, kHeight, number == 0 ? 0 : index_of(number)));
+  };
+  auto decision_sent = [&](unsigned pic) {
+    for (const memc::Decision& d : dut.link_decisions)
+      if (is_decision(d) && d.pic == pic) return true;
+    return false;
+  };
+
+  // Picture 0, the restart to 8, 8 and 9 decided, LINK cleared while 10 is captured
+  check(dut.commit(s) == 0, "%s: stripe settings refused", what);
+  send(0);
+  bench.run_until([&] {
+    return std::any_of(dut.link_decisions.begin(), dut.link_decisions.end(), is_restart);
+  }, "start-up restart");
+  bench.run(32);
+  send(8);
+  send(9);
+  bench.run_until([&] { return decision_sent(9); }, "decision of 9");
+  send(10);
+  bench.run_until([&] { return starts() > index_of(10); }, "start of picture 10");
+  check(dut.commit(without_link(s)) == 0, "%s: standalone settings refused", what);
+
+  // 11 to 17 captured, the own record of 17 waiting, then 18 and the flagged record of 17
+  for (unsigned number = 11; number <= kFlagged; ++number) send(number);
+  bench.run_until([&] { return dut.source.empty() && due.empty(); }, "pictures up to 17");
+  bench.run(800);
+  check(dut.link_records.size() == index_of(kFlagged), "%s: %zu records sent before the "
+        "flagged record of 17, those up to 16 expected", what, dut.link_records.size());
+  dut.source.valid_chance = 1.0;
+  send(kApplyAt);
+  due.push_back({bench.cycle() + offset, upstream_record(index_of(kFlagged))});
+  for (unsigned number = kApplyAt + 1; number <= kLastNumber; ++number) send(number);
+  bench.run_until([&] { return dut.source.empty() && due.empty(); }, "every picture accepted");
+  bench.run_until([&] { return dut.link_records.size() >= dut.model->captured(); },
+                  "records of every picture");
+  dut.set_enable(false);
+  const uint64_t give_up = bench.cycle() + 4000;
+  bench.run_until([&] { return !dut.model->sends_pending() || bench.cycle() > give_up; },
+                  "records the model sends");
+  bench.check_link_sent();
+  drain_and_check(dut);
+  dut.on_cycle = nullptr;
+
+  // The apply of 18, restart 25 after the record of 17, no decision of 17 or later
+  memc::Model& model = *dut.model;
+  unsigned applies = 0, restarts = 0;
+  for (size_t i = 0; i < dut.link_decisions.size(); ++i) {
+    const memc::Decision& d = dut.link_decisions[i];
+    if (is_apply(d)) {
+      check(d.apply_pic == kApplyAt, "%s: apply of %u, %u expected", what, d.apply_pic,
+            kApplyAt);
+      ++applies;
+    }
+    if (is_restart(d)) {
+      check(restarts == 0 || d.pic == kFlagged + kRestartGap, "%s: restart %u sent, after the "
+            "start-up one only restart %u for the flagged record of 17 expected", what, d.pic,
+            kFlagged + kRestartGap);
+      ++restarts;
+    }
+    if (is_decision(d))
+      check(memc::pic_before(d.pic, kFlagged), "%s: decision of %u on link_decision_o", what,
+            d.pic);
+  }
+  check(applies == 1 && restarts == 2, "%s: %u applies and %u restarts on link_decision_o, the "
+        "apply and a restart after the start-up one expected", what, applies, restarts);
+
+  // Chain records: 8 to 17 summed with the neighbour's, 17 flagged, the standalone pictures
+  // their own statistics
+  for (unsigned pic = 1; pic < model.captured(); ++pic) {
+    memc::PicStats expected = model.stats(pic);
+    const bool chained = model.settings_of(pic).stripe_mode;
+    if (chained) expected = memc::add_stats(expected, upstream[pic]);
+    expected.pic = model.number_of(pic);
+    check(dut.link_records[pic] == memc::pack_link_stats(expected, pic == index_of(kFlagged)),
+          "%s: chain record of picture %u differs from the %s (restart bit %d)", what,
+          expected.pic, chained ? "sum with the neighbour's record" : "own statistics",
+          record_restart(dut.link_records[pic]));
+  }
+  const unsigned flagged = index_of(kFlagged);
+  check(model.decided(flagged) && model.decision(flagged).cadence == memc::CadVideo &&
+            !model.decision(flagged).cut && !model.owes_decisions(),
+        "%s: picture 17 is %s, video without a cut expected", what,
+        model.decided(flagged) ? describe(model.decision(flagged)).c_str() : "undecided");
+  note("%s: 18 numbered %u%s, %u outputs against the model", what,
+       model.number_of(index_of(kApplyAt)),
+       model.has_predecessor(index_of(kApplyAt)) ? " with its predecessor" : " without a "
+       "predecessor", dut.sink.pictures_seen());
+}
+
 }  // namespace
 
 // +case=N runs case N alone
@@ -594,6 +747,14 @@ MEMC_TEST(link_apply_reset_grant, 9123) {
   unsigned index = 0;
   for (unsigned delay = 9; delay <= 15; ++delay) {
     if (selected(bench, index)) apply_case(bench, index, delay);
+    ++index;
+  }
+}
+
+MEMC_TEST(link_leave_flag_at_apply, 9124) {
+  unsigned index = 0;
+  for (unsigned offset : {0u, 3u, 10u, 11u, 12u, 13u, 14u, 15u, 16u, 17u, 30u}) {
+    if (selected(bench, index)) flag_at_apply_case(bench, index, offset);
     ++index;
   }
 }
