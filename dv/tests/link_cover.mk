@@ -7,6 +7,8 @@ DV_TESTS += link_settle_cycle link_apply_reset link_apply_reset_grant
 # A flagged chain record of a former leader before, at and after the apply that leaves stripe
 # mode
 DV_TESTS += link_leave_flag_at_apply
+# Chain sums that saturate
+DV_TESTS += link_stats_saturate
 # A reset record acted on in the first cycles after the D buffer of the next picture is given
 # leaves that picture out of the settle, so it never gets a decision and the run stops at the
 # cycle watchdog

@@ -719,6 +719,82 @@ void flag_at_apply_case(Bench& bench, unsigned index, unsigned offset) {
        "predecessor", dut.sink.pictures_seen());
 }
 
+// SATURATED CHAIN SUMS
+// The instance leads a chain and is not first, with its decision output wired to its input,
+// and the harness plays its upstream neighbour, whose records of 8 to 12 carry SADs and bins
+// near their largest values, as a chain of wide stripes with extreme content can sum them.
+// Every chain record must be the model's saturated sum of the own and the upstream record, and
+// the outputs must match the model, whose detector takes the same sums.
+void saturated_sums(Bench& bench) {
+  memc::Settings s = link_settings(5, false);
+  s.leader = true;
+
+  Instance& dut = bench.dut();
+  dut.retain = 24;
+  dut.own_records = false;
+  bench.link_models = true;
+  bench.link_loopback = true;
+  bench.check_chain_sums = false;
+  bench.reset();
+  neighbour_reset_record(bench);
+  bring_up(dut);
+  traffic(dut, 0.9, 0.9, 60, 40);
+
+  constexpr unsigned kLastNumber = 12;
+  std::vector<memc::PicStats> upstream;
+  for (unsigned pic = 0; pic <= index_of(kLastNumber); ++pic) {
+    memc::PicStats stats;
+    stats.pic = uint16_t(pic == 0 ? 0 : pic + 7);
+    stats.prev_valid = stats.same_valid = pic > 1;
+    stats.sad_prev = 0xFFFFFFF0u + pic;
+    stats.sad_same = pic % 2 ? 0xFFFFFFFFu : 0x80000000u;
+    for (unsigned bin = 0; bin < 16; ++bin) stats.hist[bin] = 0xFFFFFFu - 37u * bin * pic;
+    upstream.push_back(stats);
+  }
+  std::deque<std::pair<uint64_t, std::vector<uint8_t>>> due;
+  unsigned played = 0;
+  Starts starts{dut};
+  dut.on_cycle = [&](uint64_t) {
+    for (const unsigned started = starts(); played < started && played < upstream.size(); ++played)
+      due.push_back({bench.cycle() + 40, memc::pack_link_stats(upstream[played], played == 0)});
+    if (!due.empty() && due.front().first <= bench.cycle()) {
+      bench.drive_link(true, due.front().second);
+      due.pop_front();
+    }
+  };
+  auto send = [&](unsigned number) {
+    dut.send(pan(kWidth, kHeight, number == 0 ? 0 : index_of(number)));
+  };
+
+  check(dut.commit(s) == 0, "stripe settings refused");
+  send(0);
+  bench.run_until([&] {
+    return std::any_of(dut.link_decisions.begin(), dut.link_decisions.end(), is_restart);
+  }, "start-up restart");
+  bench.run(32);
+  for (unsigned number = 8; number <= kLastNumber; ++number) send(number);
+  bench.run_until([&] { return dut.source.empty() && due.empty(); }, "every picture accepted");
+  bench.run_until([&] { return dut.link_records.size() >= dut.model->captured(); },
+                  "records of every picture");
+  bench.run(2000);
+  dut.set_enable(false);
+  drain_and_check(dut);
+  dut.on_cycle = nullptr;
+
+  memc::Model& model = *dut.model;
+  check(model.captured() == upstream.size(), "%u pictures captured, %zu sent", model.captured(),
+        upstream.size());
+  for (unsigned pic = 0; pic < model.captured(); ++pic) {
+    memc::PicStats expected = memc::add_stats(model.stats(pic), upstream[pic]);
+    expected.pic = model.number_of(pic);
+    check(dut.link_records[pic] == memc::pack_link_stats(expected, pic == 0), "chain record of "
+          "picture %u differs from the model's saturated sum (restart bit %d)", expected.pic,
+          record_restart(dut.link_records[pic]));
+  }
+  note("%u chain records with saturated sums, %u outputs against the model", model.captured(),
+       dut.sink.pictures_seen());
+}
+
 }  // namespace
 
 // +case=N runs case N alone
@@ -758,3 +834,5 @@ MEMC_TEST(link_leave_flag_at_apply, 9124) {
     ++index;
   }
 }
+
+MEMC_TEST(link_stats_saturate, 9125) { saturated_sums(bench); }
