@@ -92,6 +92,8 @@ module memc_dec_link
   logic                settle_keep;   // queued decisions kept, the rest filled as video
   logic                settle_early;  // in stripe mode, the pictures started so far
   logic                early_read;    // open_pic is read for that settle
+  logic                apply_open_q;
+  logic [PicWidth-1:0] early_end;     // first picture not settled by it
   logic                reset_owed;
   logic                is_restart;    // restart received
   logic                is_reset;      // reset record received
@@ -128,8 +130,8 @@ module memc_dec_link
         owed     <= owe_start;
         owed_end <= mode_pic;
       end else if (early_read && !is_restart) begin
-        owed     <= synced && pic_before(taken_pic, open_pic);
-        owed_end <= open_pic;
+        owed     <= synced && pic_before(taken_pic, early_end);
+        owed_end <= early_end;
       end else if (mode_entered || (is_restart && stripe_mode) || !pic_before(taken_pic, owed_end)) begin
         owed <= 1'b0;
       end
@@ -163,11 +165,19 @@ module memc_dec_link
   // picture then starts in stripe mode while the mark to take the apply at
   // once comes too late for it. open_pic is therefore read one edge later,
   // after the sequencer has seen the mark. A set applied on the settle edge
-  // leaves stripe mode, and mode_pic then bounds the owed pictures.
+  // has moved open_pic past the picture that applied it, so mode_pic bounds
+  // the settle then, also when the set keeps stripe mode.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) early_read <= 1'b0;
-    else early_read <= settle_early;
+    if (!rst_n) begin
+      early_read   <= 1'b0;
+      apply_open_q <= 1'b0;
+    end else begin
+      early_read   <= settle_early;
+      apply_open_q <= apply_open;
+    end
   end
+
+  assign early_end = (apply_open_q && !apply_open) ? mode_pic : open_pic;
 
   // HELD REQUESTS
   logic                restart_held;
@@ -490,7 +500,7 @@ module memc_dec_link
       end
 
       settled_valid <= (settle && owing) || reset_owed || (early_read && !is_restart);
-      settled_pic   <= early_read && stripe_mode ? open_pic : owing_end;
+      settled_pic   <= early_read && stripe_mode ? early_end : owing_end;
       owes          <= owing_link && !stripe_mode;
 
       if (is_restart) begin

@@ -504,14 +504,18 @@ module tb_memc_dec_link_switch;
   //  kind 6: as kind 3, with the restart taken on that edge
   //  kind 7: as kind 1, with the set applied on that edge, so the follower
   //          is standalone from the next cycle
+  //  kind 8: as kind 7 with a set that keeps STRIPE_MODE, so open_pic moves
+  //          to 13 on that edge, and the leader is committed into stripe
+  //          mode again and restarts at 11
   // The follower keeps 8 and 9, decides 10 and 11 as video at once and takes
   // the apply at its next start of picture, 12, whatever apply_pic says. In
   // kinds 3 and 6 the restart is taken first and decides them itself, and
   // the next picture, which applies the set, is 19. In kind 4, 12 has started
-  // in stripe mode and is settled with 10 and 11, and 13 applies the set.
+  // in stripe mode and is settled with 10 and 11, and 13 applies the set. In
+  // kind 8, 12 has started under the new set and is not settled.
   task automatic reset_record_apply(int kind);
     link_decision_t want[$];
-    bit leaves = kind != 2;
+    bit leaves = kind != 2 && kind != 8;
     int first;
     string what = $sformatf("reset record with an apply, kind %0d", kind);
     start_synced();
@@ -526,7 +530,7 @@ module tb_memc_dec_link_switch;
     if (!apply_valid[Follow] || apply_pic[Follow] != 18 || apply_now[Follow])
       fail($sformatf("%s: the follower holds no apply for 18", what));
     open_pic[Follow] = 12;
-    if (kind == 1 || kind == 7) begin
+    if (kind == 1 || kind == 7 || kind == 8) begin
       @(negedge clk);
       apply_ready[Follow] = 1'b1;
       @(negedge clk);
@@ -538,7 +542,7 @@ module tb_memc_dec_link_switch;
       ask_restart(11);
       wait_cycles(5);
     end
-    reset_leader(kind == 2);
+    reset_leader(!leaves);
     if (kind == 4) begin
       while (!(valid_o[Lead] && rec_o[Lead].restart && rec_o[Lead].apply)) @(negedge clk);
       wait_cycles(2);
@@ -560,6 +564,13 @@ module tb_memc_dec_link_switch;
         stripe_mode[Follow] = 1'b0;
         mode_pic[Follow] = 12;
       end
+      if (kind == 8) begin
+        if (!g_unit[Follow].dut.settled)
+          fail($sformatf("%s: the reset record was not acted on in stripe mode", what));
+        apply_open[Follow] = 1'b0;
+        open_pic[Follow] = 13;
+        mode_pic[Follow] = 12;
+      end
       if (kind == 5) begin
         apply_ready[Follow] = 1'b0;
         apply_open[Follow] = 1'b1;
@@ -568,7 +579,7 @@ module tb_memc_dec_link_switch;
         fail($sformatf("%s: the restart was not taken with the reset record", what));
     end
     wait_cycles(8);
-    if (kind != 1 && kind != 5 && kind != 7) begin
+    if (kind != 1 && kind != 5 && kind < 7) begin
       if (!apply_valid[Follow] || !apply_now[Follow])
         fail($sformatf("%s: the held apply is not marked to be taken at once", what));
       seq_restart[Follow] = 1'b1;
@@ -598,7 +609,7 @@ module tb_memc_dec_link_switch;
     expect_settles(what, (kind == 3 || kind == 6) ? '{} : kind == 4 ? '{13} : '{12});
     if (applies[Follow].size() != 1 || applies[Follow][0] != 18)
       fail($sformatf("%s: the follower took %0d applies", what, applies[Follow].size()));
-    if (restarts[Follow].size() != ((kind == 2 || kind == 3 || kind == 6) ? 2 : 1))
+    if (restarts[Follow].size() != ((!leaves || kind == 3 || kind == 6) ? 2 : 1))
       fail($sformatf("%s: the follower took %0d restarts", what, restarts[Follow].size()));
     expect_quiet(what);
   endtask
@@ -794,11 +805,11 @@ module tb_memc_dec_link_switch;
     restart_untaken();
     for (int offset = 0; offset <= 4; offset++) restart_at_apply(offset);
     for (int held = 0; held <= 1; held++) reset_record_owing(held);
-    for (int kind = 0; kind <= 7; kind++) reset_record_apply(kind);
+    for (int kind = 0; kind <= 8; kind++) reset_record_apply(kind);
     for (int held = 0; held <= 1; held++) reset_at_mode_left(held);
     reset_record_ignored();
     if (reset_records[Lead] == 0 || reset_records[Follow] == 0) fail("no reset record was checked");
-    $display("METRIC: switches leave, enter again, enter, 11 restarts and 12 reset records while owed, %0d cycles",
+    $display("METRIC: switches leave, enter again, enter, 11 restarts and 13 reset records while owed, %0d cycles",
              cycle);
     $display("METRIC: reset records sent leader %0d follower %0d", reset_records[Lead], reset_records[Follow]);
     if (errors == 0) begin
