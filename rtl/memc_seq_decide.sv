@@ -34,7 +34,7 @@ module memc_seq_decide
     output logic [PicWidth-1:0] restart_req_pic,
 
     // decision link
-    input  logic           hold,       // a restart waits to be taken
+    input  logic           hold,       // a restart waits, or a started picture has no context
     input  logic           dec_valid,
     output logic           dec_ready,
     input  link_decision_t dec,
