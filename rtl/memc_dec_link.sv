@@ -91,6 +91,7 @@ module memc_dec_link
   logic                settle;        // queue emptied and refilled as video
   logic                settle_keep;   // queued decisions kept, the rest filled as video
   logic                settle_early;  // in stripe mode, the pictures started so far
+  logic                reset_held;    // reset record met by a synced instance in stripe mode
   logic                early_read;    // open_pic is read for that settle
   logic                apply_open_q;
   logic [PicWidth-1:0] early_end;     // first picture not settled by it
@@ -157,9 +158,11 @@ module memc_dec_link
   // holds its apply settles every picture it has started, because their
   // buffers may be all the next start of picture waits for. An apply taken
   // by the sequencer and not yet applied counts as held. A restart offered
-  // is taken first and decides those pictures itself.
-  assign settle_early = is_reset && stripe_mode && synced && (apply_valid || apply_open)
-                        && !restart_offer && !settled;
+  // is taken first and decides those pictures itself. In the first cycle of
+  // stripe mode synced is still that of the mode before, and the instance,
+  // which has taken no restart since, ignores the record.
+  assign reset_held   = is_reset && stripe_mode && mode_q && synced;
+  assign settle_early = reset_held && (apply_valid || apply_open) && !restart_offer && !settled;
 
   // The sequencer can give a D buffer on the edge that settles, and its
   // picture then starts in stripe mode while the mark to take the apply at
@@ -495,7 +498,7 @@ module memc_dec_link
       end else if (apply_ready) begin
         apply_valid <= 1'b0;
         apply_now   <= 1'b0;
-      end else if (is_reset && stripe_mode && apply_valid) begin
+      end else if (reset_held && apply_valid) begin
         apply_now <= 1'b1;
       end
 

@@ -655,6 +655,48 @@ module tb_memc_dec_link_switch;
     expect_quiet(what);
   endtask
 
+  // The follower left stripe mode at 12 holding the apply for 18 and owes 10
+  // and 11 when the leader is reset. It takes the reset record from the link
+  // as standalone and enters stripe mode again on the edge that acts on it.
+  // Having taken no restart since, it ignores the record: no settle, and the
+  // apply is not marked to be taken at once. The leader, committed into
+  // stripe mode again, restarts at 11.
+  task automatic reset_record_entering();
+    link_decision_t want[$];
+    string what = "reset record as stripe mode is entered";
+    start_synced();
+    apply_ready[Follow] = 1'b0;
+    offer(Lead, 8);
+    offer(Lead, 9);
+    @(negedge clk);
+    apply_req[Lead] = 1'b1;
+    @(negedge clk);
+    apply_req[Lead] = 1'b0;
+    wait_cycles(5);
+    if (!apply_valid[Follow] || apply_pic[Follow] != 18) fail($sformatf("%s: the follower holds no apply", what));
+    open_pic[Follow] = 12;
+    set_unit_mode(Follow, 1'b0, 12);
+    wait_cycles(3);
+    if (owes[Follow] !== 1'b1) fail($sformatf("%s: the follower does not owe", what));
+    reset_leader(1'b1);
+    while (!(valid_o[Lead] && rec_o[Lead].restart && rec_o[Lead].apply)) @(negedge clk);
+    wait_cycles(1);
+    if (!g_unit[Follow].dut.is_reset) fail($sformatf("%s: not in the cycle of the reset record", what));
+    stripe_mode[Follow] = 1'b1;
+    mode_pic[Follow] = 20;
+    wait_cycles(5);
+    if (apply_now[Follow] !== 1'b0) fail($sformatf("%s: the held apply is marked to be taken at once", what));
+    restart(3);
+    for (int pic = 11; pic <= 12; pic++) offer(Lead, pic_t'(pic));
+    wait_cycles(30);
+    for (int pic = 8; pic <= 9; pic++) want.push_back(decision(Lead, pic_t'(pic)));
+    for (int pic = 11; pic <= 12; pic++) want.push_back(decision(Lead, pic_t'(pic)));
+    expect_list(what, Follow, want);
+    expect_settles(what, '{});
+    if (restarts[Follow].size() != 2) fail($sformatf("%s: the follower took %0d restarts", what, restarts[Follow].size()));
+    expect_quiet(what);
+  endtask
+
   // Reset records that settle nothing: the follower in stripe mode without an
   // apply keeps its queue and takes the restart of the leader, committed into
   // stripe mode again, and a standalone follower that owes nothing goes on
@@ -807,9 +849,10 @@ module tb_memc_dec_link_switch;
     for (int held = 0; held <= 1; held++) reset_record_owing(held);
     for (int kind = 0; kind <= 8; kind++) reset_record_apply(kind);
     for (int held = 0; held <= 1; held++) reset_at_mode_left(held);
+    reset_record_entering();
     reset_record_ignored();
     if (reset_records[Lead] == 0 || reset_records[Follow] == 0) fail("no reset record was checked");
-    $display("METRIC: switches leave, enter again, enter, 11 restarts and 13 reset records while owed, %0d cycles",
+    $display("METRIC: switches leave, enter again, enter, 11 restarts and 14 reset records while owed, %0d cycles",
              cycle);
     $display("METRIC: reset records sent leader %0d follower %0d", reset_records[Lead], reset_records[Follow]);
     if (errors == 0) begin
