@@ -91,7 +91,10 @@ module memc_dec_link
   logic                settle;        // queue emptied and refilled as video
   logic                settle_keep;   // queued decisions kept, the rest filled as video
   logic                settle_early;  // in stripe mode, the pictures started so far
+  logic                reset_held;    // reset record met by a synced instance in stripe mode
   logic                early_read;    // open_pic is read for that settle
+  logic                apply_open_q;
+  logic [PicWidth-1:0] early_end;     // first picture not settled by it
   logic                reset_owed;
   logic                is_restart;    // restart received
   logic                is_reset;      // reset record received
@@ -128,8 +131,8 @@ module memc_dec_link
         owed     <= owe_start;
         owed_end <= mode_pic;
       end else if (early_read && !is_restart) begin
-        owed     <= synced && pic_before(taken_pic, open_pic);
-        owed_end <= open_pic;
+        owed     <= synced && pic_before(taken_pic, early_end);
+        owed_end <= early_end;
       end else if (mode_entered || (is_restart && stripe_mode) || !pic_before(taken_pic, owed_end)) begin
         owed <= 1'b0;
       end
@@ -155,19 +158,29 @@ module memc_dec_link
   // holds its apply settles every picture it has started, because their
   // buffers may be all the next start of picture waits for. An apply taken
   // by the sequencer and not yet applied counts as held. A restart offered
-  // is taken first and decides those pictures itself.
-  assign settle_early = is_reset && stripe_mode && synced && (apply_valid || apply_open)
-                        && !restart_offer && !settled;
+  // is taken first and decides those pictures itself. In the first cycle of
+  // stripe mode synced is still that of the mode before, and the instance,
+  // which has taken no restart since, ignores the record.
+  assign reset_held   = is_reset && stripe_mode && mode_q && synced;
+  assign settle_early = reset_held && (apply_valid || apply_open) && !restart_offer && !settled;
 
   // The sequencer can give a D buffer on the edge that settles, and its
   // picture then starts in stripe mode while the mark to take the apply at
   // once comes too late for it. open_pic is therefore read one edge later,
   // after the sequencer has seen the mark. A set applied on the settle edge
-  // leaves stripe mode, and mode_pic then bounds the owed pictures.
+  // has moved open_pic past the picture that applied it, so mode_pic bounds
+  // the settle then, also when the set keeps stripe mode.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) early_read <= 1'b0;
-    else early_read <= settle_early;
+    if (!rst_n) begin
+      early_read   <= 1'b0;
+      apply_open_q <= 1'b0;
+    end else begin
+      early_read   <= settle_early;
+      apply_open_q <= apply_open;
+    end
   end
+
+  assign early_end = (apply_open_q && !apply_open) ? mode_pic : open_pic;
 
   // HELD REQUESTS
   logic                restart_held;
@@ -485,12 +498,12 @@ module memc_dec_link
       end else if (apply_ready) begin
         apply_valid <= 1'b0;
         apply_now   <= 1'b0;
-      end else if (is_reset && stripe_mode && apply_valid) begin
+      end else if (reset_held && apply_valid) begin
         apply_now <= 1'b1;
       end
 
       settled_valid <= (settle && owing) || reset_owed || (early_read && !is_restart);
-      settled_pic   <= early_read && stripe_mode ? open_pic : owing_end;
+      settled_pic   <= early_read && stripe_mode ? early_end : owing_end;
       owes          <= owing_link && !stripe_mode;
 
       if (is_restart) begin
