@@ -4,6 +4,8 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <deque>
+#include <functional>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -65,6 +67,7 @@ class LeaveChain {
   InstanceState state[4];
   uint64_t reset_cycle[4] = {};           // own reset, records before it are not checked
   int idle = -1;                          // reset instance given no picture, its commit pending
+  int open_start = -1;                    // instance at a start of picture at the reset record
   unsigned outputs_at_snap[4] = {};
 
   const char* name() const { return what.c_str(); }
@@ -88,6 +91,7 @@ class LeaveChain {
     m = 0;
     t_m = 0;
     idle = -1;
+    open_start = -1;
     bench.check_chain_sums = true;
     first = start_stripes(bench, link, kLayout, stripe, input_picture(0));
     sequence = link.mark();
@@ -373,7 +377,14 @@ class LeaveChain {
         sent_from_f += pic >= t_f && sent_before(model.number_of(pic)) != nullptr;
       }
 
-      const unsigned next = state[i].stripe ? state[i].started : t_m;
+      unsigned next = state[i].stripe ? state[i].started : t_m;
+      // A start of picture that had its D buffer when the reset record came is settled too
+      if (i == open_start && model.captured() > next && model.settings_of(next).stripe_mode) {
+        check(model.settled(next) && video_without_cut(model.decision(next)), "%s: instance %d "
+              "picture %u, started at the reset record, is %s, settled as video expected",
+              name(), i, model.number_of(next), describe(model.decision(next)).c_str());
+        ++next;
+      }
       check(model.captured() > next && next > 0, "%s: instance %d captured nothing after the "
             "reset of the leader", name(), i);
       check(!model.settings_of(next).stripe_mode && model.settings_of(next - 1).stripe_mode &&
@@ -462,6 +473,127 @@ unsigned flagged_between(const LeaveChain& chain, int i, uint64_t from, uint64_t
     if (seen.cycle > from && seen.cycle < to && seen.restart() && !memc::is_reset_stats(seen.bits))
       ++count;
   return count;
+}
+
+// START OF PICTURE OF ONE INSTANCE
+// Presentation, D buffer and acceptance of the next start of picture of dut, the D buffer
+// from the buffer manager's response. feed runs once in the cycle feed_at.
+struct StartWatch {
+  Bench& bench;
+  Instance& dut;
+  uint64_t presented = 0, given = 0, accepted = 0, feed_at = 0;
+  std::function<void()> feed;
+
+  StartWatch(Bench& bench, Instance& dut) : bench(bench), dut(dut) {
+    beats_ = dut.accepted_beats.size();
+    auto before = dut.on_cycle;
+    dut.on_cycle = [this, before](uint64_t cycle) {
+      if (before) before(cycle);
+      step();
+    };
+  }
+
+  void step() {
+    const uint64_t cycle = bench.cycle();
+    if (feed && cycle >= feed_at) {
+      feed();
+      feed = nullptr;
+    }
+    const bool sop = *dut.p.s_vid_tvalid && (*dut.p.s_vid_tuser & 1);
+    if (sop && !presented) presented = cycle;
+    if (*dut.p.fbm_rsp_valid && !asked_.empty()) {
+      if (asked_.front() && *dut.p.fbm_rsp_ok && presented && !given) given = cycle;
+      asked_.pop_front();
+    }
+    if (*dut.p.fbm_req_valid && *dut.p.fbm_req_ready)
+      asked_.push_back(*dut.p.fbm_req_op == 0 && *dut.p.fbm_req_cls == memc::RingDec);
+    for (; beats_ < dut.accepted_beats.size(); ++beats_)
+      if (dut.accepted_beats[beats_].sop && !accepted) accepted = cycle;
+  }
+
+ private:
+  size_t beats_ = 0;
+  std::deque<bool> asked_;
+};
+
+// LEADER RESET AT A START OF PICTURE
+// Instances 0 and 1 have applied the set at m and owe f to m - 1, the leader is held inside f,
+// and instance 2 is in stripe mode with the apply held and has captured f. Its next picture is
+// given with the input valid in every cycle, so that its start of picture is presented offset
+// cycles before the leader's reset record reaches it. Instance 2 must settle every picture it has started, f + 1 among
+// them when its D buffer came before the record, and apply the set with the next one, while
+// its upstream neighbour is standalone and sends the records of its own pictures. The leader
+// sends nothing after its reset record, and the checks of leave_reset_leader follow.
+struct SopOutcome {
+  int64_t given_after, accepted_after;  // cycles after the reset record
+  bool settled;                         // f + 1 settled, f + 2 applied the set
+};
+
+SopOutcome leader_reset_sop(Bench& bench, const std::string& what, Rng& rng, unsigned offset) {
+  LeaveChain chain(bench, what, rng);
+  chain.start();
+  chain.commit_leave();
+  // f + 1 stays before m, so that the apply is still held when the start of f + 1 comes
+  const unsigned k = 3 + rng.below(4);
+  send_to_hold(chain, k, 3, {0, 1});
+  const uint16_t f = uint16_t(chain.n + k);
+  chain.wait_sources();
+  bench.run(400);
+
+  // Picture f + 1 for instance 2 timed against the reset record, which leaves the leader in
+  // cycle 5 of its release and reaches instance 2 in the same cycle
+  Instance& third = bench.dut(2);
+  third.source.valid_chance = 1.0;
+  StartWatch start(bench, third);
+  const uint64_t reset_at = bench.cycle() + 64;
+  const uint64_t record_at = reset_at + 7 + Bench::kResetRelease;
+  start.feed_at = record_at - offset;
+  start.feed = [&] { chain.feed(2, chain.t_f + 1); };
+  chain.open_start = 2;
+  run_to(bench, reset_at);
+  const LinkMonitor::Mark before_reset = chain.link.mark();
+  reset_standalone(chain, 3);
+  chain.feed(3, chain.t_f + 1);
+  bench.run_until([&] { return chain.link.decisions[3].size() > before_reset.decisions[3]; },
+                  "reset record of the leader");
+  const uint64_t record = chain.link.decisions[3][before_reset.decisions[3]].cycle;
+  check(record == record_at, "%s: reset record of the leader at edge %" PRIu64 ", %" PRIu64
+        " expected", chain.name(), record, record_at);
+  bench.run_until([&] { return start.accepted != 0; }, "start of f + 1 in instance 2");
+  third.source.valid_chance = 0.85;
+
+  // Everyone goes on standalone
+  for (int i = 0; i < 3; ++i) chain.feed_to(i, chain.t_m + 3);
+  chain.feed_to(3, chain.t_f + 4);
+  chain.finish();
+
+  chain.check_window({0, 1}, 3);
+  check(chain.link.decisions[3].size() == before_reset.decisions[3] + 1, "%s: the leader sent "
+        "%zu records after its reset record", chain.name(),
+        chain.link.decisions[3].size() - before_reset.decisions[3] - 1);
+  chain.check_reset_settled(before_reset);
+  chain.check_going_on();
+
+  // f + 1 settled exactly when its D buffer came before the record
+  const memc::Model& model = *third.model;
+  const unsigned next = chain.t_f + 1;
+  const bool settled = model.settings_of(next).stripe_mode;
+  check(start.given && start.given <= start.accepted, "%s: no D buffer seen given to the start "
+        "of f + 1", chain.name());
+  check(start.given + 2 > record || settled, "%s: instance 2 got the D buffer of %u at edge %"
+        PRIu64 ", before the reset record, yet applied the set with it", chain.name(),
+        model.number_of(next), start.given);
+  check(start.given < record + 2 || !settled, "%s: instance 2 got the D buffer of %u at edge %"
+        PRIu64 ", after the reset record, yet settled it", chain.name(), model.number_of(next),
+        start.given);
+  const SopOutcome outcome{int64_t(start.given) - int64_t(record),
+                           int64_t(start.accepted) - int64_t(record), settled};
+  note("%s: f = %u, start of %u presented %" PRId64 ", D buffer %" PRId64 " and accepted %"
+       PRId64 " cycles after the reset record, %s, %u outputs against the models", chain.name(),
+       f, model.number_of(next), int64_t(start.presented) - int64_t(record),
+       outcome.given_after, outcome.accepted_after,
+       settled ? "settled, the next applied the set" : "applied the set", chain.outputs());
+  return outcome;
 }
 
 // LEADER RESET TWICE
@@ -637,6 +769,31 @@ void follower_twice(Bench& bench, const std::string& what, Rng& rng, int reset, 
 }
 
 }  // namespace
+
+// Offsets run from the reset record in the cycle of the presentation until it comes three
+// cycles after the acceptance. +offset=N runs one case alone.
+MEMC_CHAIN_TEST(link_leader_reset_sop, 9152) {
+  const std::string only = bench.option("offset", "");
+  bool taken = false, settled = false, before = false, between = false, after = false;
+  for (unsigned offset = 0;; ++offset) {
+    check(offset < 64, "the start of picture did not end within 64 cycles");
+    if (!only.empty() && std::stoul(only) != offset) continue;
+    Rng rng(bench.seed() * 64 + offset);
+    char what[96];
+    snprintf(what, sizeof what, "link_leader_reset_sop, start presented %u cycles before the "
+             "reset record", offset);
+    const SopOutcome outcome = leader_reset_sop(bench, what, rng, offset);
+    (outcome.settled ? settled : taken) = true;
+    (outcome.given_after > 0 ? before : outcome.accepted_after > 0 ? between : after) = true;
+    if (!only.empty() || outcome.accepted_after < -3) break;
+  }
+  if (!only.empty()) return;
+  check(taken && settled, "the sweep %s", taken ? "never found the start of picture begun"
+                                                : "never found it waiting");
+  check(before && between && after, "the sweep put no reset record %s",
+        !before ? "before the D buffer was given" : !between ? "between the D buffer and the "
+        "accepted start" : "after the accepted start");
+}
 
 // +case=N runs case N alone
 MEMC_CHAIN_TEST(link_leader_reset_twice, 9150) {
