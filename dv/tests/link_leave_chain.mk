@@ -2,6 +2,3 @@
 # them, and one instance reset twice
 DV_TESTS += link_leader_reset_sop link_leader_reset_twice link_follower_reset_twice
 DV_CHAIN_TESTS += link_leader_reset_sop link_leader_reset_twice link_follower_reset_twice
-# The reset record in the cycle of the D buffer of the next picture of instance 2 or up to
-# four cycles later leaves that picture without a decision, as in link_settle_sop
-DV_KNOWN_ISSUES += link_leader_reset_sop
