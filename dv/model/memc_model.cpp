@@ -464,15 +464,19 @@ void Model::set_enable(bool enable) {
   }
 }
 
+void Model::start_presented() {
+  if (in_state_ != InState::Open) return;
+
+  // early start, pad with the last pixel and close the picture
+  ++errors_.early_sop;
+  if (current_.stripe_mode) restart_flag_ = true;
+  pad_from(line_, 4 * beat_, last_y_, last_c_);
+  finish_picture();
+}
+
 void Model::input_beat(const Beat& beat) {
   if (beat.sop) {
-    if (in_state_ == InState::Open) {
-      // early start, pad with the last pixel and close the picture
-      ++errors_.early_sop;
-      if (current_.stripe_mode) restart_flag_ = true;
-      pad_from(line_, 4 * beat_, last_y_, last_c_);
-      finish_picture();
-    }
+    start_presented();
     long_discard_ = false;
     start_picture(beat);
     return;
@@ -502,6 +506,7 @@ void Model::input_beat(const Beat& beat) {
 }
 
 void Model::start_picture(const Beat& beat) {
+  if (late_window_) close_late_window();
   if (!enable_ || (!configured_ && !has_pending_)) {
     in_state_ = InState::Discard;
     if (configured_ || has_pending_) {

@@ -636,6 +636,9 @@ class Model {
   uint32_t commit(const Settings&);
   void set_enable(bool);
   void input_beat(const Beat&);
+  // A start of picture is presented while a picture is open. The open one is complete from
+  // then on (EARLY_SOP), before the beat is accepted, and its record may leave.
+  void start_presented();
   void input_dropped();
   void drop_next_picture();  // the next start of picture that would be captured is dropped
   bool pop_output(OutPicture&);
@@ -765,13 +768,30 @@ class Model {
   // picture it holds and every restart, whatever the order, and ignores applies.
   void set_external_decisions(bool on) { external_ = on; }
   bool restart_flag() const { return restart_flag_; }  // own records carry the restart bit
-  // Restart bit of the own record of pic as its capture completes. A record that leaves
-  // after the set that clears STRIPE_MODE is applied carries no bit of its own, and a
-  // flagged upstream record (a reset record among them) is ORed into the next record of a
-  // picture captured in stripe mode. The model cannot tell either, because it does not see
-  // when a record leaves nor the records on link_stats_i.
+  // Restart bit of the own record of pic for a cause of its own, as its capture completes.
+  // What the record carries when it leaves is given by stats_sent.
   bool record_restart(unsigned pic) const;
   int cad_step_of(unsigned pic) const;  // index in cad_steps() of the picture's record, -1 if none
+
+  // STATISTICS LINK
+  // upstream_stats takes a record of link_stats_i once the instance has taken it, and
+  // stats_sent the own record of a picture number as it leaves on link_stats_o, in the order
+  // of the edges that took and sent them, with the other calls.
+  struct SentStats {
+    bool known = false;             // an unsent own record of that number is held
+    bool missing_upstream = false;  // unflagged, summed in stripe mode, and no upstream record
+    bool summed = false;            // the upstream record of the picture is added
+    bool own_flag = false;          // flagged for a cause of its own
+    bool own_bit = false;           // and the instance is in stripe mode, so the flag goes out
+    bool upstream_bit = false;      // a kept upstream bit goes out with it
+    unsigned pic = 0;               // capture index
+    std::vector<uint8_t> bits;      // the record expected
+  };
+  void upstream_stats(const std::vector<uint8_t>& bits);
+  SentStats stats_sent(uint16_t number);
+  bool record_sent(unsigned pic) const;
+  bool record_dropped(unsigned pic) const;  // dropped by a restart or a settle before it left
+  bool upstream_bit_kept() const { return upstream_bit_ || reset_bit_; }
   unsigned link_errors() const { return link_errors_; }  // records that set ERR_STATUS.LINK
   unsigned restarts() const { return restarts_; }        // restarts taken
   unsigned settles() const { return settles_; }          // settles of either kind
@@ -841,6 +861,8 @@ class Model {
     bool decided = false;
     Decision decision;
     bool restart_bit = false;  // own record flagged for a restart
+    bool record_sent = false, record_dropped = false;
+    bool late_ok = false;  // dropped, and may still leave until the drop takes effect
     bool settled = false;      // decided as video by a settle
     bool owed_settled = false;
     int cad_step = -1;
@@ -999,6 +1021,20 @@ class Model {
   uint16_t last_restart_ = 0;
   uint16_t unsent_ = 0;            // d of an apply: first picture whose decision has not left
   bool apply_in_flight_ = false;   // own apply sent and not yet received
+  struct HeldStats {
+    PicStats stats;
+    bool restart = false;
+  };
+  std::map<uint16_t, HeldStats> upstream_held_;  // for the next eight records to send
+  bool upstream_bit_ = false;  // from a flagged upstream record, for the next record sent
+  bool reset_bit_ = false;     // from a reset record while owing or leaving
+  uint16_t next_send_ = 0;     // next own record to send
+  std::optional<uint16_t> upstream_floor_;  // older upstream records dropped until one leaves
+  bool late_window_ = false, late_bit_ = false;  // records dropped that may still leave
+  std::map<uint16_t, HeldStats> late_held_;
+  void drop_unsent_records(bool settled_only);
+  void close_late_window();
+  void trim_upstream();
   void send_decision(const Decision&);
   bool captured_as_leader(uint16_t number) const;  // newest picture of that number
   bool is_leader() const { return configured_ && current_.stripe_mode && current_.leader; }

@@ -601,6 +601,16 @@ void Model::link_record(const Decision& d) {
   }
 
   if (d.restart) {
+    // The statistics link drops what the old sequence left. The bit of a reset record stays
+    // for the next record unless this is the first restart since entering stripe mode.
+    if (!external_) {
+      drop_unsent_records(false);
+      upstream_held_.clear();
+      upstream_bit_ = false;
+      if (!expecting_) reset_bit_ = false;
+      next_send_ = d.pic;
+      upstream_floor_ = d.pic;
+    }
     settled_dropping_ = false;
     restart_held_ = true;
     restart_pic_ = d.pic;
@@ -694,6 +704,18 @@ void Model::settle(bool owed) {
     picture.decision = Decision();
     picture.decision.pic = picture.number;
   }
+
+  // No one decides the settled pictures from their records any more
+  drop_unsent_records(true);
+  upstream_held_.clear();
+  upstream_bit_ = reset_bit_ = false;
+  next_send_ = next_number_;
+  for (const Picture& picture : pictures_)
+    if (!picture.record_sent && !picture.record_dropped) {
+      next_send_ = picture.number;
+      break;
+    }
+  upstream_floor_ = next_send_;
   run_passes();
   advance_outputs();
   evict();
@@ -723,6 +745,133 @@ void Model::take_restart() {
   gap_ = true;
   run_passes();
   advance_outputs();
+}
+
+// MODEL: STATISTICS LINK
+// The sequencer takes a restart or settles some cycles after the record is offered, and
+// before the next start of picture. Until then the records dropped here may still leave,
+// in picture order, with the upstream records held so far.
+void Model::drop_unsent_records(bool settled_only) {
+  if (!late_window_) late_held_.clear();
+  for (const auto& held : upstream_held_) late_held_[held.first] = held.second;
+  late_bit_ = late_bit_ || upstream_bit_ || reset_bit_;
+  late_window_ = true;
+  for (Picture& picture : pictures_)
+    if (!picture.record_sent && !picture.record_dropped && (!settled_only || picture.settled))
+      picture.record_dropped = picture.late_ok = true;
+}
+
+void Model::close_late_window() {
+  late_window_ = late_bit_ = false;
+  late_held_.clear();
+  for (Picture& picture : pictures_) picture.late_ok = false;
+}
+
+// Held records are for the next eight pictures to send
+void Model::trim_upstream() {
+  for (auto it = upstream_held_.begin(); it != upstream_held_.end();) {
+    if (static_cast<uint16_t>(it->first - next_send_) >= 8)
+      it = upstream_held_.erase(it);
+    else
+      ++it;
+  }
+}
+
+void Model::upstream_stats(const std::vector<uint8_t>& bits) {
+  if (external_) return;
+  bool restart = false;
+  const PicStats stats = unpack_link_stats(bits, &restart);
+  const bool stripe = configured_ && current_.stripe_mode;
+
+  // A reset record is only a bit, kept while owing or while a set that leaves is pending
+  if (is_reset_stats(bits)) {
+    const bool leaving = stripe && has_pending_ && !pending_.stripe_mode;
+    if (owes_decisions() || leaving) reset_bit_ = true;
+    return;
+  }
+
+  // After a restart or a settle, records of older pictures are dropped with their bits
+  if (upstream_floor_ && pic_before(stats.pic, *upstream_floor_)) return;
+
+  // Before the first commit is applied the bit is ignored. A held record keeps its bit,
+  // because the chain ORs the bit of the records it sums.
+  if (restart && configured_) upstream_bit_ = true;
+  if (static_cast<uint16_t>(stats.pic - next_send_) < 8)
+    upstream_held_[stats.pic] = {stats, restart && configured_};
+}
+
+Model::SentStats Model::stats_sent(uint16_t number) {
+  SentStats sent;
+  size_t pic = pictures_.size();
+  for (size_t i = 0; i < pictures_.size(); ++i) {
+    const Picture& picture = pictures_[i];
+    if (picture.complete && !picture.record_sent &&
+        (!picture.record_dropped || picture.late_ok) && picture.number == number) {
+      pic = i;
+      break;
+    }
+  }
+  if (pic == pictures_.size()) return sent;
+  Picture& picture = pictures_[pic];
+  picture.record_sent = true;
+  sent.known = true;
+  sent.pic = static_cast<unsigned>(pic);
+
+  // A dropped record that leaves before the drop took effect closes the window to the
+  // records before it, and sums what was held at the drop
+  const bool late = picture.record_dropped;
+  if (late) {
+    picture.record_dropped = picture.late_ok = false;
+    for (size_t i = 0; i < pic; ++i) pictures_[i].late_ok = false;
+  } else if (late_window_) {
+    close_late_window();
+  }
+
+  // A cause seen after the capture of the picture completed flags its record as well. The
+  // own flag goes out only in stripe mode, a kept upstream bit in a record of stripe mode.
+  const bool stripe = configured_ && current_.stripe_mode;
+  sent.own_flag = picture.restart_bit || restart_flag_;
+  sent.own_bit = sent.own_flag && stripe;
+  if (stripe || picture.settings.stripe_mode) {
+    if (late) {
+      sent.upstream_bit = late_bit_;
+      late_bit_ = false;
+    } else {
+      sent.upstream_bit = upstream_bit_ || reset_bit_;
+      upstream_bit_ = reset_bit_ = false;
+    }
+  }
+
+  PicStats stats = picture.stats;
+  if (picture.settings.stripe_mode && !picture.settings.chain_first) {
+    const std::map<uint16_t, HeldStats>& held_records = late ? late_held_ : upstream_held_;
+    auto held = held_records.find(number);
+    if (held != held_records.end()) {
+      stats = add_stats(held->second.stats, stats);
+      sent.summed = true;
+      sent.upstream_bit = sent.upstream_bit || held->second.restart;
+    } else {
+      sent.missing_upstream = !sent.own_bit && !sent.upstream_bit;
+    }
+  }
+  stats.pic = number;
+  sent.bits = pack_link_stats(stats, sent.own_bit || sent.upstream_bit);
+  if (late) return sent;
+
+  if (upstream_floor_ && !pic_before(number, *upstream_floor_)) upstream_floor_.reset();
+  next_send_ = static_cast<uint16_t>(number + 1);
+  trim_upstream();
+  return sent;
+}
+
+bool Model::record_sent(unsigned pic) const {
+  if (!settings_known(pic)) throw std::out_of_range("record_sent: picture not started");
+  return pictures_[pic].record_sent;
+}
+
+bool Model::record_dropped(unsigned pic) const {
+  if (!settings_known(pic)) throw std::out_of_range("record_dropped: picture not started");
+  return pictures_[pic].record_dropped;
 }
 
 // The detector may release a decision some cycles after its chain record, so a restart

@@ -4864,6 +4864,140 @@ static void test_cadence_leave_stripe() {
 
 // Resets while the chain leaves stripe mode: the reset records of both links, and the
 // restarts of a former leader for the flagged chain records of pictures it owes
+// UPSTREAM RECORDS OF THE STATISTICS LINK
+static void test_stats_upstream() {
+  std::mt19937 rng(107);
+  const unsigned width = 64, height = 16;
+  auto picture = [&](Model& m) { feed(m, beats_of(random_source(width, height, rng))); };
+  auto upstream = [](uint16_t pic, bool restart) {
+    PicStats stats;
+    stats.pic = pic;
+    stats.sad_prev = 1000u + pic;
+    stats.hist[3] = 64;
+    return pack_link_stats(stats, restart);
+  };
+  auto flagged = [](const Model::SentStats& sent) {
+    bool restart = false;
+    unpack_link_stats(sent.bits, &restart);
+    return restart;
+  };
+  auto restart_record = [](uint16_t r) {
+    Decision d;
+    d.restart = true;
+    d.pic = r;
+    return d;
+  };
+  auto apply_of = [](uint16_t pic) {
+    Decision d;
+    d.apply = true;
+    d.apply_pic = pic;
+    return d;
+  };
+
+  Settings stripe = small_settings(width, height);
+  stripe.rings[RingDec].count = 8;
+  stripe.rings[RingProc].count = 8;
+  stripe.stripe_mode = true;
+  Settings plain = stripe;
+  plain.stripe_mode = false;
+  Model m;
+  check(m.commit(stripe) == 0, "stripe settings accepted");
+  m.set_enable(true);
+
+  // Picture 0 flagged, summed with its upstream record
+  m.upstream_stats(upstream(0, true));
+  picture(m);
+  Model::SentStats sent = m.stats_sent(0);
+  PicStats sum = add_stats(unpack_link_stats(upstream(0, true)), m.stats(0));
+  sum.pic = 0;
+  check(sent.known && sent.summed && sent.own_bit && sent.bits == pack_link_stats(sum, true),
+        "the record of 0 is the flagged sum with its upstream record");
+  check(!m.stats_sent(0).known, "a record leaves once");
+
+  // After the restart to 8: the sum, a record without its upstream record, and a flagged one
+  m.link_record(restart_record(8));
+  for (unsigned n = 0; n < 4; ++n) picture(m);
+  m.upstream_stats(upstream(8, false));
+  sent = m.stats_sent(8);
+  check(sent.summed && !flagged(sent) && !sent.missing_upstream, "8 is summed without the bit");
+  sent = m.stats_sent(9);
+  check(sent.known && !sent.summed && sent.missing_upstream, "9 without its upstream record");
+  m.upstream_stats(upstream(11, true));
+  m.upstream_stats(upstream(10, false));
+  sent = m.stats_sent(10);
+  check(sent.summed && flagged(sent) && sent.upstream_bit && !sent.own_bit,
+        "the bit of a flagged upstream record goes into the next record sent");
+  sent = m.stats_sent(11);
+  check(sent.summed && flagged(sent) && !sent.missing_upstream,
+        "a flagged record of one of the next eight pictures is summed with its bit");
+
+  // Outside the window: the bit alone. A reset record with no leaving set pending is dropped.
+  picture(m);
+  picture(m);
+  m.upstream_stats(upstream(40, true));
+  m.upstream_stats(upstream(12, false));
+  sent = m.stats_sent(12);
+  check(sent.summed && flagged(sent), "a flagged record outside the window passes its bit on");
+  m.upstream_stats(reset_stats_record());
+  m.upstream_stats(upstream(13, false));
+  sent = m.stats_sent(13);
+  check(sent.summed && !flagged(sent) && !m.upstream_bit_kept(),
+        "a reset record is dropped in stripe mode with no leaving set pending");
+
+  // A leaving set pending keeps the bit of a reset record
+  check(m.commit(plain) == 0, "standalone settings accepted");
+  m.link_record(apply_of(16));
+  m.upstream_stats(reset_stats_record());
+  check(m.upstream_bit_kept(), "a reset record is kept while a leaving set is pending");
+  picture(m);
+  m.upstream_stats(upstream(14, false));
+  sent = m.stats_sent(14);
+  check(sent.summed && flagged(sent) && sent.upstream_bit, "the reset record's bit goes out");
+
+  // Standalone from 16 with 15 owed: no own flag, upstream bits into stripe records only
+  picture(m);
+  picture(m);
+  check(m.number_of(9) == 16 && !m.settings_of(9).stripe_mode && m.owes_decisions(),
+        "the set applies at 16 and pictures before it are owed");
+  m.upstream_stats(upstream(15, true));
+  m.upstream_stats(reset_stats_record());
+  sent = m.stats_sent(15);
+  check(sent.summed && flagged(sent) && !sent.own_bit && sent.upstream_bit,
+        "an owed picture's record carries the upstream bit");
+  m.upstream_stats(upstream(30, true));
+  sent = m.stats_sent(16);
+  check(sent.known && !sent.summed && !flagged(sent) && !sent.missing_upstream,
+        "a standalone picture's record is the own statistics without the bit");
+
+  // A settle drops the records of the owed pictures not yet sent
+  Model owing;
+  check(owing.commit(stripe) == 0, "stripe settings accepted");
+  owing.set_enable(true);
+  picture(owing);
+  owing.stats_sent(0);
+  owing.link_record(restart_record(8));
+  picture(owing);
+  picture(owing);
+  check(owing.record_dropped(0) == false && owing.record_sent(0), "0 left before the restart");
+  check(owing.commit(plain) == 0, "standalone settings accepted");
+  owing.link_record(apply_of(10));
+  picture(owing);
+  check(!owing.settings_of(3).stripe_mode && owing.owes_decisions(), "9 and 8 owed at 10");
+  owing.upstream_stats(upstream(8, false));
+  owing.link_record(restart_record(17));
+  check(!owing.owes_decisions() && owing.record_dropped(1) && owing.record_dropped(2) &&
+            !owing.record_dropped(3),
+        "the restart settles 8 and 9 and drops their records");
+  sent = owing.stats_sent(8);
+  check(sent.known && sent.summed && !owing.record_dropped(1),
+        "a dropped record may still leave before the next start of picture");
+  picture(owing);
+  check(!owing.stats_sent(9).known && owing.record_dropped(2),
+        "after the next start of picture a dropped record may not leave");
+  sent = owing.stats_sent(10);
+  check(sent.known && !sent.summed && !flagged(sent), "10 leaves with its own statistics");
+}
+
 static void test_cadence_reset_leave() {
   std::mt19937 rng(103);
   const unsigned width = 64, height = 16;
@@ -5408,6 +5542,7 @@ int main() {
   group("cadence: applies in stripe mode", test_cadence_apply);
   group("cadence: leaving stripe mode", test_cadence_leave_stripe);
   group("cadence: resets while leaving stripe mode", test_cadence_reset_leave);
+  group("statistics link: upstream records", test_stats_upstream);
   group("film in the passes", test_film_passes);
   group("buffers seen", test_buffers_seen);
   group("run time", test_speed);
