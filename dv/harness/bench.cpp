@@ -294,13 +294,15 @@ void Instance::reset_state() {
   outputs.clear();
   accepted_beats.clear();
   link_records.clear();
+  sent_records_.clear();
+  upstream_taken_.reset();
   link_decisions.clear();
   cad_reads_due_.clear();
   cad_reads_.clear();
   irq_checks_.clear();
   drop_count_ = 0;
   drop_query_ = commit_hold_ = false;
-  d_given_ = false;
+  d_given_ = presented_ = false;
   held_links_.clear();
   irq_enable = 0;
   picture_open_ = false;
@@ -321,22 +323,39 @@ void Instance::model_beat(const memc::Beat& beat) {
     model->input_beat(beat);
     pop_outputs();
   }
-  if (beat.sop) release_links();
+  if (beat.sop) {
+    presented_ = false;
+    release_links();
+  }
 }
 
 // A picture has started once capture is given its D buffer, which can come some cycles
 // before the start-of-picture beat is accepted. Link records offered in between are given
-// to the model after that beat, so that a restart or an apply does not take the picture.
+// to the model after that beat, so that a restart or an apply does not take the picture,
+// and the records of both links keep their order.
 void Instance::release_links() {
   d_given_ = false;
-  std::vector<memc::Decision> records;
-  records.swap(held_links_);
-  for (const memc::Decision& record : records) link_event(record);
+  std::vector<Event> held;
+  held.swap(held_links_);
+  for (const Event& event : held) link_side_event(event);
 }
 
+void Instance::link_side_event(const Event& event) {
+  if (d_given_) {
+    held_links_.push_back(event);
+    return;
+  }
+  if (event.kind == Event::kSent) {
+    sent_records_.push_back({});
+    sent_records_.back().applying = event.flag;
+  }
+  push_event(event);
+}
+
+// Under drop tracking the calls wait only while a picture is open whose drop is not known
 void Instance::push_event(const Event& event) {
   events_.push_back(event);
-  if (!drop_tracking) flush_model();
+  if (!drop_tracking || !picture_open_) flush_model();
 }
 
 void Instance::flush_model() {
@@ -366,6 +385,9 @@ void Instance::flush_model() {
               expected);
         break;
       }
+      case Event::kPresented:
+        model->start_presented();
+        break;
       case Event::kEnd:
         model->end_of_input();
         break;
@@ -377,6 +399,13 @@ void Instance::flush_model() {
         break;
       case Event::kChain:
         model->chain_record(event.stats, event.flag);
+        break;
+      case Event::kUpstream:
+        model->upstream_stats(event.record);
+        break;
+      case Event::kSent:
+        sent_records_.at(size_t(event.data)).expected =
+            model->stats_sent(uint16_t(record_pic(event.record)));
         break;
     }
     if (event.kind != Event::kDropped) ++applied;
@@ -649,35 +678,50 @@ void Instance::check_counters(uint32_t err_mask) {
     check(buffers > 0, "no R or P buffer of a processed picture left to compare with the model");
   }
 
-  // Standalone statistics on the link, one record per captured picture in capture order.
-  // Once owed pictures are settled, the records of those not yet sent are dropped.
-  if (!bench_.chain() && own_records) {
-    unsigned pic = 0, dropped = 0;
-    auto pass_settled = [&](unsigned number, bool any) {
-      while (pic < captured && model->owed_settled(pic) &&
-             (any || model->number_of(pic) != number)) {
-        ++pic;
-        ++dropped;
-      }
-    };
+  // Statistics on the link against the model, record by record as they left. Every captured
+  // picture of a single instance sends its record unless a restart or a settle dropped it
+  // first. A record that left between a D buffer and its start-of-picture beat may carry the
+  // own flag of a picture captured in stripe mode or not, because the ports do not show
+  // whether the set that the new picture applies is in force yet.
+  if (own_records) {
+    check(sent_records_.size() == link_records.size(), "instance %d: %zu link statistics "
+          "records, %zu given to the model", index, link_records.size(), sent_records_.size());
     for (size_t n = 0; n < link_records.size(); ++n) {
       const std::vector<uint8_t>& record = link_records[n];
-      pass_settled(record_pic(record), false);
-      check(pic < captured, "link statistics record %zu of picture %u, the model has %u "
-            "pictures captured, %u settled records passed over", n, record_pic(record), captured,
-            dropped);
-      const std::vector<uint8_t> expected_record =
-          memc::pack_link_stats(model->stats(pic), model->record_restart(pic));
+      const memc::Model::SentStats& expected = sent_records_[n].expected;
+      check(expected.known, "instance %d: link statistics record %zu of picture %u, the model "
+            "holds no unsent record of that picture", index, n, record_pic(record));
+      bool match = record == expected.bits;
+      if (!match && sent_records_[n].applying && expected.own_flag && !expected.upstream_bit) {
+        std::vector<uint8_t> other = expected.bits;
+        other[memc::StatsBits / 8] ^= uint8_t(1u << (memc::StatsBits % 8));
+        match = record == other;
+      }
       bool restart = false;
       memc::unpack_link_stats(record, &restart);
-      check(expected_record == record, "link statistics record %zu differs from the model's of "
-            "picture %u (number %u, restart bit %d, model %d)", n, pic, model->number_of(pic),
-            restart, model->record_restart(pic));
-      ++pic;
+      check(match, "instance %d: link statistics record %zu differs from the model's of picture "
+            "%u (number %u, restart bit %d, model %d, own flag %d, upstream bit %d, %s)", index,
+            n, expected.pic,
+            record_pic(record), restart, expected.own_bit || expected.upstream_bit,
+            expected.own_flag, expected.upstream_bit,
+            expected.summed ? "summed with the upstream record" : "own statistics");
+      check(!expected.missing_upstream, "instance %d: link statistics record %zu of picture %u "
+            "left unflagged before the upstream record of its picture", index, n,
+            record_pic(record));
     }
-    pass_settled(0, true);
-    check(pic == captured, "%zu link statistics records, %u pictures captured, of which %u were "
-          "settled without a record", link_records.size(), captured, dropped);
+
+    // In a chain the last pictures of an instance can wait for good for upstream records of
+    // pictures that the instance before it never captured, see Checks and limits
+    unsigned dropped = 0;
+    for (unsigned pic = 0; pic < captured && !bench_.chain(); ++pic) {
+      dropped += model->record_dropped(pic);
+      check(model->record_sent(pic) || model->record_dropped(pic), "instance %d: no link "
+            "statistics record of picture %u (number %u), %zu records sent", index, pic,
+            model->number_of(pic), link_records.size());
+    }
+    check(bench_.chain() || link_records.size() + dropped == captured, "instance %d: %zu link "
+          "statistics records and %u dropped, %u pictures captured", index, link_records.size(),
+          dropped, captured);
   }
 }
 
@@ -688,13 +732,9 @@ void Instance::chain_event(const memc::PicStats& sum, bool restart) {
 }
 
 void Instance::link_event(const memc::Decision& record) {
-  if (d_given_) {
-    held_links_.push_back(record);
-    return;
-  }
   Event event{Event::kLink, {}, {}, false};
   event.decision = record;
-  push_event(event);
+  link_side_event(event);
 }
 
 // A CAD_STATUS read after record i may show any step from the record of picture i up to the
@@ -1301,6 +1341,25 @@ void Instance::sample(uint64_t cycle, bool out_of_reset) {
   apb.sample(p, out_of_reset);
   irq_now_ = *p.irq;
   if (out_of_reset) sample_stats(cycle);
+
+  // A picture still open is complete once the next start of picture is presented, and its
+  // record can leave before that beat is accepted
+  if (source.presenting_sop() && !presented_) {
+    presented_ = true;
+    push_event({Event::kPresented, {}, {}, false});
+  }
+  sample_upstream(out_of_reset);
+}
+
+// A record on link_stats_i is taken at the edge that ends its cycle, and a record sent on
+// that edge is valid in the next cycle, so the model gets the upstream record after the
+// record this instance sends in the next cycle
+void Instance::sample_upstream(bool out_of_reset) {
+  if (upstream_taken_) link_side_event(*upstream_taken_);
+  upstream_taken_.reset();
+  if (!out_of_reset || !*p.stats_valid_i) return;
+  upstream_taken_ = Event{Event::kUpstream, {}, {}, false};
+  upstream_taken_->record = wide_bytes(*p.stats_i, memc::LinkStatsBits);
 }
 
 // The reset record of the statistics link goes with that of the decision link. It is kept
@@ -1317,6 +1376,10 @@ void Instance::sample_stats(uint64_t cycle) {
   }
   if (!valid) return;
   link_records.push_back(wide_bytes(*p.stats_o, memc::LinkStatsBits));
+  Event sent{Event::kSent, {}, {}, d_given_};
+  sent.data = uint32_t(link_records.size() - 1);
+  sent.record = link_records.back();
+  link_side_event(sent);
   const uint64_t after = cycle - (reset_record_cycle_ - Bench::kResetRelease);
   check(!memc::is_reset_stats(link_records.back()), "instance %d sends a reset record on "
         "link_stats_o in cycle %" PRIu64 " of the release of reset, expected in cycle 5 alone",

@@ -5,6 +5,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <optional>
 #include <random>
 #include <stdexcept>
 #include <string>
@@ -403,7 +404,7 @@ class Instance {
   std::vector<MePass> me_passes;
   unsigned retain = 6;  // pictures the model keeps, set before bench.reset()
 
-  bool own_records = true;     // standalone link_stats_o records are the own statistics
+  bool own_records = true;     // link_stats_o records against the model
   bool drop_tracking = false;  // read DROP_COUNT before every start of picture
   bool poll_irq = true;        // read IRQ_STATUS now and then and check irq against it
   uint32_t irq_enable = 0;
@@ -434,14 +435,23 @@ class Instance {
 
  private:
   struct Event {
-    enum Kind { kBeat, kDropped, kEnable, kCommit, kEnd, kClearIrq, kLink, kChain } kind;
+    enum Kind { kBeat, kDropped, kEnable, kCommit, kEnd, kClearIrq, kLink, kChain, kUpstream,
+                kSent, kPresented } kind;
     memc::Beat beat;
     memc::Settings settings;
     bool flag;
     uint32_t data = 0;
     memc::Decision decision{};
     memc::PicStats stats{};
+    std::vector<uint8_t> record{};  // statistics link
   };
+
+  // What the model expected of each record on link_stats_o
+  struct SentRecord {
+    memc::Model::SentStats expected;
+    bool applying = false;  // left between a D buffer and the start-of-picture beat
+  };
+  std::vector<SentRecord> sent_records_;
 
   struct CadRead {
     uint64_t due;
@@ -454,8 +464,10 @@ class Instance {
 
   void model_beat(const memc::Beat& beat);
   void release_links();
+  void link_side_event(const Event& event);
   bool d_given_ = false;  // D buffer given, start-of-picture beat not yet accepted
-  std::vector<memc::Decision> held_links_;
+  bool presented_ = false;  // start-of-picture beat presented and not yet accepted
+  std::vector<Event> held_links_;
   void push_event(const Event& event);
   void flush_model();
   void pop_outputs();
@@ -467,6 +479,8 @@ class Instance {
   uint64_t reset_record_cycle_ = 0;  // set by Bench at each release
   void sample_decision(uint64_t cycle);
   void sample_stats(uint64_t cycle);
+  void sample_upstream(bool out_of_reset);
+  std::optional<Event> upstream_taken_;  // link_stats_i of the last cycle
   friend class Bench;
   bool picture_open_ = false;
   uint32_t drop_count_ = 0;
