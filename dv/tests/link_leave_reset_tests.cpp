@@ -141,7 +141,6 @@ void leader_reset_case(Bench& bench, unsigned index, LeaderReset point, unsigned
 
   Instance& dut = bench.dut();
   dut.retain = 24;
-  dut.own_records = false;
   bench.link_models = false;
   bench.link_loopback = false;
   bench.reset();
@@ -293,7 +292,6 @@ void upstream_reset_case(Bench& bench, unsigned index, bool later, bool silent,
 
   Instance& dut = bench.dut();
   dut.retain = 24;
-  dut.own_records = false;
   bench.link_models = true;
   bench.link_loopback = true;
   bench.check_chain_sums = false;

@@ -258,7 +258,6 @@ MEMC_TEST(link_upstream_window, 9103) {
   const unsigned width = 64, height = 8, before = 4, after = 2, window = 8, late = 12;
   Instance& dut = bench.dut();
   dut.retain = 24;
-  dut.own_records = false;
   memc::Settings s = settings(width, height, 60, 120);
   s.stripe_mode = s.leader = true;
   memc::Settings standalone = s;
@@ -626,7 +625,6 @@ class LeaveRestart {
 
   void start(bool leads) {
     dut_.retain = 24;
-    dut_.own_records = false;  // each route compares the records itself
     bench_.link_models = leads;
     bench_.link_loopback = leads;
     bench_.check_chain_sums = false;
