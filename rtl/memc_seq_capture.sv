@@ -98,6 +98,7 @@ module memc_seq_capture
     output logic [PicWidth-1:0] newest_pic,
     output logic [PicWidth-1:0] newest_index,
     output logic                restart_take,
+    output logic                start_open,        // D buffer given, context not yet written
     input  logic                decide_busy,
 
     // decision link
@@ -111,7 +112,7 @@ module memc_seq_capture
     input  logic                link_apply_now,    // take the apply whatever its picture
     output logic                apply_open,        // apply taken, set not yet applied
     output logic                leave_pending,     // a set that clears STRIPE_MODE waits
-    output logic [PicWidth-1:0] open_pic,          // next picture not given its D buffer
+    output logic [PicWidth-1:0] open_pic,          // first picture not started under the set in use
     input  logic                link_restart_valid,
     output logic                link_restart_ready,
     input  logic [PicWidth-1:0] link_restart_pic,
@@ -274,7 +275,7 @@ module memc_seq_capture
   logic                        flagged_q;      // own records ask for a restart
   logic                        back_q;         // start of picture given back for a restart or an apply
   pic_t                        next_pic_q;
-  pic_t                        open_pic_q;     // next picture not given its D buffer
+  pic_t                        open_pic_q;     // first picture not started under the set in use
   pic_t                        next_index_q;
   logic                        got_p_q;
   idx_t                        p_idx_q;
@@ -516,6 +517,7 @@ module memc_seq_capture
   assign link_restart_ready = restart_take;
   assign stats_restart      = in_stripe && (flagged_q || !synced_q);
   assign newest_valid       = captured_q;
+  assign start_open         = state_q inside {CapSopSame, CapSopPrev, CapSopEnd};
   assign newest_pic         = next_pic_q - 1'b1;
   assign newest_index       = next_index_q - 1'b1;
 
@@ -895,7 +897,12 @@ module memc_seq_capture
             back_q   <= link_restart_valid || apply_late;
             state_q  <= !fbm_rsp.ok ? CapSopAbort
                         : ctrl_enable && !link_restart_valid && !apply_late ? CapSopSame : CapSopDiscardP;
-            if (fbm_rsp.ok && ctrl_enable && !link_restart_valid && !apply_late) open_pic_q <= next_pic_q + 1'b1;
+            // A picture that applies a set starts under it, so open_pic
+            // passes it only when the set is applied. The decision link
+            // settles the pictures before open_pic at the leader's reset
+            // record, and that picture is not one of them.
+            if (fbm_rsp.ok && ctrl_enable && !link_restart_valid && !apply_late && !use_apply_q)
+              open_pic_q <= next_pic_q + 1'b1;
           end
         end
         CapSopAbort: begin
@@ -959,6 +966,7 @@ module memc_seq_capture
           captured_q   <= 1'b1;
           next_pic_q   <= next_pic_q + 1'b1;
           next_index_q <= next_index_q + 1'b1;
+          open_pic_q   <= next_pic_q + 1'b1;
           if (use_apply_q) begin
             cur_set_q     <= use_set_q;
             cur_post_q    <= use_post_q;
@@ -1089,8 +1097,12 @@ module memc_seq_capture
 
   open_pic_moves_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open_pic_q != $past(open_pic_q) |-> $past(state_q == CapSopAcqD || restart_take));
+      open_pic_q != $past(open_pic_q)
+      |-> $past(state_q == CapSopAcqD || (state_q == CapSopEnd && use_apply_q) || restart_take));
 
+  open_pic_applying_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      use_apply_q && state_q inside {CapSopSame, CapSopPrev, CapSopEnd} |-> open_pic_q == next_pic_q);
 
   // A start of picture is discarded only once its buffers were given or refused.
   discard_after_grant_a :
