@@ -63,7 +63,6 @@ MEMC_TEST(link_reset_bit_restart, 9120) {
 
   Instance& dut = bench.dut();
   dut.retain = 48;
-  dut.own_records = false;
   bench.link_models = false;
   bench.link_loopback = false;
   bench.check_chain_sums = false;
@@ -329,7 +328,6 @@ void settle_cycle_case(Bench& bench, unsigned index, bool upstream_reset, unsign
 
   Instance& dut = bench.dut();
   dut.retain = 48;
-  dut.own_records = false;
   bench.link_models = false;
   bench.link_loopback = false;
   bench.check_chain_sums = false;
@@ -482,7 +480,6 @@ void apply_case(Bench& bench, unsigned index, std::optional<unsigned> delay) {
 
   Instance& dut = bench.dut();
   dut.retain = 48;
-  dut.own_records = false;
   bench.link_models = false;
   bench.link_loopback = false;
   bench.reset();
