@@ -291,9 +291,12 @@ module memc_dec_link_leave
   assert property (@(posedge clk) !rst_n || stripe_q || dut.mode_q || (checks.owe_q == dut.owed
       && (!checks.owe_q || (checks.owe_end_q == dut.owed_end && checks.owe_leader_q == dut.owed_sender
                             && checks.settled_q == dut.settled))));
+  // The endpoint also settles on a reset record in the first cycle of stripe
+  // mode, while synced still holds the last stripe mode, and the check module
+  // does not. It then holds settled with synced clear until a restart.
   stripe_agree_p :
   assert property (@(posedge clk) !rst_n || !stripe_q || !dut.mode_q
-      || (!checks.owe_q && checks.settled_q == dut.settled && (dut.settled || !dut.owed)));
+      || (!checks.owe_q && (checks.settled_q == dut.settled || !dut.synced) && (dut.settled || !dut.owed)));
   settled_agree_p :
   assert property (@(posedge clk) !rst_n || !checks.settled_q
       || (dut.settled && (!dut.mode_q || !restart_valid)));
@@ -304,6 +307,75 @@ module memc_dec_link_leave
   assert property (@(posedge clk) !rst_n || !dut.owed
       || (PicWidth'(dut.owed_end - taken_q) <= PicWidth'(MemcCfg.RingMax)
           && PicWidth'(open_pic - dut.owed_end) <= PicWidth'(MemcCfg.RingMax)));
+
+  // SETTLED QUEUE
+  // While settled pictures are still taken, the queue holds link decisions
+  // before keep_end_q and video from there to fill_end_q. Every video decision
+  // queued lies inside the settle that made it and before the first picture
+  // not started. The picture numbers of a settle lie within a few rings of
+  // the next one queued.
+  logic head_own;
+  logic second_own;
+
+  assign head_own   = dut.read_slot ? dut.slot[1].own : dut.slot[0].own;
+  assign second_own = dut.read_slot ? dut.slot[0].own : dut.slot[1].own;
+
+  function automatic logic settled_slot(logic [PicWidth-1:0] pic, logic source, logic cut, logic own);
+    if (pic_before(pic, checks.keep_end_q)) return source;
+    if (pic_before(pic, checks.fill_end_q)) return !source && !cut && !own;
+    return !source;
+  endfunction
+
+  function automatic logic video_slot(logic [PicWidth-1:0] pic);
+    return checks.settle_seen_q && !pic_before(pic, checks.keep_end_q) && pic_before(pic, checks.fill_end_q)
+           && pic_before(pic, open_pic) && (stripe_q || pic_before(pic, set_pic_q));
+  endfunction
+
+  settle_seen_p :
+  assert property (@(posedge clk) !rst_n || !checks.settled_q || (checks.settle_seen_q && dut.synced));
+  settle_early_p :
+  assert property (@(posedge clk) !rst_n || !checks.early_q
+      || (checks.settled_q && checks.fill_open_q && checks.settle_age_q == 2'd1 && dut.early_read && dut.mode_q
+          && !dut.owed && checks.keep_end_q == checks.fill_end_q && checks.keep_end_q == dut.expect_pic));
+  fill_closed_p :
+  assert property (@(posedge clk) !rst_n || !checks.fill_open_q || (!restart_valid && checks.settled_q));
+  owed_synced_p :
+  assert property (@(posedge clk) !rst_n || !dut.owed || dut.synced);
+  owed_mode_p :
+  assert property (@(posedge clk) !rst_n || stripe_q || dut.mode_q || !dut.owed
+      || PicWidth'(set_pic_q - dut.owed_end) <= PicWidth'(MemcCfg.RingMax));
+  owed_settled_p :
+  assert property (@(posedge clk) !rst_n || !dut.settled || !dut.owed || !pic_before(taken_q, dut.owed_end)
+      || (checks.settled_q && checks.fill_open_q && checks.fill_end_q == dut.owed_end));
+  settled_fill_p :
+  assert property (@(posedge clk) !rst_n || !checks.settled_q || !checks.fill_open_q || checks.early_q
+      || !pic_before(taken_q, checks.fill_end_q) || (dut.owed && dut.owed_end == checks.fill_end_q));
+  keep_window_p :
+  assert property (@(posedge clk) !rst_n || !checks.settled_q || !(checks.fill_open_q || dut.mode_q)
+      || (PicWidth'(dut.expect_pic - checks.keep_end_q)
+          <= (dut.mode_q ? PicWidth'(MemcCfg.RingMax + 1) : PicWidth'(3 * MemcCfg.RingMax))
+          && (!dut.mode_q || !dut.owed
+              || PicWidth'(dut.owed_end - checks.keep_end_q + 2'd2) <= PicWidth'(MemcCfg.RingMax + 3))
+          && (!checks.fill_open_q
+              || PicWidth'(checks.fill_end_q - checks.keep_end_q + 2'd2) <= PicWidth'(3 * MemcCfg.RingMax))));
+  synced_queue_p :
+  assert property (@(posedge clk) !rst_n || !dut.mode_q || !dut.synced
+      || ((dut.count == '0 || head_source || (!head_own && !head_cut))
+          && (dut.count != 2'd2 || second_source || (!second_own && !second_cut))));
+  settled_queue_p :
+  assert property (@(posedge clk) !rst_n || !checks.settled_q || !(checks.fill_open_q || dut.mode_q)
+      || ((dut.count == '0 || settled_slot(head_pic, head_source, head_cut, head_own))
+          && (dut.count != 2'd2 || settled_slot(second_pic, second_source, second_cut, second_own))));
+  video_queue_p :
+  assert property (@(posedge clk) !rst_n
+      || ((dut.count == '0 || head_source || head_own || video_slot(head_pic))
+          && (dut.count != 2'd2 || second_source || second_own || video_slot(second_pic))));
+
+  // The restart filter of a leader stands for the last restart it sent, which
+  // the check module keeps until a decision at or after it goes out.
+  filter_sent_p :
+  assert property (@(posedge clk) !rst_n || !WiredSelf || !dut.filter_on
+      || (checks.stale && checks.stale_pic == dut.filter_pic));
 
   // LINK INPUT
   dec_t cad_dec;

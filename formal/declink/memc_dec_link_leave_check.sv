@@ -167,11 +167,13 @@ module memc_dec_link_leave_check
   logic fill_more;      // stripe mode left after a settle, the rest to m filled as well
 
   // A restart still offered when the set applies came first, so a reset
-  // record in that cycle finds nothing owed.
+  // record in that cycle finds nothing owed. In the first cycle of stripe
+  // mode no restart has been taken since entering it, so a reset record then
+  // settles nothing.
   assign settle_left  = mode_left && restart_valid && owing;
   assign settle_reset = rx_reset && !stripe_mode && owing && !settled_q && !settle_left;
   assign settle_link  = rx_restart_only && !stripe_mode && owing && !settled_q;
-  assign settle_early = rx_reset && stripe_mode && synced_q && (apply_valid || apply_open)
+  assign settle_early = rx_reset && stripe_mode && mode_q && synced_q && (apply_valid || apply_open)
                         && !restart_valid && !settled_q;
   assign settle_pulse = settle_reset || settle_link || settle_left || settle_early;
   assign fill_more    = mode_left && settled_q && owing && !restart_valid;
