@@ -222,10 +222,23 @@ formal-declink-sim:
 	fi
 
 # Not in CI. Each deliberate test bug of formal/declink/faults.tsv is planted
-# in a copy of the endpoint, and its property alone must fail.
+# in a copy of the endpoint, and its property alone must fail. The random
+# bench must catch the rows of DECLINK_SIM_FAULTS as well, each at its own
+# check in one seed or more. Row f12 is left out, because in simulation its
+# bad record fails the queue order checks and never the payload check.
+DECLINK_SIM_FAULTS := f01,f02,f03,f04,f05,f06,f07,f08,f09,f10,f11,f13,f14,f15,f16,f18,f19,f20,f21,f22,f23,\
+  r01,r02,r03,r04,r05,r06,r07,r08,r09,r10,r11,r12,r13,r14,r15,r16
+.PHONY: formal-declink-sim-faults
 formal-declink-faults:
 	$(call check,formal-declink-faults,$(BUILD)/formal/declink_faults.log,\
 	  python3 formal/declink/plant_faults.py --build $(BUILD)/formal/declink_faults)
+
+formal-declink-sim-faults:
+	$(call check,formal-declink-sim-faults,$(BUILD)/formal/declink_sim_faults.log,\
+	  python3 formal/declink/plant_faults.py --build $(BUILD)/formal/declink_sim_faults --rows "$(DECLINK_SIM_FAULTS)" \
+	  --seeds "$(DECLINK_SIM_SEEDS)" --sim "timeout 300 $(SIM_SV) $(SIM_THREADS) \
+	  $(subst rtl/memc_dec_link.sv,{rtl},$(DECLINK_SIM_SV)) $(SIM_TOP) tb_memc_dec_link_leave \
+	  $(SIM_SEED) {seed} +seed={seed} +cycles=100000")
 
 formal-unbounded:
 	$(call check,formal-axi-rd,$(BUILD)/formal/axi_rd_prove.log,\

@@ -13,6 +13,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "faults.tsv")
 SBY = os.path.join(HERE, "memc_dec_link_leave.sby")
 FAILED = re.compile(r"failed assertion \S*?\.\\?(?:checks|dut)\.(\w+) ")
+SCOPE = re.compile(r"Scope: \S*\.(\w+)\s*$", re.M)
 
 
 def rows(wanted):
@@ -90,14 +91,49 @@ def run(row, build, rtl):
     return row, "error", "status " + status + (", failed " + ",".join(failed) if failed else "")
 
 
+def simulate(row, build, rtl, command, seeds):
+    # The random bench runs on the copy for every seed. Every check runs
+    # there, so the row is caught when its own check fails in a seed, with
+    # others or alone.
+    workdir = os.path.join(build, row["id"])
+    os.makedirs(workdir, exist_ok=True)
+    with open(rtl) as handle:
+        text = handle.read()
+    if text.count(row["old"]) != 1:
+        return row, "error", "text found " + str(text.count(row["old"])) + " times"
+    rtl_copy = os.path.join(workdir, "memc_dec_link.sv")
+    with open(rtl_copy, "w") as handle:
+        handle.write(text.replace(row["old"], row["new"]))
+
+    failing = []
+    for seed in seeds:
+        log = os.path.join(workdir, "s" + seed + ".log")
+        words = [word.replace("{rtl}", rtl_copy).replace("{seed}", seed) for word in command.split()]
+        with open(log, "w") as handle:
+            done = subprocess.run(words, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
+        with open(log) as handle:
+            output = handle.read()
+        scopes = set(SCOPE.findall(output))
+        if done.returncode == 0 and not scopes and "RESULT: PASS" in output:
+            continue
+        if row["check"] not in scopes:
+            return row, "error", "seed " + seed + " rc " + str(done.returncode) + ", failed " + ",".join(sorted(scopes))
+        failing.append(seed)
+    if failing:
+        return row, "caught", "seeds " + " ".join(failing)
+    return row, "missed", "passed seeds " + " ".join(seeds)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal", "declink_faults"))
     parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl", "memc_dec_link.sv"))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--rows", default="")
+    parser.add_argument("--sim", default="", help="simulator command, with {rtl} and {seed}")
+    parser.add_argument("--seeds", default="1 2 3 4 5 6 7 8")
     args = parser.parse_args()
-    wanted = set(filter(None, args.rows.split(",")))
+    wanted = set(filter(None, (name.strip() for name in args.rows.split(","))))
     table = rows(wanted)
     if not table:
         print("no rows")
@@ -105,7 +141,11 @@ def main():
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run, row, os.path.abspath(args.build), os.path.abspath(args.rtl)) for row in table]
+        if args.sim:
+            jobs = [pool.submit(simulate, row, os.path.abspath(args.build), os.path.abspath(args.rtl), args.sim,
+                                args.seeds.split()) for row in table]
+        else:
+            jobs = [pool.submit(run, row, os.path.abspath(args.build), os.path.abspath(args.rtl)) for row in table]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, detail = job.result()
             results[row["id"]] = verdict

@@ -3,7 +3,7 @@ module tb_memc_dec_link_leave;
   import memc_pkg::*;
 
   localparam int Wirings = 2;  // 0 follower of another leader, 1 wired to its own input
-  localparam int NearWidth = 5;
+  localparam int NearWidth = PicWidth;
 
   typedef logic [NearWidth-1:0] near_t;
 
@@ -103,6 +103,11 @@ module tb_memc_dec_link_leave;
   logic [PicWidth-1:0] next_at   [Wirings];
   logic [PicWidth-1:0] unsent_at [Wirings];
   logic [PicWidth-1:0] taken_at  [Wirings];
+  logic                stripe    [Wirings];
+  logic                leaving   [Wirings];  // a set that leaves stripe mode is pending
+  logic                owing     [Wirings];  // owed pictures not yet settled
+  logic                offered   [Wirings];  // restart offered to the sequencer
+  logic                closing   [Wirings];  // the picture that applies the set can end
 
   always_comb begin
     pend[0]      = follower.pend_q;
@@ -110,17 +115,32 @@ module tb_memc_dec_link_leave;
     next_at[0]   = follower.next_q;
     unsent_at[0] = follower.dut.unsent_pic;
     taken_at[0]  = follower.taken_q;
+    stripe[0]    = follower.stripe_q;
+    leaving[0]   = follower.stripe_q && follower.pend_q && !follower.pend_stripe_q;
+    owing[0]     = follower.dut.owed && !follower.dut.settled;
+    offered[0]   = follower.restart_valid;
+    closing[0]   = follower.state_q == follower.SeqGiven && follower.use_apply_q;
     pend[1]      = self_wired.pend_q;
     expect_at[1] = self_wired.dut.expect_pic;
     next_at[1]   = self_wired.next_q;
     unsent_at[1] = self_wired.dut.unsent_pic;
     taken_at[1]  = self_wired.taken_q;
+    stripe[1]    = self_wired.stripe_q;
+    leaving[1]   = self_wired.stripe_q && self_wired.pend_q && !self_wired.pend_stripe_q;
+    owing[1]     = self_wired.dut.owed && !self_wired.dut.settled;
+    offered[1]   = self_wired.restart_valid;
+    closing[1]   = self_wired.state_q == self_wired.SeqGiven && self_wired.use_apply_q;
   end
 
   function automatic near_t near(logic [PicWidth-1:0] pic, logic [PicWidth-1:0] base, int offset);
     logic [PicWidth-1:0] ahead;
     ahead = pic - base + PicWidth'(offset);
     return ahead[NearWidth-1:0];
+  endfunction
+
+  // Any picture from 8 before to 23 after
+  function automatic near_t spread(logic [PicWidth-1:0] pic, logic [PicWidth-1:0] base);
+    return near(pic, base, int'($urandom % 32) - 8);
   endfunction
 
   function automatic logic chance(int unsigned weight, int unsigned out_of);
@@ -132,43 +152,62 @@ module tb_memc_dec_link_leave;
   int unsigned take_weight;
   int unsigned send_weight;
 
-  // One cycle of inputs, changed on the falling edge
+  // One cycle of inputs, changed on the falling edge. While a set that
+  // leaves stripe mode is pending, or pictures are owed, the sequencer takes
+  // decisions slowly and the other leader sends more reset records, so that
+  // the settles at a reset record are reached. A restart offered while the
+  // set is pending is often held, and the picture that applies the set
+  // sometimes ends in the cycle a reset record arrives, so that the reset
+  // record meets the settle of the restart when stripe mode is left.
   task automatic drive(int w);
     int unsigned kind;
+    logic        slow;
+    logic        hold;
+    logic        pair;
+
+    slow = leaving[w] || (owing[w] && !stripe[w]);
+    hold = leaving[w] && offered[w] && closing[w];
+    pair = hold && chance(1, 6);
 
     commit[w]         = !pend[w] && chance(1, 24);
-    commit_stripe[w]  = chance(1, 2);
+    commit_stripe[w]  = stripe[w] ? chance(1, 3) : chance(2, 3);
     sop_eval[w]       = chance(1, 3);
     sop_give[w]       = chance(1, 2);
     sop_drop[w]       = chance(1, 8);
-    sop_end[w]        = chance(1, 2);
-    take_dec[w]       = chance(take_weight, 12);
-    take_restart[w]   = chance(1, 2);
+    sop_end[w]        = hold ? pair || chance(1, 6) : chance(1, 2);
+    take_dec[w]       = slow ? chance(1, 8) : chance(take_weight, 12);
+    take_restart[w]   = (leaving[w] && offered[w]) ? chance(1, 8) : chance(1, 2);
     take_apply_req[w] = chance(1, 4);
 
     cad_valid[w] = chance(1, 3);
-    cad_pic[w]   = chance(3, 4) ? near(unsent_at[w], base_pic[w], 0) : near_t'($urandom);
+    cad_pic[w]   = chance(1, 2) ? near(unsent_at[w], base_pic[w], 0)
+                   : chance(1, 2) ? near(expect_at[w], base_pic[w], 0) : spread(unsent_at[w], base_pic[w]);
     cad_cut[w]   = chance(1, 4);
 
     restart_req[w]     = chance(1, 40);
-    restart_req_pic[w] = chance(3, 4) ? near(taken_at[w], base_pic[w], $urandom % 3) : near_t'($urandom);
+    restart_req_pic[w] = chance(3, 4) ? near(taken_at[w], base_pic[w], $urandom % 3) : spread(taken_at[w], base_pic[w]);
 
-    other_valid[w] = chance(send_weight, 12);
+    // Record kinds out of 40: restart, apply, decision and reset record
+    other_valid[w] = pair || chance(send_weight, 12);
     kind           = $urandom % 40;
+    if (pair || (owing[w] && !stripe[w] && kind >= 24) || (leaving[w] && kind >= 30)) kind = 39;
+    else if (owing[w] && !stripe[w] && kind >= 2 && kind < 6) kind = 20;
     other_restart[w] = kind < 6 || kind >= 37;
     other_apply[w]   = (kind >= 6 && kind < 10) || kind >= 37;
     other_cut[w]     = chance(1, 4);
     other_pic[w]     = other_restart[w] ? near(next_at[w], base_pic[w], 8)
-                       : chance(3, 4) ? near(expect_at[w], base_pic[w], 0) : near_t'($urandom);
-    other_apply_pic[w] = chance(3, 4) ? near(next_at[w], base_pic[w], $urandom % 4) : near_t'($urandom);
+                       : chance(3, 4) ? near(expect_at[w], base_pic[w], 0) : spread(expect_at[w], base_pic[w]);
+    other_apply_pic[w] = chance(3, 4) ? near(next_at[w], base_pic[w], $urandom % 4) : spread(next_at[w], base_pic[w]);
   endtask
 
   // RUN
   int unsigned settles[4];
+  int unsigned reset_at_settle;
   int unsigned video_taken;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (follower.dut.is_reset && follower.dut.settle) reset_at_settle++;
       if (follower.checks.settle_reset) settles[0]++;
       if (follower.checks.settle_early) settles[1]++;
       if (follower.checks.settle_link || self_wired.checks.settle_link) settles[2]++;
@@ -193,7 +232,7 @@ module tb_memc_dec_link_leave;
 
     for (int w = 0; w < Wirings; w++) begin
       base_pic[w]  = PicWidth'($urandom);
-      watch_pic[w] = near_t'($urandom);
+      watch_pic[w] = near_t'($urandom % 1024);
       drive(w);
     end
 
@@ -207,6 +246,7 @@ module tb_memc_dec_link_leave;
 
     $display("METRIC: leave settles reset %0d early %0d link %0d left %0d, video decisions taken %0d, %0d cycles",
              settles[0], settles[1], settles[2], settles[3], video_taken, cycles);
+    $display("METRIC: leave reset records at a settle %0d", reset_at_settle);
     $display("METRIC: leave weights take %0d/12 send %0d/12", take_weight, send_weight);
     $display("RESULT: PASS");
     $finish;
