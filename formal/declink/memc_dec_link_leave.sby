@@ -37,14 +37,6 @@ exec -expect-return 0 -- python3 lower_asserts.py memc_fifo.sv memc_fifo_checked
 other: read_slang -G WiredSelf=0 memc_pkg_narrow.sv memc_fifo_checked.sv memc_dec_link_checked.sv memc_dec_link_leave_check.sv memc_dec_link_leave.sv --top memc_dec_link_leave
 self: read_slang -G WiredSelf=1 memc_pkg_narrow.sv memc_fifo_checked.sv memc_dec_link_checked.sv memc_dec_link_leave_check.sv memc_dec_link_leave.sv --top memc_dec_link_leave
 prep -top memc_dec_link_leave
-prove: flatten
-# The endpoint also settles on a reset record in the first cycle of stripe
-# mode, before it has taken a restart, and pulses settled_valid then. These
-# two checks fail on that pulse beyond the bmc depth, so the prove tasks
-# leave them out.
-prove: select -set bounded c:checks.settled_pulse_p c:checks.settled_pic_p
-prove: select -assert-count 2 @bounded
-prove: chformal -assert -remove @bounded
 
 [files]
 rtl/memc_pkg.sv

@@ -291,12 +291,9 @@ module memc_dec_link_leave
   assert property (@(posedge clk) !rst_n || stripe_q || dut.mode_q || (checks.owe_q == dut.owed
       && (!checks.owe_q || (checks.owe_end_q == dut.owed_end && checks.owe_leader_q == dut.owed_sender
                             && checks.settled_q == dut.settled))));
-  // The endpoint also settles on a reset record in the first cycle of stripe
-  // mode, while synced still holds the last stripe mode, and the check module
-  // does not. It then holds settled with synced clear until a restart.
   stripe_agree_p :
   assert property (@(posedge clk) !rst_n || !stripe_q || !dut.mode_q
-      || (!checks.owe_q && (checks.settled_q == dut.settled || !dut.synced) && (dut.settled || !dut.owed)));
+      || (!checks.owe_q && checks.settled_q == dut.settled && (dut.settled || !dut.owed)));
   settled_agree_p :
   assert property (@(posedge clk) !rst_n || !checks.settled_q
       || (dut.settled && (!dut.mode_q || !restart_valid)));

@@ -165,11 +165,14 @@ module memc_dec_link_leave_check
   logic settle_pulse;
   logic early_q;        // edge after settle_early, which reads the started pictures
   logic fill_more;      // stripe mode left after a settle, the rest to m filled as well
+  logic open_q;         // apply_open on the last edge
 
   // A restart still offered when the set applies came first, so a reset
   // record in that cycle finds nothing owed. In the first cycle of stripe
   // mode no restart has been taken since entering it, so a reset record then
-  // settles nothing.
+  // settles nothing. The picture that applies a set starts under it, so a set
+  // applied on the edge that settles in stripe mode ends the settle at
+  // mode_pic.
   assign settle_left  = mode_left && restart_valid && owing;
   assign settle_reset = rx_reset && !stripe_mode && owing && !settled_q && !settle_left;
   assign settle_link  = rx_restart_only && !stripe_mode && owing && !settled_q;
@@ -214,7 +217,7 @@ module memc_dec_link_leave_check
       else if (settle_link || settle_left) keep_end_q <= taken_next;
       if (settle_reset || settle_link || settle_left) fill_end_q <= owing_end;
       else if (settle_early) fill_end_q <= link_next;
-      else if (early_q || fill_more) fill_end_q <= mode_left ? mode_pic : open_pic;
+      else if (early_q || fill_more) fill_end_q <= (mode_left || (open_q && !apply_open)) ? mode_pic : open_pic;
 
       if (settle_pulse) settled_q <= 1'b1;
       else if (mode_entered || (rx_restart_only && stripe_mode)) settled_q <= 1'b0;
@@ -328,10 +331,12 @@ module memc_dec_link_leave_check
       owed_open_q <= 1'b0;
       settle_q    <= 1'b0;
       early_q     <= 1'b0;
+      open_q      <= 1'b0;
     end else begin
       owed_open_q <= !stripe_mode && owing && !settled_q;
       settle_q    <= settle_reset || settle_link || settle_left || (early_q && !(rx_restart_only && stripe_mode));
       early_q     <= settle_early;
+      open_q      <= apply_open;
     end
   end
 
@@ -364,7 +369,7 @@ module memc_dec_link_leave_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) reset_apply_q <= 1'b0;
-    else reset_apply_q <= rx_reset && stripe_mode && apply_valid && !apply_ready;
+    else reset_apply_q <= rx_reset && stripe_mode && mode_q && synced_q && apply_valid && !apply_ready;
   end
 
   apply_now_set_p :
