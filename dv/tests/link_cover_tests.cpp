@@ -586,7 +586,6 @@ void flag_at_apply_case(Bench& bench, unsigned index, unsigned offset) {
 
   Instance& dut = bench.dut();
   dut.retain = 24;
-  dut.own_records = false;
   bench.link_models = true;
   bench.link_loopback = true;
   bench.check_chain_sums = false;
@@ -728,7 +727,6 @@ void saturated_sums(Bench& bench) {
 
   Instance& dut = bench.dut();
   dut.retain = 24;
-  dut.own_records = false;
   bench.link_models = true;
   bench.link_loopback = true;
   bench.check_chain_sums = false;

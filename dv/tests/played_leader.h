@@ -293,7 +293,6 @@ class Middle {
     for (unsigned index : flagged) upstream_flag.at(index) = true;
 
     dut.retain = 24;
-    dut.own_records = false;
     bench.link_models = false;
     bench.link_loopback = false;
     bench.reset();
