@@ -41,10 +41,11 @@ set_output_delay -clock clk_far -min $port_min [all_outputs]
 # gates here take 15 % and memc_in_writer keeps 65 %.
 set_output_delay -clock clk_far -max [expr {$clock_period * 0.65}] [get_ports {capture_en}]
 
-# The decision endpoint flushes its queue at a restart and flags an apply that
-# arrives while one waits, so the sequencer takes those records in the cycle it
+# The decision endpoint flushes its queue at a restart and replaces a held
+# apply with a newer one, so the sequencer takes those records in the cycle it
 # decides on them, and no buffer may sit between the two units. memc_dec_link
-# keeps 20 % for its records and 35 % for the readies, and 45 % is left here.
+# keeps 20 % for its records (link_apply_now among them) and 35 % for the
+# readies, and 45 % is left here.
 set_output_delay -clock clk_far -max [expr {$clock_period * 0.35}] \
   [get_ports {link_apply_ready link_restart_ready dec_ready}]
 
