@@ -92,8 +92,8 @@ shares add up to one period.
        cycle, so that they agree about every picture around a write of it.
    * - ``link_apply_ready``, ``link_restart_ready`` and ``dec_ready`` of
        ``memc_seq`` to ``memc_dec_link``
-     - 20 % ``memc_dec_link`` for the records, 45 % ``memc_seq``, 35 %
-       ``memc_dec_link`` for the readies
+     - 20 % ``memc_dec_link`` for the records (``link_apply_now`` among
+       them), 45 % ``memc_seq``, 35 % ``memc_dec_link`` for the readies
      - The endpoint flushes its decision queue at a restart and replaces a
        held apply with a newer one, so no buffer may hold records between
        the two units.
@@ -104,10 +104,6 @@ shares add up to one period.
    * - ``link_err_pulse`` of ``memc_regs``, the OR of three error pulses
      - 20 % for the drivers, 5 % for the gate, 75 % ``memc_regs``
      - The three sources share ``ERR_STATUS.LINK``.
-   * - ``link_stats_i`` of ``memc_in_writer``, whose restart bit is gated
-       with ``link_stripe_mode`` of ``memc_seq``
-     - 33 % as a pin
-     - The gated bit arrives within the pin budget.
 
 Exceptions
 ----------
