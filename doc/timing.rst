@@ -23,10 +23,12 @@ Method
   steps with ``syn/units/memc_top.mk`` and its SDC, as ``make pnr-unit
   UNIT=memc_top`` does.
 - A layout passes only if every stage finishes, the router leaves no
-  violation and neither setup nor hold slack is negative at either corner
-  with extracted parasitics. ``syn/final_corners.tcl`` writes the worst slack
-  and the failing endpoints of each corner into ``6_corners.rpt``, and the
-  pass is decided from it and from the router's count.
+  violation, the final wiring has no open net or dead end, and neither setup
+  nor hold slack is negative at either corner with extracted parasitics.
+  ``syn/final_corners.tcl`` writes the worst slack and the failing endpoints
+  of each corner into ``6_corners.rpt``, and the pass is decided from it,
+  from the router's count and from a check of the wiring of ``6_final.odb``
+  (``tools/README.rst``).
 - ``make equiv-unit UNIT=<unit>`` proves the routed netlist equal to the RTL
   (Equivalence, below).
 - ``make layout-report`` writes the tables of this page from the flow's
