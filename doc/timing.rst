@@ -186,19 +186,23 @@ Results
 
 Slacks are in ps and areas in um². DRC is the router's count of violations
 and Antenna the nets with an antenna fault. Wall time and peak memory are
-those of the flow alone, on a machine shared with other builds, with three
-cores for ``memc_dec_link``, ``memc_seq`` and ``memc_in_writer`` and two for
-the other units.
-A slack marked (global route) was timed with global-route parasitics because
-extraction refused the layout. Every row was made with ``make pnr-unit
-UNIT=<unit>``, and the tables with ``make layout-report``. Rows of a reduced
-size name it in the Size column and have a folder of their own:
+those of the flow alone, with two cores for each unit on a machine shared
+with other builds. A slack marked (global route) was timed with global-route
+parasitics because extraction refused the layout. Every row was made with
+``make pnr-unit UNIT=<unit>``, and the tables with ``make layout-report``.
+Rows of a reduced size name it in the Size column and have a folder of their
+own:
 
 - ``memc_tile_cache_small`` is the tile cache at the size of its unit
   testbench (``UNIT=memc_tile_cache``).
 - ``memc_tile_cache_sets16`` is the tile cache with 16 sets of 8 ways.
 - ``memc_proc_sets8`` is the processing pass with 8 sets in each of its
   three caches (``UNIT=memc_proc``).
+
+The rows of ``memc_dec_link``, ``memc_seq`` and ``memc_in_writer`` were laid
+out from the RTL of commit 0f0f307, two layouts at a time. The other rows are
+from the layouts of commit ab57850, and the RTL of those units has not
+changed since.
 
 .. layout table begin
 
@@ -211,11 +215,11 @@ size name it in the Size column and have a folder of their own:
    "``memc_axi_rd``", "full", "240", "36", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
    "``memc_axi_wr``", "full", "194", "53", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
    "``memc_cadence``", "full", "147", "39", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_dec_link``", "full", "114", "33", "599", "0", "44 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_dec_link``", "full", "105", "37", "603", "0", "45 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "159", "42", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "207", "29", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
-   "``memc_in_writer``", "full", "97", "35", "13,488", "17,680", "42 %", "0", "0", "4 min", "2.0 GB"
-   "``memc_seq``", "full", "91", "23", "11,808", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_in_writer``", "full", "67", "27", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
+   "``memc_seq``", "full", "78", "22", "11,718", "0", "43 %", "0", "0", "6 min", "1.3 GB"
    "``memc_me``", "full", "139", "77", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "537", "64", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "322", "57", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -231,11 +235,11 @@ size name it in the Size column and have a folder of their own:
    "``memc_axi_rd``", "full", "427", "20", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
    "``memc_axi_wr``", "full", "398", "21", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
    "``memc_cadence``", "full", "384", "19", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_dec_link``", "full", "361", "21", "599", "0", "44 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_dec_link``", "full", "354", "21", "603", "0", "45 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "384", "20", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "393", "18", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
-   "``memc_in_writer``", "full", "342", "13", "13,488", "17,680", "42 %", "0", "0", "4 min", "2.0 GB"
-   "``memc_seq``", "full", "339", "14", "11,808", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_in_writer``", "full", "317", "14", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
+   "``memc_seq``", "full", "335", "14", "11,718", "0", "43 %", "0", "0", "6 min", "1.3 GB"
    "``memc_me``", "full", "363", "36", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,067", "14", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "967", "14", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -248,13 +252,14 @@ Every unit in the tables routes with no violation and no antenna fault and
 meets setup and hold at both corners with extracted parasitics. The worst
 hold slack at BC lies between 3 and 36 ps, positive everywhere but below the
 repair target of 20 ps in some units (Misses, below). The reset meets its
-recovery checks by 1,166 ps or more at WC and its removal checks by 34 ps or
-more at BC (the asynchronous group of ``6_finish.rpt`` from ``make
-pnr-unit``).
+recovery checks at WC and its removal checks at BC (the asynchronous group of
+``6_finish.rpt`` from ``make pnr-unit``) by 1,842 ps and 33 ps or more in the
+three layouts from 0f0f307, and by 1,166 ps and 35 ps or more in the others.
 
 The check of the final wiring for opens came in with the layouts of
-``memc_dec_link``, ``memc_seq`` and ``memc_in_writer``, which it passed. The
-other rows are from earlier runs, whose wiring was not checked for opens.
+``memc_dec_link``, ``memc_seq`` and ``memc_in_writer``, which it passed with
+no fault (``wiring.log`` of ``make pnr-unit``). The other rows are from
+earlier runs, whose wiring was not checked for opens.
 
 Equivalence
 -----------
@@ -280,7 +285,8 @@ not a power of two (``memc_fifo`` at 31 and 12 entries, the 20-entry
 candidate bank of the estimator) are built as AND-OR multiplexers that read
 zero past the last entry, so that they give no unknown value. No unit is
 listed, and every unit in the table below passed both checks under the
-default rule.
+default rule. Each row checks the layout of the same name in the tables
+above, from the same RTL.
 
 .. equiv table begin
 
@@ -293,11 +299,11 @@ default rule.
    "``memc_axi_rd``", "equivalent", "free", "7 s + 2 s", "0.4 GB, 0.1 GB"
    "``memc_axi_wr``", "equivalent", "free", "4 s + 1 s", "0.4 GB, 0.1 GB"
    "``memc_cadence``", "equivalent", "free", "17 s + 3 s", "0.5 GB, 0.1 GB"
-   "``memc_dec_link``", "equivalent", "free", "3 s + 1 s", "0.2 GB, 0.1 GB"
+   "``memc_dec_link``", "equivalent", "free", "5 s + 2 s", "0.2 GB, 0.1 GB"
    "``memc_gmf``", "equivalent", "free", "8 s + 1 s", "0.6 GB, 0.2 GB"
    "``memc_vpost``", "equivalent", "free", "13 s + 2 s", "1.0 GB, 0.2 GB"
-   "``memc_in_writer``", "equivalent", "free", "27 s + 9 s", "2.0 GB, 0.4 GB"
-   "``memc_seq``", "equivalent", "free", "91 s + 6 s", "2.8 GB, 0.4 GB"
+   "``memc_in_writer``", "equivalent", "free", "56 s + 19 s", "1.9 GB, 0.3 GB"
+   "``memc_seq``", "equivalent", "free", "124 s + 22 s", "3.0 GB, 0.4 GB"
    "``memc_me``", "equivalent", "free", "30 s + 6 s", "2.8 GB, 0.5 GB"
    "``memc_tile_cache_small``", "equivalent", "free", "47 s + 10 s", "1.6 GB, 0.4 GB"
    "``memc_tile_cache_sets16``", "equivalent", "free", "25 s + 3 s", "1.8 GB, 0.3 GB"
@@ -373,15 +379,15 @@ Before layout
 ``make timing-unit UNIT=<unit>`` times the synthesized netlist of a unit at
 WC against the unit's own SDC, as synthesis copied it beside the netlist,
 with an ideal clock and no wires, before and after load repair. We ran it
-on every unit of the tables above from the RTL of this build, and for
+on every unit of the tables above from the RTL of commit 0f0f307, and for
 ``memc_dec_link``, ``memc_seq`` and ``memc_in_writer`` the netlist was the
-one their layouts started from. Every unit met the clock after load repair,
-the least by 33.2 ps (``memc_seq``, from the read pointer of its job queue
-to ``gmf_cmd``). That output is timed against the unit's own clock tree
-after the tree is built (Port latency, above), and it meets its budget in
-the routed unit. Before load repair ``memc_in_writer`` missed by up to
-17.5 ps at 87 endpoints, all of which the repair mends. The flat netlist of
-``memc_top`` has not been timed against ``syn/units/memc_top.sdc``.
+one their layouts started from. Every unit met the clock before and after
+load repair. The least slack was that of ``memc_seq``, 46.8 ps before the
+repair and 75.6 ps after it, where the worst path runs from the read pointer
+of its job queue to ``gmf_cmd``. That output is timed against the unit's
+own clock tree after the tree is built (Port latency, above), and it meets
+its budget in the routed unit. The flat netlist of ``memc_top`` has not been
+timed against ``syn/units/memc_top.sdc``.
 
 Gate-level simulation
 ---------------------
