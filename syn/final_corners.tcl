@@ -21,3 +21,41 @@ foreach corner $::env(CORNERS) {
   }
 }
 close $report
+
+# SLACK BY PORT
+# Worst slack of the paths from each input and to each output, a bus taken as
+# one port, so that the split budgets between units can be read off the
+# routed unit.
+proc port_buses {ports} {
+  set buses [dict create]
+  foreach port $ports {
+    regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
+    dict lappend buses $bus $port
+  }
+  return $buses
+}
+
+set report [open $::env(REPORTS_DIR)/6_ports.rpt w]
+puts $report "corner check direction port worst_slack"
+set directions [list input -from [port_buses [all_inputs -no_clocks]] \
+  output -to [port_buses [all_outputs]]]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    foreach {direction option buses} $directions {
+      dict for {bus ports} $buses {
+        set worst {}
+        foreach path [find_timing_paths $option $ports -path_delay $delay \
+            -corner $corner -group_path_count 1 -endpoint_path_count 1] {
+          set slack [get_property $path slack]
+          if {$worst eq {} || $slack < $worst} { set worst $slack }
+        }
+        if {$worst eq {}} {
+          puts $report "$corner $check $direction $bus unconstrained"
+        } else {
+          puts $report [format "%s %s %s %s %.2f" $corner $check $direction $bus $worst]
+        }
+      }
+    }
+  }
+}
+close $report
