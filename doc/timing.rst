@@ -28,7 +28,9 @@ Method
   ``syn/final_corners.tcl`` writes the worst slack and the failing endpoints
   of each corner into ``6_corners.rpt``, and the pass is decided from it,
   from the router's count and from a check of the wiring of ``6_final.odb``
-  (``tools/README.rst``).
+  (``tools/README.rst``). The same script writes the worst setup and hold
+  slack of every port at each corner into ``6_ports.rpt``, a bus counted as
+  one port.
 - ``make equiv-unit UNIT=<unit>`` proves the routed netlist equal to the RTL
   (Equivalence, below).
 - ``make layout-report`` writes the tables of this page from the flow's
@@ -106,6 +108,30 @@ shares add up to one period.
    * - ``link_err_pulse`` of ``memc_regs``, the OR of three error pulses
      - 20 % for the drivers, 5 % for the gate, 75 % ``memc_regs``
      - The three sources share ``ERR_STATUS.LINK``.
+
+The readies of ``memc_seq`` meet both of their shares in the routed units
+from the RTL of commit de0b6ed, in which ``dec_ready`` also holds decisions
+while a started picture has no context. The table gives the setup slack at
+WC (``6_ports.rpt`` of ``make pnr-unit``), at the outputs of ``memc_seq``
+against the 35 % left to ``memc_dec_link`` and at the inputs of
+``memc_dec_link`` against the 65 % taken by its records and by
+``memc_seq``. Hold on these ports is met by 33 ps or more at BC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ready
+     - Output of ``memc_seq``
+     - Input of ``memc_dec_link``
+   * - ``dec_ready``
+     - 1,108 ps
+     - 770 ps
+   * - ``link_apply_ready`` (``apply_ready``)
+     - 476 ps
+     - 853 ps
+   * - ``link_restart_ready`` (``restart_ready``)
+     - 280 ps
+     - 696 ps
 
 Exceptions
 ----------
@@ -199,10 +225,11 @@ own:
 - ``memc_proc_sets8`` is the processing pass with 8 sets in each of its
   three caches (``UNIT=memc_proc``).
 
-The rows of ``memc_dec_link``, ``memc_seq`` and ``memc_in_writer`` were laid
-out from the RTL of commit 0f0f307, two layouts at a time. The other rows are
-from the layouts of commit ab57850, and the RTL of those units has not
-changed since.
+The rows of ``memc_dec_link`` and ``memc_seq`` were laid out from the RTL of
+commit de0b6ed, and the row of ``memc_in_writer`` from that of commit
+0f0f307, which is the same for this unit. They ran two layouts at a time.
+The other rows are from the layouts of commit ab57850, and the RTL of those
+units has not changed since.
 
 .. layout table begin
 
@@ -215,11 +242,11 @@ changed since.
    "``memc_axi_rd``", "full", "240", "36", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
    "``memc_axi_wr``", "full", "194", "53", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
    "``memc_cadence``", "full", "147", "39", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_dec_link``", "full", "105", "37", "603", "0", "45 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_dec_link``", "full", "113", "32", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "159", "42", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "207", "29", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
    "``memc_in_writer``", "full", "67", "27", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
-   "``memc_seq``", "full", "78", "22", "11,718", "0", "43 %", "0", "0", "6 min", "1.3 GB"
+   "``memc_seq``", "full", "79", "35", "11,809", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "139", "77", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "537", "64", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "322", "57", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -235,11 +262,11 @@ changed since.
    "``memc_axi_rd``", "full", "427", "20", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
    "``memc_axi_wr``", "full", "398", "21", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
    "``memc_cadence``", "full", "384", "19", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_dec_link``", "full", "354", "21", "603", "0", "45 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_dec_link``", "full", "363", "21", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "384", "20", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "393", "18", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
    "``memc_in_writer``", "full", "317", "14", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
-   "``memc_seq``", "full", "335", "14", "11,718", "0", "43 %", "0", "0", "6 min", "1.3 GB"
+   "``memc_seq``", "full", "331", "15", "11,809", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "363", "36", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,067", "14", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "967", "14", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -253,8 +280,9 @@ meets setup and hold at both corners with extracted parasitics. The worst
 hold slack at BC lies between 3 and 36 ps, positive everywhere but below the
 repair target of 20 ps in some units (Misses, below). The reset meets its
 recovery checks at WC and its removal checks at BC (the asynchronous group of
-``6_finish.rpt`` from ``make pnr-unit``) by 1,842 ps and 33 ps or more in the
-three layouts from 0f0f307, and by 1,166 ps and 35 ps or more in the others.
+``6_finish.rpt`` from ``make pnr-unit``) by 1,864 ps and 33 ps or more in
+the layouts of ``memc_dec_link``, ``memc_seq`` and ``memc_in_writer``, and
+by 1,166 ps and 35 ps or more in the others.
 
 The check of the final wiring for opens came in with the layouts of
 ``memc_dec_link``, ``memc_seq`` and ``memc_in_writer``, which it passed with
@@ -299,11 +327,11 @@ above, from the same RTL.
    "``memc_axi_rd``", "equivalent", "free", "7 s + 2 s", "0.4 GB, 0.1 GB"
    "``memc_axi_wr``", "equivalent", "free", "4 s + 1 s", "0.4 GB, 0.1 GB"
    "``memc_cadence``", "equivalent", "free", "17 s + 3 s", "0.5 GB, 0.1 GB"
-   "``memc_dec_link``", "equivalent", "free", "5 s + 2 s", "0.2 GB, 0.1 GB"
+   "``memc_dec_link``", "equivalent", "free", "3 s + 1 s", "0.2 GB, 0.1 GB"
    "``memc_gmf``", "equivalent", "free", "8 s + 1 s", "0.6 GB, 0.2 GB"
    "``memc_vpost``", "equivalent", "free", "13 s + 2 s", "1.0 GB, 0.2 GB"
    "``memc_in_writer``", "equivalent", "free", "56 s + 19 s", "1.9 GB, 0.3 GB"
-   "``memc_seq``", "equivalent", "free", "124 s + 22 s", "3.0 GB, 0.4 GB"
+   "``memc_seq``", "equivalent", "free", "50 s + 4 s", "2.7 GB, 0.3 GB"
    "``memc_me``", "equivalent", "free", "30 s + 6 s", "2.8 GB, 0.5 GB"
    "``memc_tile_cache_small``", "equivalent", "free", "47 s + 10 s", "1.6 GB, 0.4 GB"
    "``memc_tile_cache_sets16``", "equivalent", "free", "25 s + 3 s", "1.8 GB, 0.3 GB"
@@ -378,16 +406,18 @@ Before layout
 
 ``make timing-unit UNIT=<unit>`` times the synthesized netlist of a unit at
 WC against the unit's own SDC, as synthesis copied it beside the netlist,
-with an ideal clock and no wires, before and after load repair. We ran it
-on every unit of the tables above from the RTL of commit 0f0f307, and for
-``memc_dec_link``, ``memc_seq`` and ``memc_in_writer`` the netlist was the
-one their layouts started from. Every unit met the clock before and after
-load repair. The least slack was that of ``memc_seq``, 46.8 ps before the
-repair and 75.6 ps after it, where the worst path runs from the read pointer
-of its job queue to ``gmf_cmd``. That output is timed against the unit's
-own clock tree after the tree is built (Port latency, above), and it meets
-its budget in the routed unit. The flat netlist of ``memc_top`` has not been
-timed against ``syn/units/memc_top.sdc``.
+with an ideal clock and no wires, before and after load repair. We ran it on
+``memc_dec_link`` and ``memc_seq`` from the RTL of commit de0b6ed and on
+every other unit of the tables above from that of commit 0f0f307, which is
+the same for those units. For ``memc_dec_link``, ``memc_seq`` and
+``memc_in_writer`` the netlist was the one their layouts started from. Every
+unit met the clock before and after load repair. The least slack was that of
+``memc_seq``, 96.0 ps before the repair and 12.0 ps after it, where the
+worst path runs from the read pointer of its job queue to ``gmf_cmd``. That
+output is timed against the unit's own clock tree after the tree is built
+(Port latency, above), and in the routed unit it is the worst setup path at
+WC, with 79 ps. The flat netlist of ``memc_top`` has not been timed against
+``syn/units/memc_top.sdc``.
 
 Gate-level simulation
 ---------------------
