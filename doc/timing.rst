@@ -110,12 +110,12 @@ shares add up to one period.
      - The three sources share ``ERR_STATUS.LINK``.
 
 The readies of ``memc_seq`` meet both of their shares in the routed units
-from the RTL of commit de0b6ed, in which ``dec_ready`` also holds decisions
+from the RTL of commit f6b51c1, in which ``dec_ready`` also holds decisions
 while a started picture has no context. The table gives the setup slack at
 WC (``6_ports.rpt`` of ``make pnr-unit``), at the outputs of ``memc_seq``
 against the 35 % left to ``memc_dec_link`` and at the inputs of
 ``memc_dec_link`` against the 65 % taken by its records and by
-``memc_seq``. Hold on these ports is met by 33 ps or more at BC.
+``memc_seq``. Hold on these ports is met by 28 ps or more at BC.
 
 .. list-table::
    :header-rows: 1
@@ -124,14 +124,14 @@ against the 35 % left to ``memc_dec_link`` and at the inputs of
      - Output of ``memc_seq``
      - Input of ``memc_dec_link``
    * - ``dec_ready``
-     - 1,108 ps
-     - 770 ps
+     - 1,178 ps
+     - 745 ps
    * - ``link_apply_ready`` (``apply_ready``)
-     - 476 ps
-     - 853 ps
+     - 603 ps
+     - 905 ps
    * - ``link_restart_ready`` (``restart_ready``)
-     - 280 ps
-     - 696 ps
+     - 275 ps
+     - 685 ps
 
 Exceptions
 ----------
@@ -226,9 +226,9 @@ own:
   three caches (``UNIT=memc_proc``).
 
 The rows of ``memc_dec_link`` and ``memc_seq`` were laid out from the RTL of
-commit de0b6ed, and the row of ``memc_in_writer`` from that of commit
-0f0f307, which is the same for this unit. They ran two layouts at a time.
-The other rows are from the layouts of commit ab57850, and the RTL of those
+commit f6b51c1, and the row of ``memc_in_writer`` from that of commit
+0f0f307, which is the same for this unit. Two layouts ran at a time. The
+other rows are from the layouts of commit ab57850, and the RTL of those
 units has not changed since.
 
 .. layout table begin
@@ -242,11 +242,11 @@ units has not changed since.
    "``memc_axi_rd``", "full", "240", "36", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
    "``memc_axi_wr``", "full", "194", "53", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
    "``memc_cadence``", "full", "147", "39", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_dec_link``", "full", "113", "32", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_dec_link``", "full", "125", "30", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "159", "42", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "207", "29", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
    "``memc_in_writer``", "full", "67", "27", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
-   "``memc_seq``", "full", "79", "35", "11,809", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_seq``", "full", "99", "39", "11,860", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "139", "77", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "537", "64", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "322", "57", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -262,11 +262,11 @@ units has not changed since.
    "``memc_axi_rd``", "full", "427", "20", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
    "``memc_axi_wr``", "full", "398", "21", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
    "``memc_cadence``", "full", "384", "19", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_dec_link``", "full", "363", "21", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_dec_link``", "full", "368", "21", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "384", "20", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "393", "18", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
    "``memc_in_writer``", "full", "317", "14", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
-   "``memc_seq``", "full", "331", "15", "11,809", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_seq``", "full", "330", "15", "11,860", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "363", "36", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,067", "14", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "967", "14", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -280,7 +280,7 @@ meets setup and hold at both corners with extracted parasitics. The worst
 hold slack at BC lies between 3 and 36 ps, positive everywhere but below the
 repair target of 20 ps in some units (Misses, below). The reset meets its
 recovery checks at WC and its removal checks at BC (the asynchronous group of
-``6_finish.rpt`` from ``make pnr-unit``) by 1,864 ps and 33 ps or more in
+``6_finish.rpt`` from ``make pnr-unit``) by 1,735 ps and 33 ps or more in
 the layouts of ``memc_dec_link``, ``memc_seq`` and ``memc_in_writer``, and
 by 1,166 ps and 35 ps or more in the others.
 
@@ -327,11 +327,11 @@ above, from the same RTL.
    "``memc_axi_rd``", "equivalent", "free", "7 s + 2 s", "0.4 GB, 0.1 GB"
    "``memc_axi_wr``", "equivalent", "free", "4 s + 1 s", "0.4 GB, 0.1 GB"
    "``memc_cadence``", "equivalent", "free", "17 s + 3 s", "0.5 GB, 0.1 GB"
-   "``memc_dec_link``", "equivalent", "free", "3 s + 1 s", "0.2 GB, 0.1 GB"
+   "``memc_dec_link``", "equivalent", "free", "1 s + 1 s", "0.2 GB, 0.1 GB"
    "``memc_gmf``", "equivalent", "free", "8 s + 1 s", "0.6 GB, 0.2 GB"
    "``memc_vpost``", "equivalent", "free", "13 s + 2 s", "1.0 GB, 0.2 GB"
    "``memc_in_writer``", "equivalent", "free", "56 s + 19 s", "1.9 GB, 0.3 GB"
-   "``memc_seq``", "equivalent", "free", "50 s + 4 s", "2.7 GB, 0.3 GB"
+   "``memc_seq``", "equivalent", "free", "81 s + 5 s", "2.9 GB, 0.4 GB"
    "``memc_me``", "equivalent", "free", "30 s + 6 s", "2.8 GB, 0.5 GB"
    "``memc_tile_cache_small``", "equivalent", "free", "47 s + 10 s", "1.6 GB, 0.4 GB"
    "``memc_tile_cache_sets16``", "equivalent", "free", "25 s + 3 s", "1.8 GB, 0.3 GB"
@@ -407,17 +407,17 @@ Before layout
 ``make timing-unit UNIT=<unit>`` times the synthesized netlist of a unit at
 WC against the unit's own SDC, as synthesis copied it beside the netlist,
 with an ideal clock and no wires, before and after load repair. We ran it on
-``memc_dec_link`` and ``memc_seq`` from the RTL of commit de0b6ed and on
+``memc_dec_link`` and ``memc_seq`` from the RTL of commit f6b51c1 and on
 every other unit of the tables above from that of commit 0f0f307, which is
 the same for those units. For ``memc_dec_link``, ``memc_seq`` and
 ``memc_in_writer`` the netlist was the one their layouts started from. Every
-unit met the clock before and after load repair. The least slack was that of
-``memc_seq``, 96.0 ps before the repair and 12.0 ps after it, where the
-worst path runs from the read pointer of its job queue to ``gmf_cmd``. That
-output is timed against the unit's own clock tree after the tree is built
-(Port latency, above), and in the routed unit it is the worst setup path at
-WC, with 79 ps. The flat netlist of ``memc_top`` has not been timed against
-``syn/units/memc_top.sdc``.
+unit met the clock before and after load repair. The least slack after the
+repair was 5.7 ps, in ``memc_seq`` on the path from the read pointer of its
+job queue to ``gmf_cmd``, and the repair took the worst slack of that unit
+down from 63.1 ps. That output is timed against the unit's own clock tree
+after the tree is built (Port latency, above), and in the routed unit it is
+the worst setup path at WC, with 99 ps. The flat netlist of ``memc_top`` has
+not been timed against ``syn/units/memc_top.sdc``.
 
 Gate-level simulation
 ---------------------
