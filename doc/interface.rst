@@ -2280,7 +2280,7 @@ The endpoint itself is checked in SymbiYosys (``formal/declink/memc_dec_link_lea
 - ``owes`` falls two cycles after a reset record that settles, and from the third cycle after a settle the sequencer finds a decision for every settled picture;
 - the endpoint's own assertions on the settle and the reset record hold.
 
-They hold from reset for 17 cycles as a follower and 20 cycles wired to itself, and covers reach a reset record settling owed pictures at cycle 13 and a former leader's restart at cycle 18. k-induction at depth 4 proves every assertion of the endpoint and the checks of order, ``owes``, the settled pulse, the reset record and the link payload without bound. The checks of kept and video decisions, of the decisions offered after a settle and of the former leader's restart are bounded only. The same checks run in the simulator on random traffic. The harness's leader may send decisions of pictures the follower has not started, so it does not check that standalone decisions from *m* on come only from the own detector.
+They hold from reset for 17 cycles as a follower and 20 cycles wired to itself, and covers reach a reset record settling owed pictures at cycle 13 and a former leader's restart at cycle 18. k-induction at depth 4 proves every one of these checks and every assertion of the endpoint without bound, with invariants that are themselves proved. The same checks run in the simulator on random traffic that settles at reset records in every seed. The harness's leader may send decisions of pictures the follower has not started, so it does not check that standalone decisions from *m* on come only from the own detector.
 
 The link has these limits:
 
