@@ -1,14 +1,18 @@
 // owed_end reaches owed_pic, link_ignored, filling, restart_ask and the clear
 // of owed only while owed is set, and cad_own only while left is set. It also
 // reaches settled_pic in every cycle, but the statistics link reads that port
-// only with settled_valid, which a settle raises only while owed is set.
-// mode_left and settle_early load it and set owed or left with the load.
+// only with settled_valid. Outside the cycle that leaves stripe mode, that
+// pulse follows a settle or a reset record while owed is set, or the edge
+// after an early settle, which reads open_pic in stripe mode and mode_pic in
+// the cycle that leaves it. mode_left and early_read load owed_end and set
+// owed or left with the load.
 bind memc_dec_link memc_proof_load proof_m0524 (
     .clk       (clk),
     .rst_n     (rst_n),
-    .load      (mode_left || settle_early),
+    .load      (mode_left || (early_read && !is_restart)),
     .next_value(32'(mode_left ? mode_pic : open_pic)),
     .value     (32'(owed_end)),
-    .read      (owed || left || (!mode_left && !settle_early && ((settle && owing) || settle_keep))),
+    .read      (owed || left || (!mode_left && !(early_read && stripe_mode)
+                                 && ((settle && owing) || reset_owed || (early_read && !is_restart)))),
     .by        (1'b0)
 );
