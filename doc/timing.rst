@@ -23,10 +23,14 @@ Method
   steps with ``syn/units/memc_top.mk`` and its SDC, as ``make pnr-unit
   UNIT=memc_top`` does.
 - A layout passes only if every stage finishes, the router leaves no
-  violation and neither setup nor hold slack is negative at either corner
-  with extracted parasitics. ``syn/final_corners.tcl`` writes the worst slack
-  and the failing endpoints of each corner into ``6_corners.rpt``, and the
-  pass is decided from it and from the router's count.
+  violation, the final wiring has no open net or dead end, and neither setup
+  nor hold slack is negative at either corner with extracted parasitics.
+  ``syn/final_corners.tcl`` writes the worst slack and the failing endpoints
+  of each corner into ``6_corners.rpt``, and the pass is decided from it,
+  from the router's count and from a check of the wiring of ``6_final.odb``
+  (``tools/README.rst``). The same script writes the worst setup and hold
+  slack of every port at each corner into ``6_ports.rpt``, a bus counted as
+  one port.
 - ``make equiv-unit UNIT=<unit>`` proves the routed netlist equal to the RTL
   (Equivalence, below).
 - ``make layout-report`` writes the tables of this page from the flow's
@@ -92,8 +96,8 @@ shares add up to one period.
        cycle, so that they agree about every picture around a write of it.
    * - ``link_apply_ready``, ``link_restart_ready`` and ``dec_ready`` of
        ``memc_seq`` to ``memc_dec_link``
-     - 20 % ``memc_dec_link`` for the records, 45 % ``memc_seq``, 35 %
-       ``memc_dec_link`` for the readies
+     - 20 % ``memc_dec_link`` for the records (``link_apply_now`` among
+       them), 45 % ``memc_seq``, 35 % ``memc_dec_link`` for the readies
      - The endpoint flushes its decision queue at a restart and replaces a
        held apply with a newer one, so no buffer may hold records between
        the two units.
@@ -104,10 +108,30 @@ shares add up to one period.
    * - ``link_err_pulse`` of ``memc_regs``, the OR of three error pulses
      - 20 % for the drivers, 5 % for the gate, 75 % ``memc_regs``
      - The three sources share ``ERR_STATUS.LINK``.
-   * - ``link_stats_i`` of ``memc_in_writer``, whose restart bit is gated
-       with ``link_stripe_mode`` of ``memc_seq``
-     - 33 % as a pin
-     - The gated bit arrives within the pin budget.
+
+The readies of ``memc_seq`` meet both of their shares in the routed units
+from the RTL of commit f6b51c1, in which ``dec_ready`` also holds decisions
+while a started picture has no context. The table gives the setup slack at
+WC (``6_ports.rpt`` of ``make pnr-unit``), at the outputs of ``memc_seq``
+against the 35 % left to ``memc_dec_link`` and at the inputs of
+``memc_dec_link`` against the 65 % taken by its records and by
+``memc_seq``. Hold on these ports is met by 28 ps or more at BC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ready
+     - Output of ``memc_seq``
+     - Input of ``memc_dec_link``
+   * - ``dec_ready``
+     - 1,178 ps
+     - 745 ps
+   * - ``link_apply_ready`` (``apply_ready``)
+     - 603 ps
+     - 905 ps
+   * - ``link_restart_ready`` (``restart_ready``)
+     - 275 ps
+     - 685 ps
 
 Exceptions
 ----------
@@ -188,19 +212,24 @@ Results
 
 Slacks are in ps and areas in um². DRC is the router's count of violations
 and Antenna the nets with an antenna fault. Wall time and peak memory are
-those of the flow alone, on a machine shared with other builds, with three
-cores for ``memc_dec_link``, ``memc_seq`` and ``memc_in_writer`` and two for
-the other units.
-A slack marked (global route) was timed with global-route parasitics because
-extraction refused the layout. Every row was made with ``make pnr-unit
-UNIT=<unit>``, and the tables with ``make layout-report``. Rows of a reduced
-size name it in the Size column and have a folder of their own:
+those of the flow alone, with two cores for each unit on a machine shared
+with other builds. A slack marked (global route) was timed with global-route
+parasitics because extraction refused the layout. Every row was made with
+``make pnr-unit UNIT=<unit>``, and the tables with ``make layout-report``.
+Rows of a reduced size name it in the Size column and have a folder of their
+own:
 
 - ``memc_tile_cache_small`` is the tile cache at the size of its unit
   testbench (``UNIT=memc_tile_cache``).
 - ``memc_tile_cache_sets16`` is the tile cache with 16 sets of 8 ways.
 - ``memc_proc_sets8`` is the processing pass with 8 sets in each of its
   three caches (``UNIT=memc_proc``).
+
+The rows of ``memc_dec_link`` and ``memc_seq`` were laid out from the RTL of
+commit f6b51c1, and the row of ``memc_in_writer`` from that of commit
+0f0f307, which is the same for this unit. Two layouts ran at a time. The
+other rows are from the layouts of commit ab57850, and the RTL of those
+units has not changed since.
 
 .. layout table begin
 
@@ -213,11 +242,11 @@ size name it in the Size column and have a folder of their own:
    "``memc_axi_rd``", "full", "240", "36", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
    "``memc_axi_wr``", "full", "194", "53", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
    "``memc_cadence``", "full", "147", "39", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_dec_link``", "full", "118", "37", "585", "0", "44 %", "0", "0", "under 1 min", "0.4 GB"
+   "``memc_dec_link``", "full", "125", "30", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "159", "42", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "207", "29", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
-   "``memc_in_writer``", "full", "87", "17", "13,282", "17,680", "42 %", "0", "0", "3 min", "2.0 GB"
-   "``memc_seq``", "full", "97", "28", "11,788", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_in_writer``", "full", "67", "27", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
+   "``memc_seq``", "full", "99", "39", "11,860", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "139", "77", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "537", "64", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "322", "57", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -233,11 +262,11 @@ size name it in the Size column and have a folder of their own:
    "``memc_axi_rd``", "full", "427", "20", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
    "``memc_axi_wr``", "full", "398", "21", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
    "``memc_cadence``", "full", "384", "19", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_dec_link``", "full", "364", "19", "585", "0", "44 %", "0", "0", "under 1 min", "0.4 GB"
+   "``memc_dec_link``", "full", "368", "21", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "384", "20", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "393", "18", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
-   "``memc_in_writer``", "full", "340", "11", "13,282", "17,680", "42 %", "0", "0", "3 min", "2.0 GB"
-   "``memc_seq``", "full", "346", "15", "11,788", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_in_writer``", "full", "317", "14", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
+   "``memc_seq``", "full", "330", "15", "11,860", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "363", "36", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,067", "14", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "967", "14", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -250,9 +279,15 @@ Every unit in the tables routes with no violation and no antenna fault and
 meets setup and hold at both corners with extracted parasitics. The worst
 hold slack at BC lies between 3 and 36 ps, positive everywhere but below the
 repair target of 20 ps in some units (Misses, below). The reset meets its
-recovery checks by 1,166 ps or more at WC and its removal checks by 35 ps or
-more at BC (the asynchronous group of ``6_finish.rpt`` from ``make
-pnr-unit``).
+recovery checks at WC and its removal checks at BC (the asynchronous group of
+``6_finish.rpt`` from ``make pnr-unit``) by 1,735 ps and 33 ps or more in
+the layouts of ``memc_dec_link``, ``memc_seq`` and ``memc_in_writer``, and
+by 1,166 ps and 35 ps or more in the others.
+
+The check of the final wiring for opens came in with the layouts of
+``memc_dec_link``, ``memc_seq`` and ``memc_in_writer``, which it passed with
+no fault (``wiring.log`` of ``make pnr-unit``). The other rows are from
+earlier runs, whose wiring was not checked for opens.
 
 Equivalence
 -----------
@@ -278,7 +313,8 @@ not a power of two (``memc_fifo`` at 31 and 12 entries, the 20-entry
 candidate bank of the estimator) are built as AND-OR multiplexers that read
 zero past the last entry, so that they give no unknown value. No unit is
 listed, and every unit in the table below passed both checks under the
-default rule.
+default rule. Each row checks the layout of the same name in the tables
+above, from the same RTL.
 
 .. equiv table begin
 
@@ -291,11 +327,11 @@ default rule.
    "``memc_axi_rd``", "equivalent", "free", "7 s + 2 s", "0.4 GB, 0.1 GB"
    "``memc_axi_wr``", "equivalent", "free", "4 s + 1 s", "0.4 GB, 0.1 GB"
    "``memc_cadence``", "equivalent", "free", "17 s + 3 s", "0.5 GB, 0.1 GB"
-   "``memc_dec_link``", "equivalent", "free", "1 s + under 1 s", "0.2 GB, 0.1 GB"
+   "``memc_dec_link``", "equivalent", "free", "1 s + 1 s", "0.2 GB, 0.1 GB"
    "``memc_gmf``", "equivalent", "free", "8 s + 1 s", "0.6 GB, 0.2 GB"
    "``memc_vpost``", "equivalent", "free", "13 s + 2 s", "1.0 GB, 0.2 GB"
-   "``memc_in_writer``", "equivalent", "free", "18 s + 3 s", "2.0 GB, 0.3 GB"
-   "``memc_seq``", "equivalent", "free", "76 s + 5 s", "2.9 GB, 0.5 GB"
+   "``memc_in_writer``", "equivalent", "free", "56 s + 19 s", "1.9 GB, 0.3 GB"
+   "``memc_seq``", "equivalent", "free", "81 s + 5 s", "2.9 GB, 0.4 GB"
    "``memc_me``", "equivalent", "free", "30 s + 6 s", "2.8 GB, 0.5 GB"
    "``memc_tile_cache_small``", "equivalent", "free", "47 s + 10 s", "1.6 GB, 0.4 GB"
    "``memc_tile_cache_sets16``", "equivalent", "free", "25 s + 3 s", "1.8 GB, 0.3 GB"
@@ -370,13 +406,18 @@ Before layout
 
 ``make timing-unit UNIT=<unit>`` times the synthesized netlist of a unit at
 WC against the unit's own SDC, as synthesis copied it beside the netlist,
-with an ideal clock and no wires, before and after load repair. On the
-netlists of the layouts above every unit met the clock after load repair,
-the least by 3.6 ps (``memc_seq``, from the read pointer of its job queue to
-``gmf_cmd``). That output is timed against the unit's own clock tree after
-the tree is built (Port latency, above), and it meets its budget in the
-routed unit. The flat netlist of ``memc_top`` has not been timed against
-``syn/units/memc_top.sdc``.
+with an ideal clock and no wires, before and after load repair. We ran it on
+``memc_dec_link`` and ``memc_seq`` from the RTL of commit f6b51c1 and on
+every other unit of the tables above from that of commit 0f0f307, which is
+the same for those units. For ``memc_dec_link``, ``memc_seq`` and
+``memc_in_writer`` the netlist was the one their layouts started from. Every
+unit met the clock before and after load repair. The least slack after the
+repair was 5.7 ps, in ``memc_seq`` on the path from the read pointer of its
+job queue to ``gmf_cmd``, and the repair took the worst slack of that unit
+down from 63.1 ps. That output is timed against the unit's own clock tree
+after the tree is built (Port latency, above), and in the routed unit it is
+the worst setup path at WC, with 99 ps. The flat netlist of ``memc_top`` has
+not been timed against ``syn/units/memc_top.sdc``.
 
 Gate-level simulation
 ---------------------

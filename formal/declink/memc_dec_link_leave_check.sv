@@ -165,13 +165,18 @@ module memc_dec_link_leave_check
   logic settle_pulse;
   logic early_q;        // edge after settle_early, which reads the started pictures
   logic fill_more;      // stripe mode left after a settle, the rest to m filled as well
+  logic open_q;         // apply_open on the last edge
 
   // A restart still offered when the set applies came first, so a reset
-  // record in that cycle finds nothing owed.
+  // record in that cycle finds nothing owed. In the first cycle of stripe
+  // mode no restart has been taken since entering it, so a reset record then
+  // settles nothing. The picture that applies a set starts under it, so a set
+  // applied on the edge that settles in stripe mode ends the settle at
+  // mode_pic.
   assign settle_left  = mode_left && restart_valid && owing;
   assign settle_reset = rx_reset && !stripe_mode && owing && !settled_q && !settle_left;
   assign settle_link  = rx_restart_only && !stripe_mode && owing && !settled_q;
-  assign settle_early = rx_reset && stripe_mode && synced_q && (apply_valid || apply_open)
+  assign settle_early = rx_reset && stripe_mode && mode_q && synced_q && (apply_valid || apply_open)
                         && !restart_valid && !settled_q;
   assign settle_pulse = settle_reset || settle_link || settle_left || settle_early;
   assign fill_more    = mode_left && settled_q && owing && !restart_valid;
@@ -212,7 +217,7 @@ module memc_dec_link_leave_check
       else if (settle_link || settle_left) keep_end_q <= taken_next;
       if (settle_reset || settle_link || settle_left) fill_end_q <= owing_end;
       else if (settle_early) fill_end_q <= link_next;
-      else if (early_q || fill_more) fill_end_q <= mode_left ? mode_pic : open_pic;
+      else if (early_q || fill_more) fill_end_q <= (mode_left || (open_q && !apply_open)) ? mode_pic : open_pic;
 
       if (settle_pulse) settled_q <= 1'b1;
       else if (mode_entered || (rx_restart_only && stripe_mode)) settled_q <= 1'b0;
@@ -233,18 +238,39 @@ module memc_dec_link_leave_check
   offered_in_order_p :
   assert property (@(posedge clk) !rst_n || !dec_valid || restart_valid || dec_pic == seq_taken);
 
+  // SETTLED PICTURES
+  // fill_open_q is set by a settle and cleared once the sequencer has taken
+  // every settled picture, so that serial order compares only pictures of
+  // one settle.
+  logic [1:0] settle_age_q;
+  logic       fill_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_age_q <= '0;
+      fill_open_q  <= 1'b0;
+    end else if (settle_pulse || fill_more) begin
+      settle_age_q <= 2'd1;
+      fill_open_q  <= 1'b1;
+    end else begin
+      if (settle_age_q != 2'd0 && settle_age_q != 2'd3) settle_age_q <= settle_age_q + 1'b1;
+      if (restart_ready || mode_entered || (rx_restart_only && stripe_mode)
+          || (!early_q && !pic_before(taken_next, fill_end_q))) fill_open_q <= 1'b0;
+    end
+  end
+
   // After a settle the decisions queued from the link come first, the rest of
   // the settled pictures follow as video without a cut, and no further
   // decision is taken from the link until a restart.
   settle_kept_p :
-  assert property (@(posedge clk) !rst_n || !settled_q || !dec_valid
+  assert property (@(posedge clk) !rst_n || !settled_q || !fill_open_q || !dec_valid
       || !pic_before(dec_pic, keep_end_q) || dec_source);
   settle_video_p :
-  assert property (@(posedge clk) !rst_n || !settled_q || !dec_valid
+  assert property (@(posedge clk) !rst_n || !settled_q || !fill_open_q || !dec_valid
       || pic_before(dec_pic, keep_end_q) || !pic_before(dec_pic, fill_end_q)
       || (!dec_source && !dec_cut));
   settle_link_closed_p :
-  assert property (@(posedge clk) !rst_n || !settled_q || !dec_valid || !dec_source
+  assert property (@(posedge clk) !rst_n || !settled_q || !fill_open_q || !dec_valid || !dec_source
       || pic_before(dec_pic, keep_end_q));
 
   // A decision made up as video is one of a started picture, inside the
@@ -270,23 +296,6 @@ module memc_dec_link_leave_check
 
   // From the third cycle after a settle, the sequencer finds a decision for
   // every settled picture it has not taken, unless a restart is offered.
-  logic [1:0] settle_age_q;
-  logic       fill_open_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settle_age_q <= '0;
-      fill_open_q  <= 1'b0;
-    end else if (settle_pulse || fill_more) begin
-      settle_age_q <= 2'd1;
-      fill_open_q  <= 1'b1;
-    end else begin
-      if (settle_age_q != 2'd0 && settle_age_q != 2'd3) settle_age_q <= settle_age_q + 1'b1;
-      if (restart_ready || mode_entered || (rx_restart_only && stripe_mode)
-          || (!early_q && !pic_before(taken_next, fill_end_q))) fill_open_q <= 1'b0;
-    end
-  end
-
   settle_offered_p :
   assert property (@(posedge clk) !rst_n || !fill_open_q || settle_age_q != 2'd3 || restart_valid
       || !pic_before(seq_taken, fill_end_q) || dec_valid);
@@ -322,10 +331,12 @@ module memc_dec_link_leave_check
       owed_open_q <= 1'b0;
       settle_q    <= 1'b0;
       early_q     <= 1'b0;
+      open_q      <= 1'b0;
     end else begin
       owed_open_q <= !stripe_mode && owing && !settled_q;
       settle_q    <= settle_reset || settle_link || settle_left || (early_q && !(rx_restart_only && stripe_mode));
       early_q     <= settle_early;
+      open_q      <= apply_open;
     end
   end
 
@@ -358,7 +369,7 @@ module memc_dec_link_leave_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) reset_apply_q <= 1'b0;
-    else reset_apply_q <= rx_reset && stripe_mode && apply_valid && !apply_ready;
+    else reset_apply_q <= rx_reset && stripe_mode && mode_q && synced_q && apply_valid && !apply_ready;
   end
 
   apply_now_set_p :
