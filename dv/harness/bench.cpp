@@ -727,7 +727,13 @@ void Instance::chain_event(const memc::PicStats& sum, bool restart) {
   push_event(event);
 }
 
+// The sequencer takes a restart an edge or more after it is offered, so an upstream record
+// taken at the edge of the offer goes to the model first and is dropped by the restart
 void Instance::link_event(const memc::Decision& record) {
+  if (record.restart && !record.apply && upstream_taken_) {
+    link_side_event(*upstream_taken_);
+    upstream_taken_.reset();
+  }
   Event event{Event::kLink, {}, {}, false};
   event.decision = record;
   link_side_event(event);
