@@ -610,7 +610,7 @@ void Model::store_beat(const Beat& beat) {
     if (beat.eol) {
       // short line, the rest takes pixel 3 of this beat
       ++errors_.short_line;
-      if (pictures_[open_pic_].settings.stripe_mode) restart_flag_ = true;
+      if (pictures_[open_pic_].settings.stripe_mode) pad_flag_ = true;
       std::fill(frame.y.begin() + row + x + 4, frame.y.begin() + row + width,
                 static_cast<uint16_t>(last_y_ << 2));
       std::fill(frame.c.begin() + row + x + 4, frame.c.begin() + row + width,
@@ -654,6 +654,8 @@ void Model::finish_picture() {
   picture.stats = picture_stats(dec, prev_valid ? &decs_.at(pic - 1) : nullptr,
                                 same_valid ? &decs_.at(pic - 2) : nullptr);
   picture.stats.pic = picture.number;
+  if (pad_flag_) restart_flag_ = true;
+  pad_flag_ = false;
   picture.restart_bit = picture.settings.stripe_mode && restart_flag_;
   decs_[pic] = std::move(dec);
   picture.complete = true;
@@ -695,6 +697,7 @@ void Model::input_dropped() {
 }
 
 void Model::drop_open_picture() {
+  pad_flag_ = false;
   frames_.erase(open_pic_);
   raws_.erase(open_pic_);
   pictures_.pop_back();

@@ -1002,6 +1002,7 @@ class Model {
 
   // STRIPE LINK
   bool restart_flag_ = false;
+  bool pad_flag_ = false;  // a short line flags from the completion of its picture on
   bool restart_held_ = false;
   uint16_t restart_pic_ = 0;
   bool apply_held_ = false;

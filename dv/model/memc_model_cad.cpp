@@ -610,6 +610,10 @@ void Model::link_record(const Decision& d) {
       if (!expecting_) reset_bit_ = false;
       next_send_ = d.pic;
       upstream_floor_ = d.pic;
+
+      // The sequencer takes the restart at once, and a cause after it flags the pictures
+      // from r on. A padded picture still flags itself when its capture completes.
+      restart_flag_ = false;
     }
     settled_dropping_ = false;
     restart_held_ = true;
@@ -741,7 +745,6 @@ void Model::take_restart() {
   }
   flush_detector();
   next_number_ = restart_pic_;
-  restart_flag_ = false;
   gap_ = true;
   run_passes();
   advance_outputs();
