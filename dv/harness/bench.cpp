@@ -678,12 +678,12 @@ void Instance::check_counters(uint32_t err_mask) {
     check(buffers > 0, "no R or P buffer of a processed picture left to compare with the model");
   }
 
-  // Statistics on the link of a single instance against the model, record by record as they
-  // left. Every captured picture sends its record unless a restart or a settle dropped it
+  // Statistics on the link against the model, record by record as they left. Every captured
+  // picture of a single instance sends its record unless a restart or a settle dropped it
   // first. A record that left between a D buffer and its start-of-picture beat may carry the
   // own flag of a picture captured in stripe mode or not, because the ports do not show
   // whether the set that the new picture applies is in force yet.
-  if (!bench_.chain() && own_records) {
+  if (own_records) {
     check(sent_records_.size() == link_records.size(), "instance %d: %zu link statistics "
           "records, %zu given to the model", index, link_records.size(), sent_records_.size());
     for (size_t n = 0; n < link_records.size(); ++n) {
@@ -709,15 +709,19 @@ void Instance::check_counters(uint32_t err_mask) {
             "left unflagged before the upstream record of its picture", index, n,
             record_pic(record));
     }
+
+    // In a chain the last pictures of an instance can wait for good for upstream records of
+    // pictures that the instance before it never captured, see Checks and limits
     unsigned dropped = 0;
-    for (unsigned pic = 0; pic < captured; ++pic) {
+    for (unsigned pic = 0; pic < captured && !bench_.chain(); ++pic) {
       dropped += model->record_dropped(pic);
       check(model->record_sent(pic) || model->record_dropped(pic), "instance %d: no link "
             "statistics record of picture %u (number %u), %zu records sent", index, pic,
             model->number_of(pic), link_records.size());
     }
-    check(link_records.size() + dropped == captured, "instance %d: %zu link statistics records "
-          "and %u dropped, %u pictures captured", index, link_records.size(), dropped, captured);
+    check(bench_.chain() || link_records.size() + dropped == captured, "instance %d: %zu link "
+          "statistics records and %u dropped, %u pictures captured", index, link_records.size(),
+          dropped, captured);
   }
 }
 
@@ -727,13 +731,7 @@ void Instance::chain_event(const memc::PicStats& sum, bool restart) {
   push_event(event);
 }
 
-// The sequencer takes a restart an edge or more after it is offered, so an upstream record
-// taken at the edge of the offer goes to the model first and is dropped by the restart
 void Instance::link_event(const memc::Decision& record) {
-  if (record.restart && !record.apply && upstream_taken_) {
-    link_side_event(*upstream_taken_);
-    upstream_taken_.reset();
-  }
   Event event{Event::kLink, {}, {}, false};
   event.decision = record;
   link_side_event(event);

@@ -404,7 +404,7 @@ class Instance {
   std::vector<MePass> me_passes;
   unsigned retain = 6;  // pictures the model keeps, set before bench.reset()
 
-  bool own_records = true;     // link_stats_o records of a single instance against the model
+  bool own_records = true;     // link_stats_o records against the model
   bool drop_tracking = false;  // read DROP_COUNT before every start of picture
   bool poll_irq = true;        // read IRQ_STATUS now and then and check irq against it
   uint32_t irq_enable = 0;

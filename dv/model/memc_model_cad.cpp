@@ -793,11 +793,12 @@ void Model::upstream_stats(const std::vector<uint8_t>& bits) {
     return;
   }
 
-  // Before the first commit is applied the bit is ignored. A held record keeps its bit,
-  // because the chain ORs the bit of the records it sums. After a restart or a settle,
-  // records of older pictures are not held, but a flagged one still passes its bit on.
-  if (restart && configured_) upstream_bit_ = true;
+  // After a restart or a settle, records of older pictures are dropped with their bits
   if (upstream_floor_ && pic_before(stats.pic, *upstream_floor_)) return;
+
+  // Before the first commit is applied the bit is ignored. A held record keeps its bit,
+  // because the chain ORs the bit of the records it sums.
+  if (restart && configured_) upstream_bit_ = true;
   if (static_cast<uint16_t>(stats.pic - next_send_) < 8)
     upstream_held_[stats.pic] = {stats, restart && configured_};
 }
