@@ -121,4 +121,4 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Software has cleared ``LINK`` and the leader has sent the apply, and one instance is reset before every instance has taken the decisions of the pictures it captured in stripe mode. A reset leader sends nothing more, and a reset instance upstream loses its records of those pictures and, standalone, flags none, so the instances that owe decisions hold their start of picture for good.
      - high
      - Every instance sends a reset record on both links at its first step after reset. The leader's reset record settles the pictures owed by the others as video after the decisions they have queued, and an instance in stripe mode that holds an apply, offered or taken, settles the pictures it has started and takes the apply at its next start of picture. The picture that has taken an apply is not settled, and the decision side takes the decision of a settled picture only once its start of picture has written its context. While decisions are owed or a set that leaves stripe mode is pending, a reset record on the statistics link is passed on as the restart bit to the leader, which restarts for a flagged chain record of an owed picture also after its own apply. After a settle the statistics link drops the records of the settled pictures by serial order (Interface specification, Reset of one instance).
-     - ``link_leave_leader_reset`` (the leader reset while the instance owes decisions, and before *m* with the apply held and the ring full), ``link_leave_upstream_reset`` (the upstream neighbour of a former leader reset while it owes), ``leave_reset_leader``, ``leave_reset_after_apply``, ``leave_sweep``, ``unit-declink-switch`` (the reset record in the cycle after the first step of every release, received while owing with the queue held or taken, in stripe mode with an apply held, taken, keeping stripe mode, behind a restart not yet taken, with the D buffer of the next picture given on the settle edge, and with the apply or the restart taken or the set applied on the edge of the reset record, ignored otherwise, and the former leader's restart for a flagged owed record), ``unit-declink`` (reset records and the settle against the endpoint's reference model), ``unit-stats-link`` (the reset record sent, kept only while decisions are owed or a leaving set is pending and then over a restart, never summed, the upstream bit standalone, the drop after a settle, the reset record in the cycle of a restart or a settle), ``unit-capture``, ``unit-seq-capture`` (an apply marked for at once before, at and after the D grant, with the D ring full and behind a restart, and the first picture not started under the set in use, which stays on the picture that has taken an apply until the set is applied)
+     - ``link_leave_leader_reset`` (the leader reset while the instance owes decisions, and before *m* with the apply held and the ring full), ``link_leave_upstream_reset`` (the upstream neighbour of a former leader reset while it owes), ``leave_reset_leader``, ``leave_reset_after_apply``, ``leave_sweep``, ``unit-declink-switch`` (the reset record in the cycle after the first step of every release, received while owing with the queue held or taken, in stripe mode with an apply held, taken, keeping stripe mode, behind a restart not yet taken, with the D buffer of the next picture given on the settle edge, and with the apply or the restart taken or the set applied on the edge of the reset record, ignored otherwise, and the former leader's restart for a flagged owed record), ``unit-declink`` (reset records and the settle against the endpoint's reference model), ``unit-stats-link`` (the reset record sent, kept only while decisions are owed or a leaving set is pending and then over a restart, never summed, the upstream bit standalone, the drop after a settle, the reset record in the cycle of a restart or a settle), ``unit-capture``, ``unit-seq-capture`` (an apply marked for at once before, at and after the D grant, with the D ring full and behind a restart, and the first picture not started under the set in use, which stays on the picture that has taken an apply until the set is applied), ``link_settle_sop``, ``link_settle_sop_bare``, ``link_settle_sop_apply``, ``link_settle_full``, ``link_settle_upstream``, ``link_settle_mode_left``, ``link_apply_reset``, ``link_apply_reset_grant``, ``link_settle_cycle`` (the leader's reset record around a start of picture and its D grant, with the ring full, in the cycle of an upstream record or a restart), ``link_middle_upstream_reset``, ``link_middle_upstream_idle``, ``link_reset_bit_restart`` (an instance in the middle of the chain passing the bit on), ``link_leader_reset_sop``, ``link_leader_reset_twice``, ``link_follower_reset_twice`` (four instances), and the leave checks of ``make formal`` (``formal-declink-bmc``, ``formal-unbounded``)
