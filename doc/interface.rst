@@ -2221,7 +2221,7 @@ A picture captured in stripe mode is decided as in stripe mode, also after the i
 - Once the owed pictures are settled, the statistics records of those pictures that the instance has not sent are dropped without an error, together with the upstream records it holds, because no one decides those pictures from them any more. Upstream records of pictures before *m* that arrive later are dropped without an error until it sends a record of *m* or later.
 - The decisions of its own detector for *m* and later wait, up to eight, and are queued after the last owed picture.
 
-A restart reaches every instance that owes decisions, because the restarts of a chain still in stripe mode pass the same link. An instance that owes decisions therefore decides the owed pictures as the instances still in stripe mode do, whichever pictures the four apply the commit at. A reset of any instance while pictures are owed ends in a restart or a reset record that reaches every instance that owes them (Reset of one instance). A former follower drops the decisions of its own detector for pictures before *m* without an error. Pictures captured standalone and still undecided when an instance enters stripe mode are decided as video when it takes its first restart (see Receiving).
+A restart reaches every instance that owes decisions, because the restarts of a chain still in stripe mode pass the same link. An instance that owes decisions therefore decides the owed pictures as the instances still in stripe mode do, whichever pictures the four apply the commit at. A reset of any instance while pictures are owed ends in a restart or a reset record that reaches every instance that owes them (Reset of one instance). A former follower drops the decisions of its own detector for pictures before *m* without an error. Its detector gets neither the chain records of those pictures nor the flush of a flagged one, because the detector of an instance takes the chain record of a picture, and the flush of a flagged one, only if the instance was the leader or standalone when it captured that picture. A picture that applies a set is captured under that set, so a former follower's detector gets the records from *m* on. Pictures captured standalone and still undecided when an instance enters stripe mode are decided as video when it takes its first restart (see Receiving).
 
 Restart requests
 ~~~~~~~~~~~~~~~~

@@ -423,6 +423,7 @@ module memc_seq
   logic                        start_bottom;
   cad_cfg_t                    start_cad;
   logic                        feed;
+  logic                        start_feed;
   logic                        chain_end;
   logic                        newest_valid;
   pic_t                        newest_pic;
@@ -522,6 +523,7 @@ module memc_seq
       .start_cad         (start_cad),
       .start_number      (start_number),
       .feed              (feed),
+      .start_feed        (start_feed),
       .chain_end         (chain_end),
       .newest_valid      (newest_valid),
       .newest_pic        (newest_pic),
@@ -565,6 +567,7 @@ module memc_seq
       .start_interlaced(start_interlaced),
       .start_bottom    (start_bottom),
       .start_cad       (start_cad),
+      .start_feed      (start_feed),
       .feed            (feed),
       .chain_end       (chain_end),
       .newest_valid    (newest_valid),

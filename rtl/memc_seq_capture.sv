@@ -93,6 +93,7 @@ module memc_seq_capture
     output cad_cfg_t            start_cad,
     output logic [PicWidth-1:0] start_number,
     output logic                feed,              // leader or standalone
+    output logic                start_feed,        // feed under which the picture of new_ctx starts
     output logic                chain_end,         // the newest picture has no successor
     output logic                newest_valid,
     output logic [PicWidth-1:0] newest_pic,
@@ -501,6 +502,7 @@ module memc_seq_capture
   assign stripe_mode      = in_stripe;
   assign leader           = in_stripe && cur_set_q.leader;
   assign feed             = !in_stripe || cur_set_q.leader;
+  assign start_feed       = use_apply_q ? !use_set_q.stripe_mode || use_set_q.leader : feed;
   assign apply_open       = apply_taken_q;
   assign leave_pending    = leave_pending_q;
   assign open_pic         = open_pic_q;

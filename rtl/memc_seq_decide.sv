@@ -13,7 +13,8 @@ module memc_seq_decide
     input  logic                start_interlaced,
     input  logic                start_bottom,
     input  cad_cfg_t            start_cad,
-    input  logic                feed,              // leader or standalone
+    input  logic                start_feed,        // start_pic captured as leader or standalone
+    input  logic                feed,              // leader or standalone now
     input  logic                chain_end,         // the newest picture has no successor
     input  logic                newest_valid,
     input  logic [PicWidth-1:0] newest_pic,
@@ -78,6 +79,17 @@ module memc_seq_decide
     end
   end
 
+  // DETECTOR FEED OF EACH PICTURE
+  // A record goes to the detector only if its picture was captured as leader
+  // or standalone. The mode at the record can differ, because the owed
+  // pictures of a former follower send their records after it has left.
+  logic [Slots-1:0] feed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) feed_q <= '1;
+    else if (start_valid) feed_q[slot_of(start_pic)] <= start_feed;
+  end
+
   // RECORDS AND FLUSHES
   pic_cfg_t rec_cfg;
   logic     rec_seen;
@@ -103,7 +115,7 @@ module memc_seq_decide
   cad_in_t  push_rec;
 
   assign rec_cfg   = cfg_q[slot_of(chain_rec.stats.pic)];
-  assign rec_seen  = chain_valid && feed;
+  assign rec_seen  = chain_valid && feed_q[slot_of(chain_rec.stats.pic)];
   assign rec_push  = rec_seen && !chain_rec.restart;
   assign rec_flush = rec_seen && chain_rec.restart;
 
@@ -196,7 +208,7 @@ module memc_seq_decide
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign restart_req     = rec_flush;
+  assign restart_req     = chain_valid && feed && chain_rec.restart;
   assign restart_req_pic = chain_rec.stats.pic;
 
   // DECISIONS

@@ -148,6 +148,7 @@ module tb_memc_seq_capture;
   cad_cfg_t                 start_cad;
   pic_t                     start_number;
   logic                     feed;
+  logic                     start_feed;
   logic                     chain_end;
   logic                     newest_valid;
   pic_t                     newest_pic;
@@ -245,6 +246,7 @@ module tb_memc_seq_capture;
       .start_cad         (start_cad),
       .start_number      (start_number),
       .feed              (feed),
+      .start_feed        (start_feed),
       .chain_end         (chain_end),
       .newest_valid      (newest_valid),
       .newest_pic        (newest_pic),
@@ -605,6 +607,28 @@ module tb_memc_seq_capture;
         mark_seen = 1'b1;
         mark_pic  = open_pic;
       end
+    end
+  end
+
+  // DETECTOR FEED OF A STARTED PICTURE
+  // A picture that applies a set starts under it, so the feed given with its
+  // context is the one in force from the next cycle on.
+  bit feed_due = 1'b0;
+  bit feed_expected;
+  int feed_checked = 0;
+  int follower_starts = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      feed_due <= 1'b0;
+    end else begin
+      if (feed_due) begin
+        if (feed != feed_expected) fail("detector feed of a started picture differs from the mode it starts in");
+        feed_checked <= feed_checked + 1;
+        if (!feed_expected) follower_starts <= follower_starts + 1;
+      end
+      feed_due      <= new_valid;
+      feed_expected <= start_feed;
     end
   end
 
@@ -1118,6 +1142,8 @@ module tb_memc_seq_capture;
     $display("METRIC: seq capture at once before %0d after %0d full ring %0d anywhere %0d restart %0d due %0d, %0d pictures, %0d cycles",
              kind_count[0], kind_count[1], kind_count[2], kind_count[3], kind_count[4], kind_count[5],
              starts.size(), cycle);
+    $display("METRIC: seq capture feed checked at %0d context writes, %0d of them as a follower", feed_checked,
+             follower_starts);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;

@@ -18,6 +18,7 @@ module tb_memc_seq_decide;
   logic           start_interlaced = 1'b0;
   logic           start_bottom = 1'b0;
   cad_cfg_t       start_cad = '0;
+  logic           start_feed = 1'b1;
   logic           feed = 1'b1;
   logic           chain_end = 1'b1;
   logic           newest_valid = 1'b0;
@@ -51,6 +52,7 @@ module tb_memc_seq_decide;
       .start_interlaced(start_interlaced),
       .start_bottom    (start_bottom),
       .start_cad       (start_cad),
+      .start_feed      (start_feed),
       .feed            (feed),
       .chain_end       (chain_end),
       .newest_valid    (newest_valid),
@@ -91,7 +93,11 @@ module tb_memc_seq_decide;
   // some steps later. The reference keeps the settings of every picture and
   // the rules of Detector input as a list of expected detector items.
   // Decisions go to the contexts by capture index, which counts the started
-  // pictures and runs on across a restart.
+  // pictures and runs on across a restart. The instance changes between
+  // follower and leader or standalone at random, and a record reaches the
+  // detector only if its picture was started while not a follower. A flagged
+  // record asks for a restart if the instance is not a follower when it
+  // arrives.
   typedef struct {
     bit       flush;
     pic_t     pic;
@@ -113,6 +119,7 @@ module tb_memc_seq_decide;
   cad_cfg_t cfg_of[int];
   bit       interlaced_of[int];
   bit       bottom_of[int];
+  bit       feed_of[int];
 
   pic_t next_pic = '0;       // next picture to start
   bit   any_started = 1'b0;  // newest_pic is valid
@@ -131,6 +138,7 @@ module tb_memc_seq_decide;
 
   int n_records = 0, n_flushes = 0, n_restarts = 0, n_walked = 0, n_decisions = 0;
   int n_flag_flushes = 0, n_end_flushes = 0, n_cuts = 0;
+  int n_dropped = 0, n_changed = 0, n_fed_changed = 0;
 
   function automatic cad_cfg_t random_cfg();
     cad_cfg_t c;
@@ -165,6 +173,8 @@ module tb_memc_seq_decide;
     cfg_of[int'(next_pic)]        = start_cad;
     interlaced_of[int'(next_pic)] = start_interlaced;
     bottom_of[int'(next_pic)]     = start_bottom;
+    start_feed                    = feed;
+    feed_of[int'(next_pic)]       = feed;
     if (records_open == 0) records_from = next_pic;
     records_open++;
     decided_open++;
@@ -189,8 +199,14 @@ module tb_memc_seq_decide;
     chain_rec.stats.sad_prev = $urandom;
     chain_rec.stats.sad_same = $urandom;
     for (int b = 0; b < HistBins; b++) chain_rec.stats.hist[b] = HistWidth'($urandom);
-    if (flagged) begin
-      expect_restart_req.push_back(records_from);
+    if (flagged && feed) expect_restart_req.push_back(records_from);
+    if (feed != feed_of[int'(records_from)]) begin
+      n_changed++;
+      if (feed_of[int'(records_from)]) n_fed_changed++;
+    end
+    if (!feed_of[int'(records_from)]) begin
+      n_dropped++;
+    end else if (flagged) begin
       if (armed) begin
         expect_flush();
         n_flag_flushes++;
@@ -363,7 +379,11 @@ module tb_memc_seq_decide;
         // a restart is taken only between walks
         while (busy) step_cycle();
         restart();
-      end else if (choice >= 90 && choice < 93) begin
+      end else if (choice >= 90 && choice < 92) begin
+        // enter or leave stripe mode as a follower
+        feed = !feed;
+        step_cycle();
+      end else if (choice >= 92 && choice < 94) begin
         hold = 1'b1;
         repeat ($urandom_range(4, 1)) step_cycle();
         hold = 1'b0;
@@ -391,6 +411,10 @@ module tb_memc_seq_decide;
 
     $display("METRIC: items records %0d flushes %0d (after an end %0d, flagged %0d)", n_records,
              n_flushes, n_end_flushes, n_flag_flushes);
+    $display("METRIC: items dropped %0d, records after a change of mode %0d (fed %0d)", n_dropped,
+             n_changed, n_fed_changed);
+    if (n_changed - n_fed_changed == 0 || n_fed_changed == 0)
+      error("no record of a follower's picture after leaving, or of a standalone picture after entering");
     $display("METRIC: decisions taken %0d with a cut %0d, restarts %0d deciding %0d pictures",
              n_decisions, n_cuts, n_restarts, n_walked);
     if (errors == 0) begin
