@@ -275,7 +275,6 @@ module memc_seq_capture
   logic                        synced_q;       // a restart taken since stripe mode began
   logic                        flagged_q;      // own records ask for a restart
   logic                        back_q;         // start of picture given back for a restart or an apply
-  logic                        start_open_q;   // D buffer kept, context not yet written
   pic_t                        next_pic_q;
   pic_t                        open_pic_q;     // first picture not started under the set in use
   pic_t                        next_index_q;
@@ -525,7 +524,7 @@ module memc_seq_capture
   assign link_restart_ready = restart_take;
   assign stats_restart      = in_stripe && (flagged_q || !synced_q);
   assign newest_valid       = captured_q;
-  assign start_open         = start_open_q;
+  assign start_open         = state_q inside {CapSopSame, CapSopPrev, CapSopEnd};
   assign newest_pic         = next_pic_q - 1'b1;
   assign newest_index       = next_index_q - 1'b1;
 
@@ -730,7 +729,6 @@ module memc_seq_capture
       synced_q        <= 1'b0;
       flagged_q       <= 1'b0;
       back_q          <= 1'b0;
-      start_open_q    <= 1'b0;
       next_pic_q      <= '0;
       open_pic_q      <= '0;
       next_index_q    <= '0;
@@ -904,7 +902,6 @@ module memc_seq_capture
             d_idx_q      <= fbm_rsp.idx;
             d_addr_q     <= fbm_rsp.addr;
             back_q       <= link_restart_valid || apply_late;
-            start_open_q <= d_kept;
             state_q      <= !fbm_rsp.ok ? CapSopAbort : d_kept ? CapSopSame : CapSopDiscardP;
             // A picture that applies a set starts under it, so open_pic
             // passes it only when the set is applied. The decision link
@@ -975,7 +972,6 @@ module memc_seq_capture
           next_pic_q   <= next_pic_q + 1'b1;
           next_index_q <= next_index_q + 1'b1;
           open_pic_q   <= next_pic_q + 1'b1;
-          start_open_q <= 1'b0;
           if (use_apply_q) begin
             cur_set_q     <= use_set_q;
             cur_post_q    <= use_post_q;
@@ -1099,12 +1095,6 @@ module memc_seq_capture
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == CapSopAcqD && op_exit && fbm_rsp.ok && !link_restart_valid && !apply_late
       |=> state_q == ($past(ctrl_enable) ? CapSopSame : CapSopDiscardP));
-
-  // The decision side reads start_open from a register, and it marks exactly
-  // the states from a kept D grant to the context write.
-  start_open_state_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start_open_q == (state_q inside {CapSopSame, CapSopPrev, CapSopEnd}));
 
   // Between starts of picture every picture numbered so far has its D buffer.
   open_pic_idle_a :
