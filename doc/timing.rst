@@ -109,13 +109,15 @@ shares add up to one period.
      - 20 % for the drivers, 5 % for the gate, 75 % ``memc_regs``
      - The three sources share ``ERR_STATUS.LINK``.
 
-The readies of ``memc_seq`` meet both of their shares in the routed units
-from the RTL of commit f6b51c1, in which ``dec_ready`` also holds decisions
-while a started picture has no context. The table gives the setup slack at
-WC (``6_ports.rpt`` of ``make pnr-unit``), at the outputs of ``memc_seq``
-against the 35 % left to ``memc_dec_link`` and at the inputs of
-``memc_dec_link`` against the 65 % taken by its records and by
-``memc_seq``. Hold on these ports is met by 28 ps or more at BC.
+The readies of ``memc_seq`` meet both of their shares in the routed units,
+``memc_seq`` from the RTL of commit 5bae47a, in which ``dec_ready`` also
+holds decisions while a started picture has no context and that hold is
+decoded from the capture state, and ``memc_dec_link`` from the RTL of commit
+f6b51c1. The table gives the setup slack at WC (``6_ports.rpt`` of ``make
+pnr-unit``), at the outputs of ``memc_seq`` against the 35 % left to
+``memc_dec_link`` and at the inputs of ``memc_dec_link`` against the 65 %
+taken by its records and by ``memc_seq``. Hold on these ports is met by 28 ps
+or more at BC.
 
 .. list-table::
    :header-rows: 1
@@ -124,13 +126,13 @@ against the 35 % left to ``memc_dec_link`` and at the inputs of
      - Output of ``memc_seq``
      - Input of ``memc_dec_link``
    * - ``dec_ready``
-     - 1,178 ps
+     - 1,121 ps
      - 745 ps
    * - ``link_apply_ready`` (``apply_ready``)
-     - 603 ps
+     - 581 ps
      - 905 ps
    * - ``link_restart_ready`` (``restart_ready``)
-     - 275 ps
+     - 228 ps
      - 685 ps
 
 Exceptions
@@ -225,11 +227,12 @@ own:
 - ``memc_proc_sets8`` is the processing pass with 8 sets in each of its
   three caches (``UNIT=memc_proc``).
 
-The rows of ``memc_dec_link`` and ``memc_seq`` were laid out from the RTL of
-commit f6b51c1, and the row of ``memc_in_writer`` from that of commit
-0f0f307, which is the same for this unit. Two layouts ran at a time. The
-other rows are from the layouts of commit ab57850, and the RTL of those
-units has not changed since.
+The row of ``memc_seq`` was laid out from the RTL of commit 5bae47a, the row
+of ``memc_dec_link`` from that of commit f6b51c1, and the row of
+``memc_in_writer`` from that of commit 0f0f307, which is the same for this
+unit. The layouts of ``memc_dec_link`` and ``memc_in_writer`` ran two at a
+time. The other rows are from the layouts of commit ab57850, and the RTL of
+those units has not changed since.
 
 .. layout table begin
 
@@ -246,7 +249,7 @@ units has not changed since.
    "``memc_gmf``", "full", "159", "42", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "207", "29", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
    "``memc_in_writer``", "full", "67", "27", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
-   "``memc_seq``", "full", "99", "39", "11,860", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_seq``", "full", "94", "29", "11,797", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "139", "77", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "537", "64", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "322", "57", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -266,7 +269,7 @@ units has not changed since.
    "``memc_gmf``", "full", "384", "20", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "393", "18", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
    "``memc_in_writer``", "full", "317", "14", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
-   "``memc_seq``", "full", "330", "15", "11,860", "0", "43 %", "0", "0", "3 min", "1.3 GB"
+   "``memc_seq``", "full", "344", "12", "11,797", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "363", "36", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,067", "14", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
    "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "967", "14", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
@@ -331,7 +334,7 @@ above, from the same RTL.
    "``memc_gmf``", "equivalent", "free", "8 s + 1 s", "0.6 GB, 0.2 GB"
    "``memc_vpost``", "equivalent", "free", "13 s + 2 s", "1.0 GB, 0.2 GB"
    "``memc_in_writer``", "equivalent", "free", "56 s + 19 s", "1.9 GB, 0.3 GB"
-   "``memc_seq``", "equivalent", "free", "81 s + 5 s", "2.9 GB, 0.4 GB"
+   "``memc_seq``", "equivalent", "free", "116 s + 4 s", "2.6 GB, 0.4 GB"
    "``memc_me``", "equivalent", "free", "30 s + 6 s", "2.8 GB, 0.5 GB"
    "``memc_tile_cache_small``", "equivalent", "free", "47 s + 10 s", "1.6 GB, 0.4 GB"
    "``memc_tile_cache_sets16``", "equivalent", "free", "25 s + 3 s", "1.8 GB, 0.3 GB"
@@ -407,16 +410,16 @@ Before layout
 ``make timing-unit UNIT=<unit>`` times the synthesized netlist of a unit at
 WC against the unit's own SDC, as synthesis copied it beside the netlist,
 with an ideal clock and no wires, before and after load repair. We ran it on
-``memc_dec_link`` and ``memc_seq`` from the RTL of commit f6b51c1 and on
-every other unit of the tables above from that of commit 0f0f307, which is
-the same for those units. For ``memc_dec_link``, ``memc_seq`` and
-``memc_in_writer`` the netlist was the one their layouts started from. Every
-unit met the clock before and after load repair. The least slack after the
-repair was 5.7 ps, in ``memc_seq`` on the path from the read pointer of its
-job queue to ``gmf_cmd``, and the repair took the worst slack of that unit
-down from 63.1 ps. That output is timed against the unit's own clock tree
-after the tree is built (Port latency, above), and in the routed unit it is
-the worst setup path at WC, with 99 ps. The flat netlist of ``memc_top`` has
+``memc_seq`` from the RTL of commit 5bae47a, on ``memc_dec_link`` from that
+of commit f6b51c1 and on every other unit of the tables above from that of
+commit 0f0f307, which is the same for those units. For ``memc_dec_link``,
+``memc_seq`` and ``memc_in_writer`` the netlist was the one their layouts
+started from. Every unit met the clock before and after load repair. In
+``memc_seq`` the repair took the worst slack down from 109.3 ps to 51.0 ps,
+on the path from the read pointer of its job queue to ``gmf_cmd``. That
+output is timed against the unit's own clock tree after the tree is built
+(Port latency, above), and in the routed unit it is the worst setup path at
+WC, with 94 ps. The flat netlist of ``memc_top`` has
 not been timed against ``syn/units/memc_top.sdc``.
 
 Gate-level simulation
