@@ -45,6 +45,7 @@ module memc_in_writer
     // Stripe link
     input  logic                           link_stripe_mode,    // applied STRIPE_MODE
     input  logic                           link_restart_flag,   // restart bit of own records
+    input  logic                           link_restart_offer,  // restart offered
     input  logic                           link_restart_valid,  // restart taken
     input  logic        [    PicWidth-1:0] link_restart_pic,
     input  logic                           link_settle_valid,   // owed pictures settled
@@ -423,6 +424,7 @@ module memc_in_writer
       .own_chain         (rec.chain),
       .stripe_mode       (link_stripe_mode),
       .restart_flag      (link_restart_flag),
+      .restart_offer     (link_restart_offer),
       .restart_valid     (link_restart_valid),
       .restart_pic       (link_restart_pic),
       .settle_valid      (link_settle_valid),

@@ -12,6 +12,7 @@ module memc_stats_link
     // Restart requests
     input  logic                stripe_mode,    // applied STRIPE_MODE
     input  logic                restart_flag,   // flag the own records
+    input  logic                restart_offer,  // restart offered to the sequencer
     input  logic                restart_valid,  // restart taken, next picture restart_pic
     input  logic [PicWidth-1:0] restart_pic,
     input  logic                settle_valid,   // owed pictures settled, drop their records
@@ -146,7 +147,11 @@ module memc_stats_link
   assign settled_next = pic_before(next_pic, settle_pic) ? settle_pic : next_pic;
   assign settle_keep  = settle_valid && !restart_valid && link_stats_valid_i && !in_reset
                         && (link_stats_i.stats.pic - settled_next) < PicWidth'(Slots);
-  assign send       = head_valid && !head_stale && !restart_valid && !settle_valid
+  // Nothing is sent while a restart is offered. The sequencer may finish a
+  // capture before it takes the restart, and that record, flagged and of the
+  // old sequence, would otherwise reach the instance downstream after it has
+  // taken the restart and ask for a second one.
+  assign send       = head_valid && !head_stale && !restart_offer && !restart_valid && !settle_valid
                       && (!head.chain || have_match || out_flag);
   assign head_pop   = send || (head_valid && head_stale && !restart_valid && !settle_valid);
 

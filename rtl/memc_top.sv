@@ -478,6 +478,7 @@ module memc_top
       .rd_rdata          (rd_rdata),
       .link_stripe_mode  (link_stripe_mode),
       .link_restart_flag (stats_restart),
+      .link_restart_offer(link_restart_valid),
       .link_restart_valid(link_restart_valid && link_restart_ready),
       .link_restart_pic  (link_restart_pic),
       .link_settle_valid (link_settled_valid),

@@ -95,6 +95,7 @@ module tb_memc_in_writer;
       .rd_rdata          (rd_rdata),
       .link_stripe_mode  (link_stripe_mode),
       .link_restart_flag (link_restart_flag),
+      .link_restart_offer(link_restart_valid),
       .link_restart_valid(link_restart_valid),
       .link_restart_pic  (link_restart_pic),
       .link_settle_valid (1'b0),

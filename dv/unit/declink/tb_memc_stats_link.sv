@@ -14,6 +14,7 @@ module tb_memc_stats_link;
   logic        own_chain = 1'b0;
   logic        stripe_mode = 1'b0;
   logic        restart_flag = 1'b0;
+  logic        restart_offer = 1'b0;
   logic        restart_valid = 1'b0;
   pic_t        restart_pic = '0;
   logic        settle_valid = 1'b0;
@@ -36,6 +37,7 @@ module tb_memc_stats_link;
       .own_chain         (own_chain),
       .stripe_mode       (stripe_mode),
       .restart_flag      (restart_flag),
+      .restart_offer     (restart_offer),
       .restart_valid     (restart_valid),
       .restart_pic       (restart_pic),
       .settle_valid      (settle_valid),
@@ -147,9 +149,11 @@ module tb_memc_stats_link;
 
   task automatic restart(pic_t r);
     @(negedge clk);
+    restart_offer = 1'b1;
     restart_valid = 1'b1;
     restart_pic = r;
     @(negedge clk);
+    restart_offer = 1'b0;
     restart_valid = 1'b0;
   endtask
 
@@ -542,8 +546,59 @@ module tb_memc_stats_link;
     expect_errors("settle", 0);
   endtask
 
+  // In stripe mode with the own records flagged, a restart to 40 is offered
+  // and the capture of 9 completes before the sequencer takes it. The record
+  // of 9 is held while the restart is offered and dropped when it is taken,
+  // so no flagged record of the old sequence leaves after the instance
+  // downstream may have taken the restart. The record of 40 goes as usual.
+  task automatic offered_restart_holds();
+    string what = "held while a restart is offered";
+    reset_dut();
+    stripe_mode = 1'b1;
+    restart(8);
+    own(8, 1'b1);
+    upstream(8, 1'b0);
+    wait_cycles(3);
+    restart_flag = 1'b1;
+    @(negedge clk);
+    restart_offer = 1'b1;
+    restart_pic = 40;
+    own(9, 1'b1);
+    wait_cycles(5);
+    if (sent.size() != 1) fail($sformatf("%s: a record left while the restart was offered", what));
+    restart_valid = 1'b1;
+    @(negedge clk);
+    restart_offer = 1'b0;
+    restart_valid = 1'b0;
+    restart_flag = 1'b0;
+    wait_cycles(4);
+    own(40, 1'b1);
+    upstream(40, 1'b0);
+    wait_cycles(4);
+    expect_sent(what, '{summed(8, 0), summed(40, 0)});
+    expect_errors(what, 0);
+  endtask
+
+  // After a restart to 40 a flagged upstream record of picture 3, from an
+  // instance that missed the restart and numbers anew, is dropped without an
+  // error but passes its bit on, so the record of 40 leaves alone with it.
+  task automatic flag_before_r_after_restart();
+    string what = "flag of a picture before r after the restart";
+    reset_dut();
+    stripe_mode = 1'b1;
+    restart(30);
+    restart(40);
+    upstream(3, 1'b1);
+    own(40, 1'b1);
+    wait_cycles(4);
+    expect_sent(what, '{alone(40, 1)});
+    expect_errors(what, 0);
+  endtask
+
   initial begin
     repeat (2) @(negedge clk);
+    offered_restart_holds();
+    flag_before_r_after_restart();
     reset_record_at_restart(1'b0);
     reset_record_at_restart(1'b1);
     reset_record_at_settle();
@@ -565,8 +620,8 @@ module tb_memc_stats_link;
     settle_window(25, 1'b1);
     settle_window(24, 1'b0);
     settle_window(25, 1'b0);
-    if (reset_records != 21) fail($sformatf("%0d reset records sent after 21 resets", reset_records));
-    $display("METRIC: stats link cases 21, %0d cycles, reset records sent %0d", cycle, reset_records);
+    if (reset_records != 23) fail($sformatf("%0d reset records sent after 23 resets", reset_records));
+    $display("METRIC: stats link cases 23, %0d cycles, reset records sent %0d", cycle, reset_records);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
