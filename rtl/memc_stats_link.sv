@@ -84,6 +84,7 @@ module memc_stats_link
   pic_stats_t                 slot                                       [Slots];
   logic       [    Slots-1:0] slot_match;  // record for the head picture
   logic       [    Slots-1:0] slot_dup;
+  logic       [    Slots-1:0] slot_done;   // not after the head picture
   logic                       in_pending;
   logic                       in_keep;
   logic       [SlotWidth-1:0] in_slot;
@@ -96,6 +97,7 @@ module memc_stats_link
     for (int s = 0; s < Slots; s++) begin
       slot_match[s] = slot_valid[s] && (slot[s].pic == head.stats.pic);
       slot_dup[s]   = slot_valid[s] && (slot[s].pic == link_stats_i.stats.pic);
+      slot_done[s]  = slot_valid[s] && !pic_before(head.stats.pic, slot[s].pic);
     end
   end
 
@@ -136,10 +138,18 @@ module memc_stats_link
   assign out_flag   = restart_flag || ((upstream_flag || reset_flag) && (stripe_mode || head.chain));
 
   assign have_match = |slot_match;
+
+  // A record of the picture sent in this cycle, or of an earlier one, comes
+  // too late like one a cycle later. Held records up to the picture sent go
+  // with it, also those of pictures dropped at capture, which have no own
+  // record to match.
+  logic in_sent;
+
+  assign in_sent = send && !pic_before(head.stats.pic, link_stats_i.stats.pic);
   assign in_ahead   = link_stats_i.stats.pic - next_pic;
   assign in_pending = in_ahead < PicWidth'(Slots);
   assign in_keep    = link_stats_valid_i && !in_reset && in_pending && (slot_dup == '0)
-                      && !(&slot_valid) && !restart_valid && !settle_valid;
+                      && !(&slot_valid) && !restart_valid && !settle_valid && !in_sent;
 
   // The upstream instance of a standalone instance runs freely, so a record
   // of a picture not settled can come in the settle cycle itself. It is kept
@@ -187,7 +197,7 @@ module memc_stats_link
       link_err_pulse <= link_stats_valid_i && !in_spared && !in_stale && !in_keep;
       if (send) next_pic <= head.stats.pic + 1'b1;
       for (int s = 0; s < Slots; s++) begin
-        if (send && slot_match[s]) slot_valid[s] <= 1'b0;
+        if (send && slot_done[s]) slot_valid[s] <= 1'b0;
       end
       if (in_keep) slot_valid[in_slot] <= 1'b1;
       if (in_flagged && !in_reset) upstream_flag <= 1'b1;

@@ -595,8 +595,60 @@ module tb_memc_stats_link;
     expect_errors(what, 0);
   endtask
 
+  // Standalone, the upstream record of 5 comes in the cycle the own record of
+  // 5 is sent. It is late like one a cycle later, so it is dropped with an
+  // error and holds no slot.
+  task automatic upstream_in_send_cycle();
+    string what = "upstream record in the send cycle";
+    reset_dut();
+    own(4, 1'b0);
+    wait_cycles(2);
+    @(negedge clk);
+    own_valid = 1'b1;
+    own_stats = '0;
+    own_stats.pic = 5;
+    own_stats.prev_valid = 1'b1;
+    own_stats.sad_prev = own_sad(5);
+    own_chain = 1'b0;
+    @(negedge clk);
+    own_valid = 1'b0;
+    while (!dut.send) @(negedge clk);
+    link_stats_valid_i = 1'b1;
+    link_stats_i = '0;
+    link_stats_i.stats.pic = 5;
+    link_stats_i.stats.prev_valid = 1'b1;
+    link_stats_i.stats.sad_prev = up_sad(5);
+    link_stats_i.stats.hist[3] = 24'd64;
+    @(negedge clk);
+    link_stats_valid_i = 1'b0;
+    wait_cycles(3);
+    if (dut.slot_valid != '0) fail($sformatf("%s: the late record holds a slot", what));
+    expect_sent(what, '{alone(4, 0), alone(5, 0)});
+    expect_errors(what, 1);
+  endtask
+
+  // Standalone, the upstream records of 5 and 6 are held after the own record
+  // of 4 has left. Picture 5 is dropped at capture and has no own record, so
+  // both slots are freed when the record of 6 is sent.
+  task automatic dropped_picture_frees_slot();
+    string what = "slot of a dropped picture";
+    reset_dut();
+    own(4, 1'b0);
+    wait_cycles(2);
+    upstream(5, 1'b0);
+    upstream(6, 1'b0);
+    wait_cycles(2);
+    own(6, 1'b0);
+    wait_cycles(3);
+    if (dut.slot_valid != '0) fail($sformatf("%s: a slot is still held", what));
+    expect_sent(what, '{alone(4, 0), alone(6, 0)});
+    expect_errors(what, 0);
+  endtask
+
   initial begin
     repeat (2) @(negedge clk);
+    upstream_in_send_cycle();
+    dropped_picture_frees_slot();
     offered_restart_holds();
     flag_before_r_after_restart();
     reset_record_at_restart(1'b0);
@@ -620,8 +672,8 @@ module tb_memc_stats_link;
     settle_window(25, 1'b1);
     settle_window(24, 1'b0);
     settle_window(25, 1'b0);
-    if (reset_records != 23) fail($sformatf("%0d reset records sent after 23 resets", reset_records));
-    $display("METRIC: stats link cases 23, %0d cycles, reset records sent %0d", cycle, reset_records);
+    if (reset_records != 25) fail($sformatf("%0d reset records sent after 25 resets", reset_records));
+    $display("METRIC: stats link cases 25, %0d cycles, reset records sent %0d", cycle, reset_records);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
