@@ -206,7 +206,7 @@ Stripe link
 
 The link has no ready. A valid is a one-cycle pulse that carries one record. ``link_decision_t`` runs from most to least significant bit: ``pic`` 16, ``cadence`` 2 (0 video, 1 3:2, 2 2:2), ``phase`` 3, ``weave_prev``, ``repeat_pic``, ``cut``, ``restart``, ``apply_pic`` 16 and ``apply`` (bit 0). ``link_stats_t`` is the ``restart`` bit (bit 466) above ``pic_stats_t``, which runs from most to least significant bit: picture number 16, ``prev_valid``, ``same_valid``, ``sad_prev`` 32, ``sad_same`` 32, then the 16 histogram bins of 24 bits, bin 15 first.
 
-For each captured picture *n* an instance sends on ``link_stats_o`` the sum of its own statistics of *n* and, in stripe mode when it is not first in the chain, of the record for *n* received on ``link_stats_i``. Sums saturate at the field width. The valid flags are ANDed. The record is sent one or more cycles after the capture of *n* has completed and the input record for *n* has arrived. Records arrive in picture order. An instance holds up to eight input records, one for each of the next eight pictures it has still to send. A record for any other picture is dropped and sets ``ERR_STATUS.LINK``. Standalone, and first in the chain, an instance sends its own statistics.
+For each captured picture *n* an instance sends on ``link_stats_o`` the sum of its own statistics of *n* and, in stripe mode when it is not first in the chain, of the record for *n* received on ``link_stats_i``. Sums saturate at the field width. The valid flags are ANDed. The record is sent one or more cycles after the capture of *n* has completed and the input record for *n* has arrived. Records arrive in picture order. An instance holds up to eight input records, one for each of the next eight pictures it has still to send. A record for any other picture is dropped and sets ``ERR_STATUS.LINK``. This includes a record of a picture whose own record has already been sent, also in the cycle it is sent, standalone as in stripe mode. Held records of pictures up to the one sent are freed with it, so the record of a picture dropped at capture does not keep its place. Standalone, and first in the chain, an instance sends its own statistics.
 
 Eight records are enough, because the upstream instance can run at most eight pictures ahead. Let *n* be the next picture an instance has to send. The detector decides *n* only after the chain record of *n* has passed every instance. Until its decision has been taken, every instance still holds the buffer that capture wrote for *n*, R(*n*) when the processing pass runs and P(*n*) otherwise (see Film in the passes). A ring has at most eight buffers, so the upstream instance cannot have started a picture after *n* + 7. Film detection takes the upstream instance furthest ahead, because a film picture is decided up to *L* pictures after its own record (see Output delay) and interlaced film needs rings of 4 + *L* = 8 buffers.
 
@@ -2234,7 +2234,8 @@ The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
 - An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. The bit of a reset record is kept only by an instance that owes decisions or in which a set that clears ``STRIPE_MODE`` is pending, and is then still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway. Any other instance drops a reset record without an error, so a reset of one instance in a chain that stays in stripe mode costs one restart, asked for by the reset instance's own flagged records.
-- When the instance takes a restart, it drops the upstream records it holds and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order. Upstream records of pictures before *r* that arrive later are dropped without an error until it sends a record of *r* or later.
+- When the instance takes a restart, it drops the upstream records it holds or takes on that edge, the bit of any that has not yet gone out in a record, and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order.
+- From the edge at which a restart is offered to the sequencer until it is taken, the instance sends no record on ``link_stats_o``. The restart reaches every instance on the same edge, so the records of the old sequence from an instance that takes it arrive by the edge at which the instance downstream takes it, and are dropped there. Upstream records of pictures before *r* that arrive later are dropped without an error until the instance sends a record of *r* or later, but a flagged one still passes its bit on, because it comes from an instance that did not take the restart and still needs one.
 
 The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
 
