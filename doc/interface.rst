@@ -2234,7 +2234,7 @@ The chain ORs the bit, and the rules of Stripe link change as follows:
 
 - An own record with the bit set is sent without waiting for the upstream record of its picture.
 - An upstream record with the bit set is kept whatever its picture, without an error, and its bit is ORed into the next record the instance sends. A flagged record for one of the next eight pictures is summed into the own record of its picture like any other. The bit of a reset record is kept only by an instance that owes decisions or in which a set that clears ``STRIPE_MODE`` is pending, and is then still held after a restart that the instance takes before the bit has gone out in a record, unless that restart is the first the instance takes since it entered stripe mode, which its own flagged records ask for anyway. Any other instance drops a reset record without an error, so a reset of one instance in a chain that stays in stripe mode costs one restart, asked for by the reset instance's own flagged records.
-- When the instance takes a restart, it drops the upstream records it holds or takes on that edge, the bit of any that has not yet gone out in a record, and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order.
+- When the instance takes a restart, it drops the upstream records it holds or takes on that edge, the bit of any flagged picture record that has not yet gone out in a record, and every own record until that of *r*, without an error. These are the records of pictures captured before the restart. After a reset of the leader their numbers can lie after *r*, so they are not told apart by serial order.
 - From the edge at which a restart is offered to the sequencer until it is taken, the instance sends no record on ``link_stats_o``. The restart reaches every instance on the same edge, so the records of the old sequence from an instance that takes it arrive by the edge at which the instance downstream takes it, and are dropped there. Upstream records of pictures before *r* that arrive later are dropped without an error until the instance sends a record of *r* or later, but a flagged one still passes its bit on, because it comes from an instance that did not take the restart and still needs one.
 
 The leader passes a chain record with the bit set to the detector as a flush, because its sums mix pictures that the stripes no longer count alike.
