@@ -47,6 +47,10 @@ def render(source, width, lines, rate, count, args=None, second=False):
         graph = f"texture vx={args.vx} vy={args.vy} seed={seed} per film frame"
         return [texture_frame(scene, float(n)) for n in range(count)], graph
     graph = f"{source}=size={width}x{lines}:rate={rate}"
+    if source == "sierpinski":
+        # Seeded, because its default seed is drawn at random on every run, and a
+        # clip with it would then differ from one run of a test to the next.
+        graph += f":seed={(args.seed if args else 1) + (1 if second else 0)}"
     command = [ffmpeg_path(), "-v", "error", "-nostdin", "-f", "lavfi", "-i", graph,
                "-frames:v", str(count), "-f", "rawvideo", "-pix_fmt", "yuv422p10le", "-"]
     words = np.frombuffer(subprocess.run(command, check=True, capture_output=True).stdout, "<u2")
@@ -283,7 +287,8 @@ def self_check():
         _, frames32 = clip("p32", "--scan", "frames")
         _, fields22 = clip("f22", "--pattern", "22")
         _, video = clip("video", "--pattern", "video", "--rate", "60")
-        _, joined = clip("join", "--join", "3")
+        joined_out, joined = clip("join", "--join", "3")
+        joined_again, _ = clip("join_again", "--join", "3")
         _, spliced = clip("splice", "--splice", "6", "2")
         texture_out, texture = clip("texture", "--source", "texture", "--vx", "8", "--vy", "4",
                                     "--truth", "32")
@@ -299,6 +304,8 @@ def self_check():
             failures.append("3:2 fields do not alternate from the top field")
         if fields32 != again:
             failures.append("the same clip was made twice with different pictures")
+        if any(not np.array_equal(a[1], b[1]) for a, b in zip(joined_out, joined_again)):
+            failures.append("the same clip with a sierpinski scene was made twice with different pictures")
         if [f for _, f in frames_of(frames32)][:5] != [0, 0, 1, 1, 1]:
             failures.append("3:2 frames do not repeat the film frames 2 and 3 times")
         if [f for _, f in frames_of(fields22)][:6] != [0, 0, 1, 1, 2, 2]:
