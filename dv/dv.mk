@@ -114,7 +114,8 @@ dv-build: $(DV_BIN)
 
 # dv_run NAME,BINARY,EXTRA
 # Prints one PASS or FAIL line and leaves the verdict in NAME.status for dv-test.
-# Textures a test generates go to its own folder under work.
+# Textures and clips a test generates go to its own folder under work, which is
+# deleted when the test passes, so that only the clips of failed runs are left.
 define dv_run
 	@mkdir -p $(DV_BUILD)/logs $(DV_COV_DATA)
 	@log=$(DV_BUILD)/logs/$(1).log; \
@@ -123,6 +124,7 @@ define dv_run
 	    $(call DV_COV_RUN_FLAGS,$(1)) > $$log 2>&1 \
 	    && grep -qx "RESULT: PASS $(1)" $$log; then \
 	  grep "^METRIC:" $$log; echo "PASS: $(1)"; echo PASS > $(DV_BUILD)/logs/$(1).status; \
+	  rm -rf $(DV_BUILD)/work/$(1); \
 	elif echo " $(DV_KNOWN_ISSUES) " | grep -q " $(1) "; then \
 	  grep "^METRIC:" $$log 2>/dev/null; echo "FAIL: $(1) (known issue, log $$log)"; \
 	  echo KNOWN > $(DV_BUILD)/logs/$(1).status; \
