@@ -66,7 +66,14 @@ lint-slang:
 # side under one job limit.
 test:
 	@if [ ! -f dv/dv.mk ]; then echo "dv/dv.mk is missing"; echo "FAIL: test"; exit 1; fi
-	$(call group,test,dv-suite unit-test model-selftest textures-check)
+	$(call group,test,dv-suite unit-test model-selftest textures-check clips-check)
+
+# The self-checks of the clip scripts, which make the same clip twice and
+# compare, among other checks
+.PHONY: clips-check
+clips-check:
+	$(call check,pulldown_check,$(INFRA)/clips/pulldown_check.log,python3 dv/scripts/pulldown.py --self-check)
+	$(call check,clips_check,$(INFRA)/clips/clips_check.log,python3 dv/scripts/clips.py --self-check)
 
 # The harness check and the top-level tests share the harness build, so the
 # harnesses are built first and the two steps run after them, one after the
