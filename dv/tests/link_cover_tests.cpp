@@ -26,16 +26,6 @@ uint16_t number_at(unsigned index) {
   return uint16_t(kThirdRestart + index - kThirdIndex);
 }
 
-struct Starts {
-  Instance& dut;
-  size_t scanned = 0;
-  unsigned count = 0;
-  unsigned operator()() {
-    for (; scanned < dut.accepted_beats.size(); ++scanned) count += dut.accepted_beats[scanned].sop;
-    return count;
-  }
-};
-
 }  // namespace
 
 // RESET BIT HELD OVER A RESTART
@@ -61,15 +51,7 @@ MEMC_TEST(link_reset_bit_restart, 9120) {
   memc::Settings standalone = s;
   standalone.stripe_mode = false;
 
-  Instance& dut = bench.dut();
-  dut.retain = 48;
-  bench.link_models = false;
-  bench.link_loopback = false;
-  bench.check_chain_sums = false;
-  bench.reset();
-  neighbour_reset_record(bench);
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  Instance& dut = start_played(bench, 48, false, true);
   TestLeader leader(bench, dut, s);
 
   // The neighbour's stripe, a sequence of its own after each restart and after its reset
@@ -121,10 +103,7 @@ MEMC_TEST(link_reset_bit_restart, 9120) {
   // Picture 0, the restart to 8, pictures 8 to 11 decided
   check(dut.commit(s) == 0, "stripe settings refused");
   send_next();
-  bench.run_until([&] { return leader.restarts() == 1; }, "start-up restart");
-  check(leader.sent.back().record.pic == kFirstRestart, "start-up restart to %u, %u expected",
-        leader.sent.back().record.pic, kFirstRestart);
-  bench.run(32);
+  start_up_restart(bench, leader, "reset bit restart");
   while (sent < kHeldIndex) send_next();
   bench.run_until([&] { return own_record(kHeldIn - 1) && leader.find(kHeldIn - 1); },
                   "decision of 11");
@@ -251,14 +230,17 @@ memc::Settings link_settings(unsigned rings, bool chain_first) {
   return s;
 }
 
-memc::Settings without_link(memc::Settings s) {
-  s.stripe_mode = s.chain_first = s.leader = false;
-  return s;
-}
-
 bool selected(Bench& bench, unsigned index) {
   const std::string only = bench.option("case", "");
   return only.empty() || std::stoul(only) == index;
+}
+
+// Upstream record of the picture at capture index pic: 0, then 8 on
+std::vector<uint8_t> upstream_record(const std::vector<memc::PicStats>& upstream, unsigned pic,
+                                     bool flagged) {
+  memc::PicStats stats = upstream[pic];
+  stats.pic = uint16_t(pic == 0 ? 0 : pic + 7);
+  return memc::pack_link_stats(stats, flagged);
 }
 
 // Picture 0, the start-up restart to 8 and pictures 8 to 10, then a commit that clears LINK
@@ -268,10 +250,7 @@ uint16_t leave_after_start(Bench& bench, Instance& dut, TestLeader& leader, Star
                            const char* what) {
   check(dut.commit(s) == 0, "%s: stripe settings refused", what);
   send(0);
-  bench.run_until([&] { return leader.restarts() == 1; }, "start-up restart");
-  check(leader.sent.back().record.pic == 8, "%s: start-up restart to %u, 8 expected", what,
-        leader.sent.back().record.pic);
-  bench.run(32);
+  start_up_restart(bench, leader, what);
   for (unsigned number = 8; number <= 10; ++number) send(number);
   bench.run_until([&] { return dut.source.empty(); }, "pictures up to 10 accepted");
   send(11);
@@ -326,40 +305,16 @@ void settle_cycle_case(Bench& bench, unsigned index, bool upstream_reset, unsign
   note("%s", what);
   const memc::Settings s = link_settings(8, false);
 
-  Instance& dut = bench.dut();
-  dut.retain = 48;
-  bench.link_models = false;
-  bench.link_loopback = false;
-  bench.check_chain_sums = false;
-  bench.reset();
-  neighbour_reset_record(bench);
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  Instance& dut = start_played(bench, 48, false, true);
   TestLeader leader(bench, dut, s);
   leader.min_delay = 1500;
   leader.max_delay = 4000;
 
   // The neighbour's statistics of every picture, its record of each one 40 cycles after the
   // instance has started it
-  memc::Model neighbour;
-  neighbour.set_enable(true);
-  check(neighbour.commit(settings(kWidth, kHeight, 60, 120)) == 0, "neighbour settings refused");
   constexpr unsigned kLastNumber = 30;
-  std::vector<memc::PicStats> upstream;
-  for (unsigned pic = 0; pic <= index_of(kLastNumber); ++pic) {
-    if (pic == 1) {
-      neighbour.set_enable(false);  // the start-up restart leaves picture 1 without a predecessor
-      neighbour.set_enable(true);
-    }
-    for (const memc::Beat& beat : picture_beats(pan(kWidth, kHeight, pic, 41)))
-      neighbour.input_beat(beat);
-    upstream.push_back(neighbour.stats(pic));
-  }
-  auto upstream_record = [&](unsigned pic) {
-    memc::PicStats stats = upstream[pic];
-    stats.pic = uint16_t(pic == 0 ? 0 : pic + 7);
-    return memc::pack_link_stats(stats, pic == 0);
-  };
+  const std::vector<memc::PicStats> upstream = neighbour_stats(kWidth, kHeight,
+                                                               index_of(kLastNumber));
 
   std::deque<std::pair<uint64_t, std::vector<uint8_t>>> due;
   std::optional<uint16_t> m;
@@ -372,12 +327,13 @@ void settle_cycle_case(Bench& bench, unsigned index, bool upstream_reset, unsign
     for (const unsigned started = starts(); played < started; ++played) {
       const unsigned number = played == 0 ? 0 : played + 7;
       if (m && (number == *m - 1u || number >= *m + 2u)) continue;
-      due.push_back({bench.cycle() + 40, upstream_record(played)});
+      due.push_back({bench.cycle() + 40, upstream_record(upstream, played, played == 0)});
     }
     if (!reset_record_at && leader.reset_record_sent()) {
       reset_record_at = bench.cycle();
       const std::vector<uint8_t> record =
-          upstream_reset ? memc::reset_stats_record() : upstream_record(index_of(*m + 2));
+          upstream_reset ? memc::reset_stats_record()
+                         : upstream_record(upstream, index_of(*m + 2), false);
       due.push_back({bench.cycle() + offset, record});
       std::stable_sort(due.begin(), due.end(),
                        [](const auto& a, const auto& b) { return a.first < b.first; });
@@ -478,13 +434,7 @@ void apply_case(Bench& bench, unsigned index, std::optional<unsigned> delay) {
   note("%s", what);
   const memc::Settings s = link_settings(delay ? 5 : 8, true);
 
-  Instance& dut = bench.dut();
-  dut.retain = 48;
-  bench.link_models = false;
-  bench.link_loopback = false;
-  bench.reset();
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  Instance& dut = start_played(bench, 48, false, false);
   TestLeader leader(bench, dut, s);
   if (!delay) {
     leader.min_delay = 6000;
@@ -530,15 +480,7 @@ void apply_case(Bench& bench, unsigned index, std::optional<unsigned> delay) {
     send(15);
   } else {
     for (unsigned number = 12; number <= kThirdRestart; ++number) send(number);
-    uint64_t still = bench.cycle();
-    size_t accepted = dut.accepted_beats.size();
-    bench.run_until([&] {
-      if (dut.accepted_beats.size() != accepted) {
-        accepted = dut.accepted_beats.size();
-        still = bench.cycle();
-      }
-      return bench.cycle() > still + 1000 && dut.source.presenting_sop();
-    }, "input stalled");
+    wait_input_stalled(bench, dut);
     check(starts() == index_of(m) && !leader.find(8), "%s: the input stalled at the start of "
           "%u with the decision of 8 %s, the stimulus needs a full ring at %u", what,
           starts() + 7, leader.find(8) ? "sent" : "not sent", m);
@@ -584,33 +526,11 @@ void flag_at_apply_case(Bench& bench, unsigned index, unsigned offset) {
   memc::Settings s = link_settings(8, false);
   s.leader = true;
 
-  Instance& dut = bench.dut();
-  dut.retain = 24;
-  bench.link_models = true;
-  bench.link_loopback = true;
-  bench.check_chain_sums = false;
-  bench.reset();
-  neighbour_reset_record(bench);
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
-
-  memc::Model neighbour;
-  neighbour.set_enable(true);
-  check(neighbour.commit(settings(kWidth, kHeight, 60, 120)) == 0, "neighbour settings refused");
-  std::vector<memc::PicStats> upstream;
-  for (unsigned pic = 0; pic <= index_of(kFlagged); ++pic) {
-    if (pic == 1) {
-      neighbour.set_enable(false);  // the start-up restart leaves picture 1 without a predecessor
-      neighbour.set_enable(true);
-    }
-    for (const memc::Beat& beat : picture_beats(pan(kWidth, kHeight, pic, 41)))
-      neighbour.input_beat(beat);
-    upstream.push_back(neighbour.stats(pic));
-  }
-  auto upstream_record = [&](unsigned pic) {
-    memc::PicStats stats = upstream[pic];
-    stats.pic = uint16_t(pic == 0 ? 0 : pic + 7);
-    return memc::pack_link_stats(stats, pic == 0 || pic == index_of(kFlagged));
+  Instance& dut = start_played(bench, 24, true, true);
+  const std::vector<memc::PicStats> upstream = neighbour_stats(kWidth, kHeight,
+                                                               index_of(kFlagged));
+  auto record = [&](unsigned pic) {
+    return upstream_record(upstream, pic, pic == 0 || pic == index_of(kFlagged));
   };
 
   std::deque<std::pair<uint64_t, std::vector<uint8_t>>> due;
@@ -619,7 +539,7 @@ void flag_at_apply_case(Bench& bench, unsigned index, unsigned offset) {
   dut.on_cycle = [&](uint64_t) {
     for (const unsigned started = starts(); played < started && played < index_of(kFlagged);
          ++played)
-      due.push_back({bench.cycle() + 40, upstream_record(played)});
+      due.push_back({bench.cycle() + 40, record(played)});
     if (!due.empty() && due.front().first <= bench.cycle()) {
       bench.drive_link(true, due.front().second);
       due.pop_front();
@@ -656,18 +576,12 @@ void flag_at_apply_case(Bench& bench, unsigned index, unsigned offset) {
         "flagged record of 17, those up to 16 expected", what, dut.link_records.size());
   dut.source.valid_chance = 1.0;
   send(kApplyAt);
-  due.push_back({bench.cycle() + offset, upstream_record(index_of(kFlagged))});
+  due.push_back({bench.cycle() + offset, record(index_of(kFlagged))});
   for (unsigned number = kApplyAt + 1; number <= kLastNumber; ++number) send(number);
   bench.run_until([&] { return dut.source.empty() && due.empty(); }, "every picture accepted");
   bench.run_until([&] { return dut.link_records.size() >= dut.model->captured(); },
                   "records of every picture");
-  dut.set_enable(false);
-  const uint64_t give_up = bench.cycle() + 4000;
-  bench.run_until([&] { return !dut.model->sends_pending() || bench.cycle() > give_up; },
-                  "records the model sends");
-  bench.check_link_sent();
-  drain_and_check(dut);
-  dut.on_cycle = nullptr;
+  end_self_wired(bench, dut);
 
   // The apply of 18, restart 25 after the record of 17, no decision of 17 or later
   memc::Model& model = *dut.model;
@@ -725,15 +639,7 @@ void saturated_sums(Bench& bench) {
   memc::Settings s = link_settings(5, false);
   s.leader = true;
 
-  Instance& dut = bench.dut();
-  dut.retain = 24;
-  bench.link_models = true;
-  bench.link_loopback = true;
-  bench.check_chain_sums = false;
-  bench.reset();
-  neighbour_reset_record(bench);
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  Instance& dut = start_played(bench, 24, true, true);
 
   constexpr unsigned kLastNumber = 12;
   std::vector<memc::PicStats> upstream;

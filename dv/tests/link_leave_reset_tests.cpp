@@ -27,21 +27,6 @@ memc::Settings ring_settings(unsigned extra) {
   return s;
 }
 
-memc::Settings without_link(memc::Settings s) {
-  s.stripe_mode = s.chain_first = s.leader = false;
-  return s;
-}
-
-struct Starts {
-  Instance& dut;
-  size_t scanned = 0;
-  unsigned count = 0;
-  unsigned operator()() {
-    for (; scanned < dut.accepted_beats.size(); ++scanned) count += dut.accepted_beats[scanned].sop;
-    return count;
-  }
-};
-
 bool selected(Bench& bench, unsigned index) {
   const std::string only = bench.option("case", "");
   return only.empty() || std::stoul(only) == index;
@@ -139,13 +124,7 @@ void leader_reset_case(Bench& bench, unsigned index, LeaderReset point, unsigned
   s.stripe_mode = s.chain_first = true;
   const memc::Settings standalone = without_link(s);
 
-  Instance& dut = bench.dut();
-  dut.retain = 24;
-  bench.link_models = false;
-  bench.link_loopback = false;
-  bench.reset();
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  Instance& dut = start_played(bench, 24, false, false);
   TestLeader leader(bench, dut, s);
   leader.min_delay = point == LeaderReset::Stalled ? 6000 : 1500;
   leader.max_delay = point == LeaderReset::Stalled ? 8000 : 4000;
@@ -154,10 +133,7 @@ void leader_reset_case(Bench& bench, unsigned index, LeaderReset point, unsigned
 
   // Picture 0, the restart to 8, pictures 8 to 10
   dut.send(pan(kWidth, kHeight, 0));
-  bench.run_until([&] { return leader.restarts() == 1; }, "start-up restart");
-  check(leader.sent.back().record.pic == 8, "%s: start-up restart to %u, 8 expected", what,
-        leader.sent.back().record.pic);
-  bench.run(32);
+  start_up_restart(bench, leader, what);
   unsigned next = 8;
   auto send_to = [&](unsigned last) {
     for (; next <= last; ++next) dut.send(pan(kWidth, kHeight, next));
@@ -187,15 +163,7 @@ void leader_reset_case(Bench& bench, unsigned index, LeaderReset point, unsigned
       leader.reset_at = bench.cycle() + 1 + rng.below(400);
     } else {
       send_to(kLast);
-      uint64_t still = bench.cycle();
-      size_t accepted = dut.accepted_beats.size();
-      bench.run_until([&] {
-        if (dut.accepted_beats.size() != accepted) {
-          accepted = dut.accepted_beats.size();
-          still = bench.cycle();
-        }
-        return bench.cycle() > still + 1000 && dut.source.presenting_sop();
-      }, "input stalled");
+      wait_input_stalled(bench, dut);
       check(starts() <= index_of(m) && !leader.find(8), "%s: the input stalled at the start of "
             "%u with the decision of 8 %s, the stimulus needs a full ring before %u", what,
             starts() + 7, leader.find(8) ? "sent" : "not sent", m);
@@ -290,15 +258,7 @@ void upstream_reset_case(Bench& bench, unsigned index, bool later, bool silent,
   s.stripe_mode = s.leader = true;
   const memc::Settings standalone = without_link(s);
 
-  Instance& dut = bench.dut();
-  dut.retain = 24;
-  bench.link_models = true;
-  bench.link_loopback = true;
-  bench.check_chain_sums = false;
-  bench.reset();
-  neighbour_reset_record(bench);
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  Instance& dut = start_played(bench, 24, true, true);
 
   // The neighbour's stripe before and after its reset
   memc::Model neighbour, reset_neighbour;
@@ -418,13 +378,7 @@ void upstream_reset_case(Bench& bench, unsigned index, bool later, bool silent,
   bench.run_until([&] { return dut.source.empty(); }, "pictures up to 25 accepted");
   bench.run_until([&] { return record_cycles.size() >= sent && due.empty(); },
                   "records of every picture");
-  dut.set_enable(false);
-  const uint64_t give_up = bench.cycle() + 4000;
-  bench.run_until([&] { return !dut.model->sends_pending() || bench.cycle() > give_up; },
-                  "records the model sends");
-  bench.check_link_sent();
-  drain_and_check(dut, reg::kErrLink);
-  dut.on_cycle = nullptr;
+  end_self_wired(bench, dut, reg::kErrLink);
 
   // Chain records: the sums up to m - 2, m - 1 flagged with the own statistics alone, the
   // standalone pictures their own statistics

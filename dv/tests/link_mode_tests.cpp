@@ -32,7 +32,6 @@ void leave_as_follower(Bench& bench, unsigned commit_in, unsigned cut_at) {
   char what[64];
   snprintf(what, sizeof what, "commit during %u%s", commit_in, cut_at ? ", cut owed" : "");
   Instance& dut = bench.dut();
-  dut.retain = 24;
   memc::Settings s = settings(width, height, 60, 120);
   s.rings[memc::RingDec].count = 7;
   s.rings[memc::RingProc].count = 7;
@@ -45,9 +44,7 @@ void leave_as_follower(Bench& bench, unsigned commit_in, unsigned cut_at) {
                                       : pan(width, height, number);
   };
 
-  bench.reset();
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  start_played(bench, 24, false, false);
   TestLeader leader(bench, dut, s);
   leader.min_delay = 1500;
   leader.max_delay = 4000;
@@ -55,10 +52,7 @@ void leave_as_follower(Bench& bench, unsigned commit_in, unsigned cut_at) {
 
   // Picture 0, then the restart to 8
   dut.send(picture(0));
-  bench.run_until([&] { return leader.restarts() == 1; }, "start-up restart");
-  check(leader.sent.back().record.pic == 8, "%s: start-up restart to %u, 8 expected", what,
-        leader.sent.back().record.pic);
-  bench.run(32);
+  start_up_restart(bench, leader, what);
   for (unsigned number = 8; number < commit_in; ++number) dut.send(picture(number));
   bench.run_until([&] { return dut.source.empty(); }, "pictures before c accepted");
 
@@ -137,8 +131,6 @@ void leave_as_leader(Bench& bench, bool fields) {
   Clip clip = pulldown_clip(bench, fields ? "fields_32" : "frames_32",
                             fields ? "--pattern 23 --scan fields" : "--pattern 23 --scan frames",
                             width, height, count);
-  Instance& dut = bench.dut();
-  dut.retain = 40;
   const uint64_t base = 0x100000000ull;
   memc::Settings s = settings(width, height, 60, 120, base);
   s.interlaced = fields;
@@ -156,11 +148,7 @@ void leave_as_leader(Bench& bench, bool fields) {
   memc::Settings standalone = s;
   standalone.stripe_mode = standalone.chain_first = standalone.leader = false;
 
-  bench.link_models = true;
-  bench.link_loopback = true;
-  bench.reset();
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  Instance& dut = start_played(bench, 40, true, false);
 
   // Records on link_decision_o before the start of each picture
   std::vector<size_t> sent_before;
@@ -195,15 +183,9 @@ void leave_as_leader(Bench& bench, bool fields) {
         "that waits for m - 1 early enough in %u pictures", what, count);
   bench.run_until([&] { return dut.source.empty(); }, "every picture accepted");
   bench.run_until([&] { return dut.link_records.size() >= count; }, "record of the last picture");
-  dut.set_enable(false);
 
   // Every decision the model sends has left before the outputs are counted
-  const uint64_t give_up = bench.cycle() + 8000;
-  bench.run_until([&] { return !dut.model->sends_pending() || bench.cycle() > give_up; },
-                  "decisions of the pictures in stripe mode");
-  bench.check_link_sent();
-  drain_and_check(dut);
-  dut.on_cycle = nullptr;
+  end_self_wired(bench, dut, 0, 8000, "decisions of the pictures in stripe mode");
 
   // Link records against the pictures' modes
   const uint16_t n = dut.model->number_of(unsigned(switched));
@@ -257,7 +239,6 @@ MEMC_TEST(link_leave_leader, 9102) {
 MEMC_TEST(link_upstream_window, 9103) {
   const unsigned width = 64, height = 8, before = 4, after = 2, window = 8, late = 12;
   Instance& dut = bench.dut();
-  dut.retain = 24;
   memc::Settings s = settings(width, height, 60, 120);
   s.stripe_mode = s.leader = true;
   memc::Settings standalone = s;
@@ -280,13 +261,7 @@ MEMC_TEST(link_upstream_window, 9103) {
     due.push_back({at, memc::pack_link_stats(stats, restart)});
   };
 
-  bench.link_models = true;
-  bench.link_loopback = true;
-  bench.check_chain_sums = false;
-  bench.reset();
-  neighbour_reset_record(bench);
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  start_played(bench, 24, true, true);
   size_t started = 0, scanned = 0, opened = 0;
   dut.on_cycle = [&](uint64_t) {
     // The neighbour's record of each picture follows the start of its capture
@@ -444,11 +419,7 @@ void restart_case(Bench& bench, bool behind, unsigned index) {
            c.me ? s.rings[memc::RingEro].count : 0, c.quiet ? "after the outputs" : "at the stall");
 
   note("%s", what);
-  Instance& dut = bench.dut();
-  dut.retain = 32;
-  bench.reset();
-  bring_up(dut);
-  traffic(dut, 0.9, 0.9, 60, 40);
+  Instance& dut = start_played(bench, 32, false, false);
   TestLeader leader(bench, dut, s);
   check(dut.commit(s) == 0, "%s: settings refused", what);
   const unsigned lines = c.interlaced ? height / 2 : height;
@@ -470,15 +441,7 @@ void restart_case(Bench& bench, bool behind, unsigned index) {
   // Reset of the leader, then the stall
   leader.reset();
   for (unsigned n = 0; n < 8; ++n) send();
-  uint64_t still = bench.cycle();
-  size_t accepted = dut.accepted_beats.size();
-  bench.run_until([&] {
-    if (dut.accepted_beats.size() != accepted) {
-      accepted = dut.accepted_beats.size();
-      still = bench.cycle();
-    }
-    return bench.cycle() > still + 1000 && dut.source.presenting_sop();
-  }, "input stalled");
+  wait_input_stalled(bench, dut);
   if (c.quiet) {
     bench.run_until([&] { return dut.sink.all_seen(); }, "every output before the restart");
     bench.run(1000);
@@ -624,14 +587,7 @@ class LeaveRestart {
   }
 
   void start(bool leads) {
-    dut_.retain = 24;
-    bench_.link_models = leads;
-    bench_.link_loopback = leads;
-    bench_.check_chain_sums = false;
-    bench_.reset();
-    if (leads) neighbour_reset_record(bench_);
-    bring_up(dut_);
-    traffic(dut_, 0.9, 0.9, 60, 40);
+    start_played(bench_, 24, leads, leads);
     scanned_ = starts_ = 0;
   }
 
@@ -836,13 +792,7 @@ class LeaveRestart {
     bench_.run_until([&] {
       return dut_.link_records.size() >= dut_.model->captured() && due.empty();
     }, "records of every picture");
-    dut_.set_enable(false);
-    const uint64_t give_up = bench_.cycle() + 4000;
-    bench_.run_until([&] { return !dut_.model->sends_pending() || bench_.cycle() > give_up; },
-                     "records the model sends");
-    bench_.check_link_sent();
-    drain_and_check(dut_);
-    dut_.on_cycle = nullptr;
+    end_self_wired(bench_, dut_);
 
     // Chain records: 8 to 17 summed with the upstream records, 17 flagged, the standalone
     // pictures their own statistics

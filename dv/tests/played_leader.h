@@ -31,6 +31,65 @@ inline void neighbour_reset_record(Bench& bench) {
   bench.drive_link(true, memc::reset_stats_record());
 }
 
+// One instance whose link neighbours the test plays, out of reset and running. With loopback
+// its link_decision_o drives its own link_decision_i and the models are linked. A played
+// upstream neighbour, and with leader_reset a played leader, leaves the common reset as well.
+// The harness checks no chain sums with a played upstream neighbour, which it does not model.
+inline Instance& start_played(Bench& bench, unsigned retain, bool loopback, bool upstream,
+                              bool leader_reset = false) {
+  Instance& dut = bench.dut();
+  dut.retain = retain;
+  bench.link_models = loopback;
+  bench.link_loopback = loopback;
+  if (upstream) bench.check_chain_sums = false;
+  bench.reset();
+  if (upstream) neighbour_reset_record(bench);
+  if (leader_reset) bench.send_decision(memc::reset_record());
+  bring_up(dut);
+  traffic(dut, 0.9, 0.9, 60, 40);
+  return dut;
+}
+
+struct Starts {
+  Instance& dut;
+  size_t scanned = 0;
+  unsigned count = 0;
+  unsigned operator()() {
+    for (; scanned < dut.accepted_beats.size(); ++scanned) count += dut.accepted_beats[scanned].sop;
+    return count;
+  }
+};
+
+inline memc::Settings without_link(memc::Settings s) {
+  s.stripe_mode = s.chain_first = s.leader = false;
+  return s;
+}
+
+// No beat accepted for 1,000 cycles, with a start of picture waiting at the input
+inline void wait_input_stalled(Bench& bench, Instance& dut) {
+  uint64_t still = bench.cycle();
+  size_t accepted = dut.accepted_beats.size();
+  bench.run_until([&] {
+    if (dut.accepted_beats.size() != accepted) {
+      accepted = dut.accepted_beats.size();
+      still = bench.cycle();
+    }
+    return bench.cycle() > still + 1000 && dut.source.presenting_sop();
+  }, "input stalled");
+}
+
+// ENABLE low, then the records the model still sends, up to wait cycles, before the link and
+// the outputs are checked
+inline void end_self_wired(Bench& bench, Instance& dut, uint32_t err_mask = 0,
+                           uint64_t wait = 4000, const char* what = "records the model sends") {
+  dut.set_enable(false);
+  const uint64_t give_up = bench.cycle() + wait;
+  bench.run_until([&] { return !dut.model->sends_pending() || bench.cycle() > give_up; }, what);
+  bench.check_link_sent();
+  drain_and_check(dut, err_mask);
+  dut.on_cycle = nullptr;
+}
+
 // TEST LEADER
 // Stands in for the leader of a chain whose first instance is the one under test, so the
 // chain record of every picture is the instance's own record on link_stats_o. The detector
@@ -217,6 +276,34 @@ inline Image pan(unsigned width, unsigned height, unsigned n, uint64_t scene = 2
   return texture_image(width, height, 3 * int(n), int(n % 3), scene);
 }
 
+// Statistics of a played upstream neighbour's pictures by capture index, 0 to last, from a
+// model of its stripe. The start-up restart leaves picture 1 without a predecessor.
+inline std::vector<memc::PicStats> neighbour_stats(unsigned width, unsigned height,
+                                                   unsigned last) {
+  memc::Model neighbour;
+  neighbour.set_enable(true);
+  check(neighbour.commit(settings(width, height, 60, 120)) == 0, "neighbour settings refused");
+  std::vector<memc::PicStats> upstream;
+  for (unsigned index = 0; index <= last; ++index) {
+    if (index == 1) {
+      neighbour.set_enable(false);
+      neighbour.set_enable(true);
+    }
+    for (const memc::Beat& beat : picture_beats(pan(width, height, index, 41)))
+      neighbour.input_beat(beat);
+    upstream.push_back(neighbour.stats(index));
+  }
+  return upstream;
+}
+
+// The leader's start-up restart to 8 after picture 0
+inline void start_up_restart(Bench& bench, const TestLeader& leader, const char* what) {
+  bench.run_until([&] { return leader.restarts() == 1; }, "start-up restart");
+  check(leader.sent.back().record.pic == 8, "%s: start-up restart to %u, 8 expected", what,
+        leader.sent.back().record.pic);
+  bench.run(32);
+}
+
 // Every decision the leader sent from record from up to record to was taken by the model for
 // the newest picture of its number among the captured pictures first to last
 inline unsigned check_taken(Instance& dut, const TestLeader& leader, size_t from, size_t to,
@@ -277,32 +364,13 @@ class Middle {
     bench.rng = Rng(seed);
 
     // Upstream statistics, picture 0 and then 8 on after the start-up restart
-    memc::Model neighbour;
-    neighbour.set_enable(true);
-    check(neighbour.commit(settings(kWidth, kHeight, 60, 120)) == 0, "neighbour settings refused");
-    for (unsigned index = 0; index <= last_index; ++index) {
-      if (index == 1) {
-        neighbour.set_enable(false);
-        neighbour.set_enable(true);
-      }
-      for (const memc::Beat& beat : picture_beats(pan(kWidth, kHeight, index, 41)))
-        neighbour.input_beat(beat);
-      upstream.push_back(neighbour.stats(index));
-      upstream_flag.push_back(index == 0);
-    }
+    upstream = neighbour_stats(kWidth, kHeight, last_index);
+    upstream_flag.assign(upstream.size(), false);
+    upstream_flag[0] = true;
     for (unsigned index : flagged) upstream_flag.at(index) = true;
 
-    dut.retain = 24;
-    bench.link_models = false;
-    bench.link_loopback = false;
-    bench.reset();
-
     // Both neighbours leave the common reset too
-    neighbour_reset_record(bench);
-    bench.send_decision(memc::reset_record());
-
-    bring_up(dut);
-    traffic(dut, 0.9, 0.9, 60, 40);
+    start_played(bench, 24, false, true, true);
     leader.emplace(bench, dut, stripe);
     leader->min_delay = 100;
     leader->max_delay = 400;
@@ -371,10 +439,7 @@ class Middle {
   // leader's apply of 16 unless the test sends them later
   void start_up(bool leave = true) {
     send_through(0);
-    bench.run_until([&] { return leader->restarts() == 1; }, "start-up restart");
-    check(leader->sent.back().record.pic == 8, "start-up restart to %u, 8 expected",
-          leader->sent.back().record.pic);
-    bench.run(32);
+    start_up_restart(bench, *leader, "middle of the chain");
     if (!leave) return;
     check(dut.commit(standalone) == 0, "standalone settings refused");
     const uint16_t m = leader->apply();
