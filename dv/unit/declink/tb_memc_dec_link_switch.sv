@@ -452,6 +452,35 @@ module tb_memc_dec_link_switch;
     rst_n[Lead] = 1'b1;
   endtask
 
+  task automatic wait_reset_record();
+    while (!(valid_o[Lead] && rec_o[Lead].restart && rec_o[Lead].apply)) @(negedge clk);
+  endtask
+
+  // The leader decides 8 and 9 and sends the apply for 18, which the
+  // follower holds with open_pic at 12.
+  task automatic hold_apply(string what);
+    start_synced();
+    apply_ready[Follow] = 1'b0;
+    offer(Lead, 8);
+    offer(Lead, 9);
+    @(negedge clk);
+    apply_req[Lead] = 1'b1;
+    @(negedge clk);
+    apply_req[Lead] = 1'b0;
+    wait_cycles(5);
+    if (!apply_valid[Follow] || apply_pic[Follow] != 18)
+      fail($sformatf("%s: the follower holds no apply for 18", what));
+    open_pic[Follow] = 12;
+  endtask
+
+  task automatic take_apply();
+    @(negedge clk);
+    apply_ready[Follow] = 1'b1;
+    @(negedge clk);
+    apply_ready[Follow] = 1'b0;
+    apply_open[Follow] = 1'b1;
+  endtask
+
   task automatic expect_settles(string what, pic_t want[$]);
     if (settles[Follow] != want)
       fail($sformatf("%s: the follower settled %p, expected %p", what, settles[Follow], want));
@@ -518,25 +547,9 @@ module tb_memc_dec_link_switch;
     bit leaves = kind != 2 && kind != 8;
     int first;
     string what = $sformatf("reset record with an apply, kind %0d", kind);
-    start_synced();
-    apply_ready[Follow] = 1'b0;
-    offer(Lead, 8);
-    offer(Lead, 9);
-    @(negedge clk);
-    apply_req[Lead] = 1'b1;
-    @(negedge clk);
-    apply_req[Lead] = 1'b0;
-    wait_cycles(5);
-    if (!apply_valid[Follow] || apply_pic[Follow] != 18 || apply_now[Follow])
-      fail($sformatf("%s: the follower holds no apply for 18", what));
-    open_pic[Follow] = 12;
-    if (kind == 1 || kind == 7 || kind == 8) begin
-      @(negedge clk);
-      apply_ready[Follow] = 1'b1;
-      @(negedge clk);
-      apply_ready[Follow] = 1'b0;
-      apply_open[Follow] = 1'b1;
-    end
+    hold_apply(what);
+    if (apply_now[Follow]) fail($sformatf("%s: the held apply for 18 is marked to be taken at once", what));
+    if (kind == 1 || kind == 7 || kind == 8) take_apply();
     if (kind == 3 || kind == 6) begin
       seq_restart[Follow] = 1'b0;
       ask_restart(11);
@@ -544,14 +557,14 @@ module tb_memc_dec_link_switch;
     end
     reset_leader(!leaves);
     if (kind == 4) begin
-      while (!(valid_o[Lead] && rec_o[Lead].restart && rec_o[Lead].apply)) @(negedge clk);
+      wait_reset_record();
       wait_cycles(2);
       if (!g_unit[Follow].dut.settled || !g_unit[Follow].dut.apply_now)
         fail($sformatf("%s: open_pic moved before the reset record was acted on", what));
       open_pic[Follow] = 13;
     end
     if (kind >= 5) begin
-      while (!(valid_o[Lead] && rec_o[Lead].restart && rec_o[Lead].apply)) @(negedge clk);
+      wait_reset_record();
       wait_cycles(1);
       if (!g_unit[Follow].dut.is_reset) fail($sformatf("%s: not in the cycle of the reset record", what));
       if (kind == 5) apply_ready[Follow] = 1'b1;
@@ -584,11 +597,7 @@ module tb_memc_dec_link_switch;
         fail($sformatf("%s: the held apply is not marked to be taken at once", what));
       seq_restart[Follow] = 1'b1;
       wait_cycles(3);
-      @(negedge clk);
-      apply_ready[Follow] = 1'b1;
-      @(negedge clk);
-      apply_ready[Follow] = 1'b0;
-      apply_open[Follow] = 1'b1;
+      take_apply();
     end
     wait_cycles(5);
     apply_open[Follow] = 1'b0;
@@ -631,14 +640,8 @@ module tb_memc_dec_link_switch;
       wait_cycles(8);
       if (!restart_valid[Follow]) fail($sformatf("%s: the follower holds no restart", what));
     end
-    @(negedge clk);
-    rst_n[Lead] = 1'b0;
-    clear_unit(Lead);
-    stripe_mode[Lead] = 1'b0;
-    leader[Lead] = 1'b0;
-    wait_cycles(3);
-    rst_n[Lead] = 1'b1;
-    while (!(valid_o[Lead] && rec_o[Lead].restart && rec_o[Lead].apply)) @(negedge clk);
+    reset_leader(1'b0);
+    wait_reset_record();
     @(negedge clk);
     stripe_mode[Follow] = 1'b0;
     mode_pic[Follow] = 12;
@@ -664,22 +667,12 @@ module tb_memc_dec_link_switch;
   task automatic reset_record_entering();
     link_decision_t want[$];
     string what = "reset record as stripe mode is entered";
-    start_synced();
-    apply_ready[Follow] = 1'b0;
-    offer(Lead, 8);
-    offer(Lead, 9);
-    @(negedge clk);
-    apply_req[Lead] = 1'b1;
-    @(negedge clk);
-    apply_req[Lead] = 1'b0;
-    wait_cycles(5);
-    if (!apply_valid[Follow] || apply_pic[Follow] != 18) fail($sformatf("%s: the follower holds no apply", what));
-    open_pic[Follow] = 12;
+    hold_apply(what);
     set_unit_mode(Follow, 1'b0, 12);
     wait_cycles(3);
     if (owes[Follow] !== 1'b1) fail($sformatf("%s: the follower does not owe", what));
     reset_leader(1'b1);
-    while (!(valid_o[Lead] && rec_o[Lead].restart && rec_o[Lead].apply)) @(negedge clk);
+    wait_reset_record();
     wait_cycles(1);
     if (!g_unit[Follow].dut.is_reset) fail($sformatf("%s: not in the cycle of the reset record", what));
     stripe_mode[Follow] = 1'b1;
@@ -760,8 +753,20 @@ module tb_memc_dec_link_switch;
     expect_taken("leave", Follow, 8, 15, 12);
     if (link_sent.size() != 4 || link_sent[0] != 8 || link_sent[3] != 11)
       fail($sformatf("leave: %0d decisions on the link, expected those of 8 to 11", link_sent.size()));
+    expect_quiet("leave");
+  endtask
+
+  // Both instances took restart r, the count-th since reset, and then the
+  // leader's decisions of the next pictures.
+  task automatic follow_restart(string what, pic_t r, int count, int pictures);
     for (int u = 0; u < Units; u++)
-      if (link_errors[u] != 0) fail($sformatf("leave: unit %0d flagged %0d link errors", u, link_errors[u]));
+      if (restarts[u].size() != count || restarts[u][count - 1] != r)
+        fail($sformatf("%s: unit %0d took no restart at %0d", what, u, r));
+    for (int pic = 0; pic < pictures; pic++) offer(Lead, r + pic_t'(pic));
+    wait_cycles(10);
+    expect_taken(what, Lead, int'(r), int'(r) + pictures - 1, int'(r) + pictures);
+    expect_taken(what, Follow, int'(r), int'(r) + pictures - 1, int'(r) + pictures);
+    expect_quiet(what);
   endtask
 
   // ENTERING STRIPE MODE
@@ -769,7 +774,6 @@ module tb_memc_dec_link_switch;
   // starts at 6. Decisions of 4 and 5 that come later are taken by no one,
   // and after the restart both instances take the leader's decisions only.
   task automatic enter_stripe_mode();
-    pic_t r;
     reset_all();
     set_mode(1'b0, '0);
     for (int pic = 0; pic <= 3; pic++) begin
@@ -787,15 +791,7 @@ module tb_memc_dec_link_switch;
     offer(Follow, 5);
     wait_cycles(10);
     restart(6);
-    r = pic_t'(6 + RestartGap);
-    for (int u = 0; u < Units; u++)
-      if (restarts[u].size() != 1 || restarts[u][0] != r) fail($sformatf("enter: unit %0d took no restart at %0d", u, r));
-    for (int pic = 0; pic < 4; pic++) offer(Lead, r + pic_t'(pic));
-    wait_cycles(10);
-    expect_taken("enter", Lead, int'(r), int'(r) + 3, int'(r) + 4);
-    expect_taken("enter", Follow, int'(r), int'(r) + 3, int'(r) + 4);
-    for (int u = 0; u < Units; u++)
-      if (link_errors[u] != 0) fail($sformatf("enter: unit %0d flagged %0d link errors", u, link_errors[u]));
+    follow_restart("enter", pic_t'(6 + RestartGap), 1, 4);
   endtask
 
   // ENTERING STRIPE MODE AGAIN
@@ -803,7 +799,6 @@ module tb_memc_dec_link_switch;
   // mode starts again at 18 with 16 and 17 undecided, and the decisions of 16
   // and 17 go nowhere until the next restart.
   task automatic reenter_stripe_mode();
-    pic_t r;
     for (int u = 0; u < Units; u++) taken[u].delete();
     link_sent.delete();
     set_mode(1'b1, 18);
@@ -815,15 +810,7 @@ module tb_memc_dec_link_switch;
       if (taken[u].size() != 0) fail($sformatf("reenter: unit %0d took a decision before the restart", u));
     if (link_sent.size() != 0) fail("reenter: the leader sent a decision before the restart");
     restart(18);
-    r = pic_t'(18 + RestartGap);
-    for (int u = 0; u < Units; u++)
-      if (restarts[u].size() != 2 || restarts[u][1] != r) fail($sformatf("reenter: unit %0d took no restart at %0d", u, r));
-    for (int pic = 0; pic < 2; pic++) offer(Lead, r + pic_t'(pic));
-    wait_cycles(10);
-    expect_taken("reenter", Lead, int'(r), int'(r) + 1, int'(r) + 2);
-    expect_taken("reenter", Follow, int'(r), int'(r) + 1, int'(r) + 2);
-    for (int u = 0; u < Units; u++)
-      if (link_errors[u] != 0) fail($sformatf("reenter: unit %0d flagged %0d link errors", u, link_errors[u]));
+    follow_restart("reenter", pic_t'(18 + RestartGap), 2, 2);
   endtask
 
   initial begin
