@@ -170,7 +170,7 @@ mutant-proofs mutant-proofs-formal: mutant-proofs-run
 # CPU seconds together), and the proofs of the mutants listed as equivalent.
 .PHONY: formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded
 formal: mutant-proofs-run
-	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded formal-declink-sim mutant-proofs-verdict)
+	$(call group,formal,formal-fbm formal-axi-rd-bmc formal-declink-bmc formal-unbounded formal-declink-sim formal-declink-stripe-sim mutant-proofs-verdict)
 
 formal-fbm:
 	$(call check,formal-fbm,$(BUILD)/formal/fbm.log,\
@@ -220,6 +220,39 @@ formal-declink-sim:
 	else \
 	  echo "FAIL: formal-declink-sim (seeds$$failed, logs $(BUILD)/formal/declink_sim)"; exit 1; \
 	fi
+
+# seed_sims NAME,SOURCES,TOP,EXTRA
+# One run of the simulator for each seed of DECLINK_SIM_SEEDS, with random
+# start state in the module EXTRA names. A seed fails on an error, an exit
+# status other than 0 or a missing "RESULT: PASS" line.
+define seed_sims
+	@mkdir -p $(BUILD)/formal/$(1)
+	@failed=""; \
+	for seed in $(DECLINK_SIM_SEEDS); do \
+	  log=$(BUILD)/formal/$(1)/s$$seed.log; \
+	  if ! timeout 300 $(SIM_SV) $(SIM_THREADS) $(2) $(SIM_TOP) $(3) $(SIM_SEED) $$seed \
+	      $(if $(4),$(call SIM_RANDOM_STATE,$$seed,$(4))) +seed=$$seed +cycles=100000 >$$log 2>&1 \
+	      || ! grep -qx "RESULT: PASS" $$log; then \
+	    failed="$$failed $$seed"; \
+	  fi; \
+	  grep "^METRIC:" $$log | sed "s/^METRIC:/METRIC: $(1) seed $$seed/"; \
+	done; \
+	if [ -z "$$failed" ]; then \
+	  echo "PASS: $(1)"; \
+	else \
+	  echo "FAIL: $(1) (seeds$$failed, logs $(BUILD)/formal/$(1))"; exit 1; \
+	fi
+endef
+
+# The checks of the stripe harness and their invariants run in the simulator
+# as well, on a standalone endpoint and on a leading and a following one in
+# stripe mode, with random stimulus. A run in which a check is never tested
+# fails.
+DECLINK_STRIPE_SIM_SV := rtl/memc_pkg.sv rtl/memc_fifo.sv rtl/memc_dec_link.sv formal/declink/memc_dec_link_check.sv \
+  formal/declink/memc_dec_link_formal.sv formal/declink/tb_memc_dec_link_formal.sv
+.PHONY: formal-declink-stripe-sim
+formal-declink-stripe-sim:
+	$(call seed_sims,formal-declink-stripe-sim,$(DECLINK_STRIPE_SIM_SV),tb_memc_dec_link_formal,memc_dec_link_formal)
 
 # Not in CI. Each deliberate test bug of formal/declink/faults.tsv is planted
 # in a copy of the endpoint, and its property alone must fail. The random

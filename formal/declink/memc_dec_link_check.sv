@@ -62,11 +62,11 @@ module memc_dec_link_check
     leader_q <= leader;
   end
 
-  always_comb begin
-    if (init_q) assume (!rst_n);
-    else assume (rst_n && stripe_mode == mode_q && leader == leader_q);
-    if (!stripe_mode) assume (!leader);
-  end
+  // Clocked, so that the simulator samples rst_n at the edge and not as it rises.
+  reset_once_m :
+  assume property (@(posedge clk) init_q ? !rst_n : rst_n && stripe_mode == mode_q && leader == leader_q);
+  leader_mode_m :
+  assume property (@(posedge clk) stripe_mode || !leader);
 
   // RESET RECORD
   // Sent in the cycle after the first step, alone, and never again.
