@@ -123,15 +123,20 @@ module tb_memc_stats_link;
   endtask
 
   // A picture record has a histogram, here one bin.
+  function automatic link_stats_t upstream_record(pic_t pic, bit flagged);
+    link_stats_t record = '0;
+    record.restart = flagged;
+    record.stats.pic = pic;
+    record.stats.prev_valid = 1'b1;
+    record.stats.sad_prev = up_sad(pic);
+    record.stats.hist[3] = 24'd64;
+    return record;
+  endfunction
+
   task automatic upstream(pic_t pic, bit flagged);
     @(negedge clk);
     link_stats_valid_i = 1'b1;
-    link_stats_i = '0;
-    link_stats_i.restart = flagged;
-    link_stats_i.stats.pic = pic;
-    link_stats_i.stats.prev_valid = 1'b1;
-    link_stats_i.stats.sad_prev = up_sad(pic);
-    link_stats_i.stats.hist[3] = 24'd64;
+    link_stats_i = upstream_record(pic, flagged);
     @(negedge clk);
     link_stats_valid_i = 1'b0;
   endtask
@@ -203,11 +208,9 @@ module tb_memc_stats_link;
   endfunction
 
   // CASES
-  // Standalone after leaving stripe mode at 18, the record of 17 waits for
-  // its upstream record. The reset record of the upstream instance lets it
-  // go alone with the bit, without an error. The record of 18, captured
-  // standalone, carries no bit.
-  task automatic standalone_reset_record();
+  // Restart 16 in stripe mode, the record of 16 sent with its upstream
+  // record, then standalone from 18 while 17 waits for its upstream record
+  task automatic leave_at_18(bit owing);
     reset_dut();
     stripe_mode = 1'b1;
     restart(16);
@@ -216,10 +219,18 @@ module tb_memc_stats_link;
     wait_cycles(3);
     @(negedge clk);
     stripe_mode = 1'b0;
-    owes = 1'b1;
+    owes = owing;
     own(17, 1'b1);
     own(18, 1'b0);
     wait_cycles(6);
+  endtask
+
+  // Standalone after leaving stripe mode at 18, the record of 17 waits for
+  // its upstream record. The reset record of the upstream instance lets it
+  // go alone with the bit, without an error. The record of 18, captured
+  // standalone, carries no bit.
+  task automatic standalone_reset_record();
+    leave_at_18(1'b1);
     if (sent.size() != 1) fail("standalone reset record: the record of 17 did not wait");
     upstream_reset();
     wait_cycles(6);
@@ -339,17 +350,7 @@ module tb_memc_stats_link;
   // is not ORed into the record of 18, captured standalone. Standalone the
   // bit spares neither record its error.
   task automatic standalone_upstream_flag();
-    reset_dut();
-    stripe_mode = 1'b1;
-    restart(16);
-    own(16, 1'b1);
-    upstream(16, 1'b0);
-    wait_cycles(3);
-    @(negedge clk);
-    stripe_mode = 1'b0;
-    own(17, 1'b1);
-    own(18, 1'b0);
-    wait_cycles(6);
+    leave_at_18(1'b0);
     if (sent.size() != 1) fail("upstream flag: the record of 17 did not wait for its upstream record");
     upstream(20000, 1'b1);
     wait_cycles(4);
@@ -398,12 +399,9 @@ module tb_memc_stats_link;
     expect_errors(what, 0);
   endtask
 
-  // Standalone after leaving at 17 with 15 and 16 owed, the settle comes in
-  // the cycle an upstream record of 17 or 20 arrives, from an upstream
-  // instance that left at the same picture. The record is kept without an
-  // error, and the record of 17 waits for nothing.
-  task automatic settle_meets_upstream(pic_t pic);
-    string what = $sformatf("settle meets upstream %0d", pic);
+  // Restart 14 in stripe mode, the record of 14 sent with its upstream
+  // record, then standalone from 17 with 15 and 16 owed and unsent
+  task automatic leave_at_17();
     reset_dut();
     stripe_mode = 1'b1;
     restart(14);
@@ -415,19 +413,32 @@ module tb_memc_stats_link;
     owes = 1'b1;
     own(16, 1'b1);
     wait_cycles(4);
+  endtask
+
+  // The settle of 17, which leaves nothing owed, with the upstream record of
+  // pic in the same cycle (with_record)
+  task automatic settle_17(bit with_record, pic_t pic);
     @(negedge clk);
     settle_valid = 1'b1;
     settle_pic = 17;
-    link_stats_valid_i = 1'b1;
-    link_stats_i = '0;
-    link_stats_i.stats.pic = pic;
-    link_stats_i.stats.prev_valid = 1'b1;
-    link_stats_i.stats.sad_prev = up_sad(pic);
-    link_stats_i.stats.hist[3] = 24'd64;
+    if (with_record) begin
+      link_stats_valid_i = 1'b1;
+      link_stats_i = upstream_record(pic, 1'b0);
+    end
     @(negedge clk);
     settle_valid = 1'b0;
     link_stats_valid_i = 1'b0;
     owes = 1'b0;
+  endtask
+
+  // Standalone after leaving at 17 with 15 and 16 owed, the settle comes in
+  // the cycle an upstream record of 17 or 20 arrives, from an upstream
+  // instance that left at the same picture. The record is kept without an
+  // error, and the record of 17 waits for nothing.
+  task automatic settle_meets_upstream(pic_t pic);
+    string what = $sformatf("settle meets upstream %0d", pic);
+    leave_at_17();
+    settle_17(1'b1, pic);
     if (dut.slot_valid == '0) fail($sformatf("%s: the record of %0d was not kept", what, pic));
     own(17, 1'b0);
     own(18, 1'b0);
@@ -458,32 +469,8 @@ module tb_memc_stats_link;
   // without an error, and one of 25 is dropped with an error.
   task automatic settle_window(pic_t pic, bit at_settle);
     string what = $sformatf("settle window %0d%s", pic, at_settle ? " at the settle" : " after the settle");
-    reset_dut();
-    stripe_mode = 1'b1;
-    restart(14);
-    own(14, 1'b1);
-    upstream(14, 1'b0);
-    own(15, 1'b1);
-    @(negedge clk);
-    stripe_mode = 1'b0;
-    owes = 1'b1;
-    own(16, 1'b1);
-    wait_cycles(4);
-    @(negedge clk);
-    settle_valid = 1'b1;
-    settle_pic = 17;
-    if (at_settle) begin
-      link_stats_valid_i = 1'b1;
-      link_stats_i = '0;
-      link_stats_i.stats.pic = pic;
-      link_stats_i.stats.prev_valid = 1'b1;
-      link_stats_i.stats.sad_prev = up_sad(pic);
-      link_stats_i.stats.hist[3] = 24'd64;
-    end
-    @(negedge clk);
-    settle_valid = 1'b0;
-    link_stats_valid_i = 1'b0;
-    owes = 1'b0;
+    leave_at_17();
+    settle_17(at_settle, pic);
     if (!at_settle) upstream(pic, 1'b0);
     wait_cycles(2);
     own(17, 1'b0);
