@@ -12,8 +12,11 @@ unit-cadence-long_ARGS := +long
 # checked against the scene.
 unit-cadence-wrong-cadence_SPEC := cadence tb_memc_cadence 1 2
 unit-cadence-wrong-cadence_ARGS := +strict_truth
+# Resets inside a film shot whose records go on with their predecessors
+unit-cadence-reset_SPEC := cadence tb_memc_cadence 1 2 3
+unit-cadence-reset_ARGS := +reset_kept
 
-UNIT_CADENCE_TESTS := unit-cadence unit-cadence-long unit-cadence-wrong-cadence
+UNIT_CADENCE_TESTS := unit-cadence unit-cadence-long unit-cadence-wrong-cadence unit-cadence-reset
 UNIT_CADENCE_ALL := $(UNIT_CADENCE_TESTS) $(addsuffix -vl,$(UNIT_CADENCE_TESTS))
 
 # unit_tests and unit_binary are the templates of dv/unit/unit.mk, which

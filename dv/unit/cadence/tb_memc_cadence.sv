@@ -57,6 +57,7 @@ module tb_memc_cadence;
 
   // ERRORS
   int errors = 0;
+  int reset_kept_records = 0;
   bit finished = 1'b0;
   longint cycle = 0;
 
@@ -696,6 +697,7 @@ module tb_memc_cadence;
   int since_reset = 0;
   bit last_interlaced = 1'b0;
   bit strict_truth = 1'b0;  // no false repeat even when locked to the wrong cadence
+  bit reset_kept = 1'b0;    // only resets inside a film shot that goes on
   int false_repeats = 0;
   int undecided = 0;  // pictures taken and not yet decided since reset
 
@@ -1365,6 +1367,24 @@ module tb_memc_cadence;
     end_sequence();
   endtask
 
+  // Reset inside a film shot whose records go on with their predecessors,
+  // as from a chain that keeps running while this instance is reset. The
+  // first record after the reset has prev_valid and same_valid set.
+  task automatic sequence_reset_kept(bit interlaced);
+    shot_kind_e kind = chance(70) ? ShotFilm32 : ShotFilm22;
+    int offset = between(0, 4);
+    int leading = between(12, 30);
+    scene_pic_t kept[$];
+    start_sequence(interlaced);
+    shot_pictures(kind, leading, offset, 0);
+    kept = history;
+    send_reset();
+    history = kept;
+    reset_kept_records++;
+    shot_pictures(kind, between(20, 40), offset + leading, 0, 1'b1);
+    end_sequence();
+  endtask
+
   // RESULT
   function automatic bit in_reset_window(longint at);
     for (int i = 0; i + 1 < reset_windows.size(); i += 2)
@@ -1443,14 +1463,20 @@ module tb_memc_cadence;
     $display("METRIC: false repeats under a cadence the shot does not have %0d", false_repeats);
     $display("METRIC: disabled while locked: 3:2 %0d, 2:2 %0d, the other cadence %0d", disables[0], disables[1],
              other_disables);
+    $display("METRIC: resets inside a shot that goes on %0d", reset_kept_records);
     if (expected.size() != 0) fail($sformatf("%0d decisions never arrived", expected.size()));
     if (cut_due) fail($sformatf("shot change at pic %0d never decided", cut_due_pic));
-    if (locks[0][1] == 0 || locks[1][1] == 0 || locks[0][0] == 0 || locks[1][0] == 0)
-      fail("a cadence never locked");
-    if (required_cuts == 0) fail("no shot change required a cut");
-    if (precedence_locks == 0) fail("3:2 never took precedence over 2:2");
-    if (film_after_wrap == 0) fail("no film decision after the picture number wrapped");
-    if (disables[0] == 0 || disables[1] == 0) fail("a cadence was never disabled while locked to it");
+    if (reset_kept) begin
+      if (reset_kept_records == 0 || locks[0][0] + locks[0][1] + locks[1][0] + locks[1][1] == 0)
+        fail("no lock after a reset inside a shot");
+    end else begin
+      if (locks[0][1] == 0 || locks[1][1] == 0 || locks[0][0] == 0 || locks[1][0] == 0)
+        fail("a cadence never locked");
+      if (required_cuts == 0) fail("no shot change required a cut");
+      if (precedence_locks == 0) fail("3:2 never took precedence over 2:2");
+      if (film_after_wrap == 0) fail("no film decision after the picture number wrapped");
+      if (disables[0] == 0 || disables[1] == 0) fail("a cadence was never disabled while locked to it");
+    end
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;
@@ -1492,6 +1518,7 @@ module tb_memc_cadence;
     void'($value$plusargs("sequences=%d", count));
     if ($test$plusargs("long")) count = 400;
     strict_truth = $test$plusargs("strict_truth");
+    reset_kept = $test$plusargs("reset_kept");
     seed_random(seed);
     ref_reset();
     next_pic = PicWidth'(65536 - between(30, 40));
@@ -1505,6 +1532,15 @@ module tb_memc_cadence;
     if (status !== '0) fail($sformatf("status %p after reset", status));
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+
+    if (reset_kept) begin
+      use_defaults = 1'b1;
+      for (int k = 0; k < 12; k++) sequence_reset_kept(chance(60));
+      send_flush();
+      repeat (60) @(negedge clk);
+      check_status("end");
+      finish_run();
+    end
 
     // every kind once, then a random mix
     // 3:2 fields first, so the picture number wraps inside the lock
