@@ -42,6 +42,120 @@ bool video_without_cut(const memc::Decision& d) {
          !d.cut && !d.restart && !d.apply;
 }
 
+// LINK BY THE RULES OF THE STRIPE LINK
+// ERR_STATUS.LINK of every instance against the decision-link errors its model counts and
+// the records that reached it on link_stats_i since its last reset. A record of one of the
+// eight pictures after the last one the instance had sent sets no error. A record outside
+// them sets LINK once the instance has sent a standalone record, or from its reset on when
+// it was reset and never captured in stripe mode since, unless a restart that renumbered it
+// came and it had not yet sent the record of r. Own records sent on the edge of an arrival
+// or the one after are taken both ways, and a record that no rule decides leaves LINK of its
+// instance open. Returns the open ones.
+inline std::string check_link_rule(Bench& bench, const LinkMonitor& link,
+                                   const uint64_t (&reset_cycle)[4], const char* what) {
+  std::string open;
+  for (int i = 0; i < 4; ++i) {
+    Instance& dut = bench.dut(i);
+    const memc::Model& model = *dut.model;
+    const bool set = read_err(dut) & reg::kErrLink;
+    const bool counted = model.link_errors() > 0;
+    if (i == 0) {
+      check(set == counted, "%s: instance 0 ERR_STATUS.LINK %d, the model counts %u errors on the "
+            "decision link and it has no upstream neighbour", what, set, model.link_errors());
+      continue;
+    }
+    const uint64_t release = dut.reset_record_cycle();
+
+    // Own records and the cycle from which the instance is standalone
+    std::vector<const StatsSeen*> own;
+    uint64_t standalone_from = UINT64_MAX;
+    bool never_stripe = true;
+    for (unsigned pic = 0; pic < model.captured(); ++pic)
+      never_stripe = never_stripe && !model.settings_of(pic).stripe_mode;
+    if (reset_cycle[i] && never_stripe) standalone_from = release;
+    for (const StatsSeen& seen : link.stats[i]) {
+      if (seen.cycle <= release || memc::is_reset_stats(seen.bits)) continue;
+      own.push_back(&seen);
+      const int pic = model.find_picture(uint16_t(seen.pic()));
+      if (pic >= 0 && !model.settings_of(unsigned(pic)).stripe_mode)
+        standalone_from = std::min(standalone_from, seen.cycle);
+    }
+    auto sent_from = [&](uint16_t r, uint64_t by) {
+      for (const StatsSeen* seen : own)
+        if (seen->cycle <= by && !memc::pic_before(uint16_t(seen->pic()), r)) return true;
+      return false;
+    };
+
+    unsigned surely = 0, unsure = 0, kept = 0;
+    for (const StatsSeen& seen : link.stats[i - 1]) {
+      if (seen.cycle + 3 < release || memc::is_reset_stats(seen.bits)) continue;
+      if (seen.cycle <= release) {
+        ++unsure;
+        continue;
+      }
+      const uint16_t p = uint16_t(seen.pic());
+
+      // Last picture sent before the arrival, and those sent around it
+      std::vector<uint16_t> lasts;
+      uint16_t last = 0xFFFF;  // picture 0 next after a reset
+      for (const StatsSeen* mine : own) {
+        if (mine->cycle + 1 <= seen.cycle) {
+          last = uint16_t(mine->pic());
+        } else if (mine->cycle <= seen.cycle + 1) {
+          lasts.push_back(uint16_t(mine->pic()));
+        }
+      }
+      lasts.push_back(last);
+      bool in_all = !lasts.empty(), in_any = false;
+      for (uint16_t l : lasts) {
+        const bool in = uint16_t(p - l - 1) < 8;
+        in_all = in_all && in;
+        in_any = in_any || in;
+      }
+      if (in_all) {
+        ++kept;
+      }
+      if (in_all) continue;
+      bool spared = false;
+      for (const DecisionSeen& d : link.decisions[3]) {
+        if (d.cycle <= release || d.cycle >= seen.cycle + 3 || !is_restart(d.record) ||
+            sent_from(d.record.pic, seen.cycle - 1))
+          continue;
+        // A restart that settles owed pictures keeps the numbering, so it spares nothing
+        const int at_r = model.find_picture(d.record.pic);
+        spared = spared || (standalone_from > d.cycle &&
+                            (at_r < 0 || !model.has_predecessor(unsigned(at_r))));
+      }
+      const bool standalone = standalone_from + 1 <= seen.cycle;
+      if (!in_any && !lasts.empty() && standalone && !spared)
+        ++surely;
+      else
+        ++unsure;
+      std::string around;
+      for (uint16_t l : lasts) around += " " + std::to_string(l);
+      note("%s: instance %d record of %u%s at edge %" PRIu64 ", last sent%s, %s", what, i, p,
+           seen.restart() ? " flagged" : "", seen.cycle, around.c_str(),
+           in_all ? "within" : !in_any && !lasts.empty() && standalone && !spared ? "outside"
+                                                                               : "open");
+    }
+
+    const bool must = counted || surely > 0, may = must || unsure > 0;
+    check(!must || set, "%s: instance %d ERR_STATUS.LINK clear, the model counts %u errors on "
+          "the decision link and %u records from upstream lay outside the eight pictures it "
+          "had still to send", what, i, model.link_errors(), surely);
+    check(may || !set, "%s: instance %d ERR_STATUS.LINK set, the model counts no error on the "
+          "decision link and all %u records from upstream were of the eight pictures it had "
+          "still to send", what, i, kept);
+    if (!must && unsure)
+      open += " " + std::to_string(i) + " (" + std::to_string(unsure) + " records open, LINK " +
+              (set ? "set)" : "clear)");
+    note("%s: instance %d ERR_STATUS.LINK %d, %u upstream records within the eight, %u outside "
+         "them when standalone, %u open, %u decision-link errors in the model", what, i, set,
+         kept, surely, unsure, model.link_errors());
+  }
+  return open;
+}
+
 // STATE AT THE RESTART
 struct InstanceState {
   unsigned started = 0;
@@ -76,6 +190,7 @@ class LeaveChain {
   int open_start = -1;                    // instance at a start of picture at the reset record
   int idle = -1;                          // reset instance given no picture, its commit pending
   unsigned outputs_at_snap[4] = {};
+  bool link_rule = false;                 // LINK of every instance checked by check_link_rule
 
   const char* name() const { return what.c_str(); }
 
@@ -146,6 +261,45 @@ class LeaveChain {
 
   void feed_to(int i, unsigned end) {
     while (fed[i] < end) feed(i, fed[i]);
+  }
+
+  // Pictures n to f - 1 for every instance, with their chain records through, then picture
+  // f = n + k, only its first part for held. The early instances go on through m, or m + 1,
+  // and must have started it. Pictures f to m - 1 stay undecided there and P(f - 1) is held
+  // for the output before f, so with eight buffers k is at least 3.
+  void hold(unsigned k, int held, const std::vector<int>& early) {
+    t_f = t_n + k;
+    through(t_f);
+    for (int i = 0; i < 4; ++i) {
+      if (i == held)
+        feed_part(i, beats(t_f, i), t_f);
+      else
+        feed(i, t_f);
+    }
+    const unsigned extra = rng.below(2);
+    for (int i : early) feed_to(i, t_m + 1 + extra);
+    for (int i : early) wait_started(i, t_m + 1 + extra, "early instance past m");
+    bench.run(rng.below(400));
+  }
+
+  // Own reset of instance i, committed standalone, rst_n low for low cycles
+  void reset_standalone(int i, unsigned low = 8) {
+    reset_alone(i, low);
+    commit_alone(i);
+  }
+
+  void reset_alone(int i, unsigned low = 8) {
+    rest[i].clear();
+    bench.reset_instance(i, low);
+    reset_cycle[i] = bench.cycle();
+  }
+
+  void commit_alone(int i) {
+    Instance& dut = bench.dut(i);
+    bring_up(dut);
+    traffic(dut, 0.85, 0.85, 60, 40);
+    check(dut.commit(standalone[i]) == 0, "%s: standalone settings of instance %d refused "
+          "after its reset", name(), i);
   }
 
   // First part of a picture now, the rest on release
@@ -249,10 +403,10 @@ class LeaveChain {
   // Instances listed as early had applied the set and owed decisions when the restart was
   // sent, and the others were still in stripe mode. A reset instance given as skip is left
   // out.
-  void check_window(const std::vector<int>& early, int skip = -1) {
+  void check_window(const std::vector<int>& early, int skip = -1, int also = -1) {
     check(snapped, "%s: no restart or reset record of the leader after the commit", name());
     for (int i = 0; i < 4; ++i) {
-      if (i == skip) continue;
+      if (i == skip || i == also) continue;
       const bool ahead = std::find(early.begin(), early.end(), i) != early.end();
       const bool met = ahead ? !state[i].stripe && !state[i].owed.empty() : state[i].stripe;
       check(met, "%s: the stimulus needs instance %d %s at the restart%s", name(), i,
@@ -355,6 +509,11 @@ class LeaveChain {
     check_records();
     note("%s: ERR_STATUS.LINK set in instances%s", name(),
          link_errors.empty() ? " none" : link_errors.c_str());
+    if (link_rule) {
+      const std::string open = check_link_rule(bench, link, reset_cycle, name());
+      note("%s: ERR_STATUS.LINK left open by the rules in instances%s", name(),
+           open.empty() ? " none" : open.c_str());
+    }
   }
 
   // Every picture before m in all four with the leader's decision, m with its predecessor.

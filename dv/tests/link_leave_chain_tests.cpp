@@ -15,38 +15,6 @@ using namespace tb;
 
 namespace {
 
-// Pictures n to f - 1 for every instance, with their chain records through, then picture
-// f = n + k, only its first part for held. The early instances go on through m, or m + 1,
-// and must have started it. Pictures f to m - 1 stay undecided there and P(f - 1) is held
-// for the output before f, so with eight buffers k is at least 3.
-void send_to_hold(LeaveChain& chain, unsigned k, int held, const std::vector<int>& early) {
-  chain.t_f = chain.t_n + k;
-  chain.through(chain.t_f);
-  for (int i = 0; i < 4; ++i) {
-    if (i == held)
-      chain.feed_part(i, chain.beats(chain.t_f, i), chain.t_f);
-    else
-      chain.feed(i, chain.t_f);
-  }
-  const unsigned extra = chain.rng.below(2);
-  for (int i : early) chain.feed_to(i, chain.t_m + 1 + extra);
-  for (int i : early) chain.wait_started(i, chain.t_m + 1 + extra, "early instance past m");
-  chain.bench.run(chain.rng.below(400));
-}
-
-// Own reset of instance i, committed standalone
-void reset_standalone(LeaveChain& chain, int i) {
-  Bench& bench = chain.bench;
-  Instance& dut = bench.dut(i);
-  chain.rest[i].clear();
-  bench.reset_instance(i, 8);
-  chain.reset_cycle[i] = bench.cycle();
-  bring_up(dut);
-  traffic(dut, 0.85, 0.85, 60, 40);
-  check(dut.commit(chain.standalone[i]) == 0, "%s: standalone settings of instance %d refused "
-        "after its reset", chain.name(), i);
-}
-
 void run_to(Bench& bench, uint64_t cycle) {
   if (bench.cycle() < cycle) bench.run(unsigned(cycle - bench.cycle()));
 }
@@ -121,7 +89,7 @@ SopOutcome leader_reset_sop(Bench& bench, const std::string& what, Rng& rng, uns
   chain.commit_leave();
   // f + 1 stays before m, so that the apply is still held when the start of f + 1 comes
   const unsigned k = 3 + rng.below(4);
-  send_to_hold(chain, k, 3, {0, 1});
+  chain.hold(k, 3, {0, 1});
   const uint16_t f = uint16_t(chain.n + k);
   chain.wait_sources();
   bench.run(400);
@@ -138,7 +106,7 @@ SopOutcome leader_reset_sop(Bench& bench, const std::string& what, Rng& rng, uns
   chain.open_start = 2;
   run_to(bench, reset_at);
   const LinkMonitor::Mark before_reset = chain.link.mark();
-  reset_standalone(chain, 3);
+  chain.reset_standalone(3);
   chain.feed(3, chain.t_f + 1);
   bench.run_until([&] { return chain.link.decisions[3].size() > before_reset.decisions[3]; },
                   "reset record of the leader");
@@ -195,17 +163,18 @@ SopOutcome leader_reset_sop(Bench& bench, const std::string& what, Rng& rng, uns
 // picture, and no ERR_STATUS.LINK in instance 0, which has no upstream neighbour.
 void leader_twice(Bench& bench, const std::string& what, Rng& rng, bool after_apply) {
   LeaveChain chain(bench, what, rng);
+  chain.link_rule = true;
   chain.start();
   chain.commit_leave();
   const unsigned k = 3 + rng.below(5);
-  send_to_hold(chain, k, 2, {0, 1});
+  chain.hold(k, 2, {0, 1});
   const uint16_t f = uint16_t(chain.n + k);
   chain.wait_sources();
   bench.run(rng.below(300));
 
   // First reset
   const LinkMonitor::Mark before_reset = chain.link.mark();
-  reset_standalone(chain, 3);
+  chain.reset_standalone(3);
   chain.feed(3, chain.t_f + 1);
   chain.feed(3, chain.t_f + 2);
   bench.run_until([&] { return chain.link.decisions[3].size() > before_reset.decisions[3]; },
@@ -232,7 +201,7 @@ void leader_twice(Bench& bench, const std::string& what, Rng& rng, bool after_ap
         chain.name(), third_in_stripe ? "in stripe mode" : "standalone");
   const uint32_t err_before = read_err(bench.dut(0)) & reg::kErrLink;
   const size_t records_before = chain.link.decisions[3].size();
-  reset_standalone(chain, 3);
+  chain.reset_standalone(3);
   chain.feed_to(3, chain.t_f + 6);
   bench.run_until([&] { return chain.link.decisions[3].size() > records_before; },
                   "second reset record of the leader");
@@ -288,13 +257,14 @@ const char* again_name(Again again) {
 void follower_twice(Bench& bench, const std::string& what, Rng& rng, int reset, Again again,
                     const std::vector<int>& early) {
   LeaveChain chain(bench, what, rng);
+  chain.link_rule = true;
   chain.start();
   chain.commit_leave();
   // An early instance behind the held one starts no picture more than four past its last
   // upstream record
   const bool behind_held = std::any_of(early.begin(), early.end(), [&](int i) { return i > reset; });
   const unsigned k = behind_held ? 6 + rng.below(2) : 3 + rng.below(5);
-  send_to_hold(chain, k, reset, early);
+  chain.hold(k, reset, early);
   const uint16_t g = uint16_t(chain.n + k);
   chain.wait_sources();
   bench.run(rng.below(300));
@@ -307,7 +277,7 @@ void follower_twice(Bench& bench, const std::string& what, Rng& rng, int reset, 
     bench.reset_instance(reset, 8);
     first_reset = chain.reset_cycle[reset] = bench.cycle();
   } else {
-    reset_standalone(chain, reset);
+    chain.reset_standalone(reset);
     first_reset = chain.reset_cycle[reset];
     chain.feed(reset, chain.t_f + 1);
   }
@@ -323,7 +293,7 @@ void follower_twice(Bench& bench, const std::string& what, Rng& rng, int reset, 
   }
   const bool restarted = chain.link.count_decisions(before_reset, 3, is_restart) > 0;
   const uint64_t second_reset_at = bench.cycle();
-  reset_standalone(chain, reset);
+  chain.reset_standalone(reset);
   chain.feed_to(reset, chain.t_f + 6);
 
   const uint16_t r = expect_restart(bench, chain.link, before_reset, g, g, chain.name());
@@ -352,6 +322,79 @@ void follower_twice(Bench& bench, const std::string& what, Rng& rng, int reset, 
        "%s the restart, %zu restarts in all, %u outputs against the models", chain.name(), g, r,
        second_reset_at - first_record, restarted ? "after" : "before", restarts,
        chain.outputs());
+}
+
+// FOLLOWER RESET BEFORE THE LEAVE AND AFTER THE APPLY
+// Instance reset is reset in stripe mode between two pictures, committed into stripe mode
+// again and given the next picture with the others. Its flagged record of its picture 0
+// brings restart r1 = n + 8 while every input is idle, so all four number the next input
+// picture r1. After two more pictures software leaves, and the instance is reset a second
+// time inside picture g after the apply and committed standalone. The second restart must
+// be r2 = g + 8, settle the owed pictures and renumber the instances still in stripe mode as
+// after one reset, and no restart may follow it.
+void follower_across(Bench& bench, const std::string& what, Rng& rng, int reset,
+                     const std::vector<int>& early) {
+  LeaveChain chain(bench, what, rng);
+  chain.link_rule = true;
+  chain.start();
+
+  // First reset, back into stripe mode
+  const LinkMonitor::Mark before_first = chain.link.mark();
+  chain.reset_alone(reset);
+  Instance& dut = bench.dut(reset);
+  bring_up(dut);
+  traffic(dut, 0.85, 0.85, 60, 40);
+  check(dut.commit(chain.stripe[reset]) == 0, "%s: stripe settings of instance %d refused after "
+        "its first reset", chain.name(), reset);
+  for (int i = 0; i < 4; ++i) chain.feed(i, chain.t_n);
+  wait_accepted(bench);
+  const uint16_t r1 = expect_restart(bench, chain.link, before_first, chain.n, chain.n,
+                                     chain.name());
+  bench.run(64);
+
+  // Numbering from r1, then the leave
+  chain.first = uint16_t(r1 - chain.t_n);
+  for (unsigned t = chain.t_n + 1; t <= chain.t_n + 2; ++t) {
+    for (int i = 0; i < 4; ++i) chain.feed(i, t);
+    wait_accepted(bench);
+  }
+  for (int i = 0; i < 4; ++i) {
+    const memc::Model& model = *bench.dut(i).model;
+    const int at_r = model.find_picture(r1);
+    check(at_r >= 0 && !model.has_predecessor(unsigned(at_r)) &&
+              model.settings_of(unsigned(at_r)).stripe_mode,
+          "%s: instance %d did not start the picture after restart %u as %u in stripe mode "
+          "without a predecessor", chain.name(), i, r1, r1);
+  }
+  chain.t_n += 3;
+  chain.n = uint16_t(chain.first + chain.t_n - 1);
+  chain.through(chain.t_n);
+  chain.before_n = chain.link.mark();
+  chain.commit_leave();
+  const bool behind_held = std::any_of(early.begin(), early.end(), [&](int i) { return i > reset; });
+  const unsigned k = behind_held ? 6 + rng.below(2) : 3 + rng.below(5);
+  chain.hold(k, reset, early);
+  const uint16_t g = uint16_t(chain.n + k);
+  chain.wait_sources();
+  bench.run(rng.below(300));
+
+  // Second reset
+  const LinkMonitor::Mark before_reset = chain.link.mark();
+  chain.reset_standalone(reset);
+  chain.feed_to(reset, chain.t_f + 4);
+  const uint16_t r2 = expect_restart(bench, chain.link, before_reset, g, g, chain.name());
+  for (int i = 0; i < 4; ++i)
+    if (i != reset) chain.feed_to(i, chain.t_m + 3);
+  chain.finish();
+
+  chain.check_window(early, reset);
+  const size_t restarts = chain.link.count_decisions(before_first, 3, is_restart);
+  check(restarts == 2, "%s: %zu restarts after the first reset, %u and %u expected", chain.name(),
+        restarts, r1, r2);
+  chain.check_settled(r2);
+  chain.check_going_on();
+  note("%s: restart %u after the first reset, g = %u, restart %u after the second, %u outputs "
+       "against the models", chain.name(), r1, g, r2, chain.outputs());
 }
 
 }  // namespace
@@ -415,5 +458,24 @@ MEMC_CHAIN_TEST(link_follower_reset_twice, 9151) {
     snprintf(what, sizeof what, "link_follower_reset_twice case %u, instance %d reset, again %s",
              index, c.reset, again_name(c.again));
     follower_twice(bench, what, rng, c.reset, c.again, c.early);
+  }
+}
+
+// Instance 1 with instance 0 early, and instance 0 with nothing early, each reset once in
+// stripe mode and once after the apply, so that the second reset brings a second restart
+MEMC_CHAIN_TEST(link_follower_reset_across, 9153) {
+  struct Case {
+    int reset;
+    std::vector<int> early;
+  };
+  const Case cases[] = {{1, {0}}, {0, {}}};
+  unsigned index = 0;
+  for (const Case& c : cases) {
+    Rng rng(bench.seed() * 16 + index++);
+    if (!selected(bench, index)) continue;
+    char what[112];
+    snprintf(what, sizeof what, "link_follower_reset_across case %u, instance %d reset", index,
+             c.reset);
+    follower_across(bench, what, rng, c.reset, c.early);
   }
 }
