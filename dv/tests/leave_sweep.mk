@@ -1,7 +1,7 @@
 # Four instances leaving stripe mode while one of them is reset, one case per seed, five
 # seeds in make test and 200 in make regress
-DV_TESTS += leave_sweep leave_sweep_long
-DV_CHAIN_TESTS += leave_sweep leave_sweep_long
+DV_TESTS += leave_sweep leave_sweep_long leave_sweep_twice
+DV_CHAIN_TESTS += leave_sweep leave_sweep_long leave_sweep_twice
 DV_REGRESS += leave_sweep_long
 dv-run-leave_sweep_long leave_sweep_long: DV_TIMEOUT := 7200
 # Ten of the 200 seeds fail, see Known issues in dv/tests/README.rst. In 20111 a former

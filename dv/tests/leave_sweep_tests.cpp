@@ -1,4 +1,5 @@
 #include "common.h"
+#include "link_rule.h"
 #include "stripe_link.h"
 
 #include <algorithm>
@@ -49,6 +50,10 @@ struct Draw {
   int cut_picture = -1;  // first picture of the second scene
   int aim = -1;          // instance whose next start of picture the reset is aimed at
   int aim_offset = 0;    // cycles from that start of picture to the leader's reset record
+  int second = -1;       // instance reset again after the apply, the first reset before it
+
+  // Instance reset after the apply, or -1
+  int after_apply() const { return second >= 0 ? second : moment == Moment::AfterApply ? reset : -1; }
 
   std::string describe() const {
     char text[512];
@@ -79,6 +84,10 @@ struct Draw {
     }
     if (cut_picture >= 0) {
       snprintf(text, sizeof text, ", second scene from picture %d", cut_picture);
+      all += text;
+    }
+    if (second >= 0) {
+      snprintf(text, sizeof text, ", then instance %d reset after the apply", second);
       all += text;
     }
     if (aim >= 0 && reset == 3) {
@@ -139,6 +148,21 @@ Draw draw_case(uint64_t seed) {
   return d;
 }
 
+// A case of draw_case reset before the apply and again after it, the second instance and
+// the moment of the second reset drawn apart so that the cases of draw_case keep theirs
+Draw draw_twice(uint64_t seed) {
+  Draw d = draw_case(seed);
+  Rng rng(seed * 7 + 3);
+  if (d.moment == Moment::AfterApply) d.pictures += 8;
+  d.moment = Moment::BeforeApply;
+  d.aim = -1;
+  d.second = int(rng.below(4));
+  d.decisions = rng.below(11);
+  d.delay = rng.chance(0.5) ? rng.below(16) : rng.below(1500);
+  d.fresh = 1 + rng.below(5);
+  return d;
+}
+
 // Reset record of the statistics link: the restart bit and every other field zero
 bool is_reset_stats(const StatsSeen& seen) {
   static const std::vector<uint8_t> bits = memc::pack_link_stats(memc::PicStats{}, true);
@@ -165,6 +189,7 @@ class Sweep {
   std::vector<Image> whole;
   LinkMonitor::Mark at_leader_commit{}, at_apply{};
   uint64_t reset_cycle = 0, reset_start = 0;  // release done, reset asserted
+  uint64_t reset_at[4] = {};                   // last release done of each instance
   uint16_t apply_pic = 0;
   bool apply_sent = false;
   std::string met;  // what the reset met
@@ -318,8 +343,7 @@ class Sweep {
     }
   }
 
-  void reset_instance() {
-    const int r = draw.reset;
+  void reset_instance(int r) {
     met = state();
     if (draw.moment == Moment::BeforeApply)
       note("seed %" PRIu64 ": instance %d reset at edge %" PRIu64 " before the apply; %s",
@@ -328,11 +352,11 @@ class Sweep {
       note("seed %" PRIu64 ": instance %d reset at edge %" PRIu64 ", %zu decisions after the "
            "apply; %s", draw.seed, r, bench.cycle(),
            link.count_decisions(at_apply, 3, is_decision), met.c_str());
-    classify_reset();
+    if (r == draw.reset) classify_reset();
     reset_start = bench.cycle();
     due[r].clear();
     bench.reset_instance(r, 8);
-    reset_cycle = bench.cycle();
+    reset_cycle = reset_at[r] = bench.cycle();
     bring_up(dut(r));
     traffic(dut(r), draw.valid[r], draw.ready[r], 60, 40);
   }
@@ -435,7 +459,7 @@ class Sweep {
     const int r = draw.reset;
     if (draw.moment == Moment::BeforeApply) {
       bench.run(draw.delay);
-      reset_instance();
+      reset_instance(r);
       check(dut(r).commit(stripe[r]) == 0, "instance %d stripe settings refused after its reset",
             r);
       unsigned behind = draw.pictures;
@@ -474,8 +498,8 @@ class Sweep {
     bench.run(draw.delay);
     if (draw.aim >= 0) aim_reset();
     decisions_before_reset = decisions();
-    reset_instance();
-    const int r = draw.reset;
+    const int r = draw.after_apply();
+    reset_instance(r);
     check(dut(r).commit(standalone[r]) == 0, "instance %d standalone settings refused after its "
           "reset", r);
     schedule(r, draw.pictures + 1, draw.fresh, bench.cycle() + draw.lag[r] / 4);
@@ -517,7 +541,7 @@ class Sweep {
 
   // CHECKS
   bool captures_nothing(int i) const {
-    return i == draw.reset && draw.moment == Moment::AfterApply && draw.fresh == 0;
+    return i == draw.after_apply() && draw.fresh == 0;
   }
 
   // Every instance ends standalone. A reset instance given no picture has captured none.
@@ -570,7 +594,7 @@ class Sweep {
   // record for a picture past the eight after the last it captured is outside the pictures it
   // has still to send, and dropped with LINK.
   bool link_due(int i) {
-    if (draw.moment != Moment::AfterApply || i != draw.reset || i == 0) return false;
+    if (i != draw.after_apply() || i == 0) return false;
     const unsigned last = model(i).captured() + 7;
     for (const StatsSeen& seen : link.stats[i - 1]) {
       if (seen.cycle <= dut(i).reset_record_cycle() + 1 || is_reset_stats(seen)) continue;
@@ -590,7 +614,7 @@ class Sweep {
       std::vector<uint16_t> sent_standalone;
       for (size_t k = at_leader_commit.stats[i]; k < link.stats[i].size(); ++k) {
         const StatsSeen& seen = link.stats[i][k];
-        if ((i == draw.reset && seen.cycle <= reset_cycle) || is_reset_stats(seen)) continue;
+        if (seen.cycle <= reset_at[i] || is_reset_stats(seen)) continue;
         const int pic = m.find_picture(uint16_t(seen.pic()));
         check(pic >= 0, "instance %d sent the record of picture %u, which its model never "
               "captured", i, seen.pic());
@@ -744,8 +768,8 @@ const char* const kPositions[] = {
 
 using Tally = std::map<std::string, unsigned>;
 
-void run_case(Bench& bench, uint64_t seed, Tally& tally) {
-  const Draw draw = draw_case(seed);
+void run_case(Bench& bench, uint64_t seed, Tally& tally, bool twice) {
+  const Draw draw = twice ? draw_twice(seed) : draw_case(seed);
   note("case seed %" PRIu64 ": %s", seed, draw.describe().c_str());
   Sweep sweep(bench, draw);
   auto count_reached = [&] {
@@ -762,12 +786,19 @@ void run_case(Bench& bench, uint64_t seed, Tally& tally) {
   try {
     sweep.start();
     sweep.leave();
-    if (draw.moment == Moment::AfterApply) sweep.reset_after_apply();
+    if (draw.after_apply() >= 0) sweep.reset_after_apply();
     sweep.finish();
     sweep.classify_arrival();
 
     sweep.check_modes();
     sweep.check_errors();
+    if (twice) {
+      char what[32];
+      snprintf(what, sizeof what, "seed %" PRIu64, seed);
+      const std::string open = check_link_rule(bench, sweep.link, sweep.reset_at, what);
+      note("seed %" PRIu64 ": ERR_STATUS.LINK left open by the rules in instances%s", seed,
+           open.empty() ? " none" : open.c_str());
+    }
     const unsigned records = sweep.check_records(true);
     unsigned cuts = 0, splits = 0;
     const unsigned compared = sweep.check_alike(cuts, splits);
@@ -807,7 +838,7 @@ void run_case(Bench& bench, uint64_t seed, Tally& tally) {
 // memories of the design and the contents of the DRAM models, carries over, so a case can pass
 // alone and fail after another. With reach set, a run of every case fails when a position of
 // kPositions was never reached.
-void run_sweep(Bench& bench, unsigned cases, bool reach) {
+void run_sweep(Bench& bench, unsigned cases, bool reach, bool twice = false) {
   const unsigned count = unsigned(std::stoul(bench.option("cases", std::to_string(cases))));
   std::string failed;
   unsigned failures = 0;
@@ -815,7 +846,7 @@ void run_sweep(Bench& bench, unsigned cases, bool reach) {
   for (unsigned n = 0; n < count; ++n) {
     const uint64_t seed = bench.seed() + n;
     try {
-      run_case(bench, seed, tally);
+      run_case(bench, seed, tally, twice);
     } catch (const Failure& failure) {
       note("FAILED %s", failure.what());
       failed += " " + std::to_string(seed);
@@ -847,3 +878,8 @@ void run_sweep(Bench& bench, unsigned cases, bool reach) {
 MEMC_CHAIN_TEST(leave_sweep, 9345) { run_sweep(bench, 5, false); }
 
 MEMC_CHAIN_TEST(leave_sweep_long, 20000) { run_sweep(bench, 200, true); }
+
+// Cases of leave_sweep with the reset before the leader's commit followed by a second reset,
+// of the same instance or another, after the apply, and ERR_STATUS.LINK of every instance
+// checked by the rules of the stripe link
+MEMC_CHAIN_TEST(leave_sweep_twice, 9360) { run_sweep(bench, 4, false, true); }
