@@ -1,6 +1,7 @@
 #pragma once
 
 #include "common.h"
+#include "link_rule.h"
 #include "stripe_link.h"
 
 #include <algorithm>
@@ -76,6 +77,7 @@ class LeaveChain {
   int open_start = -1;                    // instance at a start of picture at the reset record
   int idle = -1;                          // reset instance given no picture, its commit pending
   unsigned outputs_at_snap[4] = {};
+  bool link_rule = false;                 // LINK of every instance checked by check_link_rule
 
   const char* name() const { return what.c_str(); }
 
@@ -146,6 +148,45 @@ class LeaveChain {
 
   void feed_to(int i, unsigned end) {
     while (fed[i] < end) feed(i, fed[i]);
+  }
+
+  // Pictures n to f - 1 for every instance, with their chain records through, then picture
+  // f = n + k, only its first part for held. The early instances go on through m, or m + 1,
+  // and must have started it. Pictures f to m - 1 stay undecided there and P(f - 1) is held
+  // for the output before f, so with eight buffers k is at least 3.
+  void hold(unsigned k, int held, const std::vector<int>& early) {
+    t_f = t_n + k;
+    through(t_f);
+    for (int i = 0; i < 4; ++i) {
+      if (i == held)
+        feed_part(i, beats(t_f, i), t_f);
+      else
+        feed(i, t_f);
+    }
+    const unsigned extra = rng.below(2);
+    for (int i : early) feed_to(i, t_m + 1 + extra);
+    for (int i : early) wait_started(i, t_m + 1 + extra, "early instance past m");
+    bench.run(rng.below(400));
+  }
+
+  // Own reset of instance i, committed standalone, rst_n low for low cycles
+  void reset_standalone(int i, unsigned low = 8) {
+    reset_alone(i, low);
+    commit_alone(i);
+  }
+
+  void reset_alone(int i, unsigned low = 8) {
+    rest[i].clear();
+    bench.reset_instance(i, low);
+    reset_cycle[i] = bench.cycle();
+  }
+
+  void commit_alone(int i) {
+    Instance& dut = bench.dut(i);
+    bring_up(dut);
+    traffic(dut, 0.85, 0.85, 60, 40);
+    check(dut.commit(standalone[i]) == 0, "%s: standalone settings of instance %d refused "
+          "after its reset", name(), i);
   }
 
   // First part of a picture now, the rest on release
@@ -249,10 +290,10 @@ class LeaveChain {
   // Instances listed as early had applied the set and owed decisions when the restart was
   // sent, and the others were still in stripe mode. A reset instance given as skip is left
   // out.
-  void check_window(const std::vector<int>& early, int skip = -1) {
+  void check_window(const std::vector<int>& early, int skip = -1, int also = -1) {
     check(snapped, "%s: no restart or reset record of the leader after the commit", name());
     for (int i = 0; i < 4; ++i) {
-      if (i == skip) continue;
+      if (i == skip || i == also) continue;
       const bool ahead = std::find(early.begin(), early.end(), i) != early.end();
       const bool met = ahead ? !state[i].stripe && !state[i].owed.empty() : state[i].stripe;
       check(met, "%s: the stimulus needs instance %d %s at the restart%s", name(), i,
@@ -355,6 +396,11 @@ class LeaveChain {
     check_records();
     note("%s: ERR_STATUS.LINK set in instances%s", name(),
          link_errors.empty() ? " none" : link_errors.c_str());
+    if (link_rule) {
+      const std::string open = check_link_rule(bench, link, reset_cycle, name());
+      note("%s: ERR_STATUS.LINK left open by the rules in instances%s", name(),
+           open.empty() ? " none" : open.c_str());
+    }
   }
 
   // Every picture before m in all four with the leader's decision, m with its predecessor.
