@@ -227,7 +227,7 @@ own:
 
 The rows of ``memc_dec_link`` and ``memc_seq`` were laid out from the RTL of
 commit f6b51c1, and the row of ``memc_in_writer`` from that of commit
-0f0f307, which is the same for this unit. Two layouts ran at a time. The
+fac57b1, alone on one core. Two layouts ran at a time for the others. The
 other rows are from the layouts of commit ab57850, and the RTL of those
 units has not changed since.
 
@@ -245,7 +245,7 @@ units has not changed since.
    "``memc_dec_link``", "full", "125", "30", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "159", "42", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "207", "29", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
-   "``memc_in_writer``", "full", "67", "27", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
+   "``memc_in_writer``", "full", "60", "14", "13,384", "17,680", "42 %", "0", "0", "10 min", "2.0 GB"
    "``memc_seq``", "full", "99", "39", "11,860", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "139", "77", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "537", "64", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
@@ -265,7 +265,7 @@ units has not changed since.
    "``memc_dec_link``", "full", "368", "21", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "384", "20", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
    "``memc_vpost``", "full", "393", "18", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
-   "``memc_in_writer``", "full", "317", "14", "13,482", "17,680", "42 %", "0", "0", "6 min", "2.0 GB"
+   "``memc_in_writer``", "full", "336", "5", "13,384", "17,680", "42 %", "0", "0", "10 min", "2.0 GB"
    "``memc_seq``", "full", "330", "15", "11,860", "0", "43 %", "0", "0", "3 min", "1.3 GB"
    "``memc_me``", "full", "363", "36", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
    "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,067", "14", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
@@ -330,7 +330,7 @@ above, from the same RTL.
    "``memc_dec_link``", "equivalent", "free", "1 s + 1 s", "0.2 GB, 0.1 GB"
    "``memc_gmf``", "equivalent", "free", "8 s + 1 s", "0.6 GB, 0.2 GB"
    "``memc_vpost``", "equivalent", "free", "13 s + 2 s", "1.0 GB, 0.2 GB"
-   "``memc_in_writer``", "equivalent", "free", "56 s + 19 s", "1.9 GB, 0.3 GB"
+   "``memc_in_writer``", "equivalent", "free", "18 s + 3 s", "1.9 GB, 0.3 GB"
    "``memc_seq``", "equivalent", "free", "81 s + 5 s", "2.9 GB, 0.4 GB"
    "``memc_me``", "equivalent", "free", "30 s + 6 s", "2.8 GB, 0.5 GB"
    "``memc_tile_cache_small``", "equivalent", "free", "47 s + 10 s", "1.6 GB, 0.4 GB"
