@@ -1031,6 +1031,7 @@ class Model {
   bool reset_bit_ = false;     // from a reset record while owing or leaving
   uint16_t next_send_ = 0;     // next own record to send
   std::optional<uint16_t> upstream_floor_;  // older upstream records dropped until one leaves
+  bool floor_keeps_bits_ = false;  // set by a restart, not by a settle
   bool late_window_ = false, late_bit_ = false;  // records dropped that may still leave
   std::map<uint16_t, HeldStats> late_held_;
   void drop_unsent_records(bool settled_only);

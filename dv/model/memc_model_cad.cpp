@@ -608,6 +608,7 @@ void Model::link_record(const Decision& d) {
       upstream_held_.clear();
       upstream_bit_ = false;
       if (!expecting_) reset_bit_ = false;
+      floor_keeps_bits_ = true;
       next_send_ = d.pic;
       upstream_floor_ = d.pic;
 
@@ -720,6 +721,7 @@ void Model::settle(bool owed) {
       break;
     }
   upstream_floor_ = next_send_;
+  floor_keeps_bits_ = false;
   run_passes();
   advance_outputs();
   evict();
@@ -793,8 +795,13 @@ void Model::upstream_stats(const std::vector<uint8_t>& bits) {
     return;
   }
 
-  // After a restart or a settle, records of older pictures are dropped with their bits
-  if (upstream_floor_ && pic_before(stats.pic, *upstream_floor_)) return;
+  // After a restart or a settle, records of older pictures are dropped. A flagged one still
+  // passes its bit on after a restart, because only an instance that missed the restart and
+  // numbers its pictures anew can send it then.
+  if (upstream_floor_ && pic_before(stats.pic, *upstream_floor_)) {
+    if (restart && configured_ && floor_keeps_bits_) upstream_bit_ = true;
+    return;
+  }
 
   // Before the first commit is applied the bit is ignored. A held record keeps its bit,
   // because the chain ORs the bit of the records it sums.

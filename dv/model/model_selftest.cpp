@@ -4862,6 +4862,71 @@ static void test_cadence_leave_stripe() {
         "the former leader takes its restart, decides 17 as video and keeps its own decisions");
 }
 
+// A flagged upstream record of a picture before r that arrives after the restart
+static void test_stats_stale_flag() {
+  std::mt19937 rng(109);
+  const unsigned width = 64, height = 16;
+  auto picture = [&](Model& m) { feed(m, beats_of(random_source(width, height, rng))); };
+  auto upstream = [](uint16_t pic, bool restart) {
+    PicStats stats;
+    stats.pic = pic;
+    stats.sad_prev = 2000u + pic;
+    stats.hist[5] = 64;
+    return pack_link_stats(stats, restart);
+  };
+  auto flagged = [](const Model::SentStats& sent) {
+    bool restart = false;
+    unpack_link_stats(sent.bits, &restart);
+    return restart;
+  };
+  auto restart_record = [](uint16_t r) {
+    Decision d;
+    d.restart = true;
+    d.pic = r;
+    return d;
+  };
+
+  Settings stripe = small_settings(width, height);
+  stripe.rings[RingDec].count = 8;
+  stripe.rings[RingProc].count = 8;
+  stripe.stripe_mode = true;
+  Model m;
+  check(m.commit(stripe) == 0, "stripe settings accepted");
+  m.set_enable(true);
+  picture(m);
+  m.stats_sent(0);
+
+  // After the restart an older record is dropped, and a flagged one passes its bit on
+  m.link_record(restart_record(8));
+  m.upstream_stats(upstream(1, false));
+  check(!m.upstream_bit_kept(), "an unflagged record before r is dropped");
+  m.upstream_stats(upstream(2, true));
+  check(m.upstream_bit_kept(), "a flagged record before r keeps its bit");
+  picture(m);
+  picture(m);
+  m.upstream_stats(upstream(8, false));
+  Model::SentStats sent = m.stats_sent(8);
+  check(sent.known && sent.summed && flagged(sent) && sent.upstream_bit && !sent.own_bit,
+        "record 8 is summed with its upstream record alone and carries the kept bit");
+  sent = m.stats_sent(9);
+  check(sent.known && !flagged(sent) && sent.missing_upstream, "the bit goes out once");
+
+  // A reset instance numbers anew, so its records can lie far before r
+  m.link_record(restart_record(20));
+  m.upstream_stats(upstream(0, true));
+  check(m.upstream_bit_kept(), "a flagged record of a new numbering keeps its bit");
+  picture(m);
+  m.upstream_stats(upstream(20, false));
+  sent = m.stats_sent(20);
+  check(sent.known && sent.summed && flagged(sent) && sent.upstream_bit,
+        "record 20 is summed with its upstream record and carries the kept bit");
+  m.upstream_stats(upstream(2, true));
+  check(m.upstream_bit_kept(), "once r has left a flagged record of any picture keeps its bit");
+  picture(m);
+  sent = m.stats_sent(21);
+  check(flagged(sent) && sent.upstream_bit, "and the bit goes into the next record");
+}
+
 // Resets while the chain leaves stripe mode: the reset records of both links, and the
 // restarts of a former leader for the flagged chain records of pictures it owes
 // UPSTREAM RECORDS OF THE STATISTICS LINK
@@ -5543,6 +5608,7 @@ int main() {
   group("cadence: leaving stripe mode", test_cadence_leave_stripe);
   group("cadence: resets while leaving stripe mode", test_cadence_reset_leave);
   group("statistics link: upstream records", test_stats_upstream);
+  group("statistics link: stale flagged records", test_stats_stale_flag);
   group("film in the passes", test_film_passes);
   group("buffers seen", test_buffers_seen);
   group("run time", test_speed);
