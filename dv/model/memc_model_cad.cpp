@@ -540,6 +540,15 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
     if (pictures_[held].decided || !owes_decisions()) restart = false;
   }
 
+  // The detector takes the chain record only of a picture captured as leader. One captured
+  // standalone went to it as the capture completed, and one captured as a follower never does.
+  bool feed = true, own_fed = false;
+  if (held < pictures_.size()) {
+    const Settings& captured_with = pictures_[held].settings;
+    own_fed = !captured_with.stripe_mode;
+    feed = !captured_with.stripe_mode || captured_with.leader;
+  }
+
   if (restart) {
     const bool stale = restart_sent_ && pic_before(sum.pic, last_restart_);
     if (!restart_out_ && !stale) {
@@ -551,9 +560,13 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
       last_restart_ = r.pic;
     }
     const size_t before = cad_steps_.size();
-    flush_detector();
+    if (feed) flush_detector();
     if (held < pictures_.size()) pictures_[held].chain_fed = true;
     return cad_steps_.size() > before ? cad_steps_.back() : CadStep{};
+  }
+  if (!feed || own_fed) {
+    pictures_[held].chain_fed = true;
+    return CadStep{};
   }
 
   CadRecord record;

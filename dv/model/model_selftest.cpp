@@ -4531,6 +4531,32 @@ static void test_cadence_stripes() {
         "the flagged chain record of picture 24 asks for restart 32");
 }
 
+// A picture captured standalone reaches the detector once, also when its chain record comes
+// after the instance has entered stripe mode as leader
+static void test_cadence_feed_mode() {
+  std::mt19937 rng(113);
+  const unsigned width = 64, height = 16;
+  Settings plain = small_settings(width, height);
+  Settings lead = plain;
+  lead.stripe_mode = true;
+  lead.leader = true;
+  Model m;
+  check(m.commit(plain) == 0, "standalone settings accepted");
+  m.set_enable(true);
+  feed(m, beats_of(random_source(width, height, rng)));
+  check(m.cad_steps().size() == 1, "the standalone picture reaches the detector as it completes");
+  check(m.commit(lead) == 0, "leader settings accepted");
+  feed(m, beats_of(random_source(width, height, rng)));
+  check(m.settings_of(1).stripe_mode && !m.settings_of(0).stripe_mode, "the set applies at 1");
+  PicStats own = m.stats(0);
+  m.chain_record(own, false);
+  check(m.cad_steps().size() == 1, "its chain record in stripe mode does not reach it again");
+  own = m.stats(1);
+  m.chain_record(own, false);
+  check(m.cad_steps().size() == 2 && m.cad_status().pic == m.number_of(1),
+        "the chain record of a picture captured as leader does");
+}
+
 // Applies in stripe mode: apply_pic is eight after the first picture whose decision has not
 // left, so a stripe whose input runs ahead of the leader's applies the set with the others.
 // After a restart r the count starts at r. A second apply replaces a held one.
@@ -5604,6 +5630,7 @@ int main() {
   group("cadence: cut in fields", test_cadence_model_fields);
   group("cadence: film fields in the model", test_cadence_model_film);
   group("cadence: stripe link", test_cadence_stripes);
+  group("cadence: detector feed by the mode of capture", test_cadence_feed_mode);
   group("cadence: applies in stripe mode", test_cadence_apply);
   group("cadence: leaving stripe mode", test_cadence_leave_stripe);
   group("cadence: resets while leaving stripe mode", test_cadence_reset_leave);
