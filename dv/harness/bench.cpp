@@ -692,7 +692,8 @@ void Instance::check_counters(uint32_t err_mask) {
       check(expected.known, "instance %d: link statistics record %zu of picture %u, the model "
             "holds no unsent record of that picture", index, n, record_pic(record));
       bool match = record == expected.bits;
-      if (!match && sent_records_[n].applying && expected.own_flag && !expected.upstream_bit) {
+      if (!match && ((sent_records_[n].applying && expected.own_flag && !expected.upstream_bit) ||
+                     expected.either_bit)) {
         std::vector<uint8_t> other = expected.bits;
         other[memc::StatsBits / 8] ^= uint8_t(1u << (memc::StatsBits % 8));
         match = record == other;

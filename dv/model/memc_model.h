@@ -784,6 +784,7 @@ class Model {
     bool own_flag = false;          // flagged for a cause of its own
     bool own_bit = false;           // and the instance is in stripe mode, so the flag goes out
     bool upstream_bit = false;      // a kept upstream bit goes out with it
+    bool either_bit = false;        // the restart bit may go out or not
     unsigned pic = 0;               // capture index
     std::vector<uint8_t> bits;      // the record expected
   };
@@ -1032,6 +1033,7 @@ class Model {
   uint16_t next_send_ = 0;     // next own record to send
   std::optional<uint16_t> upstream_floor_;  // older upstream records dropped until one leaves
   bool floor_keeps_bits_ = false;  // set by a restart, not by a settle
+  bool either_bit_ = false;        // an older flagged record came before the restart was taken
   bool late_window_ = false, late_bit_ = false;  // records dropped that may still leave
   std::map<uint16_t, HeldStats> late_held_;
   void drop_unsent_records(bool settled_only);

@@ -622,6 +622,7 @@ void Model::link_record(const Decision& d) {
       upstream_bit_ = false;
       if (!expecting_) reset_bit_ = false;
       floor_keeps_bits_ = true;
+      either_bit_ = false;
       next_send_ = d.pic;
       upstream_floor_ = d.pic;
 
@@ -734,7 +735,7 @@ void Model::settle(bool owed) {
       break;
     }
   upstream_floor_ = next_send_;
-  floor_keeps_bits_ = false;
+  floor_keeps_bits_ = either_bit_ = false;
   run_passes();
   advance_outputs();
   evict();
@@ -812,7 +813,15 @@ void Model::upstream_stats(const std::vector<uint8_t>& bits) {
   // passes its bit on after a restart, because only an instance that missed the restart and
   // numbers its pictures anew can send it then.
   if (upstream_floor_ && pic_before(stats.pic, *upstream_floor_)) {
-    if (restart && configured_ && floor_keeps_bits_) upstream_bit_ = true;
+    if (restart && configured_ && floor_keeps_bits_) {
+      // The sequencer takes the restart some cycles after it is offered, and no port shows
+      // when. A record that arrives until then is of the old sequence and goes with its bit,
+      // one that arrives after passes the bit on, so either is accepted in between.
+      if (restart_held_)
+        either_bit_ = true;
+      else
+        upstream_bit_ = true;
+    }
     return;
   }
 
@@ -861,7 +870,8 @@ Model::SentStats Model::stats_sent(uint16_t number) {
       late_bit_ = false;
     } else {
       sent.upstream_bit = upstream_bit_ || reset_bit_;
-      upstream_bit_ = reset_bit_ = false;
+      sent.either_bit = either_bit_;
+      upstream_bit_ = reset_bit_ = either_bit_ = false;
     }
   }
 
@@ -879,6 +889,7 @@ Model::SentStats Model::stats_sent(uint16_t number) {
   }
   stats.pic = number;
   sent.bits = pack_link_stats(stats, sent.own_bit || sent.upstream_bit);
+  sent.either_bit = sent.either_bit && !sent.own_bit && !sent.upstream_bit;
   if (late) return sent;
 
   if (upstream_floor_ && !pic_before(number, *upstream_floor_)) upstream_floor_.reset();

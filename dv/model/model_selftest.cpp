@@ -4922,29 +4922,31 @@ static void test_stats_stale_flag() {
   picture(m);
   m.stats_sent(0);
 
-  // After the restart an older record is dropped, and a flagged one passes its bit on
+  // Until the restart is taken at the next start of picture an older flagged record may be of
+  // the old sequence, so its bit may go out or not
   m.link_record(restart_record(8));
   m.upstream_stats(upstream(1, false));
   check(!m.upstream_bit_kept(), "an unflagged record before r is dropped");
   m.upstream_stats(upstream(2, true));
-  check(m.upstream_bit_kept(), "a flagged record before r keeps its bit");
+  check(!m.upstream_bit_kept(), "a flagged record before r is not kept before the restart is taken");
   picture(m);
   picture(m);
   m.upstream_stats(upstream(8, false));
   Model::SentStats sent = m.stats_sent(8);
-  check(sent.known && sent.summed && flagged(sent) && sent.upstream_bit && !sent.own_bit,
-        "record 8 is summed with its upstream record alone and carries the kept bit");
+  check(sent.known && sent.summed && !flagged(sent) && sent.either_bit,
+        "record 8 is summed and may carry the bit of that record");
   sent = m.stats_sent(9);
-  check(sent.known && !flagged(sent) && sent.missing_upstream, "the bit goes out once");
+  check(sent.known && !flagged(sent) && !sent.either_bit && sent.missing_upstream,
+        "the next record may not");
 
-  // A reset instance numbers anew, so its records can lie far before r
+  // Once the restart is taken a flagged older record comes from an instance that missed it
   m.link_record(restart_record(20));
+  picture(m);
   m.upstream_stats(upstream(0, true));
   check(m.upstream_bit_kept(), "a flagged record of a new numbering keeps its bit");
-  picture(m);
   m.upstream_stats(upstream(20, false));
   sent = m.stats_sent(20);
-  check(sent.known && sent.summed && flagged(sent) && sent.upstream_bit,
+  check(sent.known && sent.summed && flagged(sent) && sent.upstream_bit && !sent.either_bit,
         "record 20 is summed with its upstream record and carries the kept bit");
   m.upstream_stats(upstream(2, true));
   check(m.upstream_bit_kept(), "once r has left a flagged record of any picture keeps its bit");
