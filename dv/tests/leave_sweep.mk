@@ -4,7 +4,7 @@ DV_TESTS += leave_sweep leave_sweep_long
 DV_CHAIN_TESTS += leave_sweep leave_sweep_long
 DV_REGRESS += leave_sweep_long
 dv-run-leave_sweep_long leave_sweep_long: DV_TIMEOUT := 7200
-# Ten of the 200 seeds fail, see Known issues in dv/tests/README.rst. In 20111 a former
-# follower finds a scene cut two pictures after m that the model does not. The other nine
-# differ from the model only in the restart bit of a record on link_stats_o.
+# Listed until all 200 seeds have passed in one run on the design and model with the
+# settled rules for a flagged upstream record after a restart and for a former follower's
+# detector (Restart requests, Changes of mode). Every seed that failed on those passes alone.
 DV_KNOWN_ISSUES += leave_sweep_long
