@@ -540,6 +540,15 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
     if (pictures_[held].decided || !owes_decisions()) restart = false;
   }
 
+  // The detector takes the chain record only of a picture captured as leader. One captured
+  // standalone went to it as the capture completed, and one captured as a follower never does.
+  bool feed = true, own_fed = false;
+  if (held < pictures_.size()) {
+    const Settings& captured_with = pictures_[held].settings;
+    own_fed = !captured_with.stripe_mode;
+    feed = !captured_with.stripe_mode || captured_with.leader;
+  }
+
   if (restart) {
     const bool stale = restart_sent_ && pic_before(sum.pic, last_restart_);
     if (!restart_out_ && !stale) {
@@ -551,9 +560,13 @@ CadStep Model::chain_record(const PicStats& sum, bool restart) {
       last_restart_ = r.pic;
     }
     const size_t before = cad_steps_.size();
-    flush_detector();
+    if (feed) flush_detector();
     if (held < pictures_.size()) pictures_[held].chain_fed = true;
     return cad_steps_.size() > before ? cad_steps_.back() : CadStep{};
+  }
+  if (!feed || own_fed) {
+    pictures_[held].chain_fed = true;
+    return CadStep{};
   }
 
   CadRecord record;
@@ -608,6 +621,8 @@ void Model::link_record(const Decision& d) {
       upstream_held_.clear();
       upstream_bit_ = false;
       if (!expecting_) reset_bit_ = false;
+      floor_keeps_bits_ = true;
+      either_bit_ = false;
       next_send_ = d.pic;
       upstream_floor_ = d.pic;
 
@@ -720,6 +735,7 @@ void Model::settle(bool owed) {
       break;
     }
   upstream_floor_ = next_send_;
+  floor_keeps_bits_ = either_bit_ = false;
   run_passes();
   advance_outputs();
   evict();
@@ -793,8 +809,21 @@ void Model::upstream_stats(const std::vector<uint8_t>& bits) {
     return;
   }
 
-  // After a restart or a settle, records of older pictures are dropped with their bits
-  if (upstream_floor_ && pic_before(stats.pic, *upstream_floor_)) return;
+  // After a restart or a settle, records of older pictures are dropped. A flagged one still
+  // passes its bit on after a restart, because only an instance that missed the restart and
+  // numbers its pictures anew can send it then.
+  if (upstream_floor_ && pic_before(stats.pic, *upstream_floor_)) {
+    if (restart && configured_ && floor_keeps_bits_) {
+      // The sequencer takes the restart some cycles after it is offered, and no port shows
+      // when. A record that arrives until then is of the old sequence and goes with its bit,
+      // one that arrives after passes the bit on, so either is accepted in between.
+      if (restart_held_)
+        either_bit_ = true;
+      else
+        upstream_bit_ = true;
+    }
+    return;
+  }
 
   // Before the first commit is applied the bit is ignored. A held record keeps its bit,
   // because the chain ORs the bit of the records it sums.
@@ -841,7 +870,8 @@ Model::SentStats Model::stats_sent(uint16_t number) {
       late_bit_ = false;
     } else {
       sent.upstream_bit = upstream_bit_ || reset_bit_;
-      upstream_bit_ = reset_bit_ = false;
+      sent.either_bit = either_bit_;
+      upstream_bit_ = reset_bit_ = either_bit_ = false;
     }
   }
 
@@ -859,6 +889,7 @@ Model::SentStats Model::stats_sent(uint16_t number) {
   }
   stats.pic = number;
   sent.bits = pack_link_stats(stats, sent.own_bit || sent.upstream_bit);
+  sent.either_bit = sent.either_bit && !sent.own_bit && !sent.upstream_bit;
   if (late) return sent;
 
   if (upstream_floor_ && !pic_before(number, *upstream_floor_)) upstream_floor_.reset();

@@ -4531,6 +4531,32 @@ static void test_cadence_stripes() {
         "the flagged chain record of picture 24 asks for restart 32");
 }
 
+// A picture captured standalone reaches the detector once, also when its chain record comes
+// after the instance has entered stripe mode as leader
+static void test_cadence_feed_mode() {
+  std::mt19937 rng(113);
+  const unsigned width = 64, height = 16;
+  Settings plain = small_settings(width, height);
+  Settings lead = plain;
+  lead.stripe_mode = true;
+  lead.leader = true;
+  Model m;
+  check(m.commit(plain) == 0, "standalone settings accepted");
+  m.set_enable(true);
+  feed(m, beats_of(random_source(width, height, rng)));
+  check(m.cad_steps().size() == 1, "the standalone picture reaches the detector as it completes");
+  check(m.commit(lead) == 0, "leader settings accepted");
+  feed(m, beats_of(random_source(width, height, rng)));
+  check(m.settings_of(1).stripe_mode && !m.settings_of(0).stripe_mode, "the set applies at 1");
+  PicStats own = m.stats(0);
+  m.chain_record(own, false);
+  check(m.cad_steps().size() == 1, "its chain record in stripe mode does not reach it again");
+  own = m.stats(1);
+  m.chain_record(own, false);
+  check(m.cad_steps().size() == 2 && m.cad_status().pic == m.number_of(1),
+        "the chain record of a picture captured as leader does");
+}
+
 // Applies in stripe mode: apply_pic is eight after the first picture whose decision has not
 // left, so a stripe whose input runs ahead of the leader's applies the set with the others.
 // After a restart r the count starts at r. A second apply replaces a held one.
@@ -4860,6 +4886,73 @@ static void test_cadence_leave_stripe() {
   check(!second.owes_decisions() && second.settles() == 1 && video(second, 10) &&
             second.has_predecessor(11) && second.number_of(12) == 19 && second.decided(11),
         "the former leader takes its restart, decides 17 as video and keeps its own decisions");
+}
+
+// A flagged upstream record of a picture before r that arrives after the restart
+static void test_stats_stale_flag() {
+  std::mt19937 rng(109);
+  const unsigned width = 64, height = 16;
+  auto picture = [&](Model& m) { feed(m, beats_of(random_source(width, height, rng))); };
+  auto upstream = [](uint16_t pic, bool restart) {
+    PicStats stats;
+    stats.pic = pic;
+    stats.sad_prev = 2000u + pic;
+    stats.hist[5] = 64;
+    return pack_link_stats(stats, restart);
+  };
+  auto flagged = [](const Model::SentStats& sent) {
+    bool restart = false;
+    unpack_link_stats(sent.bits, &restart);
+    return restart;
+  };
+  auto restart_record = [](uint16_t r) {
+    Decision d;
+    d.restart = true;
+    d.pic = r;
+    return d;
+  };
+
+  Settings stripe = small_settings(width, height);
+  stripe.rings[RingDec].count = 8;
+  stripe.rings[RingProc].count = 8;
+  stripe.stripe_mode = true;
+  Model m;
+  check(m.commit(stripe) == 0, "stripe settings accepted");
+  m.set_enable(true);
+  picture(m);
+  m.stats_sent(0);
+
+  // Until the restart is taken at the next start of picture an older flagged record may be of
+  // the old sequence, so its bit may go out or not
+  m.link_record(restart_record(8));
+  m.upstream_stats(upstream(1, false));
+  check(!m.upstream_bit_kept(), "an unflagged record before r is dropped");
+  m.upstream_stats(upstream(2, true));
+  check(!m.upstream_bit_kept(), "a flagged record before r is not kept before the restart is taken");
+  picture(m);
+  picture(m);
+  m.upstream_stats(upstream(8, false));
+  Model::SentStats sent = m.stats_sent(8);
+  check(sent.known && sent.summed && !flagged(sent) && sent.either_bit,
+        "record 8 is summed and may carry the bit of that record");
+  sent = m.stats_sent(9);
+  check(sent.known && !flagged(sent) && !sent.either_bit && sent.missing_upstream,
+        "the next record may not");
+
+  // Once the restart is taken a flagged older record comes from an instance that missed it
+  m.link_record(restart_record(20));
+  picture(m);
+  m.upstream_stats(upstream(0, true));
+  check(m.upstream_bit_kept(), "a flagged record of a new numbering keeps its bit");
+  m.upstream_stats(upstream(20, false));
+  sent = m.stats_sent(20);
+  check(sent.known && sent.summed && flagged(sent) && sent.upstream_bit && !sent.either_bit,
+        "record 20 is summed with its upstream record and carries the kept bit");
+  m.upstream_stats(upstream(2, true));
+  check(m.upstream_bit_kept(), "once r has left a flagged record of any picture keeps its bit");
+  picture(m);
+  sent = m.stats_sent(21);
+  check(flagged(sent) && sent.upstream_bit, "and the bit goes into the next record");
 }
 
 // Resets while the chain leaves stripe mode: the reset records of both links, and the
@@ -5539,10 +5632,12 @@ int main() {
   group("cadence: cut in fields", test_cadence_model_fields);
   group("cadence: film fields in the model", test_cadence_model_film);
   group("cadence: stripe link", test_cadence_stripes);
+  group("cadence: detector feed by the mode of capture", test_cadence_feed_mode);
   group("cadence: applies in stripe mode", test_cadence_apply);
   group("cadence: leaving stripe mode", test_cadence_leave_stripe);
   group("cadence: resets while leaving stripe mode", test_cadence_reset_leave);
   group("statistics link: upstream records", test_stats_upstream);
+  group("statistics link: stale flagged records", test_stats_stale_flag);
   group("film in the passes", test_film_passes);
   group("buffers seen", test_buffers_seen);
   group("run time", test_speed);
