@@ -93,6 +93,27 @@ bool frame_equals(const Frame& f, const Source& s) {
   return true;
 }
 
+// Link records and the restart bit of a sent record
+Decision restart_record(uint16_t r) {
+  Decision d;
+  d.restart = true;
+  d.pic = r;
+  return d;
+}
+
+Decision apply_of(uint16_t pic) {
+  Decision d;
+  d.apply = true;
+  d.apply_pic = pic;
+  return d;
+}
+
+bool flagged(const Model::SentStats& sent) {
+  bool restart = false;
+  unpack_link_stats(sent.bits, &restart);
+  return restart;
+}
+
 Settings small_settings(unsigned width, unsigned height) {
   Settings s;
   s.width = width;
@@ -4726,12 +4747,6 @@ static void test_cadence_leave_stripe() {
            m.decision(pic).pic == m.number_of(pic);
   };
   auto picture = [&](Model& m) { feed(m, beats_of(random_source(width, height, rng))); };
-  auto restart_record = [](uint16_t r) {
-    Decision d;
-    d.restart = true;
-    d.pic = r;
-    return d;
-  };
 
   // FORMER FOLLOWER
   Settings stripe = small_settings(width, height);
@@ -4900,17 +4915,6 @@ static void test_stats_stale_flag() {
     stats.hist[5] = 64;
     return pack_link_stats(stats, restart);
   };
-  auto flagged = [](const Model::SentStats& sent) {
-    bool restart = false;
-    unpack_link_stats(sent.bits, &restart);
-    return restart;
-  };
-  auto restart_record = [](uint16_t r) {
-    Decision d;
-    d.restart = true;
-    d.pic = r;
-    return d;
-  };
 
   Settings stripe = small_settings(width, height);
   stripe.rings[RingDec].count = 8;
@@ -4968,23 +4972,6 @@ static void test_stats_upstream() {
     stats.sad_prev = 1000u + pic;
     stats.hist[3] = 64;
     return pack_link_stats(stats, restart);
-  };
-  auto flagged = [](const Model::SentStats& sent) {
-    bool restart = false;
-    unpack_link_stats(sent.bits, &restart);
-    return restart;
-  };
-  auto restart_record = [](uint16_t r) {
-    Decision d;
-    d.restart = true;
-    d.pic = r;
-    return d;
-  };
-  auto apply_of = [](uint16_t pic) {
-    Decision d;
-    d.apply = true;
-    d.apply_pic = pic;
-    return d;
   };
 
   Settings stripe = small_settings(width, height);
@@ -5099,21 +5086,9 @@ static void test_cadence_reset_leave() {
     return m.decided(pic) && m.decision(pic).cadence == CadVideo && !m.decision(pic).cut &&
            m.decision(pic).pic == m.number_of(pic);
   };
-  auto restart_record = [](uint16_t r) {
-    Decision d;
-    d.restart = true;
-    d.pic = r;
-    return d;
-  };
   auto decision_of = [](uint16_t pic) {
     Decision d;
     d.pic = pic;
-    return d;
-  };
-  auto apply_of = [](uint16_t pic) {
-    Decision d;
-    d.apply = true;
-    d.apply_pic = pic;
     return d;
   };
   const Decision reset = reset_record();
