@@ -205,29 +205,6 @@ formal-declink-leave-other formal-declink-leave-self: formal-declink-leave-%:
 	  { sby -f --prefix $(BUILD)/formal/declink_leave $(DECLINK_LEAVE) bmc_$* cover_$* && \
 	  python3 formal/declink/leave_verdict.py $(DECLINK_LEAVE) $(BUILD)/formal/declink_leave bmc_$* cover_$*; })
 
-# The checks of the leave harness also run in the simulator, on both wirings
-# with random stimulus for a number of seeds.
-DECLINK_SIM_SV := rtl/memc_pkg.sv rtl/memc_fifo.sv rtl/memc_dec_link.sv formal/declink/memc_dec_link_leave_check.sv \
-  formal/declink/memc_dec_link_leave.sv formal/declink/tb_memc_dec_link_leave.sv
-DECLINK_SIM_SEEDS := 1 2 3 4 5 6 7 8
-.PHONY: formal-declink-sim
-formal-declink-sim:
-	@mkdir -p $(BUILD)/formal/declink_sim
-	@failed=""; \
-	for seed in $(DECLINK_SIM_SEEDS); do \
-	  log=$(BUILD)/formal/declink_sim/s$$seed.log; \
-	  if ! timeout 300 $(SIM_SV) $(SIM_THREADS) $(DECLINK_SIM_SV) $(SIM_TOP) tb_memc_dec_link_leave \
-	      $(SIM_SEED) $$seed +seed=$$seed +cycles=100000 >$$log 2>&1 || ! grep -qx "RESULT: PASS" $$log; then \
-	    failed="$$failed $$seed"; \
-	  fi; \
-	  grep "^METRIC:" $$log | sed "s/^METRIC:/METRIC: formal-declink-sim seed $$seed/"; \
-	done; \
-	if [ -z "$$failed" ]; then \
-	  echo "PASS: formal-declink-sim"; \
-	else \
-	  echo "FAIL: formal-declink-sim (seeds$$failed, logs $(BUILD)/formal/declink_sim)"; exit 1; \
-	fi
-
 # seed_sims NAME,SOURCES,TOP,EXTRA
 # One run of the simulator for each seed of DECLINK_SIM_SEEDS, with random
 # start state in the module EXTRA names. A seed fails on an error, an exit
@@ -250,6 +227,15 @@ define seed_sims
 	  echo "FAIL: $(1) (seeds$$failed, logs $(BUILD)/formal/$(1))"; exit 1; \
 	fi
 endef
+
+# The checks of the leave harness also run in the simulator, on both wirings
+# with random stimulus for a number of seeds.
+DECLINK_SIM_SV := rtl/memc_pkg.sv rtl/memc_fifo.sv rtl/memc_dec_link.sv formal/declink/memc_dec_link_leave_check.sv \
+  formal/declink/memc_dec_link_leave.sv formal/declink/tb_memc_dec_link_leave.sv
+DECLINK_SIM_SEEDS := 1 2 3 4 5 6 7 8
+.PHONY: formal-declink-sim
+formal-declink-sim:
+	$(call seed_sims,formal-declink-sim,$(DECLINK_SIM_SV),tb_memc_dec_link_leave,)
 
 # The checks of the stripe harness and their invariants run in the simulator
 # as well, on a standalone endpoint and on a leading and a following one in
