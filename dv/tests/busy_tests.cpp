@@ -33,8 +33,6 @@ int sign_extend(uint32_t value, unsigned bits) {
   return int32_t(value << (32 - bits)) >> (32 - bits);
 }
 
-uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
 }  // namespace
 
 // BUSY BITS AND PASS RESULTS
@@ -60,10 +58,7 @@ MEMC_TEST(busy_results, 3060) {
     s.vec_const = false;
     s.nr_enable = nr;
     if (nr) {
-      memc::Ring& raw = s.rings[memc::RingRaw];
-      raw.base = 0x140000000ull;
-      raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
-      raw.count = 4;
+      place_raw_ring(s, 0x140000000ull, 4);
     }
     check(dut.commit(s) == 0, "%s: settings refused", run);
 

@@ -19,8 +19,6 @@ unsigned option_number(Bench& bench, const char* name, unsigned fallback) {
   return unsigned(std::stoul(bench.option(name, std::to_string(fallback))));
 }
 
-uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
 // SETTINGS
 // Estimated vectors with the median on inconsistent blocks, and noise reduction, so every
 // source picture also takes a processing pass. Eight buffers in every ring, so picture n of a
@@ -32,10 +30,7 @@ memc::Settings bandwidth_settings(unsigned width, unsigned height) {
   s.nr_enable = true;
   s.median_threshold = 2;
   s.median_slope = 16;
-  memc::Ring& raw = s.rings[memc::RingRaw];
-  raw.base = base + 0x40000000;
-  raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
-  raw.count = 8;
+  place_raw_ring(s, base + 0x40000000, 8);
   s.rings[memc::RingDec].count = 8;
   s.rings[memc::RingEro].count = 8;
   s.rings[memc::RingProc].count = 8;

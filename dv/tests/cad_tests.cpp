@@ -22,8 +22,6 @@ constexpr unsigned kWriteProc = 3, kReadCurrent = 8;
 // after the record leaves on link_stats_o.
 constexpr unsigned kRecordWait = 120;
 
-uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
 // SETTINGS
 // Eight buffers in every ring, which covers the minimum counts grown by the output delay
 memc::Settings cad_settings(unsigned width, unsigned height, bool interlaced, bool me,
@@ -34,10 +32,7 @@ memc::Settings cad_settings(unsigned width, unsigned height, bool interlaced, bo
   s.interlaced = interlaced;
   s.vec_const = !me;
   if (interlaced) {
-    memc::Ring& raw = s.rings[memc::RingRaw];
-    raw.base = base + 0x40000000;
-    raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
-    raw.count = 8;
+    place_raw_ring(s, base + 0x40000000, 8);
   }
   s.rings[memc::RingDec].count = 8;
   s.rings[memc::RingProc].count = 8;

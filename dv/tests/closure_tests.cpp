@@ -125,10 +125,7 @@ static void late_decisions(Bench& bench, bool nr) {
   base.vec_const = false;
   if (nr) {
     base.nr_enable = true;
-    memc::Ring& raw = base.rings[memc::RingRaw];
-    raw.base = 0x140000000ull;
-    raw.stride = uint32_t((memc::ring_buffer_bytes(base, memc::RingRaw) + 4095) & ~uint64_t(4095));
-    raw.count = 6;
+    place_raw_ring(base, 0x140000000ull, 6);
   }
   for (int i = 0; i < 4; ++i) {
     s[i] = stripe_settings(base, layout, i);

@@ -13,6 +13,17 @@
 
 namespace tb {
 
+// Ring buffers start on a page
+inline uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
+
+// Raw ring of count buffers at base, for fields and noise reduction
+inline void place_raw_ring(memc::Settings& s, uint64_t base, unsigned count) {
+  memc::Ring& raw = s.rings[memc::RingRaw];
+  raw.base = base;
+  raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
+  raw.count = count;
+}
+
 struct Phase {
   unsigned a, alpha;
 };

@@ -75,10 +75,7 @@ memc::Settings film_output_settings(unsigned width, unsigned height, unsigned ra
   const uint64_t base = 0x100000000ull;
   memc::Settings s = settings(width, height, 60, rate_out, base);
   s.interlaced = true;
-  memc::Ring& raw = s.rings[memc::RingRaw];
-  raw.base = base + 0x40000000;
-  raw.stride = uint32_t((memc::ring_buffer_bytes(s, memc::RingRaw) + 4095) & ~uint64_t(4095));
-  raw.count = 8;
+  place_raw_ring(s, base + 0x40000000, 8);
   s.rings[memc::RingDec].count = 8;
   s.rings[memc::RingProc].count = 8;
   s.cad.film_32 = true;

@@ -90,10 +90,7 @@ memc::Settings field_film_settings(unsigned width, unsigned height, bool estimat
                                : settings(width, height, 60, rate_out, base);
   s.interlaced = true;
   s.vec_const = !estimated;
-  memc::Ring& raw = s.rings[memc::RingRaw];
-  raw.base = base + 0x40000000;
-  raw.stride = uint32_t((memc::ring_buffer_bytes(s, memc::RingRaw) + 4095) & ~uint64_t(4095));
-  raw.count = 8;
+  place_raw_ring(s, base + 0x40000000, 8);
   s.rings[memc::RingDec].count = 8;
   s.rings[memc::RingProc].count = 8;
   if (estimated) s.rings[memc::RingEro].count = 8;

@@ -10,8 +10,6 @@ using namespace tb::pulldown;
 
 namespace {
 
-uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
 struct HoldRun {
   const char* name;
   const char* options;  // of pulldown.py
@@ -74,10 +72,7 @@ MEMC_TEST(film_hold, 6170) {
     s.rings[memc::RingDec].count = 8;
     s.rings[memc::RingProc].count = 8;
     if (run.fields || run.nr) {
-      memc::Ring& raw = s.rings[memc::RingRaw];
-      raw.base = base + 0x40000000;
-      raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
-      raw.count = 8;
+      place_raw_ring(s, base + 0x40000000, 8);
     }
     check(dut.commit(s) == 0, "%s: settings refused", run.name);
     for (const ClipPicture& picture : clip.pictures) dut.send(picture.image, picture.bottom);
@@ -166,10 +161,7 @@ MEMC_TEST(film_seq_end, 6171) {
     s.cad.lock_periods = 1;
     s.rings[memc::RingDec].count = run.fields ? 8 : 6;
     if (run.fields) {
-      memc::Ring& raw = s.rings[memc::RingRaw];
-      raw.base = base + 0x40000000;
-      raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
-      raw.count = 8;
+      place_raw_ring(s, base + 0x40000000, 8);
     }
 
     unsigned sent = 0, film = 0, sequences = 0;

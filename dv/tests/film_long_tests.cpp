@@ -16,8 +16,6 @@ namespace {
 
 constexpr unsigned kWriteProc = 3;
 
-uint32_t page_round(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
 // CLIPS
 // The first lines of every picture. Pull-down works line by line, so the cut clip is the
 // pull-down of the film frames cut to the same lines.
@@ -182,10 +180,7 @@ void start_run(Bench& bench, Instance& dut) {
 
 // Raw ring of its own 1 GB above base, and as many D buffers as raw ones
 void size_rings(memc::Settings& s, uint64_t base, unsigned count, unsigned proc_count) {
-  memc::Ring& raw = s.rings[memc::RingRaw];
-  raw.base = base + 0x40000000;
-  raw.stride = page_round(memc::ring_buffer_bytes(s, memc::RingRaw));
-  raw.count = count;
+  place_raw_ring(s, base + 0x40000000, count);
   s.rings[memc::RingDec].count = count;
   s.rings[memc::RingProc].count = proc_count;
 }

@@ -19,8 +19,6 @@ namespace {
 
 constexpr unsigned kWriteCapture = 0, kWriteProc = 3;
 
-uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
 // SETTINGS
 // Eight buffers in every ring, enough for the minimum counts grown by the output delay
 memc::Settings film_settings(unsigned width, unsigned height, bool fields, unsigned rate_in,
@@ -30,10 +28,7 @@ memc::Settings film_settings(unsigned width, unsigned height, bool fields, unsig
                                : settings(width, height, rate_in, rate_out, base);
   s.interlaced = fields;
   s.vec_const = !estimated;
-  memc::Ring& raw = s.rings[memc::RingRaw];
-  raw.base = base + 0x40000000;
-  raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
-  raw.count = 8;
+  place_raw_ring(s, base + 0x40000000, 8);
   s.rings[memc::RingDec].count = 8;
   s.rings[memc::RingProc].count = 8;
   if (estimated) s.rings[memc::RingEro].count = 8;

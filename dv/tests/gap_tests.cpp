@@ -15,8 +15,6 @@ constexpr uint32_t kReadPost = 1u << 7, kReadCurrent = 1u << 8;
 constexpr unsigned kWriteVec = 1, kWriteEro = 2, kWriteProc = 3;
 constexpr uint32_t kChainBusy = reg::kStatusMeBusy | reg::kStatusProcBusy;
 
-uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
 // SETTINGS
 // Strides fit the largest picture of these tests, so that a change of size, format, noise
 // reduction or ME_ENABLE leaves every ring register as it was.

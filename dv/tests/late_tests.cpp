@@ -34,10 +34,7 @@ void late_constant(Bench& bench, bool nr) {
   base.vec_y = -3;
   if (nr) {
     base.nr_enable = true;
-    memc::Ring& raw = base.rings[memc::RingRaw];
-    raw.base = 0x140000000ull;
-    raw.stride = uint32_t((memc::ring_buffer_bytes(base, memc::RingRaw) + 4095) & ~uint64_t(4095));
-    raw.count = 6;
+    place_raw_ring(base, 0x140000000ull, 6);
     // The start of the early cut picture in the leader must not wait for a D buffer: one it
     // gives back moves the R ring on, which the model cannot follow
     base.rings[memc::RingDec].count = 6;

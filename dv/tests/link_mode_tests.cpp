@@ -10,11 +10,6 @@
 
 using namespace tb;
 
-namespace {
-
-uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
-}  // namespace
 
 // LEAVING STRIPE MODE, FOLLOWER
 // The instance is first in the chain, behind a leader whose decisions come 1,500 to 4,000
@@ -135,10 +130,7 @@ void leave_as_leader(Bench& bench, bool fields) {
   memc::Settings s = settings(width, height, 60, 120, base);
   s.interlaced = fields;
   if (fields) {
-    memc::Ring& raw = s.rings[memc::RingRaw];
-    raw.base = base + 0x40000000;
-    raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
-    raw.count = 8;
+    place_raw_ring(s, base + 0x40000000, 8);
   }
   s.rings[memc::RingDec].count = 8;
   s.rings[memc::RingProc].count = 8;
@@ -399,10 +391,7 @@ void restart_case(Bench& bench, bool behind, unsigned index) {
   s.vec_const = !c.me;
   const bool pass = c.interlaced || c.nr;
   if (pass) {
-    memc::Ring& raw = s.rings[memc::RingRaw];
-    raw.base = base + 0x40000000;
-    raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
-    raw.count = 4 + c.extra[memc::RingRaw];
+    place_raw_ring(s, base + 0x40000000, 4 + c.extra[memc::RingRaw]);
   }
   s.rings[memc::RingDec].count = 4 + c.extra[memc::RingDec];
   s.rings[memc::RingProc].count = (pass ? 3 : 4) + c.extra[memc::RingProc];

@@ -16,8 +16,6 @@ using namespace tb;
 // from the link as the instance does.
 namespace {
 
-uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
 void late_pass(Bench& bench, unsigned hold) {
   const unsigned width = 64, height = 16, cut_at = 14, last = 18;
   const uint64_t base = 0x100000000ull;
@@ -32,10 +30,7 @@ void late_pass(Bench& bench, unsigned hold) {
   // A motion detector with no slope keeps K at GAIN on the new scene as well, so a pass of
   // the cut picture that read P(13) would not pass its input unchanged
   s.proc.nr_slope = 0;
-  memc::Ring& raw = s.rings[memc::RingRaw];
-  raw.base = base + 0x40000000;
-  raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
-  raw.count = 8;
+  place_raw_ring(s, base + 0x40000000, 8);
   s.rings[memc::RingDec].count = 8;
   s.rings[memc::RingProc].count = 8;
   s.stripe_mode = s.chain_first = true;

@@ -19,8 +19,6 @@ constexpr uint32_t kDeintCtrlReset = 0x10, kNrCtrlReset = 0x00600810;
 constexpr unsigned kReadCurrent = 8, kReadPrevious = 10, kReadVectors = 11;
 constexpr unsigned kWriteProc = 3;
 
-uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
 // Eight R, D and P buffers, which also covers the larger minimum counts of the output delay
 memc::Settings proc_settings(unsigned width, unsigned height, bool interlaced, bool nr, bool me,
                              unsigned rate_in, unsigned rate_out,
@@ -30,10 +28,7 @@ memc::Settings proc_settings(unsigned width, unsigned height, bool interlaced, b
   s.interlaced = interlaced;
   s.nr_enable = nr;
   s.vec_const = !me;
-  memc::Ring& raw = s.rings[memc::RingRaw];
-  raw.base = base + 0x40000000;
-  raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
-  raw.count = 8;
+  place_raw_ring(s, base + 0x40000000, 8);
   s.rings[memc::RingDec].count = 8;
   s.rings[memc::RingProc].count = 8;
   return s;

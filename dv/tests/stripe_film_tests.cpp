@@ -15,8 +15,6 @@ using namespace tb::pulldown;
 
 namespace {
 
-uint32_t round_page(uint64_t bytes) { return uint32_t((bytes + 4095) & ~uint64_t(4095)); }
-
 // Field input with film detection on: R, D and P rings of eight
 memc::Settings field_settings(unsigned width, unsigned height, unsigned rate_in,
                               unsigned rate_out) {
@@ -24,10 +22,7 @@ memc::Settings field_settings(unsigned width, unsigned height, unsigned rate_in,
   memc::Settings s = settings(width, height, rate_in, rate_out, base);
   s.interlaced = true;
   s.vec_const = true;
-  memc::Ring& raw = s.rings[memc::RingRaw];
-  raw.base = base + 0x40000000;
-  raw.stride = round_page(memc::ring_buffer_bytes(s, memc::RingRaw));
-  raw.count = 8;
+  place_raw_ring(s, base + 0x40000000, 8);
   s.rings[memc::RingDec].count = 8;
   s.rings[memc::RingProc].count = 8;
   s.cad.lock_periods = 1;
