@@ -254,20 +254,26 @@ const char* again_name(Again again) {
   return "";
 }
 
-void follower_twice(Bench& bench, const std::string& what, Rng& rng, int reset, Again again,
-                    const std::vector<int>& early) {
-  LeaveChain chain(bench, what, rng);
-  chain.link_rule = true;
-  chain.start();
-  chain.commit_leave();
-  // An early instance behind the held one starts no picture more than four past its last
-  // upstream record
+// Holds the instance to be reset k pictures past n, at least six when an early
+// instance behind it can start no more than four past its last upstream record,
+// and gives the first picture it has not started
+uint16_t hold_reset(Bench& bench, LeaveChain& chain, Rng& rng, int reset, const std::vector<int>& early) {
   const bool behind_held = std::any_of(early.begin(), early.end(), [&](int i) { return i > reset; });
   const unsigned k = behind_held ? 6 + rng.below(2) : 3 + rng.below(5);
   chain.hold(k, reset, early);
   const uint16_t g = uint16_t(chain.n + k);
   chain.wait_sources();
   bench.run(rng.below(300));
+  return g;
+}
+
+void follower_twice(Bench& bench, const std::string& what, Rng& rng, int reset, Again again,
+                    const std::vector<int>& early) {
+  LeaveChain chain(bench, what, rng);
+  chain.link_rule = true;
+  chain.start();
+  chain.commit_leave();
+  const uint16_t g = hold_reset(bench, chain, rng, reset, early);
 
   // First reset, one picture
   const LinkMonitor::Mark before_reset = chain.link.mark();
@@ -371,12 +377,7 @@ void follower_across(Bench& bench, const std::string& what, Rng& rng, int reset,
   chain.through(chain.t_n);
   chain.before_n = chain.link.mark();
   chain.commit_leave();
-  const bool behind_held = std::any_of(early.begin(), early.end(), [&](int i) { return i > reset; });
-  const unsigned k = behind_held ? 6 + rng.below(2) : 3 + rng.below(5);
-  chain.hold(k, reset, early);
-  const uint16_t g = uint16_t(chain.n + k);
-  chain.wait_sources();
-  bench.run(rng.below(300));
+  const uint16_t g = hold_reset(bench, chain, rng, reset, early);
 
   // Second reset
   const LinkMonitor::Mark before_reset = chain.link.mark();
