@@ -276,8 +276,9 @@ formal-unbounded:
 	  python3 formal/declink/leave_verdict.py $(DECLINK_LEAVE) $(BUILD)/formal/declink_leave prove_other prove_self; })
 
 # SYNTHESIS AND LAYOUT
-# Not run in CI. Each needs FLOW_HOME. synth and pnr take the whole converter
-# with the settings of syn/units/memc_top.mk, as pnr-unit UNIT=memc_top does.
+# Not run in CI. Each needs FLOW_HOME. synth takes the whole converter at full
+# size with the settings of syn/units/memc_top.mk. pnr lays it out unit by
+# unit (SIGN-OFF LAYOUT, below).
 TOP_CONFIG := syn/units/memc_top.mk
 synth:
 	@if $(SYNTH) $(TOP_CONFIG) $(BUILD)/syn/memc_top; then echo "PASS: synth"; else echo "FAIL: synth"; exit 1; fi
@@ -293,22 +294,15 @@ synth-unit:
 timing-unit: synth-unit
 	@if $(TIMING) $(UNIT) $(BUILD)/syn/$(UNIT_RUN); then echo "PASS: timing-$(UNIT_RUN)"; else echo "FAIL: timing-$(UNIT_RUN)"; exit 1; fi
 
-pnr: synth
-	@if $(PNR) $(TOP_CONFIG) $(BUILD)/pnr/memc_top $(BUILD)/syn/memc_top/results/asap7/memc_top/base/1_2_yosys.v; then \
-	  echo "PASS: pnr"; else echo "FAIL: pnr"; exit 1; fi
-
-# Floorplan to GDS of one unit at both corners, for example UNIT=memc_regs
+# Floorplan to GDS of one unit at both corners, for example UNIT=memc_regs.
+# Every layout is checked against the clock of the requirements, 320 MHz, at
+# the slow and the fast corner.
+export PNR_CLOCK_PERIOD := 3125
+export PNR_CORNERS := WC BC
 pnr-unit: synth-unit
 	@if $(PNR) syn/units/$(UNIT).mk $(BUILD)/pnr/$(UNIT_RUN) \
 	    $(BUILD)/syn/$(UNIT_RUN)/results/asap7/$(UNIT)/base/1_2_yosys.v; then \
 	  echo "PASS: pnr-$(UNIT_RUN)"; else echo "FAIL: pnr-$(UNIT_RUN)"; exit 1; fi
-
-# Layout tables of doc/timing.rst from the flow's reports of these units
-LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_dec_link memc_gmf memc_vpost \
-  memc_in_writer memc_seq memc_me memc_tile_cache_small memc_tile_cache_sets16 memc_tile_cache memc_proc_sets8
-layout-report:
-	@if python3 scripts/layout_table.py doc/timing.rst $(BUILD)/pnr $(LAYOUT_UNITS); then \
-	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi
 
 # Routed netlist of one unit against its RTL, after make pnr-unit. The check
 # of a unit named in EQUIV_X_UNITS lets every x value of its RTL take any
@@ -318,6 +312,74 @@ equiv-unit:
 	@if EQUIV_GOLDEN_X=$(if $(filter $(UNIT_RUN),$(EQUIV_X_UNITS)),dont_care,free) \
 	    $(EQUIV) syn/units/$(UNIT).mk $(BUILD)/syn/$(UNIT_RUN) $(BUILD)/pnr/$(UNIT_RUN) $(BUILD)/equiv/$(UNIT_RUN); then \
 	  echo "PASS: equiv-$(UNIT_RUN)"; else echo "FAIL: equiv-$(UNIT_RUN)"; exit 1; fi
+
+# SIGN-OFF LAYOUT
+# The sign-off units are the instances directly under memc_top. The
+# up-converter and the processing pass are laid out with 8 sets in each
+# cache, and the tile cache alone at full size. Each run is synthesized, laid
+# out and checked for equivalence in folders of its own, as the unit targets
+# above do. Runs go longest first, PNR_JOBS at a time with NUM_CORES each (2
+# unless given), and a failed run does not stop the others.
+PNR_UNITS ?= memc_upconv_sets8 memc_tile_cache memc_proc_sets8 memc_in_writer memc_me memc_seq \
+  memc_vpost memc_gmf memc_cadence memc_axi_wr memc_axi_rd memc_regs memc_fbm memc_dec_link
+PNR_JOBS ?= 4
+PNR_CORES := $(or $(NUM_CORES),2)
+PNR_LOGS := $(BUILD)/signoff
+
+# A run named <unit>_sets8 is <unit> with these top parameters, and such a run
+# without them fails. They replace those of the unit's settings, so the
+# up-converter names its read clients again.
+PNR_PARAMS_memc_proc_sets8 := Sets 8
+PNR_PARAMS_memc_upconv_sets8 := Sets 8 ReadClients 4
+pnr_unit = $(patsubst %_sets8,%,$(1))
+
+pnr:
+	@rm -rf $(PNR_LOGS) && mkdir -p $(PNR_LOGS)
+	@echo "Layout of $(words $(PNR_UNITS)) runs, $(PNR_JOBS) at a time with $(PNR_CORES) cores each"
+	+@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-run-,$(PNR_UNITS)) || true
+	@status=0; \
+	for run in $(PNR_UNITS); do \
+	  result=$$(cat $(PNR_LOGS)/$$run.result 2>/dev/null || echo "not run"); \
+	  printf '  %-24s %s\n' $$run "$$result"; \
+	  [ "$$result" = "synth PASS, pnr PASS, equiv PASS" ] || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS: pnr"; else echo "FAIL: pnr"; exit 1; fi
+
+# Three steps of one run. The layout takes the netlist of the first step
+# (make's -o), and a step after a failed one is not run and fails.
+pnr-run-%:
+	@result=; failed=; \
+	if [ "$(call pnr_unit,$*)" != "$*" ] && [ -z "$(PNR_PARAMS_$*)" ]; then \
+	  echo "FAIL: synth-$* (no top parameters for this size)"; result="synth FAIL"; failed=synth; \
+	fi; \
+	for step in synth pnr equiv; do \
+	  case "$$result" in *"$$step "*) continue;; esac; \
+	  log=$(PNR_LOGS)/$*.$$step.log; \
+	  if [ -n "$$failed" ]; then \
+	    echo "FAIL: $$step-$* (not run, $$failed failed)"; result="$$result$${result:+, }$$step not run"; continue; \
+	  fi; \
+	  start=$$(date +%s); kept=; \
+	  [ $$step = pnr ] && kept="-o synth-unit"; \
+	  if $(MAKE) --no-print-directory $$step-unit $$kept UNIT=$(call pnr_unit,$*) \
+	      UNIT_PARAMS="$(PNR_PARAMS_$*)" UNIT_RUN=$* NUM_CORES=$(PNR_CORES) >$$log 2>&1; then \
+	    outcome=PASS; \
+	  else \
+	    outcome=FAIL; failed=$$step; \
+	  fi; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  echo "$$outcome: $$step-$* ($$((seconds / 60)) min $$((seconds % 60)) s, log $$log)"; \
+	  result="$$result$${result:+, }$$step $$outcome"; \
+	done; \
+	echo "$$result" >$(PNR_LOGS)/$*.result; \
+	[ -z "$$failed" ]
+
+# Layout tables of doc/timing.rst from the flow's reports of these units
+LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_dec_link memc_gmf memc_vpost \
+  memc_in_writer memc_seq memc_me memc_tile_cache_small memc_tile_cache_sets16 memc_tile_cache memc_proc_sets8 \
+  memc_upconv_sets8
+layout-report:
+	@if python3 scripts/layout_table.py doc/timing.rst $(BUILD)/pnr $(LAYOUT_UNITS); then \
+	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi
 
 # Gate-level simulation of the routed small tile cache with its unit testbench,
 # after make pnr-unit UNIT=memc_tile_cache UNIT_PARAMS="Ways 4 Sets 8 Lookahead 32"
