@@ -314,14 +314,15 @@ equiv-unit:
 	  echo "PASS: equiv-$(UNIT_RUN)"; else echo "FAIL: equiv-$(UNIT_RUN)"; exit 1; fi
 
 # SIGN-OFF LAYOUT
-# The sign-off units are the instances directly under memc_top. The
-# up-converter and the processing pass are laid out with 8 sets in each
-# cache, and the tile cache alone at full size. Each run is synthesized, laid
-# out and checked for equivalence in folders of its own, as the unit targets
-# above do. Runs go longest first, PNR_JOBS at a time with NUM_CORES each (2
-# unless given), and a failed run does not stop the others.
+# The sign-off units are the instances directly under memc_top, the reset
+# synchronizer among them. The up-converter and the processing pass are laid
+# out with 8 sets in each cache, and the tile cache alone at full size. Each
+# run is synthesized, laid out and checked for equivalence in folders of its
+# own, as the unit targets above do. Runs go longest first, PNR_JOBS at a time
+# with NUM_CORES each (2 unless given), and a failed run does not stop the
+# others.
 PNR_UNITS ?= memc_upconv_sets8 memc_tile_cache memc_proc_sets8 memc_in_writer memc_me memc_seq \
-  memc_vpost memc_gmf memc_cadence memc_axi_wr memc_axi_rd memc_regs memc_fbm memc_dec_link
+  memc_vpost memc_gmf memc_cadence memc_axi_wr memc_axi_rd memc_regs memc_fbm memc_dec_link memc_reset_sync
 PNR_JOBS ?= 4
 PNR_CORES := $(or $(NUM_CORES),2)
 PNR_LOGS := $(BUILD)/signoff
@@ -376,7 +377,7 @@ pnr-run-%:
 # Layout tables of doc/timing.rst from the flow's reports of these units
 LAYOUT_UNITS ?= memc_regs memc_fbm memc_axi_rd memc_axi_wr memc_cadence memc_dec_link memc_gmf memc_vpost \
   memc_in_writer memc_seq memc_me memc_tile_cache_small memc_tile_cache_sets16 memc_tile_cache memc_proc_sets8 \
-  memc_upconv_sets8
+  memc_upconv_sets8 memc_reset_sync
 layout-report:
 	@if python3 scripts/layout_table.py doc/timing.rst $(BUILD)/pnr $(LAYOUT_UNITS); then \
 	  echo "PASS: layout-report"; else echo "FAIL: layout-report"; exit 1; fi
