@@ -280,7 +280,8 @@ formal-unbounded:
 # with the settings of syn/units/memc_top.mk, as pnr-unit UNIT=memc_top does.
 TOP_CONFIG := syn/units/memc_top.mk
 synth:
-	@if $(SYNTH) $(TOP_CONFIG) $(BUILD)/syn/memc_top; then echo "PASS: synth"; else echo "FAIL: synth"; exit 1; fi
+	@if $(SYNTH) $(TOP_CONFIG) $(BUILD)/syn/memc_top && $(TIMING) memc_top $(BUILD)/syn/memc_top; then \
+	  echo "PASS: synth"; else echo "FAIL: synth"; exit 1; fi
 
 # One unit with its settings in syn/units, for example UNIT=memc_fbm. A reduced
 # size is given as UNIT_PARAMS="Sets 16", with a folder name of its own in
