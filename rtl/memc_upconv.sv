@@ -3,6 +3,7 @@ module memc_upconv
   import memc_pkg::*;
 #(
     parameter memc_cfg_t Cfg = MemcCfg,
+    parameter int unsigned Sets = Cfg.CacheSets,
     parameter int unsigned ReadClients = 2,  // 4 adds the vector and co-located readers
     parameter type cmd_t = mem_cmd_t,
     parameter type rdata_t = mem_rdata_t
@@ -254,6 +255,7 @@ module memc_upconv
     memc_tile_cache #(
         .Cfg    (Cfg),
         .Ways   (CacheWays),
+        .Sets   (Sets),
         .cmd_t  (cmd_t),
         .rdata_t(rdata_t)
     ) u_cache (
@@ -391,7 +393,6 @@ module memc_upconv
   // PICTURE STATE
   assign caches_idle  = cache_idle[0] && (cache_idle[1] || !use_next);
   assign readers_idle = !vecread_busy && !records_busy && !coloc_busy && (ctrl_count == '0);
-  assign done_valid   = drained && caches_idle && readers_idle;
   assign done.out_pic = out_pic;
   assign done.axi_err = axi_err;
 
@@ -400,8 +401,13 @@ module memc_upconv
       active       <= 1'b0;
       windows_done <= 1'b0;
       drained      <= 1'b0;
+      done_valid   <= 1'b0;
       axi_err      <= 1'b0;
     end else begin
+      // Done leaves a register, a cycle after both caches and the readers go
+      // idle, because the idle state comes from deep inside the caches.
+      done_valid <= drained && caches_idle && readers_idle && !done_valid;
+
       if (cmd_fire) begin
         active       <= 1'b1;
         windows_done <= 1'b0;
