@@ -635,6 +635,8 @@ module memc_upconv
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> active && windows_done);
   done_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid);
+  done_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> caches_idle && readers_idle);
   cache_win_t win_prev;  // unpacked elements copied for $stable
   cache_win_t win_next;
   cache_cmd_t pass_prev;
