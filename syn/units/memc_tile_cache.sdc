@@ -17,6 +17,11 @@ set_clock_latency -source 40 [get_clocks clk_far]
 set_clock_uncertainty -setup 50 [get_clocks clk_far]
 set_clock_uncertainty -hold 20 [get_clocks clk_far]
 
+# This unit's tree is several hundred ps deep, so 40 ps would make every
+# input miss hold after the tree is built. Once the tree exists,
+# syn/port_latency.tcl moves the port delays from clk_far onto clk, measured
+# from the clock pin of the register at the median of the tree.
+
 # PORT DELAYS
 # The unit sits inside a larger unit, which signs off its port paths as
 # register paths of its own, so this file only estimates the unit alone. The
