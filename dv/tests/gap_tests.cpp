@@ -637,11 +637,13 @@ MEMC_TEST(enable_held_sop, 5040) {
   ChainWatch watch(dut);
   unsigned sent = 0;
 
-  // Pictures one at a time until a start of picture has waited 3000 cycles
+  // Pictures one at a time until a start of picture has waited 3000 cycles. The output path
+  // can run ahead of a stopped m_vid, so the pictures taken before the hold depend on where
+  // the output stopped, and the limit only ends a run that never holds.
   auto send_until_held = [&] {
-    for (;;) {
-      check(sent < 12, "no start of picture held after %u pictures with the output stopped",
-            sent);
+    for (unsigned tries = 0;; ++tries) {
+      check(tries < 12, "no start of picture held after %u pictures with the output stopped",
+            tries);
       const unsigned sops = watch.sops();
       send_picture(dut, s, sent++, 91);
       unsigned waited = 0;
