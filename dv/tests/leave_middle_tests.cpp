@@ -186,9 +186,12 @@ void left_case(Bench& bench, const std::string& what, Rng& rng, int mid) {
 }  // namespace
 
 // The reset record of instance 1 swept around the restart, with instance 2 owing decisions
-// or in stripe mode. +case=N runs case N alone.
+// or in stripe mode. +case=N runs case N alone. The reset record of instance 1 leaves five
+// cycles after the wait. Where instances 2 and 3 pass the bit on at once, the restart record
+// came seven to twelve cycles after the flagged record, so only a wait of 0 puts the reset
+// record first without a slower chain.
 MEMC_CHAIN_TEST(leave_middle_restart, 9401) {
-  const unsigned waits[] = {4, 8, 12};
+  const unsigned waits[] = {0, 6, 12};
   unsigned index = 0;
   int64_t lowest = INT64_MAX, highest = INT64_MIN;
   for (bool early : {true, false})
