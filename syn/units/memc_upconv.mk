@@ -20,3 +20,12 @@ export VERILOG_TOP_PARAMS = ReadClients 4
 # repair of the clock tree step waits for that.
 export PORTS_FROM_TREE = 1
 export SKIP_CTS_REPAIR_TIMING = 1
+
+# MACRO FIELD
+# Columns of macros are spaced 8 um apart, because every signal pin of a
+# register file lies on one vertical edge and escapes through the gap beside
+# its column. The placer stacks the macros of a column without gaps whatever
+# the halo height. At 2 um it packed the 879 macros of the full-size unit into
+# dense arrays at two edges, with its own estimate of overflowing wire at
+# 3.7 m, and at 8 um it spreads the columns among the cells, at 1.5 to 2.1 m.
+export MACRO_PLACE_HALO = 8 2
