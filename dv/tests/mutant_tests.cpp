@@ -7,30 +7,39 @@
 using namespace tb;
 
 // PASS HELD FOR A LATE DECISION
-// The instance is first in a chain behind a played leader, with noise reduction and a
-// constant vector, so every picture takes a processing pass. The scene is cut at picture
-// 14, and the leader holds the chain records from 14 on until the instance has captured
-// every picture and sat quiet for a while. The pass of 14 must wait for its decision, and
-// with the cut P(14) is made as a picture without a predecessor, which passes its input
-// unchanged (Noise reducer). Every output is checked against the model, which takes the decisions
-// from the link as the instance does.
+// The instance is first in a chain behind a played leader. The scene is cut at picture 14,
+// and the leader holds the chain records from 14 on until the instance has captured every
+// picture and sat quiet for a while. Every output is checked against the model, which takes
+// the decisions from the link as the instance does.
+//
+// With noise reduction and a constant vector every picture takes a processing pass. The
+// pass of 14 must wait for its decision, and with the cut P(14) is made as a picture without
+// a predecessor, which passes its input unchanged (Noise reducer). With estimation instead,
+// the estimation of 14 must wait for its decision, whose cut clears the temporal candidates
+// and the fitted model and is carried by every eroded record of 14.
 namespace {
 
-void late_pass(Bench& bench, unsigned hold) {
+void late_pass(Bench& bench, unsigned hold, bool estimate) {
   const unsigned width = 64, height = 16, cut_at = 14, last = 18;
   const uint64_t base = 0x100000000ull;
   Instance& dut = bench.dut();
   dut.retain = 24;
 
-  memc::Settings s = settings(width, height, 60, 120, base);
-  s.vec_const = true;
-  s.vec_x = 6;
-  s.vec_y = -3;
-  s.nr_enable = true;
-  // A motion detector with no slope keeps K at GAIN on the new scene as well, so a pass of
-  // the cut picture that read P(13) would not pass its input unchanged
-  s.proc.nr_slope = 0;
-  place_raw_ring(s, base + 0x40000000, 8);
+  memc::Settings s = estimate ? me_settings(width, height, 60, 120, base)
+                              : settings(width, height, 60, 120, base);
+  if (estimate) {
+    s.vec_const = false;
+    s.rings[memc::RingEro].count = 8;
+  } else {
+    s.vec_const = true;
+    s.vec_x = 6;
+    s.vec_y = -3;
+    s.nr_enable = true;
+    // A motion detector with no slope keeps K at GAIN on the new scene as well, so a pass of
+    // the cut picture that read P(13) would not pass its input unchanged
+    s.proc.nr_slope = 0;
+    place_raw_ring(s, base + 0x40000000, 8);
+  }
   s.rings[memc::RingDec].count = 8;
   s.rings[memc::RingProc].count = 8;
   s.stripe_mode = s.chain_first = true;
@@ -84,8 +93,19 @@ void late_pass(Bench& bench, unsigned hold) {
                                      dut.model->captured() - 1, "late pass");
   check(taken == last - 7, "%u decisions sent, those of 8 to %u expected", taken, last);
   const int at = dut.model->find_picture(uint16_t(cut_at));
-  check(at >= 0 && dut.model->processed(unsigned(at)), "the model made no pass of picture %u",
-        cut_at);
+  if (estimate) {
+    check(at >= 0, "the model holds no picture %u", cut_at);
+    const std::vector<uint8_t> eroded = dut.model->eroded_bytes(unsigned(at));
+    bool flagged = !eroded.empty();
+    for (size_t byte = 7; byte < eroded.size(); byte += 8) flagged = flagged && (eroded[byte] & 0x80);
+    check(flagged, "model E of the cut picture %u does not carry the cut flag in every record",
+          cut_at);
+    check(buffers_holding(dut, s.rings[memc::RingEro], eroded) == 1, "no E buffer holds the "
+          "model's E of the cut picture %u", cut_at);
+  } else {
+    check(at >= 0 && dut.model->processed(unsigned(at)), "the model made no pass of picture %u",
+          cut_at);
+  }
   note("decision of cut picture %u sent at cycle %" PRIu64 ", %" PRIu64 " cycles after the "
        "capture went quiet, %u outputs against the model", cut_at, decision->cycle,
        decision->cycle - (released - hold), dut.sink.pictures_seen());
@@ -93,7 +113,9 @@ void late_pass(Bench& bench, unsigned hold) {
 
 }  // namespace
 
-MEMC_TEST(mutant_late_pass, 9801) { late_pass(bench, 3000); }
+MEMC_TEST(mutant_late_pass, 9801) { late_pass(bench, 3000, false); }
+
+MEMC_TEST(mutant_late_estimate, 9803) { late_pass(bench, 3000, true); }
 
 // STATISTICS OF A LATE MEASURE
 // DRAM reads answer hundreds of cycles after their request and writes at once, so the
@@ -134,4 +156,73 @@ MEMC_TEST(mutant_stats_late, 9802) {
         "have an earlier picture to sum against", with_prev, with_same, checked);
   drain_and_check(dut);
   note("%u pictures, LAST_SAD_* against the model after each", checked);
+}
+
+// APPLY WITH NO PENDING SET
+// The instance is first in a chain behind a played leader and has nothing committed since it
+// entered stripe mode. Its first record must carry the restart bit, which brings the
+// leader's start-up restart. The leader then announces an apply, and ERR_STATUS.LINK must
+// stay clear until the announced picture starts and be set from then on, with STATUS.PENDING
+// clear throughout (Restart requests and Receiving in the interface specification).
+MEMC_TEST(mutant_stray_apply, 9804) {
+  const unsigned width = 64, height = 16;
+  Instance& dut = bench.dut();
+  dut.retain = 24;
+  memc::Settings s = settings(width, height, 60, 120);
+  s.vec_x = 6;
+  s.vec_y = -3;
+  s.rings[memc::RingDec].count = 8;
+  s.rings[memc::RingProc].count = 8;
+  s.stripe_mode = s.chain_first = true;
+
+  bench.reset();
+  bring_up(dut);
+  traffic(dut, 0.9, 0.9, 60, 40);
+  TestLeader leader(bench, dut, s);
+  check(dut.commit(s) == 0, "stripe settings refused");
+
+  // Picture 0 and its flagged record, then the restart to 8
+  unsigned sent = 0;
+  dut.send(pan(width, height, sent++));
+  bench.run_until([&] { return !dut.link_records.empty(); }, "record of picture 0");
+  bool flagged = false;
+  memc::unpack_link_stats(dut.link_records[0], &flagged);
+  check(flagged, "the record of picture 0 in stripe mode carries no restart bit");
+  start_up_restart(bench, leader, "stray apply");
+
+  uint16_t number = 7;  // last picture started
+  auto send_next = [&] {
+    dut.send(pan(width, height, sent++));
+    bench.run_until([&] { return dut.source.empty(); }, "picture accepted");
+    ++number;
+    bench.run(16);
+  };
+  send_next();
+  send_next();
+
+  // Apply with nothing pending
+  check(!(read_err(dut) & reg::kErrLink), "ERR_STATUS.LINK set before the apply");
+  const uint16_t apply_at = leader.apply();
+  note("apply of picture %u sent after the start of %u", apply_at, number);
+  for (;;) {
+    send_next();
+    const bool applied = !memc::pic_before(number, apply_at);
+    const uint32_t err = read_err(dut), status = dut.read(reg::kStatus);
+    check(bool(err & reg::kErrLink) == applied, "after the start of picture %u (apply %u): "
+          "ERR_STATUS 0x%x", number, apply_at, err);
+    check(!(status & reg::kStatusPending), "after the start of picture %u (apply %u): STATUS "
+          "0x%x", number, apply_at, status);
+    if (applied) break;
+    check(uint16_t(apply_at - number) <= kApplyGap, "picture %u passed, apply %u never reached",
+          number, apply_at);
+  }
+  send_next();
+
+  bench.run_until([&] { return leader.idle(); }, "decisions of the pictures sent");
+  drain_and_check(dut);
+  const unsigned taken = check_taken(dut, leader, 0, leader.sent.size(), 0,
+                                     dut.model->captured() - 1, "stray apply");
+  check(taken == sent - 1, "%u decisions sent for the %u pictures after the restart", taken,
+        sent - 1);
+  note("%u pictures, %u outputs against the model", sent, dut.sink.pictures_seen());
 }
