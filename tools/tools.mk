@@ -13,6 +13,8 @@ SIM_TOP := --top
 SIM_COMPILE_ONLY := --lint-only
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 SIM_VERILATE := poppy verilate
+# Start of the line the simulator prints for $error and a failed assertion
+SIM_ERROR_PREFIX := ERROR:
 
 # Top-level harness of make test and make regress, see README.rst
 TEST_VERILATE := verilator
