@@ -115,7 +115,8 @@ elab-design:
 # build of a changed design takes seconds where Verilator takes minutes.
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_ROWS ?=
-MUTANT_RUN := scripts/mutants/run --build $(BUILD) --verilate '$(SIM_VERILATE)' --rows '$(MUTANT_ROWS)' $(MUTANT_TABLE)
+MUTANT_RUN := scripts/mutants/run --build $(BUILD) --verilate '$(SIM_VERILATE)' --error-prefix '$(SIM_ERROR_PREFIX)' \
+  --rows '$(MUTANT_ROWS)' $(MUTANT_TABLE)
 MUTANT_LIST := scripts/mutants/run --rows '$(MUTANT_ROWS)' $(MUTANT_TABLE) --list
 MUTANT_PROVE := scripts/mutants/prove --build $(BUILD) $(MUTANT_TABLE)
 
