@@ -11,3 +11,6 @@ GLS := $(TOOLS_DIR)/gls
 
 # Top-level harness test on a converter netlist from unknown values
 GLS_TOP := $(TOOLS_DIR)/gls-top
+
+# Synthesis of the converter for that test, with the probed modules kept whole
+GLS_SYNTH := $(TOOLS_DIR)/gls-synth
