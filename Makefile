@@ -348,8 +348,13 @@ GLS_NETLIST := $(GLS_SYNTH_DIR)/results/asap7/$(GLS_DUT)/base/1_2_yosys.v
 GLS_TOP_DIR := $(BUILD)/gls/$(GLS_DUT)_$(GLS_TEST)
 GLS_FLOPS_DIR := $(BUILD)/gls/$(GLS_DUT)_flops
 
+# The harness reads the requests and responses of the buffer manager, so its
+# module keeps the ports of the RTL in this netlist. Every other module that
+# synthesis keeps then keeps them too, and no logic crosses them.
+GLS_PROBED := memc_fbm
+
 gls-synth:
-	@if $(SYNTH) $(GLS_CONFIG) $(GLS_SYNTH_DIR); then echo "PASS: gls-synth"; else echo "FAIL: gls-synth"; exit 1; fi
+	@if $(GLS_SYNTH) $(GLS_CONFIG) $(GLS_SYNTH_DIR) $(GLS_PROBED); then echo "PASS: gls-synth"; else echo "FAIL: gls-synth"; exit 1; fi
 
 gls-top:
 	@if python3 scripts/reset_flops.py generate $(GLS_NETLIST) $(GLS_DUT) memc_gls_top.u_memc_0 $(GLS_FLOPS_DIR) \

@@ -17,7 +17,9 @@ using GlsPort = std::conditional_t<
 
 // PORTS IN PACKING ORDER
 // Bit 0 of each list is the first port. memc_gls_top.sv packs the same ports
-// in the same order, and the widths are compared when the run starts.
+// in the same order, and the widths are compared when the run starts. The
+// outputs end with the probes of the buffer manager that memc_tb_top brings
+// out.
 #define MEMC_GLS_INPUTS(X)        \
   X(clk, 1)                       \
   X(rst_n, 1)                     \
@@ -88,7 +90,22 @@ using GlsPort = std::conditional_t<
   X(link_stats_valid_o_0, 1)      \
   X(link_stats_o_0, 467)          \
   X(link_decision_valid_o_0, 1)   \
-  X(link_decision_o_0, 42)
+  X(link_decision_o_0, 42)        \
+  X(fbm_rst_n_0, 1)               \
+  X(fbm_req_valid_0, 1)           \
+  X(fbm_req_ready_0, 1)           \
+  X(fbm_req_op_0, 3)              \
+  X(fbm_req_cls_0, 3)             \
+  X(fbm_req_idx_0, 3)             \
+  X(fbm_req_reader_0, 4)          \
+  X(fbm_req_pic_0, 16)            \
+  X(fbm_req_base_0, 40)           \
+  X(fbm_req_stride_0, 32)         \
+  X(fbm_req_count_0, 4)           \
+  X(fbm_rsp_valid_0, 1)           \
+  X(fbm_rsp_ok_0, 1)              \
+  X(fbm_rsp_idx_0, 3)             \
+  X(fbm_rsp_pic_0, 16)
 
 #define MEMC_GLS_DECLARE(name, width) GlsPort<width> name{};
 

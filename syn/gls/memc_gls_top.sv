@@ -7,6 +7,8 @@
 
 module memc_gls_top;
 
+  import memc_pkg::*;
+
   // HARNESS PORTS
   logic         clk;
   logic         rst_n;
@@ -77,6 +79,13 @@ module memc_gls_top;
   logic         link_decision_valid_i_0;
   logic [ 41:0] link_decision_i_0;
 
+  logic         fbm_rst_n_0;
+  logic         fbm_req_valid_0;
+  logic         fbm_req_ready_0;
+  fbm_req_t     fbm_req;
+  logic         fbm_rsp_valid_0;
+  fbm_rsp_t     fbm_rsp;
+
   `GLS_DUT u_memc_0 (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -87,11 +96,38 @@ module memc_gls_top;
       .link_decision_i      (link_decision_i_0)
   );
 
+  // BUFFER MANAGER PROBES
+  // The harness follows the handshake of the buffer manager, as memc_tb_top
+  // brings it out. In the netlist of memc_gls_small its module is kept whole
+  // under the flattened name of the instance.
+`ifdef GLS_FULL_SIZE
+  assign fbm_rst_n_0     = u_memc_0.u_fbm.rst_n;
+  assign fbm_req_valid_0 = u_memc_0.u_fbm.req_valid;
+  assign fbm_req_ready_0 = u_memc_0.u_fbm.req_ready;
+  assign fbm_req         = u_memc_0.u_fbm.req;
+  assign fbm_rsp_valid_0 = u_memc_0.u_fbm.rsp_valid;
+  assign fbm_rsp         = u_memc_0.u_fbm.rsp;
+`elsif GLS_NETLIST
+  assign fbm_rst_n_0     = u_memc_0.\u_top.u_fbm .rst_n;
+  assign fbm_req_valid_0 = u_memc_0.\u_top.u_fbm .req_valid;
+  assign fbm_req_ready_0 = u_memc_0.\u_top.u_fbm .req_ready;
+  assign fbm_req         = u_memc_0.\u_top.u_fbm .req;
+  assign fbm_rsp_valid_0 = u_memc_0.\u_top.u_fbm .rsp_valid;
+  assign fbm_rsp         = u_memc_0.\u_top.u_fbm .rsp;
+`else
+  assign fbm_rst_n_0     = u_memc_0.u_top.u_fbm.rst_n;
+  assign fbm_req_valid_0 = u_memc_0.u_top.u_fbm.req_valid;
+  assign fbm_req_ready_0 = u_memc_0.u_top.u_fbm.req_ready;
+  assign fbm_req         = u_memc_0.u_top.u_fbm.req;
+  assign fbm_rsp_valid_0 = u_memc_0.u_top.u_fbm.rsp_valid;
+  assign fbm_rsp         = u_memc_0.u_top.u_fbm.rsp;
+`endif
+
   // PACKING
   // The order is that of MEMC_GLS_INPUTS and MEMC_GLS_OUTPUTS in
   // Vmemc_tb_top.h, last port first.
   logic [1181:0] inputs;
-  logic [1350:0] outputs;
+  logic [1479:0] outputs;
 
   assign {link_decision_i_0,
           link_decision_valid_i_0,
@@ -124,6 +160,21 @@ module memc_gls_top;
           clk} = inputs;
 
   assign outputs = {
+    fbm_rsp.pic,
+    fbm_rsp.idx,
+    fbm_rsp.ok,
+    fbm_rsp_valid_0,
+    fbm_req.ring.count,
+    fbm_req.ring.stride,
+    fbm_req.ring.base,
+    fbm_req.pic,
+    fbm_req.reader,
+    fbm_req.idx,
+    fbm_req.cls,
+    fbm_req.op,
+    fbm_req_ready_0,
+    fbm_req_valid_0,
+    fbm_rst_n_0,
     link_decision_o_0,
     link_decision_valid_o_0,
     link_stats_o_0,
@@ -254,6 +305,25 @@ module memc_gls_top;
       $error("decision record unknown on link_decision_o: %h", link_decision_o_0);
       unknown = 1;
     end
+
+    // Fields that only some requests carry are not checked here, and the
+    // harness reads an x in them as 1.
+    if ($isunknown(fbm_rst_n_0) || fbm_rst_n_0 && $isunknown(
+            {fbm_req_valid_0, fbm_req_ready_0, fbm_rsp_valid_0}
+        )) begin
+      $error("buffer manager handshake unknown: rst_n %b req %b %b rsp %b", fbm_rst_n_0,
+             fbm_req_valid_0, fbm_req_ready_0, fbm_rsp_valid_0);
+      unknown = 1;
+    end
+    if (fbm_rst_n_0 === 1'b1 && fbm_req_valid_0 === 1'b1 && fbm_req_ready_0 === 1'b1 &&
+        $isunknown({fbm_req.op, fbm_req.cls})) begin
+      $error("buffer manager request unknown: op %b class %b", fbm_req.op, fbm_req.cls);
+      unknown = 1;
+    end
+    if (fbm_rst_n_0 === 1'b1 && fbm_rsp_valid_0 === 1'b1 && $isunknown(fbm_rsp.ok)) begin
+      $error("buffer manager response unknown: ok %b", fbm_rsp.ok);
+      unknown = 1;
+    end
     data_checks++;
 
     if (unknown) unknown_cycles++;
@@ -278,7 +348,7 @@ module memc_gls_top;
   );
   import "DPI-C" function int memc_gls_inputs(output bit [1181:0] values);
   import "DPI-C" function void memc_gls_outputs(
-    input logic [1350:0] values,
+    input logic [1479:0] values,
     input int            unknown
   );
   import "DPI-C" function int memc_gls_status();
