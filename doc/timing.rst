@@ -429,9 +429,14 @@ ways and a look-ahead of 32 on its routed netlist from unknown values,
 without timing. ``make gls-top`` runs one top-level test (``coloc``) from
 unknown values on the synthesized ``memc_gls_small``, the converter with 8
 cache sets, 4 ways and a look-ahead of 32, and ``make gls-flops`` then fails
-if a flop with a reset went unknown after reset. The full-size converter is
-not run, because its synthesis needs 6.4 to 7.9 GB for 14 minutes or more.
-Neither run was repeated on the RTL and layouts above.
+if a flop with a reset went unknown after reset. The netlist of
+``memc_gls_small`` keeps the ports of every module, so that the harness can
+read the buffer manager by name. The full-size converter is not run, because
+its synthesis needs 6.4 to 7.9 GB for 14 minutes or more.
+
+``make gls-top`` and ``make gls-flops`` were last run on the RTL with the
+up-converter's registered done flag. ``make gls-cache`` was not repeated on
+the RTL and layouts above.
 
 Not covered
 -----------
