@@ -6,8 +6,9 @@ We sign it off unit by unit, as the requirements allow for a block of more
 than 40,000 cells, at the two corners of the ASAP7 platform: WC (SS, 0.63 V,
 100 C) and BC (FF, 0.77 V, 25 C). Each unit is taken from its RTL through
 synthesis, placement, clock tree and routing to GDS with one configuration
-and one SDC. A unit too large for the machine is laid out at a reduced size
-from the same files. The whole converter is not laid out flat.
+and one SDC. The up-converter and the processing pass are laid out with 8
+sets in each of their tile caches, from the same files, and the tile cache
+is laid out alone at full size. The whole converter is not laid out flat.
 
 Method
 ------
@@ -19,15 +20,29 @@ Method
   The settings are those of ``syn/config.mk`` and ``syn/units/<unit>.mk``. A
   reduced size is given as ``UNIT_PARAMS="Sets 8"`` with a folder name of its
   own in ``UNIT_RUN``.
-- ``make synth`` and ``make pnr`` take the whole converter through the same
-  steps with ``syn/units/memc_top.mk`` and its SDC, as ``make pnr-unit
-  UNIT=memc_top`` does.
-- A layout passes only if every stage finishes, the router leaves no
-  violation, the final wiring has no open net or dead end, and neither setup
-  nor hold slack is negative at either corner with extracted parasitics.
-  ``syn/final_corners.tcl`` writes the worst slack and the failing endpoints
-  of each corner into ``6_corners.rpt``, and the pass is decided from it,
-  from the router's count and from a check of the wiring of ``6_final.odb``
+- ``make pnr`` takes every sign-off unit through ``synth-unit``,
+  ``pnr-unit`` and ``equiv-unit``, each in folders of its own. The sign-off
+  units are the instances directly under ``memc_top``, the reset synchronizer
+  among them, with ``memc_upconv`` and ``memc_proc`` at 8 cache sets
+  (``memc_upconv_sets8``, ``memc_proc_sets8``) and ``memc_tile_cache`` alone
+  at full size. Four runs go at a time with two cores each (``PNR_JOBS``,
+  ``NUM_CORES``), longest first. A failed run does not stop the others, and
+  the target fails if any step failed. It prints a line per run and step and
+  keeps their logs in ``build/signoff``.
+- ``make synth`` synthesizes the whole converter at full size with
+  ``syn/units/memc_top.mk`` and times its netlist before placement (Before
+  layout, below). The flat ``memc_top`` can still be laid out with ``make
+  pnr-unit UNIT=memc_top``, which does not pass (Misses).
+- A layout passes only if every stage finishes with extracted parasitics, the
+  router leaves no violation, the final wiring has no open net or dead end,
+  and neither setup nor hold slack is negative at WC or BC. Every clock must
+  have a period of 3125 ps, and every port but the clock must have a minimum
+  and a maximum delay as the router applied them. ``syn/final_corners.tcl``
+  writes the worst slack and the failing endpoints of each corner into
+  ``6_corners.rpt`` and the clocks and port delays into
+  ``6_constraints.rpt``, and the pass is decided from these, from the
+  router's count and from a check of the wiring of ``6_final.odb``. A
+  missing report or a line that does not parse fails the layout
   (``tools/README.rst``). The same script writes the worst setup and hold
   slack of every port at each corner into ``6_ports.rpt``, a bus counted as
   one port.
@@ -149,8 +164,9 @@ Port latency
   latency. A neighbour on the same tree launches and captures at its own
   leaf latency (65 to 84 ps at BC in the small units), while a port timed
   against the ideal clock would launch at 0 ps and need hold buffers on
-  every input. In ``memc_upconv``, ``memc_proc``, ``memc_me``, ``memc_vpost``,
-  ``memc_seq``, ``memc_in_writer`` and ``memc_top`` the tree is several
+  every input. In ``memc_upconv``, ``memc_proc``, ``memc_tile_cache``,
+  ``memc_me``, ``memc_vpost``, ``memc_seq``, ``memc_in_writer`` and
+  ``memc_top`` the tree is several
   hundred ps deep. There 40 ps made every input miss hold after the tree (by
   up to 858 ps in ``memc_upconv``), and it charged the depth of the tree to
   the share of every output (the post-processor, the sequencer and the input
@@ -202,6 +218,12 @@ Other settings that differ between units:
 - ``memc_proc`` gives every macro a halo of 4 um instead of 2 um and fills
   its core to 30 %, because global routing found 2,193 nets to cross a
   channel of 1,792 tracks between four data macros of one cache.
+- ``memc_upconv`` gives every macro a halo 8 um wide and 2 um high. Every
+  signal pin of a register file lies on one vertical edge and escapes through
+  the gap beside its column, and the macro placer stacks a column without gaps
+  whatever the halo height. At 2 um it packed the 879 macros of the full-size
+  unit into dense arrays at two edges of the die. The 8-set layout of
+  ``make pnr`` takes the same setting.
 - ``memc_in_writer`` is placed at a density of 0.50 instead of 0.60. At
   0.60 its statistics and protocol logic left 862 router violations in one
   spot.
@@ -345,63 +367,58 @@ above, from the same RTL.
 Misses
 ------
 
-Up-converter
-  ``memc_upconv`` at full size (450,844 instances and 879 macros at
-  floorplan) was laid out with the port budgets above (``make pnr-unit
-  UNIT=memc_upconv``, two cores). Placement, the clock tree and global
-  routing took 24 minutes, global routing at a peak of 8.1 GB. The ports are
-  timed against a register at 917 ps at WC and 537 ps at BC, within sinks of
-  625 to 968 ps. After the repair that follows global routing, hold is met
-  to the 20 ps target with 8,476 buffers, and setup misses by 44 ps at WC on
-  one output, ``done_valid``. That port is the AND of registered flags and
-  of the idle state of both tile caches, taken from the count of their
-  descriptor FIFOs, so it does not leave a register as the budget of an
-  output to another unit assumes. Detailed routing was stopped after 43
-  minutes, with 10,085 violations still open in iteration 5 and a peak of
-  14.9 GB, more than the shared machine could spare. The best stage of the
-  up-converter is therefore global routing, with that setup miss, and it has
-  no routed netlist to check for equivalence. A second attempt did not fit in
-  the time.
+Up-converter at full size
+  ``memc_upconv`` at full size (879 macros, 823,363 instances after the
+  hold repair) was laid out from the RTL with the registered ``done_valid``
+  and the 8 um macro halo (``make pnr-unit UNIT=memc_upconv``, three cores).
+  Global routing, its best stage, met setup by 55.6 ps and hold by 13.2 ps
+  at WC with global-route parasitics, after 8,494 hold buffers, and left
+  39,415 tracks of overflow on 23,664 edges. Detailed routing went from
+  82,082 violations in its first pass through 28,855, 16,872, 14,066 and
+  11,149 to 4,311, when it stopped with nets unrouted after 57 minutes. The
+  flow took 1 h 38 min at a peak of 15.5 GB. The violations lie at the wires
+  over the macros, worst over one data bank of the first cache. The macros
+  block M1 to M4 and their columns leave no horizontal channel, so a wire
+  across the macro field has only M6. It has no routed netlist to check for
+  equivalence. Routing on M8 and M9, a placement of the macros in rows with
+  channels between them, and fewer pins per cache bank were not tried.
+  ``memc_upconv_sets8`` stands as its reduced size in ``make pnr``, and the
+  full-size tile cache is laid out alone.
 
 Processing pass at full size
   ``memc_proc`` at full size (three caches of 128 sets, 475,838 cells and 789
-  macros at floorplan) was not laid out with the port budgets above, because
-  no attempt has yet finished detailed routing and no time was left after the
-  up-converter. Its last attempt, with a third of the period on every port, a
-  4 um macro halo and 30 % utilization, reached global routing (54 minutes at
-  a peak of 8.8 GB). There the incremental routes around the congestion beside
-  the macros of ``g_cache[0]`` left hold at -75 ps at BC on the fill write
-  data into one of its data macros, and detailed routing did not finish.
-  ``memc_proc_sets8`` stands as its reduced size. The hold loss on the macro
-  write data is the one that led ``memc_me`` to a 50 ps hold target.
+  macros at floorplan) has no layout with the port budgets above. Its last
+  attempt, with a third of the period on every port, a 4 um macro halo and
+  30 % utilization, reached global routing (54 minutes at a peak of 8.8 GB).
+  There the incremental routes around the congestion beside the macros of
+  ``g_cache[0]`` left hold at -75 ps at BC on the fill write data into one of
+  its data macros, and detailed routing did not finish. It was not tried
+  again. ``memc_proc_sets8`` stands as its reduced size in ``make pnr``.
 
 Whole converter
-  ``memc_top`` was placed flat twice (``make pnr-unit UNIT=memc_top``, 1.22
-  million cells and 1,829 macros at floorplan), from the RTL before the
-  pipelined look-up, the reset synchronizer and the port budgets. The first
-  attempt was stopped in global placement for memory (7.4 GB at iteration 80
-  with less than 2 GB left on the machine). The second placed for wire length
-  alone (``GPL_TIMING_DRIVEN = 0``) and reached detailed placement, its best
-  stage, where the worst register path missed setup by 2,521 ps at WC with an
-  ideal clock. That path runs from the read pointer of the stripe link's
-  ownership FIFO (``u_capture/u_link/u_own``) to ``link_stats_o``, almost all
-  of it in buffers and wire. From global placement on the flat layout needs
-  7.4 to 8.4 GB.
+  A flat layout of ``memc_top`` from the RTL of commit ee11f20, as ``make
+  pnr-unit UNIT=memc_top`` makes it, stopped in global routing after 80
+  minutes with too much congestion at a peak of 12.7 GB.
+  Two earlier flat attempts, from older RTL, stopped in global placement for
+  memory and in detailed placement with the worst register path 2,521 ps
+  short at WC with an ideal clock, almost all of it in buffers and wire.
 
 Outputs that do not leave a register
   The budget of an output to another unit assumes a flop with at most a
   buffer after it. Three outputs have logic after the flop: ``gmf_cmd`` of
   ``memc_seq`` comes from the head of its job queue through the read
   multiplexer, ``done`` of ``memc_in_writer`` from the head of its
-  statistics FIFO, and ``done_valid`` of ``memc_upconv`` from the idle state
-  of both tile caches. The first two meet their budget in the routed units,
-  with the ports timed against the unit's own tree. The third misses it
-  (Up-converter, above).
+  statistics FIFO, and ``done_valid`` of ``memc_proc`` from the idle state of
+  its caches. All three meet their budget in the routed units, with the
+  ports timed against the unit's own tree, ``done_valid`` of
+  ``memc_proc_sets8`` by 73 ps at WC. The same output of the up-converter
+  missed setup by 44 ps at WC in its first full-size attempt and is now taken
+  from a register, one cycle after the caches and readers go idle.
 
 Hold below the repair target
   Hold is positive everywhere but lies below the 20 ps target at BC in some
   units (tables above), because detailed routing moves the short paths after
-  the last repair. The full-size tile cache keeps only 3 ps.
+  the last repair.
 
 Before layout
 -------------
@@ -418,8 +435,20 @@ started from. Every unit met the clock before and after load repair. In
 on the path from the read pointer of its job queue to ``gmf_cmd``. That
 output is timed against the unit's own clock tree after the tree is built
 (Port latency, above), and in the routed unit it is the worst setup path at
-WC, with 94 ps. The flat netlist of ``memc_top`` has
-not been timed against ``syn/units/memc_top.sdc``.
+WC, with 94 ps.
+
+``make synth`` synthesizes the full-size converter and times its flat netlist
+in the same way against ``syn/units/memc_top.sdc``, and fails on a negative
+slack. From the RTL of commit d3b8d08 the netlist has 1,260,990 cells, 241,788
+of them registers, and 1,829 macros. None of its 388,695 timed endpoints
+fails. As synthesized, the worst slack is 49.7 ps, into the write enable of a
+store macro of ``memc_in_writer`` through a net of 53 loads that synthesis
+left unbuffered. After load repair the worst slack is 429.9 ps, in the
+divider of ``memc_gmf``. The reset pins are left out, as in ``make
+timing-unit``. In the flat netlist a path between two units is a register
+path of one full period, so it is timed against one period and not against
+the port budgets. With two cores, synthesis took 6 min 44 s at a peak of
+5.2 GB and the timing 2 min 43 s at 7.7 GB.
 
 Gate-level simulation
 ---------------------
@@ -431,8 +460,8 @@ unknown values on the synthesized ``memc_gls_small``, the converter with 8
 cache sets, 4 ways and a look-ahead of 32, and ``make gls-flops`` then fails
 if a flop with a reset went unknown after reset. The netlist of
 ``memc_gls_small`` keeps the ports of every module, so that the harness can
-read the buffer manager by name. The full-size converter is not run, because
-its synthesis needs 6.4 to 7.9 GB for 14 minutes or more.
+read the buffer manager by name. The full-size converter is not run in
+``make gls-top``.
 
 ``make gls-top`` and ``make gls-flops`` were last run on the RTL with the
 up-converter's registered done flag. ``make gls-cache`` was not repeated on
@@ -443,8 +472,9 @@ Not covered
 
 - Sign-off DRC and LVS of the GDS. The violation counts are the router's.
 - A layout of the converter with the routed units as hard blocks, and with
-  it the reset synchronizer and the gates of ``memc_top`` between units,
-  which no unit contains.
+  it the two gates of ``memc_top`` between units (the OR of the three link
+  error pulses and the AND of the restart valid and ready), which no unit
+  contains. Their shares of the split budgets are not laid out.
 - ``memc_deint``, ``memc_nr``, ``memc_match``, ``memc_me_cand`` and
   ``memc_vec_mem`` alone. They are laid out inside the processing pass and
   the estimator.
