@@ -332,10 +332,10 @@ gls-cache:
 	    $(BUILD)/gls/memc_tile_cache_small "$(GLS_CONTROL)" dv/unit/common/memc_tb_pkg.sv dv/unit/cache/tb_memc_tile_cache.sv; then \
 	  echo "PASS: gls-cache"; else echo "FAIL: gls-cache"; exit 1; fi
 
-# Gate-level run of the whole converter. Synthesis of the full-size memc_top
-# was still running at 7.9 GB after 10 minutes, so the run takes
-# memc_gls_small, the converter with 8 cache sets, 4 ways and a look-ahead of
-# 32 (syn/gls/memc_gls_small.sv). GLS_DUT=memc_top takes the full size.
+# Gate-level run of the whole converter. It takes memc_gls_small, the
+# converter with 8 cache sets, 4 ways and a look-ahead of 32
+# (syn/gls/memc_gls_small.sv), which needs less memory and time than the full
+# size. GLS_DUT=memc_top takes the full size.
 # gls-top runs the top-level test GLS_TEST on its synthesized netlist from
 # unknown values, with the harness's own checks, known control outputs from
 # the first reset on and a monitor of every flop with a reset. gls-flops then

@@ -431,11 +431,11 @@ unknown values on the synthesized ``memc_gls_small``, the converter with 8
 cache sets, 4 ways and a look-ahead of 32, and ``make gls-flops`` then fails
 if a flop with a reset went unknown after reset. The netlist of
 ``memc_gls_small`` keeps the ports of every module, so that the harness can
-read the buffer manager by name. The full-size converter is not run, because
-its synthesis needs 6.4 to 7.9 GB for 14 minutes or more.
+read the buffer manager by name. ``GLS_DUT=memc_top`` runs the same three
+targets on the full-size converter.
 
-``make gls-top`` and ``make gls-flops`` were last run on the RTL with the
-up-converter's registered done flag. ``make gls-cache`` was not repeated on
+``make gls-top`` and ``make gls-flops`` were last run at both sizes on the RTL
+with the up-converter's registered done flag. ``make gls-cache`` was not repeated on
 the RTL and layouts above.
 
 Not covered
