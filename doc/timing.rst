@@ -236,10 +236,11 @@ Results
 
 Slacks are in ps and areas in um². DRC is the router's count of violations
 and Antenna the nets with an antenna fault. Wall time and peak memory are
-those of the flow alone, with two cores for each unit on a machine shared
-with other builds. A slack marked (global route) was timed with global-route
+those of the flow alone, with two cores for each unit, three units at a time
+on six cores while CI ran on the other two. A slack marked (global route) was timed with global-route
 parasitics because extraction refused the layout. Every row was made with
-``make pnr-unit UNIT=<unit>``, and the tables with ``make layout-report``.
+``make pnr``, through ``make pnr-unit UNIT=<unit>``, but for the two small
+tile caches below, and the tables with ``make layout-report``.
 Rows of a reduced size name it in the Size column and have a folder of their
 own:
 
@@ -248,12 +249,15 @@ own:
 - ``memc_tile_cache_sets16`` is the tile cache with 16 sets of 8 ways.
 - ``memc_proc_sets8`` is the processing pass with 8 sets in each of its
   three caches (``UNIT=memc_proc``).
+- ``memc_upconv_sets8`` is the up-converter with 8 sets in both of its
+  caches (``UNIT=memc_upconv``).
 
-The row of ``memc_seq`` was laid out from the RTL of commit 5bae47a, the row
-of ``memc_in_writer`` from that of commit fac57b1, alone on one core, and the
-row of ``memc_dec_link`` from that of commit f6b51c1, which is the same for
-this unit. The other rows are from the layouts of commit ab57850, and the RTL
-of those units has not changed since.
+Every row but the two small tile caches comes from one run of ``make pnr``
+(``PNR_JOBS=3``) on a fresh clone of commit 8dae0e7, which took 36 minutes.
+``memc_tile_cache_small`` and ``memc_tile_cache_sets16`` were laid out with
+``make pnr-unit`` from the RTL of commit ee11f20, which is the same for the
+tile cache, with the settings of this build, but without the check of the
+uncounted router violations and of the port delays.
 
 .. layout table begin
 
@@ -261,57 +265,60 @@ of those units has not changed since.
    :header-rows: 1
 
    "Unit", "Size", "Setup", "Hold", "Cell area", "Macro area", "Utilization", "DRC", "Antenna", "Wall time", "Peak memory"
-   "``memc_regs``", "full", "278", "39", "1,659", "0", "51 %", "0", "0", "1 min", "0.4 GB"
-   "``memc_fbm``", "full", "176", "28", "1,098", "0", "44 %", "0", "0", "1 min", "0.4 GB"
-   "``memc_axi_rd``", "full", "240", "36", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_regs``", "full", "278", "39", "1,659", "0", "51 %", "0", "0", "2 min", "0.4 GB"
+   "``memc_fbm``", "full", "176", "28", "1,098", "0", "44 %", "0", "0", "2 min", "0.4 GB"
+   "``memc_axi_rd``", "full", "240", "36", "2,333", "0", "56 %", "0", "0", "2 min", "0.4 GB"
    "``memc_axi_wr``", "full", "194", "53", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_cadence``", "full", "147", "39", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
+   "``memc_cadence``", "full", "147", "39", "1,858", "0", "48 %", "0", "0", "1 min", "0.4 GB"
    "``memc_dec_link``", "full", "125", "30", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "159", "42", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
-   "``memc_vpost``", "full", "207", "29", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
-   "``memc_in_writer``", "full", "60", "14", "13,384", "17,680", "42 %", "0", "0", "10 min", "2.0 GB"
-   "``memc_seq``", "full", "94", "29", "11,797", "0", "43 %", "0", "0", "3 min", "1.3 GB"
-   "``memc_me``", "full", "139", "77", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
-   "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "537", "64", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
-   "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "322", "57", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
-   "``memc_tile_cache``", "full", "314", "62", "36,554", "108,426", "43 %", "0", "0", "17 min", "5.5 GB"
-   "``memc_proc_sets8``", "``Sets 8``", "43", "16", "32,191", "46,348", "32 %", "0", "0", "14 min", "3.7 GB"
+   "``memc_vpost``", "full", "207", "29", "6,032", "4,775", "43 %", "0", "0", "3 min", "0.9 GB"
+   "``memc_in_writer``", "full", "60", "14", "13,384", "17,680", "42 %", "0", "0", "7 min", "2.1 GB"
+   "``memc_seq``", "full", "94", "29", "11,797", "0", "43 %", "0", "0", "5 min", "1.3 GB"
+   "``memc_me``", "full", "139", "77", "19,177", "25,281", "45 %", "0", "0", "10 min", "2.6 GB"
+   "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "899", "42", "7,349", "13,483", "42 %", "0", "0", "5 min", "1.4 GB"
+   "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "861", "41", "8,628", "14,045", "42 %", "0", "0", "7 min", "1.6 GB"
+   "``memc_tile_cache``", "full", "778", "52", "34,079", "108,426", "42 %", "0", "0", "24 min", "5.4 GB"
+   "``memc_proc_sets8``", "``Sets 8``", "43", "16", "32,191", "46,348", "32 %", "0", "0", "17 min", "3.8 GB"
+   "``memc_upconv_sets8``", "``Sets 8 ReadClients 4``", "149", "25", "26,932", "58,146", "42 %", "0", "0", "13 min", "3.9 GB"
+   "``memc_reset_sync``", "full", "421", "74", "8", "0", "56 %", "0", "0", "1 min", "0.4 GB"
 
 .. csv-table:: Layout at BC
    :header-rows: 1
 
    "Unit", "Size", "Setup", "Hold", "Cell area", "Macro area", "Utilization", "DRC", "Antenna", "Wall time", "Peak memory"
-   "``memc_regs``", "full", "450", "21", "1,659", "0", "51 %", "0", "0", "1 min", "0.4 GB"
-   "``memc_fbm``", "full", "397", "20", "1,098", "0", "44 %", "0", "0", "1 min", "0.4 GB"
-   "``memc_axi_rd``", "full", "427", "20", "2,333", "0", "56 %", "0", "0", "1 min", "0.4 GB"
+   "``memc_regs``", "full", "450", "21", "1,659", "0", "51 %", "0", "0", "2 min", "0.4 GB"
+   "``memc_fbm``", "full", "397", "20", "1,098", "0", "44 %", "0", "0", "2 min", "0.4 GB"
+   "``memc_axi_rd``", "full", "427", "20", "2,333", "0", "56 %", "0", "0", "2 min", "0.4 GB"
    "``memc_axi_wr``", "full", "398", "21", "1,823", "0", "29 %", "0", "0", "2 min", "0.4 GB"
-   "``memc_cadence``", "full", "384", "19", "1,858", "0", "48 %", "0", "0", "2 min", "0.4 GB"
+   "``memc_cadence``", "full", "384", "19", "1,858", "0", "48 %", "0", "0", "1 min", "0.4 GB"
    "``memc_dec_link``", "full", "368", "21", "610", "0", "44 %", "0", "0", "1 min", "0.4 GB"
    "``memc_gmf``", "full", "384", "20", "3,339", "0", "45 %", "0", "0", "2 min", "0.5 GB"
-   "``memc_vpost``", "full", "393", "18", "6,032", "4,775", "43 %", "0", "0", "2 min", "0.9 GB"
-   "``memc_in_writer``", "full", "336", "5", "13,384", "17,680", "42 %", "0", "0", "10 min", "2.0 GB"
-   "``memc_seq``", "full", "344", "12", "11,797", "0", "43 %", "0", "0", "3 min", "1.3 GB"
-   "``memc_me``", "full", "363", "36", "19,177", "25,281", "45 %", "0", "0", "5 min", "2.6 GB"
-   "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,067", "14", "8,092", "13,483", "44 %", "0", "0", "5 min", "1.5 GB"
-   "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "967", "14", "9,661", "14,045", "44 %", "0", "0", "5 min", "1.7 GB"
-   "``memc_tile_cache``", "full", "953", "3", "36,554", "108,426", "43 %", "0", "0", "17 min", "5.5 GB"
-   "``memc_proc_sets8``", "``Sets 8``", "314", "9", "32,191", "46,348", "32 %", "0", "0", "14 min", "3.7 GB"
+   "``memc_vpost``", "full", "393", "18", "6,032", "4,775", "43 %", "0", "0", "3 min", "0.9 GB"
+   "``memc_in_writer``", "full", "336", "5", "13,384", "17,680", "42 %", "0", "0", "7 min", "2.1 GB"
+   "``memc_seq``", "full", "344", "12", "11,797", "0", "43 %", "0", "0", "5 min", "1.3 GB"
+   "``memc_me``", "full", "363", "36", "19,177", "25,281", "45 %", "0", "0", "10 min", "2.6 GB"
+   "``memc_tile_cache_small``", "``Ways 4 Sets 8 Lookahead 32``", "1,229", "14", "7,349", "13,483", "42 %", "0", "0", "5 min", "1.4 GB"
+   "``memc_tile_cache_sets16``", "``Sets 16 Ways 8``", "1,217", "14", "8,628", "14,045", "42 %", "0", "0", "7 min", "1.6 GB"
+   "``memc_tile_cache``", "full", "1,121", "8", "34,079", "108,426", "42 %", "0", "0", "24 min", "5.4 GB"
+   "``memc_proc_sets8``", "``Sets 8``", "314", "9", "32,191", "46,348", "32 %", "0", "0", "17 min", "3.8 GB"
+   "``memc_upconv_sets8``", "``Sets 8 ReadClients 4``", "364", "11", "26,932", "58,146", "42 %", "0", "0", "13 min", "3.9 GB"
+   "``memc_reset_sync``", "full", "525", "24", "8", "0", "56 %", "0", "0", "1 min", "0.4 GB"
 
 .. layout table end
 
-Every unit in the tables routes with no violation and no antenna fault and
-meets setup and hold at both corners with extracted parasitics. The worst
-hold slack at BC lies between 3 and 36 ps, positive everywhere but below the
-repair target of 20 ps in some units (Misses, below). The reset meets its
-recovery checks at WC and its removal checks at BC (the asynchronous group of
-``6_finish.rpt`` from ``make pnr-unit``) by 1,735 ps and 33 ps or more in
-the layouts of ``memc_dec_link``, ``memc_seq`` and ``memc_in_writer``, and
-by 1,166 ps and 35 ps or more in the others.
-
-The check of the final wiring for opens came in with the layouts of
-``memc_dec_link``, ``memc_seq`` and ``memc_in_writer``, which it passed with
-no fault (``wiring.log`` of ``make pnr-unit``). The other rows are from
-earlier runs, whose wiring was not checked for opens.
+Every unit in the tables routes with no violation and no antenna fault,
+has no open in its final wiring and meets setup and hold at both corners
+with extracted parasitics. The worst setup slack is 42.7 ps in
+``memc_proc_sets8`` at WC. The worst hold slack at BC lies between 5 and
+36 ps, positive everywhere but below the repair target of 20 ps in some
+units (Misses, below). The units with macros keep 2 to 48 violations that
+the router leaves out of its count, every one of them a supply strap on M5
+crossing a blockage of ``syn/macro_pins.tcl`` (``drc.rpt`` of the run). The
+reset met its recovery checks at WC by 1,305 ps or more and its removal
+checks at BC by 26.6 ps or more in the layouts of commit ee11f20 (the
+asynchronous group of ``6_finish.rpt``), which were not read again for the
+final run.
 
 Equivalence
 -----------
@@ -346,21 +353,23 @@ above, from the same RTL.
    :header-rows: 1
 
    "Unit", "Result", "x in the RTL", "Wall time", "Peak memory"
-   "``memc_regs``", "equivalent", "free", "4 s + 1 s", "0.4 GB, 0.1 GB"
-   "``memc_fbm``", "equivalent", "free", "3 s + 1 s", "0.3 GB, 0.1 GB"
-   "``memc_axi_rd``", "equivalent", "free", "7 s + 2 s", "0.4 GB, 0.1 GB"
-   "``memc_axi_wr``", "equivalent", "free", "4 s + 1 s", "0.4 GB, 0.1 GB"
-   "``memc_cadence``", "equivalent", "free", "17 s + 3 s", "0.5 GB, 0.1 GB"
-   "``memc_dec_link``", "equivalent", "free", "1 s + 1 s", "0.2 GB, 0.1 GB"
-   "``memc_gmf``", "equivalent", "free", "8 s + 1 s", "0.6 GB, 0.2 GB"
-   "``memc_vpost``", "equivalent", "free", "13 s + 2 s", "1.0 GB, 0.2 GB"
-   "``memc_in_writer``", "equivalent", "free", "18 s + 3 s", "1.9 GB, 0.3 GB"
-   "``memc_seq``", "equivalent", "free", "116 s + 4 s", "2.6 GB, 0.4 GB"
-   "``memc_me``", "equivalent", "free", "30 s + 6 s", "2.8 GB, 0.5 GB"
-   "``memc_tile_cache_small``", "equivalent", "free", "47 s + 10 s", "1.6 GB, 0.4 GB"
-   "``memc_tile_cache_sets16``", "equivalent", "free", "25 s + 3 s", "1.8 GB, 0.3 GB"
-   "``memc_tile_cache``", "equivalent", "free", "133 s + 10 s", "4.5 GB, 1.0 GB"
-   "``memc_proc_sets8``", "equivalent", "free", "80 s + 7 s", "4.6 GB, 0.7 GB"
+   "``memc_regs``", "equivalent", "free", "8 s + 1 s", "0.4 GB, 0.1 GB"
+   "``memc_fbm``", "equivalent", "free", "6 s + 1 s", "0.3 GB, 0.1 GB"
+   "``memc_axi_rd``", "equivalent", "free", "4 s + 1 s", "0.4 GB, 0.1 GB"
+   "``memc_axi_wr``", "equivalent", "free", "3 s + 1 s", "0.3 GB, 0.1 GB"
+   "``memc_cadence``", "equivalent", "free", "6 s + 1 s", "0.5 GB, 0.1 GB"
+   "``memc_dec_link``", "equivalent", "free", "2 s + 1 s", "0.2 GB, 0.1 GB"
+   "``memc_gmf``", "equivalent", "free", "8 s + 1 s", "0.6 GB, 0.1 GB"
+   "``memc_vpost``", "equivalent", "free", "14 s + 3 s", "1.0 GB, 0.2 GB"
+   "``memc_in_writer``", "equivalent", "free", "31 s + 5 s", "2.0 GB, 0.3 GB"
+   "``memc_seq``", "equivalent", "free", "78 s + 6 s", "2.7 GB, 0.4 GB"
+   "``memc_me``", "equivalent", "free", "48 s + 6 s", "2.5 GB, 0.4 GB"
+   "``memc_tile_cache_small``", "equivalent", "free", "31 s + 5 s", "1.6 GB, 0.3 GB"
+   "``memc_tile_cache_sets16``", "equivalent", "free", "34 s + 5 s", "1.8 GB, 0.3 GB"
+   "``memc_tile_cache``", "equivalent", "free", "130 s + 11 s", "4.2 GB, 0.8 GB"
+   "``memc_proc_sets8``", "equivalent", "free", "93 s + 8 s", "4.5 GB, 0.6 GB"
+   "``memc_upconv_sets8``", "equivalent", "free", "93 s + 6 s", "3.6 GB, 0.5 GB"
+   "``memc_reset_sync``", "equivalent", "free", "1 s + 1 s", "0.1 GB, 0.1 GB"
 
 .. equiv table end
 
